@@ -1,0 +1,27 @@
+// =============================================================================
+// fakeram7_64x21.sv : Simulation model of the ASAP7 fakeram7_64x21
+// =============================================================================
+
+module fakeram7_64x21 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 5:0] addr_in,
+    input  logic [20:0] wd_in,
+    output logic [20:0] rd_out
+);
+
+  logic [20:0] mem_q[64];
+
+  // The macro has no write mask and leaves rd_out unchanged on a write
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem_q[addr_in] <= wd_in;
+      end else begin
+        rd_out <= mem_q[addr_in];
+      end
+    end
+  end
+
+endmodule
