@@ -6,10 +6,6 @@
 Opuwo-DBA Interface Specification
 ###################################
 
-.. contents:: Sections
-   :depth: 1
-   :local:
-
 =====================
 1. Design overview
 =====================
@@ -397,9 +393,9 @@ header from the previous packet, and no packet is executed twice.
 
 A command packet launches when it takes a job-table entry, and a barrier packet
 when it starts to wait on its signals. Packets of one queue launch in
-packet-index order. A packet without the barrier
-bit launches when it is at the head of the queue's packet buffer and, for a
-command packet, a job-table entry is free. Packets of different queues launch
+packet-index order. A packet without the barrier bit launches when it is at the
+head of the queue's packet buffer and, for a command packet, a job-table entry
+is free. Packets of different queues launch
 in any order. At most 16 jobs are in flight in the whole block. Barrier packets
 do not take a job-table entry.
 
@@ -790,8 +786,7 @@ section 12.2.
 
 When num_predicates is not 0, each row of the input tables is tested by the
 filter when it is first read, before its key is built, and a row that fails is
-dropped. A dropped row
-takes no part in the job. It is not sorted, not partitioned, never matches and
+dropped. A dropped row takes no part in the job. It is not sorted, not partitioned, never matches and
 is never emitted as an unmatched row. The surviving rows keep their row IDs
 and input positions. For SORT and PARTITION the filter tests the rows of table
 0, and for JOIN the rows of both tables.
@@ -917,7 +912,7 @@ are undefined after the job.
 Each output record is the key_bytes bytes of the normalized key followed by the
 64-bit row ID, little-endian, so out_bytes = key_bytes + 8. Records are packed
 densely from output_base without padding. The completion record gives
-rows_written records and bytes_written = rows_written out_bytes.
+rows_written records and bytes_written = rows_written times out_bytes.
 
 A SORT of zero rows, or of a table whose rows are all dropped by the filter,
 completes with OK and zero rows, and writes nothing to the output region.
@@ -974,12 +969,10 @@ Offset                     Size        Content
 D                          see below   Partition 0, then partition 1 and so on
 =========================  ==========  ==============================================
 
-Partition 0 starts at D, and each later partition starts at the previous
-partition's offset plus roundup64(count S). Each partition holds its records in
-slot format, in input order, so the partitioning is stable. An empty partition
-has the offset of the next non-empty space and takes no bytes. Bytes of the
-region between D and the end of the last partition that hold no record are not
-written.
+Partition 0 starts at D, and partition j starts at offset[j - 1] +
+roundup64(count[j - 1] S), so an empty partition takes no bytes. Each partition
+holds its records in slot format, in input order, so the partitioning is
+stable. Padding bytes between partitions are not written.
 
 The required size of the region is D + sum over j of roundup64(count[j] S). On
 completion, rows_written is the number of records and bytes_written is the
@@ -1039,21 +1032,17 @@ Duplicate keys on both sides give every pair.
 ----------------------
 
 With Nb and Np the row counts of tables 0 and 1 before filtering, the build
-side is taken on chip when Nb <= C, where
-
-  C = floor(SpmBytes * 5 / 8 / (20 + T)), with T = 0 when key_bytes <= 8 and
-  T = S otherwise,
-
-and SpmBytes is the scratchpad size (2 MiB, or 256 KiB in the layout
-configuration). C is 65,536 for keys of up to 8 bytes at full size. Otherwise
+side is taken on chip when Nb <= C. The limit is C = floor(SpmBytes * 5 / 8 /
+(20 + T)), where SpmBytes is the scratchpad size (2 MiB, or 256 KiB in the
+layout configuration), T = 0 when key_bytes <= 8 and T = S otherwise. C is 65,536 for keys of up to 8 bytes at full size. Otherwise
 the block partitions both sides into the scratch region by the hash of section
 11.1 and joins the partitions one at a time. A partition whose build side is
 still above C is partitioned again with the next, unused bits of the same hash.
 The block chooses the partition counts. After this second level a partition
 that is still above C keeps its excess tuples in overflow chains in the scratch
-region. Chains are
-used only where hash bits cannot separate the keys, which with this hash means
-many duplicates of one key. None of this changes the result.
+region. Chains are used only where hash bits cannot separate the keys, which
+with this hash means many duplicates of one key. None of this changes the
+result.
 
 The scratch region needed by a JOIN is listed below.
 
@@ -1132,7 +1121,9 @@ bit set on its own origin queue never launches either.
 
 Every error has the outcome given below. Except where noted, the queue enters
 the error state and one error log entry is written with the queue, the packet
-index, the code and the address shown.
+index, the code and the address shown. A malformed packet and a packet whose
+fetch got an error response take effect when they reach the head of the queue,
+so every packet before them launches normally.
 
 ======================================  ==================  ========================================
 Error                                   Code                Outcome and logged address
@@ -1202,7 +1193,7 @@ Register read after a doorbell's B response        Sees the doorbell applied (WR
 Register read while a doorbell is in progress      The order is free
 Abort and launch of the next packet                Either the packet launched before the abort took
                                                    effect and ends with ABORTED, or it did not launch
-                                                   and stays in the ring; which one is free
+                                                   and stays in the ring, and which one is free
 Abort and a job that is completing                 A job whose completion record was already issued
                                                    keeps its status, every other one gets ABORTED
 Header release and read-index write-back           The read-index write is issued only after the B
@@ -1216,7 +1207,8 @@ Completion record and a waiting barrier's poll     The barrier reads the signal 
                                                    at the latest on that read
 Two passes of one job on the same memory           The reading pass starts after every write of the
                                                    writing pass has its B response
-Two jobs writing the same memory                   The order is free, and the result is undefined
+Two jobs writing the same memory                   The order is free, so each byte holds the value
+                                                   written by one of the jobs
 Job reads of memory written by another job         The order is free unless a barrier or the barrier
                                                    bit orders the two packets
 Scratchpad read after write of the same line       The read returns the written data (accesses of a
@@ -1244,9 +1236,9 @@ data.
 The AXI4 master issues INCR bursts of 1 to 16 beats of 64 bytes (AxSIZE 6).
 Every address is 64-byte aligned and no burst crosses a 4 KiB boundary. Partial
 writes use WSTRB. At most 64 read bursts and at most 32 write bursts are
-outstanding. W beats follow the order of their AW requests, and the block may present W
-beats before the matching AW has been accepted. A response other than OKAY is an
-error (section 14). Every transaction carries the PASID of its queue on AxUSER.
+outstanding. W beats follow the order of their AW requests, and the block may
+present W beats before the matching AW has been accepted. A response other than
+OKAY is an error (section 14). Every transaction carries the PASID of its queue on AxUSER.
 
 16.2 Read IDs
 -------------
@@ -1266,9 +1258,7 @@ ARID      Client                 Use
 ========  =====================  =================================================================
 
 The fetch, signal, control and chain clients keep their IDs for themselves, so
-a stalled bulk consumer never blocks them. On an idle queue a doorbell reaches
-ARVALID of its fetch within 16 cycles whenever fewer than 16 fetches are in
-flight. AWID values are chosen by the block, and the memory may return B
+a stalled bulk consumer never blocks them. AWID values are chosen by the block, and the memory may return B
 responses of different IDs in any order.
 
 =====================
@@ -1290,4 +1280,6 @@ Join probe, uniform        64 Ki build and 256 Ki probe tuples, 8-byte keys     
 Join probe, skewed         Same with probe keys at Zipf exponent 1.0                       >= 1.5 probes/cycle
 =========================  ==============================================================  ==================
 
-At 533 MHz one beat a cycle is 34 GB/s in each direction.
+The dispatch figure holds whenever fewer than 16 packet fetches are in flight,
+also while other jobs load the port. At 533 MHz one beat a cycle is 34 GB/s in
+each direction.
