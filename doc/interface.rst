@@ -745,6 +745,8 @@ kind. They are built in three steps:
 2. Order encoding, as listed below.
 3. Direction. For a descending key column every value byte is inverted.
 
+The order encoding of each kind is given below.
+
 ====================  =====================================================================
 Kind                  Order encoding of the value bytes
 ====================  =====================================================================

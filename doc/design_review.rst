@@ -1,0 +1,127 @@
+.. =============================================================================
+.. design_review.rst : Review findings of the Opuwo-DBA plan
+.. =============================================================================
+
+##########################
+Opuwo-DBA Design Review
+##########################
+
+=====================
+1. Plan review
+=====================
+
+The architecture plan was reviewed against the requirements before design work
+began. The reviewers had no part in the plan and worked concrete cases through
+it step by step, including operations that meet on the same state, full
+queues, errors in mid-operation and the budgets. Only faults shown by a failing
+case were reported. Each finding was fixed in the plan before the RTL was
+written, and the fixes are stated as rules in the Opuwo-DBA Interface
+Specification.
+
+The findings are listed below. A test marked "not built yet" is named in the
+test list but waits for the unit it exercises.
+
+====  ==========================================  ========  ==========================================  ==============================
+ID    Failing case                                Severity  Fix                                         Test or run
+====  ==========================================  ========  ==========================================  ==============================
+R1    A sort of 32 Ki + 1 records ends run        Critical  A pass that reads memory written by an      test_sort_multirun_fence
+      generation with a one-record second run.              earlier pass of its job starts only when
+      The merge pass reads that run while its               the job has no write awaiting a B
+      write still waits for its B response and              response (Interface Specification,
+      gets stale data. Partition to build,                  section 15.1).
+      chains to probe and merge to merge fail
+      the same way.
+R2    A probe on an all-equal build side waits    Critical  The fetch, signal, control and chain        test_rd_stalled_consumer
+      on chain reads while the scan holds all               clients own their read IDs. Bulk clients    (opw_rd unit test),
+      64 read IDs and reorder slots. The chain              issue only with consumer space and are      test_dispatch_under_load
+      reader never gets a slot, the block                   capped (section 16.2).
+      hangs, and every queue's fetches stop.
+      A doorbell under a merge pass also
+      misses its 16 cycles.
+R3    Probes p0 to p3 enter together, p0          Critical  Probes carry sequence numbers in a window   test_join_probe_suspend
+      follows a chain while p1 and p2 emit,                 of 64 and emit their matches in a fixed     (not built yet)
+      and the output region fills. One cursor               order. The continuation keeps the oldest
+      cannot describe what was emitted, so a                unfinished probe and a count per probe
+      resume duplicates or loses matches.                   (section 13).
+R4    A partition of 1 Mi records into a          Critical  The region is checked against the           test_partition_region_small
+      900 Ki region suspends at the first                   histogram total before the scatter, which   (not built yet)
+      record past the end while other                       never suspends (section 11.3).
+      partitions still sit in staging, so
+      records are lost or split.
+R5    Four probes a cycle need eight bucket       Major     Eight read ports, two per probe lane,       perf_join_probe
+      reads, but four read ports cap the probe              candidate buckets in opposite bank          (not built yet)
+      at about 1.8 a cycle against 2.5.                     halves, reads of one line combined.
+R6    Build rows 5 and 6 share a bucket. Row 6    Critical  In-flight bucket lines are forwarded to     test_spm_order (opw_spm unit
+      reads the line before row 5's write                   later inserts, and the scratchpad           test),
+      lands, both take slot 0 and a tuple is                performs a bank's accesses in grant         test_join_build_same_bucket
+      lost.                                                 order (section 15.1).                       (not built yet)
+R7    A nullable 64-byte string key needs 65      Major     Keys hold up to 64 value bytes and up to    test_sort_long_nullable_key
+      bytes, and four nullable 16-byte                      68 bytes with null bytes, within the
+      columns need 68, beyond a 64-byte key.                80-byte slot (section 8).
+R8    A sorted or low-cardinality input drains    Major     A 128 KiB staging pool per merge tree,      perf_merge_skewed
+      one merge leaf at a time. A 4 KiB ring                two bursts guaranteed per leaf and the
+      per leaf covers 64 beats of a 300-cycle               rest given to the leaf whose last staged
+      latency, so the pass runs near 0.8                    key is smallest.
+      records a cycle.
+R9    At 80 percent occupancy with two choices    Major     Overflow chains use an on-chip overflow     perf_join_probe
+      about 4 percent of buckets overflow, so               area first and continue in memory only      (not built yet)
+      about 8 percent of probes wait 300                    when it is full.
+      cycles on a chain in memory.
+R10   A 64-byte merge node compares two 64-byte   Critical  Nodes carry a 64-bit key code and the       perf_sort_long_keys
+      keys in its one-cycle select loop, which              leaf index, records stay in the leaf
+      misses 1876 ps, and 31 such nodes exceed              FIFOs, and equal codes fall back to a
+      the cell budget.                                      multi-cycle full compare.
+R11   512 equality comparators for in-lists of    Critical  8-byte comparators, longer strings at 8     opw_filt synthesis
+      up to 65 bytes come to about 350,000                  bytes a cycle, in-lists sorted and          (not built yet)
+      cells.                                                searched in four pipelined steps
+                                                            (section 9).
+R12   The scratchpad crossbar, ECC and            Critical  The bank slice and the crossbar are         make pnr (not run yet)
+      pipeline come to about 95,000 cells,                  separate layout units.
+      beyond one layout run in 24 GB, and the
+      256 KiB setting only shrinks bank depth.
+====  ==========================================  ========  ==========================================  ==============================
+
+=====================
+2. Second review
+=====================
+
+A second review of the settled plan worked five more cases. Each one is now a
+rule of the Interface Specification, listed below.
+
+====  ==========================================  ========  ==========================================  ==============================
+Case  Failing case                                Severity  Rule                                        Test or run
+====  ==========================================  ========  ==========================================  ==============================
+1     A join key is nullable on the build side    Critical  A key column pair is nullable when either   test_join_nullable_key (rule
+      only. The build keys carry a null byte                side has nulls, and then both sides carry   specified, join not built)
+      and the probe keys do not, so equal                   the null byte for hashing, partitioning
+      values never match.                                   and comparison (section 8.2).
+2     Two producers claim slots 4 and 5 and       Major     A doorbell that does not move the write     test_doorbell_out_of_order
+      ring 6 before 5. The doorbell of 5 moves              index forward is stale and ignored. Only
+      the write index backwards and puts a                  a doorbell more than the ring size ahead
+      healthy queue into the error state.                   of the read index is an error (section
+                                                            5.2).
+3     A barrier-bit packet follows a job that     Critical  A suspended packet holds the barrier bit.   test_barrier_after_suspend
+      suspended. The job has left the job                   HELD counts such packets, a barrier-bit
+      table, so the barrier bit sees no job in              packet waits for HELD = 0, and the
+      flight and launches before the resumed                RESUME must go through another queue when
+      work has finished.                                    a barrier-bit packet follows (section
+                                                            13.3).
+4     A build side of billions of rows is         Major     Both sides are partitioned by hash, an      Rule specified, join not built
+      partitioned once, and a large partition               oversized partition is partitioned again
+      spills into long memory chains that each              with fresh hash bits, and chains remain
+      cost 300 cycles a hop.                                only for duplicates that hashing cannot
+                                                            separate (section 12.3).
+5     Packet fetches, signal reads and            Major     Packet fetch has read ID 0 with a pool of   test_dispatch_under_load
+      descriptor reads share one control read               16 single-beat reads in flight, and
+      ID. A slow descriptor read holds every                signal reads and job control reads have
+      fetch behind it, and an idle queue                    IDs 1 and 2 (section 16.2).
+      misses its 16-cycle dispatch.
+====  ==========================================  ========  ==========================================  ==============================
+
+===========================
+3. Protocol model findings
+===========================
+
+The findings of the Murphi models of the queue protocol and of the opw_cmdq
+fetch pipeline are listed in this section, each with the rule it led to and the
+test made from its counterexample.
