@@ -186,10 +186,10 @@ Offset   Name                 Access  Reset        Content
 0x018    FETCH_BACKOFF        RW      0x00000040   Cycles before an INVALID slot is fetched again
 0x01C    SIGNAL_POLL          RW      0x00000100   Cycles between barrier signal polls
 0x020    ERRLOG_COUNT         RO      0x00000000   [7:0] entries held, [31] OVERFLOW
-0x024    ERRLOG_INFO          RO      0x00000000   Head entry: [5:0] queue, [31:16] code
-0x028    ERRLOG_INDEX         RO      0x00000000   Head entry: packet index
-0x02C    ERRLOG_ADDR_LO       RO      0x00000000   Head entry: address [31:0]
-0x030    ERRLOG_ADDR_HI       RO      0x00000000   Head entry: address [63:32]
+0x024    ERRLOG_INFO          RO      0x00000000   Head entry, [5:0] queue and [31:16] code
+0x028    ERRLOG_INDEX         RO      0x00000000   Packet index of the head entry
+0x02C    ERRLOG_ADDR_LO       RO      0x00000000   Address [31:0] of the head entry
+0x030    ERRLOG_ADDR_HI       RO      0x00000000   Address [63:32] of the head entry
 0x034    ERRLOG_POP           WO      n/a          Any write removes the head entry and clears OVERFLOW
 0x040    ECC_CORRECTED        WC      0x00000000   Corrected scratchpad errors, saturating
 0x044    ECC_UNCORRECTABLE    WC      0x00000000   Uncorrectable scratchpad errors, saturating
@@ -364,12 +364,12 @@ beat.
 
 The fetched header decides what happens to the slot:
 
-* Type INVALID (0): the slot is not yet owned by the block. Its contents are
+* A slot of type INVALID (0) is not yet owned by the block. Its contents are
   discarded and the same slot is fetched again FETCH_BACKOFF cycles after the
   read data returned. The fetch index does not advance.
-* Type 1 to 6: the slot is owned by the block. It is kept in the queue's packet
+* A slot of type 1 to 6 is owned by the block. It is kept in the queue's packet
   buffer until it launches, and the fetch index advances.
-* Any other type: the packet is malformed (section 14).
+* A slot of any other type holds a malformed packet (section 14).
 
 No field of a slot is used before the block has seen its header valid. A
 packet is fetched as valid and launched at most once.
@@ -581,10 +581,10 @@ beats are arranged as shown below.
 Offset  Beat  Content
 ======  ====  ===========================================================================
 0       0     Job fields (section 7.2)
-64      1     Table 0 header: SORT or PARTITION input, JOIN build side (section 7.3)
+64      1     Table 0 header, the SORT or PARTITION input or the JOIN build side (section 7.3)
 128     2     Table 0 column addresses, columns 0 to 3 (section 7.4)
 192     3     Table 0 column addresses, columns 4 to 7
-256     4     Table 1 header: JOIN probe side, ignored otherwise
+256     4     Table 1 header, the JOIN probe side, ignored by other commands
 320     5     Table 1 column addresses, columns 0 to 3
 384     6     Table 1 column addresses, columns 4 to 7
 448     7     Reserved, ignored
@@ -622,8 +622,8 @@ Offset  Size  Field           Content
 ======  ====  ==============  ===============================================================
 0       1     column          Column of table 0
 1       1     kind            0 unsigned, 1 signed, 2 binary32, 3 binary64, 4 string
-2       1     width           Value bytes: 1, 2, 4 or 8 for integers, 4 for binary32,
-                              8 for binary64, 1 to 64 for strings
+2       1     width           Value bytes, 1, 2, 4 or 8 for integers, 4 for binary32,
+                              8 for binary64 and 1 to 64 for strings
 3       1     flags           [0] descending, [1] nulls last, [7:2] ignored
 4       1     probe_column    Column of table 1 (JOIN only)
 5       3     reserved        Ignored
@@ -677,11 +677,11 @@ the output or scratch region.
 2. op is 1, 2 or 3 and equals the packet type. For a RESUME packet op may be
    any of the three.
 3. num_keys is 1 to 4, and num_columns of every table used is 1 to 8.
-4. For every key: column < num_columns of table 0, kind is 0 to 4, width is
+4. For every key, column < num_columns of table 0, kind is 0 to 4, width is
    valid for kind (table in section 7.2), and shape[column].width equals width.
    For a JOIN, also probe_column < num_columns of table 1 and the probe
    column's width equals width.
-5. For every column used by a key or a predicate: stride >= width, base is a
+5. For every column used by a key or a predicate, stride >= width, base is a
    multiple of the width for integer and float kinds, stride is a multiple of
    that alignment, and null_bitmap is not 0 when has_nulls is 1.
 6. rowid_list is 8-byte aligned when it is not 0.
@@ -930,20 +930,21 @@ A PARTITION reads table 0, filters its rows and places each record in one of
 2^p partitions, with p = partition_bits. With p = 0 every record is in
 partition 0. For p >= 1 the partition is chosen as below.
 
-* Radix mode: the top p bits of the normalized key, which are the top p bits
-  of the big-endian 16-bit value of key bytes 0 and 1. Note that for a nullable
+* In radix mode the partition is the top p bits of the normalized key, which
+  are the top p bits of the big-endian 16-bit value of key bytes 0 and 1. Note that for a nullable
   first key column this is decided mostly by the null byte.
-* Hash mode: the top p bits (bits 63 down to 64 - p) of the 64-bit hash H of the
-  normalized key defined below.
+* In hash mode the partition is the top p bits (bits 63 down to 64 - p) of the
+  64-bit hash H of the normalized key defined below.
 
 The hash H of a normalized key k of L = key_bytes bytes is computed in three
 steps, with all arithmetic modulo 2^64:
 
 1. Split k into m = ceil(L / 8) words. Word j is the big-endian value of bytes
    8j to 8j + 7, with missing bytes taken as 0.
-2. Fold the words: x = 0, then for j from 0 to m - 1, x = rotl(x, 5) XOR word j,
-   where rotl rotates left by 5 bit positions.
-3. Mix: x = x XOR (x >> 31), x = x * 0x9E3779B97F4A7C15, H = x XOR (x >> 29).
+2. Fold the words. Start with x = 0, and for j from 0 to m - 1 set
+   x = rotl(x, 5) XOR word j, where rotl rotates left by 5 bit positions.
+3. Mix. Set x = x XOR (x >> 31), then x = x * 0x9E3779B97F4A7C15, and finally
+   H = x XOR (x >> 29).
 
 The examples below can be used to check an implementation of H.
 
@@ -1274,7 +1275,7 @@ ready or valid at random in 5 percent of cycles.
 =========================  ==============================================================  ==================
 Case                       Workload                                                        Target
 =========================  ==============================================================  ==================
-Dispatch                   Doorbell W/AW handshake to fetch ARVALID, idle queue            <= 16 cycles
+Dispatch                   Doorbell write to fetch ARVALID, idle queue                     <= 16 cycles
 Sort, run generation       1 Mi records, 8-byte unsigned key, 32 runs of 32 Ki             >= 3.4 records/cycle
 Sort, merge                Same job, one merge pass of 32 ways                             >= 3.4 records/cycle
 Sort, long keys            Same job with 64-byte string keys, merge pass                   >= 75 % of write port
@@ -1282,6 +1283,7 @@ Join probe, uniform        64 Ki build and 256 Ki probe tuples, 8-byte keys     
 Join probe, skewed         Same with probe keys at Zipf exponent 1.0                       >= 1.5 probes/cycle
 =========================  ==============================================================  ==================
 
-The dispatch figure holds whenever fewer than 16 packet fetches are in flight,
-also while other jobs load the port. At 533 MHz one beat a cycle is 34 GB/s in
+The dispatch time is counted from the later of the AW and W handshakes of the
+doorbell write to ARVALID of the fetch. The figure holds whenever fewer than 16
+packet fetches are in flight, also while other jobs load the port. At 533 MHz one beat a cycle is 34 GB/s in
 each direction.
