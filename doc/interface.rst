@@ -138,6 +138,8 @@ A reset has the following effects:
 * Every outstanding AXI4 transaction is dropped. The memory system is reset
   together with the block, so no response from before the reset arrives after
   it.
+* An AXI4-Lite transfer in progress is dropped without a response, and the
+  host side of that port must be reset with the block.
 * The error log, the interrupt status and every counter are cleared.
 
 Memory contents are not changed by a reset. Beats of a write burst that the
