@@ -1,0 +1,908 @@
+/* =============================================================================
+ * opw_tb.c : Memory, translation and scoreboard models for the testbench
+ * ============================================================================= */
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "opw_model.h"
+#include "opw_tb.h"
+
+/* =============================================================================
+ * State
+ * ============================================================================= */
+
+typedef struct {
+  int      id;
+  uint32_t pasid;
+  uint64_t addr;
+  int      len;
+  int      beat;
+  uint64_t ready;
+  int      error;
+} burst_t;
+
+typedef struct {
+  burst_t *item;
+  size_t   count;
+  size_t   capacity;
+} burst_list_t;
+
+typedef struct {
+  uint32_t data[16];
+  uint64_t strb;
+  int      last;
+} wbeat_t;
+
+typedef struct {
+  uint64_t pa;
+  uint64_t bytes;
+} range_t;
+
+typedef struct {
+  range_t *item;
+  size_t   count;
+  size_t   capacity;
+} range_list_t;
+
+typedef struct {
+  uint64_t  ring_pa;
+  uint64_t  ring_bytes;
+  uint32_t *owner;
+  uint32_t  slots;
+  uint8_t  *valid_reads;
+  uint8_t  *completions;
+  uint32_t  tracked;
+} ring_t;
+
+static opw_image_t   dut_image;
+static uint64_t      rng_state = 1;
+static int           read_latency = 300;
+static int           write_latency = 300;
+static int           stall_percent = 5;
+static int           interleave;
+static burst_list_t  reads;
+static burst_list_t  writes;
+static burst_list_t  responses;
+static int           read_current = -1;
+static int           b_current = -1;
+static wbeat_t      *wfifo;
+static size_t        wfifo_head;
+static size_t        wfifo_count;
+static size_t        wfifo_capacity;
+static uint64_t      alloc_pa = 0x100000000ull;
+static uint64_t      alloc_va[1u << 20];
+static range_list_t  closed;
+static range_list_t  excluded;
+static ring_t        rings[OPW_NUM_QUEUES];
+static int           sb_errors;
+static int           sb_completions;
+static uint64_t      beats_read;
+static uint64_t      beats_written;
+static int           tb_ready_flag;
+static uint64_t     *completion_pa;
+static size_t        completion_count;
+static size_t        completion_capacity;
+
+#define SB_ERROR(...)                  \
+  do {                                 \
+    sb_errors++;                       \
+    if (sb_errors <= 40) {             \
+      printf("SCOREBOARD ERROR: ");    \
+      printf(__VA_ARGS__);             \
+      printf("\n");                    \
+    }                                  \
+  } while (0)
+
+/* =============================================================================
+ * Helpers
+ * ============================================================================= */
+
+static uint64_t next_random(void) {
+  rng_state ^= rng_state << 13;
+  rng_state ^= rng_state >> 7;
+  rng_state ^= rng_state << 17;
+  return rng_state;
+}
+
+static void list_push(burst_list_t *list, const burst_t *burst) {
+  if (list->count == list->capacity) {
+    list->capacity = list->capacity ? 2 * list->capacity : 64;
+    list->item = (burst_t *)realloc(list->item, list->capacity * sizeof(burst_t));
+  }
+  list->item[list->count++] = *burst;
+}
+
+static void list_remove(burst_list_t *list, size_t index) {
+  memmove(&list->item[index], &list->item[index + 1], (list->count - index - 1) * sizeof(burst_t));
+  list->count--;
+}
+
+static void range_push(range_list_t *list, uint64_t pa, uint64_t bytes) {
+  if (!bytes) return;
+  if (list->count == list->capacity) {
+    list->capacity = list->capacity ? 2 * list->capacity : 64;
+    list->item = (range_t *)realloc(list->item, list->capacity * sizeof(range_t));
+  }
+  list->item[list->count].pa = pa;
+  list->item[list->count].bytes = bytes;
+  list->count++;
+}
+
+static int overlaps(uint64_t a, uint64_t a_bytes, uint64_t b, uint64_t b_bytes) {
+  return a < b + b_bytes && b < a + a_bytes;
+}
+
+static uint64_t get_le(const uint8_t *p, int bytes) {
+  uint64_t value = 0;
+  int i;
+  for (i = bytes - 1; i >= 0; i--) value = (value << 8) | p[i];
+  return value;
+}
+
+static uint64_t va_to_pa(uint32_t pasid, uint64_t va) {
+  uint64_t pa = 0;
+  if (!opw_translate(pasid, va, &pa)) return ~0ull;
+  return pa;
+}
+
+static void beat_bytes(const uint32_t *words, uint8_t *bytes) {
+  int i;
+  for (i = 0; i < 64; i++) bytes[i] = (uint8_t)(words[i / 4] >> (8 * (i % 4)));
+}
+
+static void beat_words(const uint8_t *bytes, uint32_t *words) {
+  int i;
+  for (i = 0; i < 16; i++)
+    words[i] = (uint32_t)bytes[4 * i] | (uint32_t)bytes[4 * i + 1] << 8 |
+               (uint32_t)bytes[4 * i + 2] << 16 | (uint32_t)bytes[4 * i + 3] << 24;
+}
+
+/* =============================================================================
+ * Setup and host access
+ * ============================================================================= */
+
+void tb_init(int seed, int rd_latency, int wr_latency, int stall, int interleave_reads) {
+  size_t i;
+  if (tb_ready_flag) opw_image_free(&dut_image);
+  opw_image_init(&dut_image);
+  opw_model_init();
+  opw_unmap_all();
+  opw_error_clear();
+  rng_state = 0x9E3779B97F4A7C15ull ^ (uint64_t)(uint32_t)seed * 0x2545F4914F6CDD1Dull;
+  if (!rng_state) rng_state = 1;
+  read_latency = rd_latency;
+  write_latency = wr_latency;
+  stall_percent = stall;
+  interleave = interleave_reads;
+  for (i = 0; i < sizeof(alloc_va) / sizeof(alloc_va[0]); i++) alloc_va[i] = 0;
+  alloc_pa = 0x100000000ull;
+  closed.count = 0;
+  excluded.count = 0;
+  completion_count = 0;
+  for (i = 0; i < OPW_NUM_QUEUES; i++) {
+    free(rings[i].owner);
+    free(rings[i].valid_reads);
+    free(rings[i].completions);
+    memset(&rings[i], 0, sizeof(rings[i]));
+  }
+  sb_errors = 0;
+  sb_completions = 0;
+  tb_axi_reset();
+  tb_ready_flag = 1;
+}
+
+void tb_set_latency(int rd_latency, int wr_latency, int stall) {
+  read_latency = rd_latency;
+  write_latency = wr_latency;
+  stall_percent = stall;
+}
+
+/* Each PASID sees the same virtual layout on different physical pages */
+int64_t tb_alloc(int pasid, int64_t bytes) {
+  uint64_t size = ((uint64_t)bytes + 4095) & ~4095ull;
+  uint64_t va;
+  if (!size) size = 4096;
+  if (!alloc_va[pasid]) alloc_va[pasid] = 0x1000000000ull;
+  va = alloc_va[pasid];
+  alloc_va[pasid] += size;
+  opw_map((uint32_t)pasid, va, size, alloc_pa);
+  alloc_pa += size + 4096;
+  return (int64_t)va;
+}
+
+int64_t tb_pa(int pasid, int64_t va) { return (int64_t)va_to_pa((uint32_t)pasid, (uint64_t)va); }
+
+void tb_error_range(int pasid, int64_t va, int64_t bytes) {
+  uint64_t pa = va_to_pa((uint32_t)pasid, (uint64_t)va);
+  if (pa != ~0ull) opw_error_range(pa, (uint64_t)bytes);
+}
+
+void tb_error_clear(void) { opw_error_clear(); }
+
+static void host_write(uint32_t pasid, uint64_t va, const uint8_t *src, uint64_t len) {
+  while (len) {
+    uint64_t chunk = 4096 - va % 4096;
+    uint64_t pa;
+    if (chunk > len) chunk = len;
+    if (opw_translate(pasid, va, &pa)) {
+      opw_image_write(&dut_image, pa, src, chunk);
+      opw_image_write(&opw_model_image, pa, src, chunk);
+    }
+    src += chunk;
+    va += chunk;
+    len -= chunk;
+  }
+}
+
+void tb_host_write(int pasid, int64_t va, int64_t data, int bytes) {
+  uint8_t raw[8];
+  int i;
+  for (i = 0; i < 8; i++) raw[i] = (uint8_t)((uint64_t)data >> (8 * i));
+  host_write((uint32_t)pasid, (uint64_t)va, raw, (uint64_t)bytes);
+}
+
+void tb_host_fill(int pasid, int64_t va, int64_t bytes, int value) {
+  uint8_t block[4096];
+  memset(block, value, sizeof(block));
+  while (bytes > 0) {
+    int64_t chunk = bytes > 4096 ? 4096 : bytes;
+    host_write((uint32_t)pasid, (uint64_t)va, block, (uint64_t)chunk);
+    va += chunk;
+    bytes -= chunk;
+  }
+}
+
+int64_t tb_host_read(int pasid, int64_t va, int bytes) {
+  uint8_t raw[8] = {0};
+  uint64_t pa;
+  if (!opw_translate((uint32_t)pasid, (uint64_t)va, &pa)) return 0;
+  opw_image_read(&dut_image, pa, raw, (uint64_t)bytes);
+  return (int64_t)get_le(raw, 8);
+}
+
+int64_t tb_load_file(int pasid, int64_t va, const char *path) {
+  FILE *file = fopen(path, "rb");
+  uint8_t block[65536];
+  int64_t total = 0;
+  size_t got;
+  if (!file) return -1;
+  while ((got = fread(block, 1, sizeof(block), file)) > 0) {
+    host_write((uint32_t)pasid, (uint64_t)(va + total), block, got);
+    total += (int64_t)got;
+  }
+  fclose(file);
+  return total;
+}
+
+static int is_completion_address(uint64_t pa);
+
+/* =============================================================================
+ * Queues and packets
+ * ============================================================================= */
+
+void tb_queue_config(int q, int64_t base, int size_log2, int pasid, int64_t rdidx_addr,
+                     int rd_index) {
+  ring_t *ring = &rings[q];
+  opw_model_queue_config(q, (uint64_t)base, size_log2, (uint32_t)pasid, (uint64_t)rdidx_addr,
+                         (uint32_t)rd_index);
+  ring->ring_pa = va_to_pa((uint32_t)pasid, (uint64_t)base);
+  ring->ring_bytes = 64ull << size_log2;
+  ring->slots = 1u << size_log2;
+  free(ring->owner);
+  ring->owner = (uint32_t *)calloc(ring->slots, sizeof(uint32_t));
+}
+
+void tb_queue_enable(int q, int enable) { opw_model_queue_enable(q, enable); }
+
+static void track_index(ring_t *ring, uint32_t index) {
+  if (index < ring->tracked) return;
+  {
+    uint32_t size = ring->tracked ? ring->tracked : 1024;
+    while (size <= index) size *= 2;
+    ring->valid_reads = (uint8_t *)realloc(ring->valid_reads, size);
+    ring->completions = (uint8_t *)realloc(ring->completions, size);
+    memset(ring->valid_reads + ring->tracked, 0, size - ring->tracked);
+    memset(ring->completions + ring->tracked, 0, size - ring->tracked);
+    ring->tracked = size;
+  }
+}
+
+/* Body first, header last, each a separate single-copy atomic update */
+void tb_write_packet(int q, int pasid, int64_t slot_va, int index, const uint32_t *packet,
+                     int write_header) {
+  uint8_t bytes[64];
+  ring_t *ring = &rings[q];
+  uint64_t cmpl_va;
+  uint64_t cmpl_pa;
+  beat_bytes(packet, bytes);
+  cmpl_va = get_le(bytes + (bytes[0] >= OPW_PKT_BARRIER_AND ? 48 : 40), 8);
+  cmpl_pa = va_to_pa((uint32_t)pasid, cmpl_va);
+  if (cmpl_pa != ~0ull && !is_completion_address(cmpl_pa)) {
+    if (completion_count == completion_capacity) {
+      completion_capacity = completion_capacity ? 2 * completion_capacity : 256;
+      completion_pa = (uint64_t *)realloc(completion_pa, completion_capacity * sizeof(uint64_t));
+    }
+    completion_pa[completion_count++] = cmpl_pa;
+  }
+  host_write((uint32_t)pasid, (uint64_t)slot_va + 2, bytes + 2, 62);
+  if (write_header) {
+    host_write((uint32_t)pasid, (uint64_t)slot_va, bytes, 2);
+    if (ring->slots) ring->owner[(uint32_t)index & (ring->slots - 1)] = (uint32_t)index;
+    track_index(ring, (uint32_t)index);
+  }
+}
+
+void tb_write_header(int q, int pasid, int64_t slot_va, int index, int header) {
+  uint8_t bytes[2];
+  ring_t *ring = &rings[q];
+  bytes[0] = (uint8_t)header;
+  bytes[1] = (uint8_t)(header >> 8);
+  host_write((uint32_t)pasid, (uint64_t)slot_va, bytes, 2);
+  if (ring->slots) ring->owner[(uint32_t)index & (ring->slots - 1)] = (uint32_t)index;
+  track_index(ring, (uint32_t)index);
+}
+
+void tb_doorbell(int q, int index) {
+  opw_model_doorbell(q, (uint32_t)index);
+  opw_model_step();
+}
+
+void tb_abort(int q) {
+  opw_model_abort(q);
+  opw_model_step();
+}
+
+void tb_model_step(void) { opw_model_step(); }
+
+/* After an abort: packets the design left in the ring are not owed */
+int tb_unlaunched(int q, int rd_index) {
+  ring_t *ring = &rings[q];
+  int dropped = opw_model_unlaunch(q, (uint32_t)rd_index);
+  uint8_t block[4096];
+  uint64_t done = 0;
+  while (ring->slots && done < ring->ring_bytes) {
+    uint64_t chunk = ring->ring_bytes - done > 4096 ? 4096 : ring->ring_bytes - done;
+    opw_image_read(&dut_image, ring->ring_pa + done, block, chunk);
+    opw_image_write(&opw_model_image, ring->ring_pa + done, block, chunk);
+    done += chunk;
+  }
+  return dropped;
+}
+
+int tb_model_queue(int q, int what) {
+  switch (what) {
+    case 0:  return opw_model_queue_state(q);
+    case 1:  return opw_model_queue_error(q);
+    case 2:  return (int)opw_model_queue_index(q, 0);
+    case 3:  return (int)opw_model_queue_index(q, 1);
+    case 4:  return (int)opw_model_queue_held(q);
+    default: return 0;
+  }
+}
+
+int tb_model_pending(void) { return opw_model_pending(); }
+
+/* Block reset: the model takes memory as the design left it */
+void tb_block_reset(void) {
+  opw_model_block_reset();
+  opw_image_copy(&opw_model_image, &dut_image);
+  closed.count = 0;
+  tb_axi_reset();
+}
+
+/* =============================================================================
+ * Scoreboard
+ * ============================================================================= */
+
+static uint64_t sort_record_bytes;
+
+static int compare_records(const void *a, const void *b) {
+  return memcmp(a, b, (size_t)sort_record_bytes);
+}
+
+static void check_sort_invariant(const opw_expect_t *e, const uint8_t *out) {
+  uint64_t record = e->record_bytes;
+  uint64_t key_bytes = record - 8;
+  uint8_t *seen;
+  uint64_t i;
+  if (!e->sorted_scan || e->rows != e->table_rows) return;
+  seen = (uint8_t *)calloc((size_t)(e->rows ? e->rows : 1), 1);
+  for (i = 0; i < e->rows; i++) {
+    uint64_t row = get_le(out + i * record + key_bytes, 8);
+    if (row >= e->rows || seen[row]) {
+      SB_ERROR("queue %d packet %u: output row %llu holds row ID %llu, not a permutation", e->queue,
+               e->index, (unsigned long long)i, (unsigned long long)row);
+      break;
+    }
+    seen[row] = 1;
+    if (i) {
+      int c = memcmp(out + (i - 1) * record, out + i * record, (size_t)key_bytes);
+      uint64_t prev = get_le(out + (i - 1) * record + key_bytes, 8);
+      if (c > 0 || (c == 0 && prev > row)) {
+        SB_ERROR("queue %d packet %u: output rows %llu and %llu out of order (%s)", e->queue,
+                 e->index, (unsigned long long)(i - 1), (unsigned long long)i,
+                 c > 0 ? "keys decrease" : "equal keys not stable");
+        break;
+      }
+    }
+  }
+  free(seen);
+}
+
+static void job_ranges(const opw_expect_t *e, range_t *r) {
+  r[0].pa = va_to_pa(e->pasid, e->out_base);
+  r[0].bytes = e->out_limit;
+  r[1].pa = va_to_pa(e->pasid, e->scratch_base);
+  r[1].bytes = e->scratch_size;
+  r[2].pa = e->cont_area ? va_to_pa(e->pasid, e->cont_area) : 0;
+  r[2].bytes = e->cont_area ? 512 : 0;
+}
+
+/* Returns the owed records left after an unordered partial output, or NULL */
+static uint8_t *compare_region(int job, const opw_expect_t *e, uint64_t *left_len) {
+  uint64_t len = e->bytes;
+  uint8_t *seen = (uint8_t *)malloc((size_t)(len ? len : 1));
+  uint64_t pa = va_to_pa(e->pasid, e->out_base);
+  uint64_t i;
+  (void)job;
+  *left_len = 0;
+  opw_image_read(&dut_image, pa, seen, len);
+  if (e->unordered && e->record_bytes) {
+    uint64_t rb = e->record_bytes;
+    uint64_t want_count = e->out_len / rb;
+    uint64_t got_count = len / rb;
+    uint8_t *want = (uint8_t *)malloc((size_t)(e->out_len ? e->out_len : 1));
+    uint8_t *left = (uint8_t *)malloc((size_t)(e->out_len ? e->out_len : 1));
+    uint64_t w = 0;
+    uint64_t g = 0;
+    memcpy(want, e->out_data, (size_t)e->out_len);
+    sort_record_bytes = rb;
+    qsort(want, (size_t)want_count, (size_t)rb, compare_records);
+    qsort(seen, (size_t)got_count, (size_t)rb, compare_records);
+    /* every seen record must be owed, and what is not seen stays owed */
+    while (w < want_count || g < got_count) {
+      int c = w == want_count ? 1 : g == got_count ? -1 : memcmp(want + w * rb, seen + g * rb, (size_t)rb);
+      if (c == 0) {
+        w++;
+        g++;
+      } else if (c < 0) {
+        memcpy(left + *left_len, want + w * rb, (size_t)rb);
+        *left_len += rb;
+        w++;
+      } else {
+        SB_ERROR("queue %d packet %u: output record with row IDs %llx %llx is not expected",
+                 e->queue, e->index, (unsigned long long)get_le(seen + g * rb, 8),
+                 (unsigned long long)(rb > 8 ? get_le(seen + g * rb + 8, 8) : 0));
+        g++;
+        break;
+      }
+    }
+    free(want);
+    free(seen);
+    return left;
+  }
+  for (i = 0; i < len && i < e->out_len; i++)
+    if (e->out_data[i] != seen[i]) {
+      uint64_t rec = e->record_bytes ? i / e->record_bytes : 0;
+      SB_ERROR("queue %d packet %u: output byte %llu (record %llu) expected %02x seen %02x",
+               e->queue, e->index, (unsigned long long)i, (unsigned long long)rec, e->out_data[i],
+               seen[i]);
+      break;
+    }
+  check_sort_invariant(e, seen);
+  free(seen);
+  return NULL;
+}
+
+static void copy_to_model(uint32_t pasid, uint64_t va, uint64_t bytes) {
+  uint8_t block[4096];
+  while (bytes) {
+    uint64_t chunk = 4096 - va % 4096;
+    uint64_t pa;
+    if (chunk > bytes) chunk = bytes;
+    if (opw_translate(pasid, va, &pa)) {
+      opw_image_read(&dut_image, pa, block, chunk);
+      opw_image_write(&opw_model_image, pa, block, chunk);
+    }
+    va += chunk;
+    bytes -= chunk;
+  }
+}
+
+static void check_completion(int job, uint64_t pa, const burst_t *own) {
+  opw_expect_t e;
+  uint8_t record[64];
+  range_t ranges[3];
+  ring_t *ring;
+  size_t w;
+  int r;
+  int64_t signal;
+  int status;
+  uint8_t *left = NULL;
+  uint64_t left_len = 0;
+
+  opw_model_expect(job, &e);
+  sb_completions++;
+  opw_image_read(&dut_image, pa, record, 64);
+  signal = (int64_t)get_le(record, 8);
+  status = (int)get_le(record + 8, 2);
+
+  /* Writes of the job still in flight */
+  job_ranges(&e, ranges);
+  for (w = 0; w < writes.count; w++) {
+    const burst_t *b = &writes.item[w];
+    if (b == own) continue;
+    for (r = 0; r < 3; r++)
+      if (ranges[r].bytes && overlaps(b->addr, 64ull * (b->len + 1), ranges[r].pa, ranges[r].bytes))
+        SB_ERROR("queue %d packet %u: completion record written while a write to %llx awaits B",
+                 e.queue, e.index, (unsigned long long)b->addr);
+  }
+  for (w = 0; w < responses.count; w++) {
+    const burst_t *b = &responses.item[w];
+    for (r = 0; r < 3; r++)
+      if (ranges[r].bytes && overlaps(b->addr, 64ull * (b->len + 1), ranges[r].pa, ranges[r].bytes))
+        SB_ERROR("queue %d packet %u: completion record written while a write to %llx awaits B",
+                 e.queue, e.index, (unsigned long long)b->addr);
+  }
+
+  /* Fetch ownership and single execution */
+  ring = &rings[e.queue];
+  if (e.index < ring->tracked) {
+    if (ring->valid_reads[e.index] != 1)
+      SB_ERROR("queue %d packet %u: slot read with a valid header %d times before completion",
+               e.queue, e.index, ring->valid_reads[e.index]);
+    if (ring->completions[e.index]++)
+      SB_ERROR("queue %d packet %u: completed twice", e.queue, e.index);
+  }
+
+  if (!opw_model_job_resolved(job)) {
+    SB_ERROR("queue %d packet %u: completion record written while the model still waits",
+             e.queue, e.index);
+  } else {
+    uint64_t want[5];
+    const char *names[5] = {"rows_written", "bytes_written", "required_bytes", "continuation_addr",
+                            "bytes 48-63"};
+    int f;
+    want[0] = e.rows;
+    want[1] = e.bytes;
+    want[2] = e.required;
+    want[3] = e.cont_addr;
+    want[4] = 0;
+    if (signal != e.signal || status != e.status)
+      SB_ERROR("queue %d packet %u: signal %lld status %d expected signal %lld status %d", e.queue,
+               e.index, (long long)signal, status, (long long)e.signal, e.status);
+    if ((int)get_le(record + 10, 2) != e.queue || (uint32_t)get_le(record + 12, 4) != e.index)
+      SB_ERROR("queue %d packet %u: record names queue %d packet %u", e.queue, e.index,
+               (int)get_le(record + 10, 2), (uint32_t)get_le(record + 12, 4));
+    for (f = 0; f < 5; f++) {
+      uint64_t got = f < 4 ? get_le(record + 16 + 8 * f, 8) : get_le(record + 48, 8) | get_le(record + 56, 8);
+      if (got != want[f])
+        SB_ERROR("queue %d packet %u: %s %llu (0x%llx) expected %llu (0x%llx)", e.queue, e.index,
+                 names[f], (unsigned long long)got, (unsigned long long)got,
+                 (unsigned long long)want[f], (unsigned long long)want[f]);
+    }
+    if (e.check_data && e.kind < OPW_PKT_BARRIER_AND && status == e.status) {
+      left = compare_region(job, &e, &left_len);
+      if (e.cont_addr) {
+        uint8_t cont[64];
+        uint64_t cont_pa = va_to_pa(e.pasid, e.cont_addr);
+        opw_image_read(&dut_image, cont_pa, cont, 64);
+        if (get_le(cont, 4) != OPW_CONT_MAGIC || (int)get_le(cont + 4, 4) != e.origin_queue ||
+            get_le(cont + 16, 8) != e.emitted_before + e.rows)
+          SB_ERROR("queue %d packet %u: continuation magic %llx queue %d emitted %llu expected "
+                   "queue %d emitted %llu",
+                   e.queue, e.index, (unsigned long long)get_le(cont, 4), (int)get_le(cont + 4, 4),
+                   (unsigned long long)get_le(cont + 16, 8), e.origin_queue,
+                   (unsigned long long)(e.emitted_before + e.rows));
+        if (left) opw_model_set_remainder(job, left, left_len);
+      }
+    }
+  }
+
+  /* Retire in the model, then take over the bytes that the model leaves free */
+  opw_model_commit(job);
+  for (r = 0; r < 3; r++) range_push(&closed, ranges[r].pa, ranges[r].bytes);
+  if (e.scratch_size) range_push(&excluded, ranges[1].pa, ranges[1].bytes);
+  opw_image_write(&opw_model_image, pa, record, 64);
+  if (e.kind < OPW_PKT_BARRIER_AND) {
+    if (!e.check_data) copy_to_model(e.pasid, e.out_base, e.out_limit);
+    if (!e.check_data && e.cont_area) copy_to_model(e.pasid, e.cont_area, 512);
+    if (e.unordered) copy_to_model(e.pasid, e.out_base, e.bytes);
+    if (e.cont_addr) copy_to_model(e.pasid, e.cont_addr, 512);
+  }
+  free(left);
+}
+
+/* A write into a retired job's ranges is an error unless a pending job owns them again */
+static void check_write_pa(uint64_t pa, int len) {
+  uint64_t bytes = 64ull * (uint64_t)(len + 1);
+  size_t i;
+  int j;
+  for (i = 0; i < closed.count; i++) {
+    int owned = 0;
+    if (!overlaps(pa, bytes, closed.item[i].pa, closed.item[i].bytes)) continue;
+    for (j = 0; j < 256 && !owned; j++) {
+      opw_expect_t e;
+      range_t ranges[3];
+      int r;
+      if (!opw_model_expect(j, &e)) continue;
+      job_ranges(&e, ranges);
+      for (r = 0; r < 3; r++)
+        if (ranges[r].bytes && overlaps(pa, bytes, ranges[r].pa, ranges[r].bytes)) owned = 1;
+    }
+    if (!owned)
+      SB_ERROR("write burst at pa %llx after the completion of the job that owns %llx",
+               (unsigned long long)pa, (unsigned long long)closed.item[i].pa);
+    break;
+  }
+}
+
+static int is_completion_address(uint64_t pa) {
+  size_t i;
+  for (i = 0; i < completion_count; i++)
+    if (completion_pa[i] == pa) return 1;
+  return 0;
+}
+
+static void on_write_beat(uint64_t pa, const burst_t *burst) {
+  int job;
+  if (pa % 64) return;
+  job = opw_model_find_job(pa);
+  if (job >= 0)
+    check_completion(job, pa, burst);
+  else if (is_completion_address(pa))
+    SB_ERROR("completion record at pa %llx written with no packet in flight there",
+             (unsigned long long)pa);
+}
+
+int tb_errors(void) { return sb_errors; }
+int tb_completions(void) { return sb_completions; }
+int64_t tb_beats(int write) { return (int64_t)(write ? beats_written : beats_read); }
+
+void tb_exclude(int pasid, int64_t va, int64_t bytes) {
+  range_push(&excluded, va_to_pa((uint32_t)pasid, (uint64_t)va), (uint64_t)bytes);
+}
+
+static int is_excluded(uint64_t pa) {
+  size_t i;
+  for (i = 0; i < excluded.count; i++)
+    if (pa >= excluded.item[i].pa && pa - excluded.item[i].pa < excluded.item[i].bytes) return 1;
+  return 0;
+}
+
+/* End of test: no job left, and memory equal to the model outside free ranges */
+int tb_final(void) {
+  size_t b;
+  int diffs = 0;
+  int pending = opw_model_pending();
+  if (pending) SB_ERROR("%d packets launched by the model never completed", pending);
+  for (b = 0; b < dut_image.buckets; b++) {
+    opw_page_t *page;
+    for (page = dut_image.bucket[b]; page; page = page->next) {
+      opw_page_t *other = opw_image_page(&opw_model_image, page->number, 0);
+      int i;
+      for (i = 0; i < OPW_PAGE_BYTES; i++) {
+        uint8_t want = other ? other->data[i] : 0;
+        uint64_t pa = page->number * OPW_PAGE_BYTES + (uint64_t)i;
+        if (want == page->data[i] || is_excluded(pa)) continue;
+        if (diffs++ < 4)
+          SB_ERROR("memory at pa %llx: expected %02x seen %02x", (unsigned long long)pa, want,
+                   page->data[i]);
+        break;
+      }
+    }
+  }
+  for (b = 0; b < opw_model_image.buckets; b++) {
+    opw_page_t *page;
+    for (page = opw_model_image.bucket[b]; page; page = page->next) {
+      int i;
+      if (opw_image_page(&dut_image, page->number, 0)) continue;
+      for (i = 0; i < OPW_PAGE_BYTES; i++)
+        if (page->data[i] && !is_excluded(page->number * OPW_PAGE_BYTES + (uint64_t)i)) {
+          SB_ERROR("memory page %llx never written by the design",
+                   (unsigned long long)page->number);
+          break;
+        }
+    }
+  }
+  return sb_errors;
+}
+
+/* =============================================================================
+ * AXI4 memory
+ * ============================================================================= */
+
+void tb_axi_reset(void) {
+  reads.count = 0;
+  writes.count = 0;
+  responses.count = 0;
+  read_current = -1;
+  b_current = -1;
+  wfifo_head = 0;
+  wfifo_count = 0;
+}
+
+int tb_ready(void) { return (int)(next_random() % 100) >= stall_percent; }
+
+static int burst_legal(int64_t addr, int len, int size, int burst, const char *channel) {
+  if (size != 6 || burst != 1 || len > 15 || addr % 64 ||
+      ((uint64_t)addr % 4096) + 64ull * (uint64_t)(len + 1) > 4096) {
+    SB_ERROR("%s burst addr %llx len %d size %d burst %d breaks the port rules", channel,
+             (unsigned long long)addr, len, size, burst);
+    return 0;
+  }
+  return 1;
+}
+
+static int beat_error(uint32_t pasid, uint64_t va, uint64_t *pa) {
+  if (!opw_translate(pasid, va, pa)) return 1;
+  return opw_pa_in_error(*pa, 64);
+}
+
+void tb_ar(int id, int64_t addr, int len, int size, int burst, int user, int64_t cycle) {
+  burst_t b;
+  burst_legal(addr, len, size, burst, "AR");
+  memset(&b, 0, sizeof(b));
+  b.id = id;
+  b.pasid = (uint32_t)user;
+  b.addr = (uint64_t)addr;
+  b.len = len;
+  b.ready = (uint64_t)cycle + (uint64_t)read_latency;
+  list_push(&reads, &b);
+}
+
+/* Oldest ready burst of a randomly chosen ID */
+static int pick_burst(burst_list_t *list, uint64_t cycle) {
+  int candidates[64];
+  int count = 0;
+  size_t i;
+  for (i = 0; i < list->count && count < 64; i++) {
+    size_t k;
+    int older = 0;
+    if (list->item[i].ready > cycle) continue;
+    for (k = 0; k < i; k++)
+      if (list->item[k].id == list->item[i].id) older = 1;
+    if (!older) candidates[count++] = (int)i;
+  }
+  if (!count) return -1;
+  return candidates[next_random() % (uint64_t)count];
+}
+
+int tb_r_next(int64_t cycle, int *id, uint32_t *data, int *resp, int *last) {
+  burst_t *b;
+  uint64_t pa;
+  uint8_t bytes[64];
+  int error;
+  size_t q;
+
+  if ((int)(next_random() % 100) < stall_percent) return 0;
+  if (read_current < 0 || interleave) {
+    read_current = pick_burst(&reads, (uint64_t)cycle);
+    if (read_current < 0) return 0;
+  }
+  b = &reads.item[read_current];
+  error = beat_error(b->pasid, b->addr + 64ull * (uint64_t)b->beat, &pa);
+  if (error)
+    memset(bytes, 0, sizeof(bytes));
+  else
+    opw_image_read(&dut_image, pa, bytes, 64);
+  beat_words(bytes, data);
+  *id = b->id;
+  *resp = error ? 2 : 0;
+  *last = b->beat == b->len;
+  beats_read++;
+
+  /* Ownership tracking of ring slots */
+  for (q = 0; q < OPW_NUM_QUEUES && !error; q++) {
+    ring_t *ring = &rings[q];
+    if (ring->slots && pa >= ring->ring_pa && pa - ring->ring_pa < ring->ring_bytes && bytes[0]) {
+      uint32_t index = ring->owner[(pa - ring->ring_pa) / 64];
+      track_index(ring, index);
+      if (ring->valid_reads[index] < 255) ring->valid_reads[index]++;
+    }
+  }
+
+  if (b->beat++ == b->len) {
+    list_remove(&reads, (size_t)read_current);
+    read_current = -1;
+  }
+  return 1;
+}
+
+static void apply_writes(int64_t cycle);
+
+void tb_aw(int id, int64_t addr, int len, int size, int burst, int user, int64_t cycle) {
+  burst_t b;
+  uint64_t pa = 0;
+  burst_legal(addr, len, size, burst, "AW");
+  memset(&b, 0, sizeof(b));
+  b.id = id;
+  b.pasid = (uint32_t)user;
+  b.addr = (uint64_t)addr;
+  b.len = len;
+  if (opw_translate(b.pasid, b.addr, &pa)) check_write_pa(pa, len);
+  list_push(&writes, &b);
+  apply_writes(cycle);
+}
+
+static void apply_writes(int64_t cycle) {
+  while (writes.count && wfifo_count) {
+    burst_t *b = NULL;
+    wbeat_t *w = &wfifo[wfifo_head];
+    uint64_t pa = 0;
+    size_t i;
+    for (i = 0; i < writes.count; i++)
+      if (writes.item[i].beat <= writes.item[i].len) {
+        b = &writes.item[i];
+        break;
+      }
+    if (!b) return;
+    if (beat_error(b->pasid, b->addr + 64ull * (uint64_t)b->beat, &pa)) {
+      b->error = 1;
+    } else {
+      uint8_t bytes[64];
+      uint8_t old[64];
+      int k;
+      beat_bytes(w->data, bytes);
+      opw_image_read(&dut_image, pa, old, 64);
+      for (k = 0; k < 64; k++)
+        if ((w->strb >> k) & 1) old[k] = bytes[k];
+      opw_image_write(&dut_image, pa, old, 64);
+    }
+    beats_written++;
+    if ((b->beat == b->len) != (w->last != 0))
+      SB_ERROR("W beat %d of the burst at %llx has WLAST %d", b->beat, (unsigned long long)b->addr,
+               w->last);
+    wfifo_head = (wfifo_head + 1) % wfifo_capacity;
+    wfifo_count--;
+    if (!b->error) on_write_beat(pa, b);
+    if (b->beat++ == b->len) {
+      burst_t done = *b;
+      done.ready = (uint64_t)cycle + (uint64_t)write_latency;
+      list_push(&responses, &done);
+      list_remove(&writes, (size_t)(b - writes.item));
+    }
+  }
+}
+
+void tb_w(const uint32_t *data, int64_t strb, int last, int64_t cycle) {
+  if (wfifo_count == wfifo_capacity) {
+    size_t capacity = wfifo_capacity ? 2 * wfifo_capacity : 256;
+    wbeat_t *grown = (wbeat_t *)malloc(capacity * sizeof(wbeat_t));
+    size_t i;
+    for (i = 0; i < wfifo_count; i++) grown[i] = wfifo[(wfifo_head + i) % wfifo_capacity];
+    free(wfifo);
+    wfifo = grown;
+    wfifo_capacity = capacity;
+    wfifo_head = 0;
+  }
+  {
+    wbeat_t *w = &wfifo[(wfifo_head + wfifo_count) % wfifo_capacity];
+    memcpy(w->data, data, sizeof(w->data));
+    w->strb = (uint64_t)strb;
+    w->last = last;
+    wfifo_count++;
+  }
+  apply_writes(cycle);
+}
+
+void tb_w_flush(int64_t cycle) { apply_writes(cycle); }
+
+/* The presented response stays on the list until its handshake */
+int tb_b_next(int64_t cycle, int *id, int *resp) {
+  if ((int)(next_random() % 100) < stall_percent) return 0;
+  b_current = pick_burst(&responses, (uint64_t)cycle);
+  if (b_current < 0) return 0;
+  *id = responses.item[b_current].id;
+  *resp = responses.item[b_current].error ? 2 : 0;
+  return 1;
+}
+
+void tb_b_accept(void) {
+  if (b_current >= 0) list_remove(&responses, (size_t)b_current);
+  b_current = -1;
+}
+
+int tb_outstanding(void) { return (int)(reads.count + writes.count + responses.count); }
