@@ -68,7 +68,7 @@ module opw_rr_arb #(
 
   always_comb begin
     req_ready_o         = '0;
-    req_ready_o[winner] = out_ready_i;
+    req_ready_o[winner] = out_ready_i && req_valid_i[winner];
   end
 
   // ===========================================================================
