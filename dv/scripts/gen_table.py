@@ -1,0 +1,233 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_table.py : Test tables from fixed seeds, with a sort cross-check
+# =============================================================================
+
+import argparse
+import ctypes
+import json
+import pathlib
+import sys
+
+import numpy as np
+
+KINDS = {"uint": 0, "sint": 1, "float32": 2, "float64": 3, "string": 4}
+
+
+# =============================================================================
+# Value generation
+# =============================================================================
+
+def zipf_ranks(rng, rows, domain, exponent=1.0):
+    weights = 1.0 / np.arange(1, domain + 1, dtype=np.float64) ** exponent
+    weights /= weights.sum()
+    return rng.choice(domain, size=rows, p=weights)
+
+
+def column_values(rng, rows, spec):
+    kind = spec["kind"]
+    width = spec["width"]
+    dist = spec.get("dist", "uniform")
+    if kind == "string":
+        if dist == "equal":
+            data = np.full((rows, width), ord("k"), dtype=np.uint8)
+        else:
+            alphabet = np.frombuffer(b"abcdefgh", dtype=np.uint8)
+            data = alphabet[rng.integers(0, 8, size=(rows, width))]
+            # short common prefixes make the tie-break path work
+            data[:, : width // 2] = ord("a")
+        return data.reshape(rows, width)
+
+    if kind in ("float32", "float64"):
+        ftype = np.float32 if kind == "float32" else np.float64
+        values = rng.normal(0.0, 100.0, size=rows).astype(ftype)
+        if dist == "special":
+            specials = np.array([0.0, -0.0, np.inf, -np.inf, np.nan, -np.nan, 1.0, -1.0],
+                                dtype=ftype)
+            pick = rng.integers(0, len(specials), size=rows)
+            mask = rng.random(rows) < 0.5
+            values[mask] = specials[pick[mask]]
+            # a NaN with another payload must still land on the canonical NaN
+            utype = np.uint32 if kind == "float32" else np.uint64
+            raw = values.view(utype)
+            odd = np.isnan(values) & (rng.random(rows) < 0.5)
+            raw[odd] |= utype(1)
+        return values.view(np.uint8).reshape(rows, width)
+
+    bits = 8 * width
+    utype = {1: np.uint8, 2: np.uint16, 4: np.uint32, 8: np.uint64}[width]
+    if dist == "equal":
+        raw = np.full(rows, 0x5A, dtype=np.uint64)
+    elif dist == "sorted":
+        raw = np.arange(rows, dtype=np.uint64)
+    elif dist == "zipf":
+        raw = zipf_ranks(rng, rows, spec.get("domain", 1 << 16)).astype(np.uint64)
+    elif dist == "small":
+        raw = rng.integers(0, spec.get("domain", 16), size=rows, dtype=np.uint64)
+    else:
+        raw = rng.integers(0, 1 << 63, size=rows, dtype=np.uint64) * np.uint64(2)
+        raw ^= rng.integers(0, 2, size=rows, dtype=np.uint64)
+    raw = raw & np.uint64((1 << bits) - 1) if bits < 64 else raw
+    return raw.astype(utype).view(np.uint8).reshape(rows, width)
+
+
+# =============================================================================
+# Independent key normalization
+# =============================================================================
+
+def normalize(values, nulls, kind, width, descending, nulls_last, nullable):
+    rows = values.shape[0]
+    if kind == "string":
+        body = values.copy()
+    else:
+        big = values[:, ::-1].copy()
+        if kind == "sint":
+            big[:, 0] ^= 0x80
+        elif kind in ("float32", "float64"):
+            utype = ">u4" if kind == "float32" else ">u8"
+            word = big.copy().view(utype).reshape(rows)
+            exp_mask = 0x7F800000 if kind == "float32" else 0x7FF0000000000000
+            man_mask = 0x007FFFFF if kind == "float32" else 0x000FFFFFFFFFFFFF
+            sign = 0x80000000 if kind == "float32" else 0x8000000000000000
+            qnan = 0x7FC00000 if kind == "float32" else 0x7FF8000000000000
+            ones = (1 << (8 * width)) - 1
+            out = []
+            for w in word.tolist():
+                if (w & exp_mask) == exp_mask and (w & man_mask):
+                    w = qnan
+                if w == sign:
+                    w = 0
+                w = (~w & ones) if (w & sign) else (w ^ sign)
+                out.append(w)
+            big = np.array(out, dtype=np.uint64).astype(utype).view(np.uint8).reshape(rows, width)
+        body = big
+    if descending:
+        body = body ^ np.uint8(0xFF)
+    body = np.where(nulls[:, None], np.uint8(0), body).astype(np.uint8)
+    if not nullable:
+        return body
+    flag = np.where(nulls, 1 if nulls_last else 0, 0 if nulls_last else 1).astype(np.uint8)
+    return np.concatenate([flag[:, None], body], axis=1)
+
+
+def stable_order(keys):
+    # least significant 8-byte word first, each pass a stable argsort
+    rows, length = keys.shape
+    padded = np.zeros((rows, (length + 7) // 8 * 8), dtype=np.uint8)
+    padded[:, :length] = keys
+    words = padded.view(">u8")
+    order = np.arange(rows)
+    for w in range(words.shape[1] - 1, -1, -1):
+        order = order[np.argsort(words[order, w], kind="stable")]
+    return order
+
+
+# =============================================================================
+# Cross-check against the C model
+# =============================================================================
+
+class KeyDef(ctypes.Structure):
+    _fields_ = [(name, ctypes.c_uint8) for name in
+                ("column", "kind", "width", "descending", "nulls_last", "nullable")]
+
+
+def cross_check(library, name, keys, columns, key_specs, rng):
+    model = ctypes.CDLL(str(library))
+    rows, key_bytes = keys.shape
+    order = stable_order(keys)
+    model_order = np.zeros(max(rows, 1), dtype=np.uint64)
+    flat = np.ascontiguousarray(keys)
+    model.opw_sort_order(flat.ctypes.data_as(ctypes.c_void_p), ctypes.c_uint64(rows),
+                         ctypes.c_int(key_bytes), model_order.ctypes.data_as(ctypes.c_void_p))
+    if rows and not np.array_equal(order, model_order[:rows].astype(np.int64)):
+        first = int(np.argmax(order != model_order[:rows].astype(np.int64)))
+        print(f"{name}: model sort order differs from NumPy at output row {first}")
+        return False
+
+    sample = rng.choice(rows, size=min(rows, 500), replace=False) if rows else []
+    for row in sample:
+        encoded = bytearray()
+        for spec in key_specs:
+            values, nulls, column = columns[spec["column"]]
+            key = KeyDef(spec["column"], KINDS[column["kind"]], column["width"],
+                         int(spec.get("descending", False)), int(spec.get("nulls_last", False)),
+                         int(column.get("nulls", 0.0) > 0))
+            out = (ctypes.c_uint8 * 80)()
+            raw = (ctypes.c_uint8 * 64)(*values[row].tolist())
+            length = model.opw_encode_key(ctypes.byref(key), raw, int(nulls[row]), out)
+            encoded += bytes(out[:length])
+        if bytes(encoded) != keys[row].tobytes():
+            print(f"{name}: model key of row {row} is {bytes(encoded).hex()}, "
+                  f"NumPy gives {keys[row].tobytes().hex()}")
+            return False
+    return True
+
+
+# =============================================================================
+# Case files
+# =============================================================================
+
+def generate(case_path, out_root, library):
+    spec = json.loads(case_path.read_text())
+    name = case_path.stem
+    rng = np.random.default_rng(spec["seed"])
+    rows = spec["rows"]
+    folder = out_root / name
+    folder.mkdir(parents=True, exist_ok=True)
+
+    columns = []
+    lines = [f"rows {rows}"]
+    for index, column in enumerate(spec["columns"]):
+        values = column_values(rng, rows, column)
+        null_rate = column.get("nulls", 0.0)
+        nulls = rng.random(rows) < null_rate if null_rate > 0 else np.zeros(rows, dtype=bool)
+        values.tofile(folder / f"column{index}.bin")
+        if null_rate > 0:
+            np.packbits(nulls, bitorder="little").tofile(folder / f"nulls{index}.bin")
+        columns.append((values, nulls, column))
+        lines.append(f"column {index} {KINDS[column['kind']]} {column['width']} "
+                     f"{column['width']} {int(null_rate > 0)}")
+
+    key_parts = []
+    for key in spec.get("keys", []):
+        values, nulls, column = columns[key["column"]]
+        lines.append(f"key {key['column']} {KINDS[column['kind']]} {column['width']} "
+                     f"{int(key.get('descending', False))} {int(key.get('nulls_last', False))}")
+        key_parts.append(normalize(values, nulls, column["kind"], column["width"],
+                                   key.get("descending", False), key.get("nulls_last", False),
+                                   null_rate_of(column) > 0))
+    (folder / "table.txt").write_text("\n".join(lines) + "\n")
+
+    if key_parts and library:
+        keys = np.concatenate(key_parts, axis=1)
+        if not cross_check(library, name, keys, columns, spec["keys"], rng):
+            return False
+    return True
+
+
+def null_rate_of(column):
+    return column.get("nulls", 0.0)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--cases", default="dv/tests/cases")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--model", help="shared library of the C model")
+    parser.add_argument("--group", default="test")
+    arguments = parser.parse_args()
+
+    out_root = pathlib.Path(arguments.out)
+    ok = True
+    for case_path in sorted(pathlib.Path(arguments.cases).glob("*.json")):
+        group = json.loads(case_path.read_text()).get("group", "test")
+        if group != arguments.group:
+            continue
+        passed = generate(case_path, out_root, arguments.model)
+        print(f"{case_path.stem:32s} {'ok' if passed else 'MISMATCH'}")
+        ok &= passed
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,89 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_tests.sh : Run listed tests and unit testbenches, then summarize
+# =============================================================================
+
+set -uo pipefail
+
+sim=$1
+list=$2
+known=$3
+log_dir=$4
+shift 4
+unit_dirs=("$@")
+
+mkdir -p "$log_dir"
+passed=0
+failed=0
+known_failed=0
+
+is_known() {
+  grep -qE "^$1[[:space:]]" "$known" 2>/dev/null
+}
+
+report() {
+  local name=$1 status=$2 detail=$3
+  if [ "$status" = PASS ]; then
+    passed=$((passed + 1))
+  elif is_known "$name"; then
+    known_failed=$((known_failed + 1))
+    status="KNOWN"
+  else
+    failed=$((failed + 1))
+  fi
+  printf '%-44s %-5s %s\n' "$name" "$status" "$detail"
+}
+
+# Top-level tests
+while read -r name seconds plusargs; do
+  [ -z "$name" ] && continue
+  case "$name" in \#*) continue ;; esac
+  log="$log_dir/$name.log"
+  if [ ! -x "$sim" ]; then
+    report "$name" FAIL "simulator not built"
+    continue
+  fi
+  start=$(date +%s)
+  # shellcheck disable=SC2086
+  timeout "${seconds:-300}" "$sim" +test="$name" +verilator+rand+reset+2 +verilator+seed+7 \
+    $plusargs </dev/null >"$log" 2>&1
+  rc=$?
+  elapsed=$(( $(date +%s) - start ))
+  figure=$(grep -E '^(DISPATCH|PERF|first access)' "$log" | head -3 | tr '\n' ' ')
+  if [ $rc -eq 124 ]; then
+    report "$name" FAIL "time-out after ${seconds}s"
+  elif grep -q "^RESULT $name PASS" "$log" && [ $rc -eq 0 ]; then
+    report "$name" PASS "${elapsed}s $figure"
+  else
+    reason=$(grep -m1 -E 'FAIL|ERROR|Error|Assertion' "$log" | cut -c1-110)
+    report "$name" FAIL "${reason:-exit code $rc}"
+  fi
+done <"$list"
+
+# Unit testbenches, each through its own Makefile or run script
+for dir in "${unit_dirs[@]}"; do
+  name="unit_$(basename "$dir")"
+  log="$log_dir/$name.log"
+  if [ -x "$dir/run" ]; then
+    "$dir/run" </dev/null >"$log" 2>&1
+  elif [ -f "$dir/Makefile" ]; then
+    if grep -qE '^test:' "$dir/Makefile"; then
+      make -C "$dir" test >"$log" 2>&1
+    else
+      make -C "$dir" >"$log" 2>&1
+    fi
+  else
+    echo "no Makefile or run script" >"$log"
+    false
+  fi
+  rc=$?
+  summary=$(grep -E '[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
+  if [ $rc -eq 0 ]; then
+    report "$name" PASS "$summary"
+  else
+    report "$name" FAIL "${summary:-exit code $rc, see $log}"
+  fi
+done
+
+echo "$passed passed, $failed failed ($known_failed known issues)"
+[ $failed -eq 0 ]
