@@ -1,0 +1,30 @@
+# =============================================================================
+# Makefile : Build and run the scratchpad unit testbench
+# =============================================================================
+
+ROOT  ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD ?= $(ROOT)/build/unit/spm
+SEED  ?= 1
+
+SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/opw_lib.f)) \
+           $(ROOT)/rtl/spm/opw_spm_bank.sv \
+           $(ROOT)/rtl/spm/opw_spm_xbar.sv \
+           $(ROOT)/rtl/spm/opw_spm.sv \
+           $(ROOT)/dv/unit/spm/tb_opw_spm.sv
+
+# Hierarchical writes into the RAM model are how faults are injected
+VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-MULTIDRIVEN -Wno-WIDTHTRUNC \
+          -Wno-WIDTHEXPAND --x-assign unique --x-initial unique --top-module tb_opw_spm
+
+.PHONY: test build clean
+
+test: build
+	$(BUILD)/Vtb_opw_spm +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+build: $(BUILD)/Vtb_opw_spm
+
+$(BUILD)/Vtb_opw_spm: $(SOURCES)
+	verilator $(VFLAGS) --Mdir $(BUILD) -o Vtb_opw_spm $(SOURCES)
+
+clean:
+	rm -rf $(BUILD)
