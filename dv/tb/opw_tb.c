@@ -17,6 +17,7 @@ typedef struct {
   int      id;
   uint32_t pasid;
   uint64_t addr;
+  uint64_t pa;
   int      len;
   int      beat;
   uint64_t ready;
@@ -535,14 +536,14 @@ static void check_completion(int job, uint64_t pa, const burst_t *own) {
     const burst_t *b = &writes.item[w];
     if (b == own) continue;
     for (r = 0; r < 3; r++)
-      if (ranges[r].bytes && overlaps(b->addr, 64ull * (b->len + 1), ranges[r].pa, ranges[r].bytes))
+      if (ranges[r].bytes && overlaps(b->pa, 64ull * (b->len + 1), ranges[r].pa, ranges[r].bytes))
         SB_ERROR("queue %d packet %u: completion record written while a write to %llx awaits B",
                  e.queue, e.index, (unsigned long long)b->addr);
   }
   for (w = 0; w < responses.count; w++) {
     const burst_t *b = &responses.item[w];
     for (r = 0; r < 3; r++)
-      if (ranges[r].bytes && overlaps(b->addr, 64ull * (b->len + 1), ranges[r].pa, ranges[r].bytes))
+      if (ranges[r].bytes && overlaps(b->pa, 64ull * (b->len + 1), ranges[r].pa, ranges[r].bytes))
         SB_ERROR("queue %d packet %u: completion record written while a write to %llx awaits B",
                  e.queue, e.index, (unsigned long long)b->addr);
   }
@@ -607,8 +608,11 @@ static void check_completion(int job, uint64_t pa, const burst_t *own) {
   if (e.scratch_size) range_push(&excluded, ranges[1].pa, ranges[1].bytes);
   opw_image_write(&opw_model_image, pa, record, 64);
   if (e.kind < OPW_PKT_BARRIER_AND) {
-    if (!e.check_data) copy_to_model(e.pasid, e.out_base, e.out_limit);
-    if (!e.check_data && e.cont_area) copy_to_model(e.pasid, e.cont_area, 512);
+    /* An ended job leaves its regions undefined, a refused one writes nothing */
+    int ended = e.status == OPW_ST_MEMORY_ERROR || e.status == OPW_ST_ECC_ERROR ||
+                e.status == OPW_ST_ABORTED || e.status == OPW_ST_QUEUE_ERROR;
+    if (ended) copy_to_model(e.pasid, e.out_base, e.out_limit);
+    if (ended && e.cont_area) copy_to_model(e.pasid, e.cont_area, 512);
     if (e.unordered) copy_to_model(e.pasid, e.out_base, e.bytes);
     if (e.cont_addr) copy_to_model(e.pasid, e.cont_addr, 512);
   }
@@ -822,7 +826,11 @@ void tb_aw(int id, int64_t addr, int len, int size, int burst, int user, int64_t
   b.pasid = (uint32_t)user;
   b.addr = (uint64_t)addr;
   b.len = len;
-  if (opw_translate(b.pasid, b.addr, &pa)) check_write_pa(pa, len);
+  b.pa = ~0ull;
+  if (opw_translate(b.pasid, b.addr, &pa)) {
+    b.pa = pa;
+    check_write_pa(pa, len);
+  }
   list_push(&writes, &b);
   apply_writes(cycle);
 }
