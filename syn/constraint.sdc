@@ -1,0 +1,60 @@
+# =============================================================================
+# constraint.sdc : Clock, port delays and exceptions for every unit
+# =============================================================================
+
+# Times in ps and loads in fF, as in the ASAP7 libraries.
+
+# =============================================================================
+# Clock
+# =============================================================================
+
+# The flow reads the period from the first create_clock line, so it stays a literal
+create_clock -name core_clock -period 1876 [get_ports clk_i]
+set clock_period [get_property [get_clocks core_clock] period]
+
+# Ports are timed against a virtual clock that arrives 100 ps late, standing for
+# the clock tree of the neighbouring unit. Against the ideal port clock every
+# input into a flop or macro would fail hold by the whole tree delay.
+create_clock -name io_clock -period $clock_period
+set_clock_latency 100 [get_clocks io_clock]
+
+set_clock_uncertainty -setup 50 [get_clocks {core_clock io_clock}]
+set_clock_uncertainty -hold  10 [get_clocks {core_clock io_clock}]
+
+# =============================================================================
+# Port delays
+# =============================================================================
+
+# Every unit port faces a flop in the neighbouring unit, which gets the other
+# 80 percent of the cycle
+set input_delay_max   [expr {0.20 * $clock_period}]
+set input_delay_min   40
+set output_delay_max  [expr {0.20 * $clock_period}]
+set output_delay_min  0
+
+set data_inputs  [all_inputs -no_clocks]
+set data_outputs [all_outputs]
+
+set_input_delay  -max $input_delay_max  -clock io_clock $data_inputs
+set_input_delay  -min $input_delay_min  -clock io_clock $data_inputs
+set_output_delay -max $output_delay_max -clock io_clock $data_outputs
+set_output_delay -min $output_delay_min -clock io_clock $data_outputs
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4 $data_outputs
+
+# =============================================================================
+# Exceptions
+# =============================================================================
+
+# At opw_top the reset port only reaches the two flops of opw_rst_sync, whose
+# second stage absorbs a release that misses recovery. Inside a unit rst_ni
+# comes from that synchronizer and is timed like any other input.
+if {[current_design] eq "opw_top"} {
+  set_false_path -from [get_ports rst_ni]
+}
+
+# The reset tree is not buffered until placement, so before then recovery and
+# removal are left out and the reset is timed on data pins only. The clock tree
+# step removes this exception again (reset_timing.tcl).
+set_false_path -to [all_registers -async_pins]

@@ -1,0 +1,54 @@
+# =============================================================================
+# syn.mk : Synthesis and layout targets on OpenROAD-flow-scripts
+# =============================================================================
+
+OPW_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+BUILD_DIR ?= $(OPW_ROOT)/build/syn
+UNIT      ?=
+
+ifeq ($(strip $(FLOW_HOME)),)
+$(error FLOW_HOME must point to the flow folder of OpenROAD-flow-scripts)
+endif
+
+# One ORFS work folder per unit and configuration
+orfs = $(MAKE) --no-print-directory -C $(FLOW_HOME)         \
+         DESIGN_CONFIG=$(OPW_ROOT)/syn/config.mk           \
+         OPW_ROOT=$(OPW_ROOT) DESIGN_NAME=$(1) OPW_CFG=$(2) \
+         WORK_HOME=$(BUILD_DIR)/$(1)_$(2)
+
+report = $(call orfs,$(1),$(2)) run                            \
+           RUN_SCRIPT=$(OPW_ROOT)/syn/report.tcl             \
+           RUN_LOG_NAME_STEM=opw_report_$(3)                 \
+           OPW_STAGE=$(3)                                     \
+           OPW_REPORT_FILE=$(BUILD_DIR)/$(1)_$(2)/$(3)_summary.txt
+
+.PHONY: synth synth-unit pnr clean-unit check-unit
+
+# =============================================================================
+# Synthesis
+# =============================================================================
+
+synth:
+	$(call orfs,opw_top,default) synth
+	$(call report,opw_top,default,synth)
+	cat $(BUILD_DIR)/opw_top_default/synth_summary.txt
+
+synth-unit: check-unit
+	$(call orfs,$(UNIT),layout) synth
+	$(call report,$(UNIT),layout,synth)
+	cat $(BUILD_DIR)/$(UNIT)_layout/synth_summary.txt
+
+# =============================================================================
+# Layout
+# =============================================================================
+
+pnr: check-unit
+	$(call orfs,$(UNIT),layout) finish
+	$(call report,$(UNIT),layout,final)
+	cat $(BUILD_DIR)/$(UNIT)_layout/final_summary.txt
+
+clean-unit: check-unit
+	rm -rf $(BUILD_DIR)/$(UNIT)_layout
+
+check-unit:
+	@test -n "$(UNIT)" || { echo "UNIT=<module> is required"; exit 1; }
