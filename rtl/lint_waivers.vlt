@@ -12,3 +12,11 @@ lint_off -rule UNUSEDPARAM -file "*rtl/lib/opw_secded_pkg.sv"
 // Assertions sample rst_ni in their disable iff clause, which Verilator takes
 // for a synchronous use of the asynchronous reset
 lint_off -rule SYNCASYNCNET
+
+// Registers are written whole, so WSTRB and address bits [1:0] are ignored
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/opw_csr.sv" -match "*s_axil_wstrb*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/opw_csr.sv" -match "*'addr'[1:0]*"
+
+// Doorbells are counted at the opw_csr handshake, which sees every doorbell
+// write, so the doorbell bit of the opw_cmdq event pulses is not used
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/opw_csr.sv" -match "*'perf_i'[0]*"
