@@ -1,0 +1,79 @@
+# =============================================================================
+# Makefile : Lint, elaboration and test entry points
+# =============================================================================
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+BUILD     := build
+
+RTL_LIST  := rtl/opw.f
+LIB_LIST  := rtl/opw_lib.f
+WAIVERS   := rtl/lint_waivers.vlt
+VLINT     := $(VERILATOR) --lint-only -Wall $(WAIVERS)
+
+# One unit folder with the package and the library, packages first
+UNIT      ?=
+TOP       ?= opw_$(UNIT)
+UNIT_SV    = $(filter-out $(shell cat $(LIB_LIST)), \
+               $(sort $(wildcard rtl/$(UNIT)/*_pkg.sv)) \
+               $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(UNIT)/*.sv))))
+
+.PHONY: lint lint-default lint-layout lint-unit elab test model mutants synth pnr
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+lint: lint-default lint-layout
+
+lint-default:
+	$(VLINT) -f $(RTL_LIST) --top-module opw_top
+	$(SLANG) -q -f $(RTL_LIST) --top opw_top
+
+# Layout configuration: OPW_LAYOUT selects OpwLayoutCfg as the opw_top default
+lint-layout:
+	$(VLINT) -DOPW_LAYOUT -f $(RTL_LIST) --top-module opw_top
+	$(SLANG) -q -DOPW_LAYOUT -f $(RTL_LIST) --top opw_top
+
+lint-unit:
+	@test -n "$(UNIT)" || { echo "usage: make lint-unit UNIT=<rtl folder> [TOP=<module>]"; exit 1; }
+	@test -n "$(wildcard rtl/$(UNIT)/*.sv)" || { echo "no sources in rtl/$(UNIT)"; exit 1; }
+	$(VLINT) -f $(LIB_LIST) $(UNIT_SV) --top-module $(TOP)
+	$(SLANG) -q -f $(LIB_LIST) $(UNIT_SV) --top $(TOP)
+
+# =============================================================================
+# Elaboration
+# =============================================================================
+
+# Fails on a latch left after proc, a combinational loop, or an undriven or
+# multiply driven net. Loops are searched after flattening so that paths
+# through several modules are seen.
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p ' \
+	  read_slang -f $(RTL_LIST) --top opw_top; \
+	  hierarchy -check -top opw_top; \
+	  proc; \
+	  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; \
+	  flatten; \
+	  opt_clean; \
+	  check -assert; \
+	  scc -select; \
+	  select -assert-none %'
+
+# =============================================================================
+# Other flows
+# =============================================================================
+
+test:
+	$(MAKE) -f dv/test.mk
+
+model:
+	$(MAKE) -f model/model.mk
+
+mutants:
+	dv/mutants/run
+
+synth pnr:
+	$(MAKE) -f syn/syn.mk $@
