@@ -1,0 +1,30 @@
+# =============================================================================
+# Makefile : Build and run the run generator unit testbench
+# =============================================================================
+
+ROOT  ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD ?= $(ROOT)/build/unit/bsort
+SEED  ?= 1
+
+SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/opw_lib.f)) \
+           $(ROOT)/rtl/bsort/opw_bsort_pkg.sv \
+           $(ROOT)/rtl/bsort/opw_bsort_net.sv \
+           $(ROOT)/rtl/bsort/opw_bsort_out.sv \
+           $(ROOT)/rtl/bsort/opw_bsort.sv \
+           $(ROOT)/dv/unit/bsort/tb_opw_bsort.sv
+
+VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-MULTIDRIVEN -Wno-WIDTHTRUNC \
+          -Wno-WIDTHEXPAND --x-assign unique --x-initial unique --top-module tb_opw_bsort
+
+.PHONY: test build clean
+
+test: build
+	$(BUILD)/Vtb_opw_bsort +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+build: $(BUILD)/Vtb_opw_bsort
+
+$(BUILD)/Vtb_opw_bsort: $(SOURCES)
+	verilator $(VFLAGS) --Mdir $(BUILD) -o Vtb_opw_bsort $(SOURCES)
+
+clean:
+	rm -rf $(BUILD)
