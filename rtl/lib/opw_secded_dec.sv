@@ -16,6 +16,7 @@ module opw_secded_dec
   logic [SecdedCheckWidth-1:0] syndrome;
   logic [ SecdedDataWidth-1:0] flip;
   logic                        odd_weight;
+  logic                        check_error;
 
   assign data  = code_i[SecdedDataWidth-1:0];
   assign check = code_i[SecdedCodeWidth-1:SecdedDataWidth];
@@ -35,12 +36,13 @@ module opw_secded_dec
     end
   end
 
-  // Every column has odd weight, so a single error gives an odd syndrome.
-  // An odd syndrome that matches no column (weight 5 or 7, or one of the
-  // unused weight-three values) comes from three or more errors.
+  // Every column has odd weight, so a single error gives an odd syndrome, of
+  // weight one for a check bit. An odd syndrome that matches no column
+  // (weight 5 or 7, or an unused weight-three value) means three or more errors.
   assign odd_weight      = ^syndrome;
+  assign check_error     = (syndrome & (syndrome - SecdedCheckWidth'(1))) == '0;
   assign data_o          = data ^ flip;
-  assign corrected_o     = odd_weight && (flip != '0 || $onehot(syndrome));
+  assign corrected_o     = odd_weight && (flip != '0 || check_error);
   assign uncorrectable_o = (syndrome != '0) && !corrected_o;
 
 endmodule
