@@ -13,16 +13,18 @@ CASES     := $(BUILD)/cases
 MODEL_LIB := $(BUILD)/libopw_model.so
 
 RTL_LIST  := rtl/opw.f
-TB_FILES  := dv/tb/opw_tb_pkg.sv dv/tb/opw_tb_mem.sv dv/tb/opw_tb_top.sv
+TB_FILES  := dv/tb/opw_tb_pkg.sv dv/tb/opw_tb_if.sv dv/tb/opw_tb_env.sv dv/tb/opw_tb_mem.sv \
+             dv/tb/opw_tb_top.sv
 C_FILES   := dv/model/opw_model.c dv/tb/opw_tb.c
 C_HEADERS := dv/model/opw_model.h dv/tb/opw_tb.h
 UNIT_DIRS := $(sort $(wildcard dv/unit/*))
 
 # Random initial state at run time needs X values to be randomized at build time
 VFLAGS := --binary --timing --assert -j 2 --top-module opw_tb_top \
-          --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+          --x-assign unique --x-initial unique --timescale 1ns/100ps \
+          -Wno-fatal -Wno-lint -Wno-style \
           +incdir+dv/tests -Mdir $(OBJ) -o Vopw_tb_top \
-          -CFLAGS "-O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb"
+          -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb"
 
 # =============================================================================
 # Targets

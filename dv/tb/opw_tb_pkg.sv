@@ -272,4 +272,14 @@ package opw_tb_pkg;
     int probe_column;
   } key_t;
 
+  // Regions of one command packet
+  typedef struct {
+    longint descriptor;
+    longint output_base;
+    longint output_size;
+    longint scratch;
+    longint continuation;
+    longint completion;
+  } job_t;
+
 endpackage

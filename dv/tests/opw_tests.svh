@@ -1,706 +1,706 @@
-// =============================================================================
-// opw_tests.svh : Top-level tests, selected by +test=<name>
-// =============================================================================
+  // =============================================================================
+  // opw_tests.svh : Top-level tests, selected by +test=<name>
+  // =============================================================================
 
-// =============================================================================
-// Shared steps
-// =============================================================================
+  // =============================================================================
+  // Shared steps
+  // =============================================================================
 
-int queues_used = 0;
+  int queues_used = 0;
 
-// Queues get PASIDs 1, 2 and so on, or all share PASID 1
-task automatic setup_queues(input int count, input int size_log2, input bit shared = 0);
-  block_enable();
-  for (int q = 0; q < count; q++) queue_setup(q, size_log2, shared ? 1 : q + 1);
-  queues_used = count > queues_used ? count : queues_used;
-endtask
+  // Queues get PASIDs 1, 2 and so on, or all share PASID 1
+  task setup_queues(input int count, input int size_log2, input bit shared = 0);
+    block_enable();
+    for (int q = 0; q < count; q++) queue_setup(q, size_log2, shared ? 1 : q + 1);
+    queues_used = count > queues_used ? count : queues_used;
+  endtask
 
-task automatic expect_value(input int pasid, input longint va, input longint expected);
-  longint value;
-  wait_signal(pasid, va, value);
-  expect_equal($sformatf("signal at 0x%0h", va), value, expected);
-endtask
+  task expect_value(input int pasid, input longint va, input longint expected);
+    longint value;
+    wait_signal(pasid, va, value);
+    expect_equal($sformatf("signal at 0x%0h", va), value, expected);
+  endtask
 
-task automatic write_bytes(input int pasid, input longint va, input byte data[]);
-  foreach (data[i]) tb_host_write(pasid, va + i, data[i], 1);
-endtask
+  task write_bytes(input int pasid, input longint va, input byte data[]);
+    foreach (data[i]) tb_host_write(pasid, va + i, data[i], 1);
+  endtask
 
-// Sort of a generated case on queue q, output region of out_records records
-task automatic sort_case(input string name, input int q, input longint out_records,
-                         input bit barrier, output job_t job, output int index);
-  table_t table_value;
-  key_t   keys                  [4];
-  int     num_keys;
-  int     pasid = ring_pasid[q];
-  load_table(name, pasid, table_value, keys, num_keys);
-  if (out_records < 0) out_records = table_value.rows;
-  prepare_sort(pasid, table_value, keys, num_keys, out_records * (key_bytes(
-               table_value, keys, num_keys) + 8), job);
-  submit(q, job_packet(PktSort, barrier, job), 1, index);
-endtask
+  // Sort of a generated case on queue q, output region of out_records records
+  task sort_case(input string name, input int q, input longint out_records,
+                           input bit barrier, output job_t job, output int index);
+    table_t table_value;
+    key_t   keys                  [4];
+    int     num_keys;
+    int     pasid = ring_pasid[q];
+    load_table(name, pasid, table_value, keys, num_keys);
+    if (out_records < 0) out_records = table_value.rows;
+    prepare_sort(pasid, table_value, keys, num_keys, out_records * (key_bytes(
+                 table_value, keys, num_keys) + 8), job);
+    submit(q, job_packet(PktSort, barrier, job), 1, index);
+  endtask
 
-task automatic expect_signal(input int q, input job_t job, input longint expected);
-  longint value;
-  wait_signal(ring_pasid[q], job.completion, value);
-  expect_equal($sformatf("signal of the job at 0x%0h", job.completion), value, expected);
-endtask
+  task expect_signal(input int q, input job_t job, input longint expected);
+    longint value;
+    wait_signal(ring_pasid[q], job.completion, value);
+    expect_equal($sformatf("signal of the job at 0x%0h", job.completion), value, expected);
+  endtask
 
-task automatic resume_job(input int q, input int origin, input job_t suspended,
-                          input longint out_bytes, output job_t job, output int index);
-  int pasid = ring_pasid[q];
-  job = suspended;
-  job.output_size = out_bytes;
-  job.output_base = tb_alloc(pasid, out_bytes + 64);
-  tb_host_fill(pasid, job.output_base, out_bytes, 8'h5A);
-  new_completion(pasid, job.completion);
-  if (pasid != ring_pasid[origin]) fail("a RESUME must run with the PASID of the suspended job");
-  submit(q, job_packet(PktResume, 0, job), 1, index);
-endtask
+  task resume_job(input int q, input int origin, input job_t suspended,
+                            input longint out_bytes, output job_t job, output int index);
+    int pasid = ring_pasid[q];
+    job = suspended;
+    job.output_size = out_bytes;
+    job.output_base = tb_alloc(pasid, out_bytes + 64);
+    tb_host_fill(pasid, job.output_base, out_bytes, 8'h5A);
+    new_completion(pasid, job.completion);
+    if (pasid != ring_pasid[origin]) fail("a RESUME must run with the PASID of the suspended job");
+    submit(q, job_packet(PktResume, 0, job), 1, index);
+  endtask
 
-// Queue registers against the model once everything has drained
-task automatic check_queue_registers();
-  logic [31:0] value;
-  for (int q = 0; q < queues_used; q++) begin
-    reg_read(queue_reg(q, QwStatus), value);
-    expect_equal($sformatf("queue %0d state", q), value[1:0], tb_model_queue(q, 0));
-    expect_equal($sformatf("queue %0d error code", q), value[31:16], tb_model_queue(q, 1));
-    expect_equal($sformatf("queue %0d jobs in flight", q), value[15:8], 0);
-    reg_read(queue_reg(q, QwWrIndex), value);
-    expect_equal($sformatf("queue %0d WR_INDEX", q), value, tb_model_queue(q, 2));
-    reg_read(queue_reg(q, QwRdIndex), value);
-    expect_equal($sformatf("queue %0d RD_INDEX", q), value, tb_model_queue(q, 3));
-    reg_read(queue_reg(q, QwHeld), value);
-    expect_equal($sformatf("queue %0d HELD", q), value, tb_model_queue(q, 4));
-  end
-endtask
-
-// Packets that an ended queue never launched are dropped from the model
-task automatic settle_error_queues();
-  logic [31:0] status;
-  logic [31:0] rd_index;
-  for (int q = 0; q < queues_used; q++) begin
-    if (tb_model_queue(q, 0) != QueueError) continue;
-    reg_read(queue_reg(q, QwStatus), status);
-    if (status[1:0] != QueueError || status[15:8] != 0) continue;
-    reg_read(queue_reg(q, QwRdIndex), rd_index);
-    void'(tb_unlaunched(q, rd_index));
-  end
-endtask
-
-task automatic drain();
-  longint guard = 0;
-  while (tb_model_pending() != 0 || tb_outstanding() != 0) begin
-    wait_cycles(256);
-    guard += 256;
-    settle_error_queues();
-    if (guard > timeout_cycles) begin
-      fail($sformatf("%0d packets still in flight", tb_model_pending()));
-      break;
+  // Queue registers against the model once everything has drained
+  task check_queue_registers();
+    logic [31:0] value;
+    for (int q = 0; q < queues_used; q++) begin
+      reg_read(queue_reg(q, QwStatus), value);
+      expect_equal($sformatf("queue %0d state", q), value[1:0], tb_model_queue(q, 0));
+      expect_equal($sformatf("queue %0d error code", q), value[31:16], tb_model_queue(q, 1));
+      expect_equal($sformatf("queue %0d jobs in flight", q), value[15:8], 0);
+      reg_read(queue_reg(q, QwWrIndex), value);
+      expect_equal($sformatf("queue %0d WR_INDEX", q), value, tb_model_queue(q, 2));
+      reg_read(queue_reg(q, QwRdIndex), value);
+      expect_equal($sformatf("queue %0d RD_INDEX", q), value, tb_model_queue(q, 3));
+      reg_read(queue_reg(q, QwHeld), value);
+      expect_equal($sformatf("queue %0d HELD", q), value, tb_model_queue(q, 4));
     end
-  end
-  wait_cycles(64);
-  check_queue_registers();
-endtask
+  endtask
 
-// =============================================================================
-// Sort
-// =============================================================================
-
-task automatic test_sort_case(input string name);
-  job_t job;
-  int   index;
-  setup_queues(1, 4);
-  sort_case(name, 0, -1, 0, job, index);
-  expect_signal(0, job, 0);
-  drain();
-endtask
-
-task automatic test_sort_nullable();
-  table_t table_value;
-  key_t   keys        [4];
-  int     num_keys;
-  job_t   job         [4];
-  int     index;
-  setup_queues(1, 4);
-  load_table("sort_nullable", ring_pasid[0], table_value, keys, num_keys);
-  for (int order = 0; order < 4; order++) begin
-    keys[0].descending = order[0];
-    keys[0].nulls_last = order[1];
-    prepare_sort(ring_pasid[0], table_value, keys, num_keys, table_value.rows * 17, job[order]);
-    submit(0, job_packet(PktSort, 0, job[order]), 1, index);
-  end
-  for (int order = 0; order < 4; order++) expect_signal(0, job[order], 0);
-  drain();
-endtask
-
-task automatic test_sort_long_nullable_key();
-  job_t job[2];
-  int index;
-  setup_queues(1, 4);
-  sort_case("sort_long_nullable_key", 0, -1, 0, job[0], index);
-  sort_case("sort_four_nullable", 0, -1, 0, job[1], index);
-  expect_signal(0, job[0], 0);
-  expect_signal(0, job[1], 0);
-  drain();
-endtask
-
-// Three regions: two fill, the last takes the rest
-task automatic test_sort_suspend_resume();
-  job_t first;
-  job_t second;
-  job_t third;
-  int   index;
-  setup_queues(2, 4);
-  sort_case("sort_suspend", 0, 1000, 0, first, index);
-  expect_signal(0, first, 2);
-  resume_job(0, 0, first, 1000 * 16 + 8, second, index);
-  expect_signal(0, second, 2);
-  resume_job(0, 0, second, 3000 * 16, third, index);
-  expect_signal(0, third, 0);
-  drain();
-endtask
-
-// A barrier-bit packet waits for HELD to drop; the RESUME goes through queue 1
-task automatic test_barrier_after_suspend();
-  job_t suspended;
-  job_t held_back;
-  job_t resumed;
-  int   index;
-  setup_queues(2, 4, 1);
-  sort_case("sort_suspend", 0, 500, 0, suspended, index);
-  expect_signal(0, suspended, 2);
-  sort_case("sort_random_small", 0, -1, 1, held_back, index);
-  wait_cycles(3000);
-  expect_equal("barrier-bit packet before the RESUME", tb_host_read(1, held_back.completion, 8), 1);
-  resume_job(1, 0, suspended, 3000 * 16, resumed, index);
-  expect_signal(1, resumed, 0);
-  expect_signal(0, held_back, 0);
-  drain();
-endtask
-
-// 32 Ki + 1 records: the second run holds one record
-task automatic test_sort_multirun_fence();
-  test_sort_case("sort_multirun_fence");
-endtask
-
-task automatic test_sort_filter();
-  table_t table_value;
-  key_t   keys           [4];
-  int     num_keys;
-  job_t   job;
-  int     index;
-  longint filter_program;
-  int     pasid;
-  setup_queues(1, 4);
-  pasid = ring_pasid[0];
-  load_table("sort_signed_desc", pasid, table_value, keys, num_keys);
-  prepare_sort(pasid, table_value, keys, num_keys, table_value.rows * 15, job);
-
-  // (c0 > 20 OR c1 IN {-5, 0, 100}) AND NOT c2 = 0, constants normalized
-  filter_program = tb_alloc(pasid, 512);
-  tb_host_fill(pasid, filter_program, 512, 0);
-  write_bytes(pasid, filter_program + 0, '{8'd0, 8'd1, 8'd3, 8'h00, 8'd0, 8'd0, 8'd64, 8'd0});
-  write_bytes(pasid, filter_program + 8, '{8'd1, 8'd1, 8'd6, 8'h00, 8'd3, 8'd0, 8'd72, 8'd0});
-  write_bytes(pasid, filter_program + 16, '{8'd2, 8'd1, 8'd0, 8'h01, 8'd0, 8'd0, 8'd96, 8'd0});
-  write_bytes(pasid, filter_program + 64, '{8'h80, 8'h00, 8'h00, 8'h14});
-  write_bytes(pasid, filter_program + 72, '{8'h7F, 8'hFB});
-  write_bytes(pasid, filter_program + 80, '{8'h80, 8'h00});
-  write_bytes(pasid, filter_program + 88, '{8'h80, 8'h64});
-  write_bytes(pasid, filter_program + 96, '{8'h80});
-  tb_host_write(pasid, job.descriptor + 5, 3, 1);
-  tb_host_write(pasid, job.descriptor + 6, 8'h01, 1);
-  tb_host_write(pasid, job.descriptor + 24, filter_program, 8);
-  submit(0, job_packet(PktSort, 0, job), 1, index);
-  expect_signal(0, job, 0);
-  drain();
-endtask
-
-// =============================================================================
-// Queue protocol
-// =============================================================================
-
-// Two producers claim slots 0 and 1 and ring in the opposite order
-task automatic test_doorbell_out_of_order();
-  table_t        table_value;
-  key_t          keys        [4];
-  int            num_keys;
-  job_t          job         [2];
-  logic   [31:0] value;
-  setup_queues(1, 4);
-  load_table("sort_random_small", 1, table_value, keys, num_keys);
-  for (int i = 0; i < 2; i++) begin
-    prepare_sort(1, table_value, keys, num_keys, table_value.rows * 16, job[i]);
-    tb_write_packet(0, 1, slot_va(0, i), i, job_packet(PktSort, 0, job[i]), 1);
-  end
-  next_index[0] = 2;
-  ring_doorbell(0, 2);
-  ring_doorbell(0, 1);
-  reg_read(queue_reg(0, QwWrIndex), value);
-  expect_equal("WR_INDEX after a stale doorbell", value, 2);
-  expect_signal(0, job[0], 0);
-  expect_signal(0, job[1], 0);
-  ring_doorbell(0, 1);
-  drain();
-endtask
-
-// The header lands long after the doorbell, so the first fetches see INVALID
-task automatic test_invalid_header_backoff();
-  table_t         table_value;
-  key_t           keys        [4];
-  int             num_keys;
-  job_t           job;
-  bit     [511:0] packet;
-  setup_queues(1, 4);
-  reg_write(RegFetchBackoff, 40);
-  load_table("sort_single_row", 1, table_value, keys, num_keys);
-  prepare_sort(1, table_value, keys, num_keys, 16, job);
-  packet = job_packet(PktSort, 0, job);
-  tb_write_packet(0, 1, slot_va(0, 0), 0, packet, 0);
-  next_index[0] = 1;
-  ring_doorbell(0, 1);
-  wait_cycles(2000);
-  expect_equal("completion before the header was written", tb_host_read(1, job.completion, 8), 1);
-  tb_write_header(0, 1, slot_va(0, 0), 0, int'(packet[15:0]));
-  tb_model_step();
-  expect_signal(0, job, 0);
-  drain();
-endtask
-
-task automatic test_barrier_and_or();
-  job_t   job         [2];
-  job_t   after;
-  longint host_signal;
-  longint barrier_and;
-  longint barrier_or;
-  int     index;
-  setup_queues(2, 4, 1);
-  new_completion(1, host_signal);
-  new_completion(1, barrier_and);
-  new_completion(1, barrier_or);
-  sort_case("sort_random_small", 0, -1, 0, job[0], index);
-  sort_case("sort_zipf_small", 0, -1, 0, job[1], index);
-
-  // AND over both jobs and a null entry, then OR over a host signal and a job
-  submit(1, barrier_packet(
-         PktBarrierAnd, 0, job[0].completion, 0, job[1].completion, 0, 0, barrier_and), 1, index);
-  submit(1, barrier_packet(PktBarrierOr, 0, host_signal, 0, 0, 0, job[0].completion, barrier_or), 1,
-         index);
-  sort_case("sort_all_equal", 1, -1, 1, after, index);
-  expect_signal(1, after, 0);
-  expect_equal("AND barrier", tb_host_read(1, barrier_and, 8), 0);
-  expect_equal("OR barrier", tb_host_read(1, barrier_or, 8), 0);
-
-  // OR waiting on the host alone
-  submit(1, barrier_packet(PktBarrierOr, 0, host_signal, 0, 0, 0, 0, barrier_or), 1, index);
-  wait_cycles(3000);
-  tb_host_write(1, host_signal, 0, 8);
-  tb_model_step();
-  drain();
-endtask
-
-task automatic test_queue_abort_with_barrier_waiting();
-  job_t   big;
-  longint barrier;
-  int     index;
-  setup_queues(2, 4, 1);
-  new_completion(1, barrier);
-  sort_case("sort_multirun_fence", 0, -1, 0, big, index);
-  submit(1, barrier_packet(PktBarrierAnd, 0, big.completion, 0, 0, 0, 0, barrier), 1, index);
-  wait_cycles(4000);
-  expect_equal("job still running at the abort", tb_host_read(1, big.completion, 8), 1);
-  tb_abort(0);
-  reg_write(queue_reg(0, QwCtrl), 2);
-  expect_signal(0, big, -6);
-  expect_value(1, barrier, -8);
-  drain();
-endtask
-
-task automatic test_invalid_descriptor();
-  table_t table_value;
-  key_t   keys        [4];
-  int     num_keys;
-  job_t   job         [4];
-  int     index;
-  setup_queues(4, 4);
-  for (int q = 0; q < 4; q++) begin
-    load_table("sort_random_small", ring_pasid[q], table_value, keys, num_keys);
-    prepare_sort(ring_pasid[q], table_value, keys, num_keys, table_value.rows * 16, job[q]);
-  end
-  tb_host_write(ring_pasid[0], job[0].descriptor + 4, 0, 1);
-  tb_host_write(ring_pasid[1], job[1].descriptor + 34, 4, 1);
-  job[2].output_base += 8;
-  tb_host_write(ring_pasid[3], job[3].descriptor + 0, PktJoin, 1);
-  for (int q = 0; q < 4; q++) submit(q, job_packet(PktSort, 0, job[q]), 1, index);
-  for (int q = 0; q < 4; q++) expect_signal(q, job[q], -2);
-  drain();
-endtask
-
-task automatic test_memory_error();
-  table_t table_value;
-  key_t   keys        [4];
-  int     num_keys;
-  job_t   job         [2];
-  int     index;
-  setup_queues(2, 4);
-  load_table("sort_random_small", 1, table_value, keys, num_keys);
-  prepare_sort(1, table_value, keys, num_keys, table_value.rows * 16, job[0]);
-  tb_error_range(1, table_value.column[0].base + 4096 * 4, 64);
-  submit(0, job_packet(PktSort, 0, job[0]), 1, index);
-  load_table("sort_random_small", 2, table_value, keys, num_keys);
-  table_value.column[0].base = 64'h7F_0000_0000;
-  prepare_sort(2, table_value, keys, num_keys, table_value.rows * 16, job[1]);
-  submit(1, job_packet(PktSort, 0, job[1]), 1, index);
-  expect_signal(0, job[0], -3);
-  expect_signal(1, job[1], -3);
-  drain();
-endtask
-
-// =============================================================================
-// Reset
-// =============================================================================
-
-task automatic check_reset_values();
-  logic [31:0] value;
-  reg_read(RegId, value);
-  expect_equal("ID", value, IdValue);
-  reg_read(RegCtrl, value);
-  expect_equal("CTRL", value, 0);
-  reg_read(RegConfig, value);
-  expect_equal("CONFIG", value, 32'h0080_1040);
-  reg_read(RegFetchBackoff, value);
-  expect_equal("FETCH_BACKOFF", value, 64);
-  reg_read(RegSignalPoll, value);
-  expect_equal("SIGNAL_POLL", value, 256);
-  reg_read(RegErrlogCount, value);
-  expect_equal("ERRLOG_COUNT", value, 0);
-  for (int q = 0; q < MaxQueues; q += 21) begin
-    for (int w = 0; w < 12; w++) begin
-      reg_read(queue_reg(q, w), value);
-      expect_equal($sformatf("queue %0d word %0d", q, w), value, 0);
+  // Packets that an ended queue never launched are dropped from the model
+  task settle_error_queues();
+    logic [31:0] status;
+    logic [31:0] rd_index;
+    for (int q = 0; q < queues_used; q++) begin
+      if (tb_model_queue(q, 0) != QueueError) continue;
+      reg_read(queue_reg(q, QwStatus), status);
+      if (status[1:0] != QueueError || status[15:8] != 0) continue;
+      reg_read(queue_reg(q, QwRdIndex), rd_index);
+      void'(tb_unlaunched(q, rd_index));
     end
-  end
-endtask
+  endtask
 
-task automatic test_reset_idle();
-  check_reset_values();
-  setup_queues(1, 4);
-  reset_block(10);
-  tb_block_reset();
-  queues_used = 0;
-  wait_cycles(10);
-  check_reset_values();
-endtask
+  task drain();
+    longint guard = 0;
+    while (tb_model_pending() != 0 || tb_outstanding() != 0) begin
+      wait_cycles(256);
+      guard += 256;
+      settle_error_queues();
+      if (guard > timeout_cycles) begin
+        fail($sformatf("%0d packets still in flight", tb_model_pending()));
+        break;
+      end
+    end
+    wait_cycles(64);
+    check_queue_registers();
+  endtask
 
-task automatic test_reset_mid_traffic();
-  job_t job[3];
-  int index;
-  setup_queues(2, 4);
-  sort_case("sort_multirun_fence", 0, -1, 0, job[0], index);
-  sort_case("sort_random_small", 1, -1, 0, job[1], index);
-  wait_cycles(3000);
-  reset_block(5);
-  tb_block_reset();
-  queues_used = 0;
-  wait_cycles(20);
-  check_reset_values();
-  setup_queues(1, 4);
-  sort_case("sort_zipf_small", 0, -1, 0, job[2], index);
-  expect_signal(0, job[2], 0);
-  drain();
-endtask
+  // =============================================================================
+  // Sort
+  // =============================================================================
 
-// A read presented in the first cycle after the release is held until accepted
-task automatic test_access_first_cycle_after_reset();
-  logic   [31:0] value;
-  logic   [ 1:0] resp;
-  longint        release_cycle;
-  longint        accept_cycle;
-  rst_n = 1'b0;
-  wait_cycles(5);
-  tb_block_reset();
-  @(posedge clk);
-  #1;
-  rst_n = 1'b1;
-  release_cycle = cycle;
-  s_axil_araddr = RegId;
-  s_axil_arvalid = 1'b1;
-  s_axil_rready = 1'b1;
-  accept_cycle = -1;
-  for (int i = 0; i < 20 && accept_cycle < 0; i++) begin
+  task test_sort_case(input string name);
+    job_t job;
+    int   index;
+    setup_queues(1, 4);
+    sort_case(name, 0, -1, 0, job, index);
+    expect_signal(0, job, 0);
+    drain();
+  endtask
+
+  task test_sort_nullable();
+    table_t table_value;
+    key_t   keys        [4];
+    int     num_keys;
+    job_t   job         [4];
+    int     index;
+    setup_queues(1, 4);
+    load_table("sort_nullable", ring_pasid[0], table_value, keys, num_keys);
+    for (int order = 0; order < 4; order++) begin
+      keys[0].descending = order[0];
+      keys[0].nulls_last = order[1];
+      prepare_sort(ring_pasid[0], table_value, keys, num_keys, table_value.rows * 17, job[order]);
+      submit(0, job_packet(PktSort, 0, job[order]), 1, index);
+    end
+    for (int order = 0; order < 4; order++) expect_signal(0, job[order], 0);
+    drain();
+  endtask
+
+  task test_sort_long_nullable_key();
+    job_t job[2];
+    int index;
+    setup_queues(1, 4);
+    sort_case("sort_long_nullable_key", 0, -1, 0, job[0], index);
+    sort_case("sort_four_nullable", 0, -1, 0, job[1], index);
+    expect_signal(0, job[0], 0);
+    expect_signal(0, job[1], 0);
+    drain();
+  endtask
+
+  // Three regions: two fill, the last takes the rest
+  task test_sort_suspend_resume();
+    job_t first;
+    job_t second;
+    job_t third;
+    int   index;
+    setup_queues(2, 4);
+    sort_case("sort_suspend", 0, 1000, 0, first, index);
+    expect_signal(0, first, 2);
+    resume_job(0, 0, first, 1000 * 16 + 8, second, index);
+    expect_signal(0, second, 2);
+    resume_job(0, 0, second, 3000 * 16, third, index);
+    expect_signal(0, third, 0);
+    drain();
+  endtask
+
+  // A barrier-bit packet waits for HELD to drop; the RESUME goes through queue 1
+  task test_barrier_after_suspend();
+    job_t suspended;
+    job_t held_back;
+    job_t resumed;
+    int   index;
+    setup_queues(2, 4, 1);
+    sort_case("sort_suspend", 0, 500, 0, suspended, index);
+    expect_signal(0, suspended, 2);
+    sort_case("sort_random_small", 0, -1, 1, held_back, index);
+    wait_cycles(3000);
+    expect_equal("barrier-bit packet before the RESUME", tb_host_read(1, held_back.completion, 8), 1);
+    resume_job(1, 0, suspended, 3000 * 16, resumed, index);
+    expect_signal(1, resumed, 0);
+    expect_signal(0, held_back, 0);
+    drain();
+  endtask
+
+  // 32 Ki + 1 records: the second run holds one record
+  task test_sort_multirun_fence();
+    test_sort_case("sort_multirun_fence");
+  endtask
+
+  task test_sort_filter();
+    table_t table_value;
+    key_t   keys           [4];
+    int     num_keys;
+    job_t   job;
+    int     index;
+    longint filter_program;
+    int     pasid;
+    setup_queues(1, 4);
+    pasid = ring_pasid[0];
+    load_table("sort_signed_desc", pasid, table_value, keys, num_keys);
+    prepare_sort(pasid, table_value, keys, num_keys, table_value.rows * 15, job);
+
+    // (c0 > 20 OR c1 IN {-5, 0, 100}) AND NOT c2 = 0, constants normalized
+    filter_program = tb_alloc(pasid, 512);
+    tb_host_fill(pasid, filter_program, 512, 0);
+    write_bytes(pasid, filter_program + 0, '{8'd0, 8'd1, 8'd3, 8'h00, 8'd0, 8'd0, 8'd64, 8'd0});
+    write_bytes(pasid, filter_program + 8, '{8'd1, 8'd1, 8'd6, 8'h00, 8'd3, 8'd0, 8'd72, 8'd0});
+    write_bytes(pasid, filter_program + 16, '{8'd2, 8'd1, 8'd0, 8'h01, 8'd0, 8'd0, 8'd96, 8'd0});
+    write_bytes(pasid, filter_program + 64, '{8'h80, 8'h00, 8'h00, 8'h14});
+    write_bytes(pasid, filter_program + 72, '{8'h7F, 8'hFB});
+    write_bytes(pasid, filter_program + 80, '{8'h80, 8'h00});
+    write_bytes(pasid, filter_program + 88, '{8'h80, 8'h64});
+    write_bytes(pasid, filter_program + 96, '{8'h80});
+    tb_host_write(pasid, job.descriptor + 5, 3, 1);
+    tb_host_write(pasid, job.descriptor + 6, 8'h01, 1);
+    tb_host_write(pasid, job.descriptor + 24, filter_program, 8);
+    submit(0, job_packet(PktSort, 0, job), 1, index);
+    expect_signal(0, job, 0);
+    drain();
+  endtask
+
+  // =============================================================================
+  // Queue protocol
+  // =============================================================================
+
+  // Two producers claim slots 0 and 1 and ring in the opposite order
+  task test_doorbell_out_of_order();
+    table_t        table_value;
+    key_t          keys        [4];
+    int            num_keys;
+    job_t          job         [2];
+    logic   [31:0] value;
+    setup_queues(1, 4);
+    load_table("sort_random_small", 1, table_value, keys, num_keys);
+    for (int i = 0; i < 2; i++) begin
+      prepare_sort(1, table_value, keys, num_keys, table_value.rows * 16, job[i]);
+      tb_write_packet(0, 1, slot_va(0, i), i, job_packet(PktSort, 0, job[i]), 1);
+    end
+    next_index[0] = 2;
+    ring_doorbell(0, 2);
+    ring_doorbell(0, 1);
+    reg_read(queue_reg(0, QwWrIndex), value);
+    expect_equal("WR_INDEX after a stale doorbell", value, 2);
+    expect_signal(0, job[0], 0);
+    expect_signal(0, job[1], 0);
+    ring_doorbell(0, 1);
+    drain();
+  endtask
+
+  // The header lands long after the doorbell, so the first fetches see INVALID
+  task test_invalid_header_backoff();
+    table_t         table_value;
+    key_t           keys        [4];
+    int             num_keys;
+    job_t           job;
+    bit     [511:0] packet;
+    setup_queues(1, 4);
+    reg_write(RegFetchBackoff, 40);
+    load_table("sort_single_row", 1, table_value, keys, num_keys);
+    prepare_sort(1, table_value, keys, num_keys, 16, job);
+    packet = job_packet(PktSort, 0, job);
+    tb_write_packet(0, 1, slot_va(0, 0), 0, packet, 0);
+    next_index[0] = 1;
+    ring_doorbell(0, 1);
+    wait_cycles(2000);
+    expect_equal("completion before the header was written", tb_host_read(1, job.completion, 8), 1);
+    tb_write_header(0, 1, slot_va(0, 0), 0, int'(packet[15:0]));
+    tb_model_step();
+    expect_signal(0, job, 0);
+    drain();
+  endtask
+
+  task test_barrier_and_or();
+    job_t   job         [2];
+    job_t   after;
+    longint host_signal;
+    longint barrier_and;
+    longint barrier_or;
+    int     index;
+    setup_queues(2, 4, 1);
+    new_completion(1, host_signal);
+    new_completion(1, barrier_and);
+    new_completion(1, barrier_or);
+    sort_case("sort_random_small", 0, -1, 0, job[0], index);
+    sort_case("sort_zipf_small", 0, -1, 0, job[1], index);
+
+    // AND over both jobs and a null entry, then OR over a host signal and a job
+    submit(1, barrier_packet(
+           PktBarrierAnd, 0, job[0].completion, 0, job[1].completion, 0, 0, barrier_and), 1, index);
+    submit(1, barrier_packet(PktBarrierOr, 0, host_signal, 0, 0, 0, job[0].completion, barrier_or), 1,
+           index);
+    sort_case("sort_all_equal", 1, -1, 1, after, index);
+    expect_signal(1, after, 0);
+    expect_equal("AND barrier", tb_host_read(1, barrier_and, 8), 0);
+    expect_equal("OR barrier", tb_host_read(1, barrier_or, 8), 0);
+
+    // OR waiting on the host alone
+    submit(1, barrier_packet(PktBarrierOr, 0, host_signal, 0, 0, 0, 0, barrier_or), 1, index);
+    wait_cycles(3000);
+    tb_host_write(1, host_signal, 0, 8);
+    tb_model_step();
+    drain();
+  endtask
+
+  task test_queue_abort_with_barrier_waiting();
+    job_t   big;
+    longint barrier;
+    int     index;
+    setup_queues(2, 4, 1);
+    new_completion(1, barrier);
+    sort_case("sort_multirun_fence", 0, -1, 0, big, index);
+    submit(1, barrier_packet(PktBarrierAnd, 0, big.completion, 0, 0, 0, 0, barrier), 1, index);
+    wait_cycles(4000);
+    expect_equal("job still running at the abort", tb_host_read(1, big.completion, 8), 1);
+    tb_abort(0);
+    reg_write(queue_reg(0, QwCtrl), 2);
+    expect_signal(0, big, -6);
+    expect_value(1, barrier, -8);
+    drain();
+  endtask
+
+  task test_invalid_descriptor();
+    table_t table_value;
+    key_t   keys        [4];
+    int     num_keys;
+    job_t   job         [4];
+    int     index;
+    setup_queues(4, 4);
+    for (int q = 0; q < 4; q++) begin
+      load_table("sort_random_small", ring_pasid[q], table_value, keys, num_keys);
+      prepare_sort(ring_pasid[q], table_value, keys, num_keys, table_value.rows * 16, job[q]);
+    end
+    tb_host_write(ring_pasid[0], job[0].descriptor + 4, 0, 1);
+    tb_host_write(ring_pasid[1], job[1].descriptor + 34, 4, 1);
+    job[2].output_base += 8;
+    tb_host_write(ring_pasid[3], job[3].descriptor + 0, PktJoin, 1);
+    for (int q = 0; q < 4; q++) submit(q, job_packet(PktSort, 0, job[q]), 1, index);
+    for (int q = 0; q < 4; q++) expect_signal(q, job[q], -2);
+    drain();
+  endtask
+
+  task test_memory_error();
+    table_t table_value;
+    key_t   keys        [4];
+    int     num_keys;
+    job_t   job         [2];
+    int     index;
+    setup_queues(2, 4);
+    load_table("sort_random_small", 1, table_value, keys, num_keys);
+    prepare_sort(1, table_value, keys, num_keys, table_value.rows * 16, job[0]);
+    tb_error_range(1, table_value.column[0].base + 4096 * 4, 64);
+    submit(0, job_packet(PktSort, 0, job[0]), 1, index);
+    load_table("sort_random_small", 2, table_value, keys, num_keys);
+    table_value.column[0].base = 64'h7F_0000_0000;
+    prepare_sort(2, table_value, keys, num_keys, table_value.rows * 16, job[1]);
+    submit(1, job_packet(PktSort, 0, job[1]), 1, index);
+    expect_signal(0, job[0], -3);
+    expect_signal(1, job[1], -3);
+    drain();
+  endtask
+
+  // =============================================================================
+  // Reset
+  // =============================================================================
+
+  task check_reset_values();
+    logic [31:0] value;
+    reg_read(RegId, value);
+    expect_equal("ID", value, IdValue);
+    reg_read(RegCtrl, value);
+    expect_equal("CTRL", value, 0);
+    reg_read(RegConfig, value);
+    expect_equal("CONFIG", value, 32'h0080_1040);
+    reg_read(RegFetchBackoff, value);
+    expect_equal("FETCH_BACKOFF", value, 64);
+    reg_read(RegSignalPoll, value);
+    expect_equal("SIGNAL_POLL", value, 256);
+    reg_read(RegErrlogCount, value);
+    expect_equal("ERRLOG_COUNT", value, 0);
+    for (int q = 0; q < MaxQueues; q += 21) begin
+      for (int w = 0; w < 12; w++) begin
+        reg_read(queue_reg(q, w), value);
+        expect_equal($sformatf("queue %0d word %0d", q, w), value, 0);
+      end
+    end
+  endtask
+
+  task test_reset_idle();
+    check_reset_values();
+    setup_queues(1, 4);
+    reset_block(10);
+    tb_block_reset();
+    queues_used = 0;
+    wait_cycles(10);
+    check_reset_values();
+  endtask
+
+  task test_reset_mid_traffic();
+    job_t job[3];
+    int index;
+    setup_queues(2, 4);
+    sort_case("sort_multirun_fence", 0, -1, 0, job[0], index);
+    sort_case("sort_random_small", 1, -1, 0, job[1], index);
+    wait_cycles(3000);
+    reset_block(5);
+    tb_block_reset();
+    queues_used = 0;
+    wait_cycles(20);
+    check_reset_values();
+    setup_queues(1, 4);
+    sort_case("sort_zipf_small", 0, -1, 0, job[2], index);
+    expect_signal(0, job[2], 0);
+    drain();
+  endtask
+
+  // A read presented in the first vif.cycle after the release is held until accepted
+  task test_access_first_cycle_after_reset();
+    logic   [31:0] value;
+    logic   [ 1:0] resp;
+    longint        release_cycle;
+    longint        accept_cycle;
+    vif.rst_n = 1'b0;
+    wait_cycles(5);
+    tb_block_reset();
+    @(posedge vif.clk);
     #1;
-    if (s_axil_arready) accept_cycle = cycle + 1;
-    step();
-  end
-  s_axil_arvalid = 1'b0;
-  if (accept_cycle < 0) begin
-    fail("read in the first cycle after reset never accepted");
-  end else begin
-    $display("first access accepted %0d cycles after the release", accept_cycle - release_cycle);
-    if (accept_cycle - release_cycle < 3 || accept_cycle - release_cycle > 8) begin
-      fail("first access outside cycles 3 to 8 after the release");
+    vif.rst_n = 1'b1;
+    release_cycle = vif.cycle;
+    vif.s_axil_araddr = RegId;
+    vif.s_axil_arvalid = 1'b1;
+    vif.s_axil_rready = 1'b1;
+    accept_cycle = -1;
+    for (int i = 0; i < 20 && accept_cycle < 0; i++) begin
+      #1;
+      if (vif.s_axil_arready) accept_cycle = vif.cycle + 1;
+      step();
     end
-  end
-  for (int i = 0; i < 20 && !s_axil_rvalid; i++) step();
-  #1;
-  expect_equal("ID read in the first cycle", s_axil_rdata, IdValue);
-  step();
-  s_axil_rready = 1'b0;
-  axil_write(RegCtrl, 1, resp);
-  reg_read(RegCtrl, value);
-  expect_equal("CTRL after the first write", value, 1);
-endtask
+    vif.s_axil_arvalid = 1'b0;
+    if (accept_cycle < 0) begin
+      fail("read in the first vif.cycle after reset never accepted");
+    end else begin
+      $display("first access accepted %0d cycles after the release", accept_cycle - release_cycle);
+      if (accept_cycle - release_cycle < 3 || accept_cycle - release_cycle > 8) begin
+        fail("first access outside cycles 3 to 8 after the release");
+      end
+    end
+    for (int i = 0; i < 20 && !vif.s_axil_rvalid; i++) step();
+    #1;
+    expect_equal("ID read in the first vif.cycle", vif.s_axil_rdata, IdValue);
+    step();
+    vif.s_axil_rready = 1'b0;
+    axil_write(RegCtrl, 1, resp);
+    reg_read(RegCtrl, value);
+    expect_equal("CTRL after the first write", value, 1);
+  endtask
 
-// =============================================================================
-// Dispatch
-// =============================================================================
+  // =============================================================================
+  // Dispatch
+  // =============================================================================
 
-task automatic measure_dispatch(input int q, input string label);
-  job_t   job;
-  int     index;
-  table_t table_value;
-  key_t   keys        [4];
-  int     num_keys;
-  load_table("sort_single_row", ring_pasid[q], table_value, keys, num_keys);
-  prepare_sort(ring_pasid[q], table_value, keys, num_keys, 16, job);
-  watch_addr  = slot_va(q, next_index[q]);
-  fetch_cycle = -1;
-  submit(q, job_packet(PktSort, 0, job), 1, index);
-  for (int i = 0; i < 200 && fetch_cycle < 0; i++) step();
-  if (fetch_cycle < 0) begin
-    fail($sformatf("%s: no fetch within 200 cycles", label));
-  end else begin
-    $display("DISPATCH %s: %0d cycles from doorbell handshake to fetch ARVALID (target 16)", label,
-             fetch_cycle - doorbell_cycle);
-    if (fetch_cycle - doorbell_cycle > 16) fail($sformatf("%s dispatch over 16 cycles", label));
-  end
-  expect_signal(q, job, 0);
-endtask
+  task measure_dispatch(input int q, input string label);
+    job_t   job;
+    int     index;
+    table_t table_value;
+    key_t   keys        [4];
+    int     num_keys;
+    load_table("sort_single_row", ring_pasid[q], table_value, keys, num_keys);
+    prepare_sort(ring_pasid[q], table_value, keys, num_keys, 16, job);
+    vif.watch_addr  = slot_va(q, next_index[q]);
+    vif.fetch_cycle = -1;
+    submit(q, job_packet(PktSort, 0, job), 1, index);
+    for (int i = 0; i < 200 && vif.fetch_cycle < 0; i++) step();
+    if (vif.fetch_cycle < 0) begin
+      fail($sformatf("%s: no fetch within 200 cycles", label));
+    end else begin
+      $display("DISPATCH %s: %0d cycles from doorbell handshake to fetch ARVALID (target 16)", label,
+               vif.fetch_cycle - doorbell_cycle);
+      if (vif.fetch_cycle - doorbell_cycle > 16) fail($sformatf("%s dispatch over 16 cycles", label));
+    end
+    expect_signal(q, job, 0);
+  endtask
 
-task automatic test_dispatch_idle();
-  setup_queues(1, 4);
-  measure_dispatch(0, "idle");
-  drain();
-endtask
+  task test_dispatch_idle();
+    setup_queues(1, 4);
+    measure_dispatch(0, "idle");
+    drain();
+  endtask
 
-task automatic test_dispatch_under_load();
-  job_t job[2];
-  int index;
-  setup_queues(3, 4);
-  sort_case("sort_multirun_fence", 0, -1, 0, job[0], index);
-  sort_case("sort_random_small", 1, -1, 0, job[1], index);
-  wait_cycles(2000);
-  measure_dispatch(2, "under load");
-  drain();
-endtask
+  task test_dispatch_under_load();
+    job_t job[2];
+    int index;
+    setup_queues(3, 4);
+    sort_case("sort_multirun_fence", 0, -1, 0, job[0], index);
+    sort_case("sort_random_small", 1, -1, 0, job[1], index);
+    wait_cycles(2000);
+    measure_dispatch(2, "under load");
+    drain();
+  endtask
 
-// =============================================================================
-// Performance
-// =============================================================================
+  // =============================================================================
+  // Performance
+  // =============================================================================
 
-task automatic perf_sort(input string name, input string label);
-  job_t   job;
-  int     index;
-  longint start;
-  longint rd_start;
-  longint cycles;
-  setup_queues(1, 4);
-  start = cycle;
-  rd_start = tb_beats(1);
-  sort_case(name, 0, -1, 0, job, index);
-  expect_signal(0, job, 0);
-  cycles = cycle - start;
-  $display("PERF %s: %0d cycles for the job, %0d write beats", label, cycles, tb_beats(1
-           ) - rd_start);
-  drain();
-endtask
+  task perf_sort(input string name, input string label);
+    job_t   job;
+    int     index;
+    longint start;
+    longint rd_start;
+    longint cycles;
+    setup_queues(1, 4);
+    start = vif.cycle;
+    rd_start = tb_beats(1);
+    sort_case(name, 0, -1, 0, job, index);
+    expect_signal(0, job, 0);
+    cycles = vif.cycle - start;
+    $display("PERF %s: %0d cycles for the job, %0d write beats", label, cycles, tb_beats(1
+             ) - rd_start);
+    drain();
+  endtask
 
-// =============================================================================
-// Partition and join
-// =============================================================================
+  // =============================================================================
+  // Partition and join
+  // =============================================================================
 
-task automatic prepare_partition(input int q, input int bits, input int mode,
-                                 input longint out_bytes, output job_t job);
-  table_t table_value;
-  table_t none = '{default: 0, column: '{default: '{default: 0}}};
-  key_t   keys                                                    [4];
-  int     num_keys;
-  int     pasid = ring_pasid[q];
-  load_table("partition_input", pasid, table_value, keys, num_keys);
-  job.descriptor   = tb_alloc(pasid, 512);
-  job.output_size  = out_bytes;
-  job.output_base  = tb_alloc(pasid, out_bytes + 64);
-  job.scratch      = 0;
-  job.continuation = tb_alloc(pasid, 512);
-  new_completion(pasid, job.completion);
-  write_descriptor(pasid, job.descriptor, PktPartition, num_keys, keys, table_value, none, 0, 0, 0,
-                   bits, mode);
-endtask
+  task prepare_partition(input int q, input int bits, input int mode,
+                                   input longint out_bytes, output job_t job);
+    table_t table_value;
+    table_t none = '{default: 0, column: '{default: '{default: 0}}};
+    key_t   keys                                                    [4];
+    int     num_keys;
+    int     pasid = ring_pasid[q];
+    load_table("partition_input", pasid, table_value, keys, num_keys);
+    job.descriptor   = tb_alloc(pasid, 512);
+    job.output_size  = out_bytes;
+    job.output_base  = tb_alloc(pasid, out_bytes + 64);
+    job.scratch      = 0;
+    job.continuation = tb_alloc(pasid, 512);
+    new_completion(pasid, job.completion);
+    write_descriptor(pasid, job.descriptor, PktPartition, num_keys, keys, table_value, none, 0, 0, 0,
+                     bits, mode);
+  endtask
 
-task automatic test_partition_modes();
-  job_t job[3];
-  int index;
-  setup_queues(1, 4);
-  prepare_partition(0, 4, 0, 6000 * 16 + 4096, job[0]);
-  prepare_partition(0, 10, 1, 6000 * 16 + 1024 * 64 + 4096, job[1]);
-  prepare_partition(0, 0, 0, 6000 * 16 + 64, job[2]);
-  for (int i = 0; i < 3; i++) submit(0, job_packet(PktPartition, 0, job[i]), 1, index);
-  for (int i = 0; i < 3; i++) expect_signal(0, job[i], 0);
-  drain();
-endtask
+  task test_partition_modes();
+    job_t job[3];
+    int index;
+    setup_queues(1, 4);
+    prepare_partition(0, 4, 0, 6000 * 16 + 4096, job[0]);
+    prepare_partition(0, 10, 1, 6000 * 16 + 1024 * 64 + 4096, job[1]);
+    prepare_partition(0, 0, 0, 6000 * 16 + 64, job[2]);
+    for (int i = 0; i < 3; i++) submit(0, job_packet(PktPartition, 0, job[i]), 1, index);
+    for (int i = 0; i < 3; i++) expect_signal(0, job[i], 0);
+    drain();
+  endtask
 
-// The histogram total is checked before the scatter, which never suspends
-task automatic test_partition_region_small();
-  job_t first;
-  job_t resumed;
-  int   index;
-  setup_queues(1, 4);
-  prepare_partition(0, 6, 1, 50_000, first);
-  submit(0, job_packet(PktPartition, 0, first), 1, index);
-  expect_signal(0, first, 2);
-  resume_job(0, 0, first, 6000 * 16 + 64 * 64 + 4096, resumed, index);
-  expect_signal(0, resumed, 0);
-  drain();
-endtask
+  // The histogram total is checked before the scatter, which never suspends
+  task test_partition_region_small();
+    job_t first;
+    job_t resumed;
+    int   index;
+    setup_queues(1, 4);
+    prepare_partition(0, 6, 1, 50_000, first);
+    submit(0, job_packet(PktPartition, 0, first), 1, index);
+    expect_signal(0, first, 2);
+    resume_job(0, 0, first, 6000 * 16 + 64 * 64 + 4096, resumed, index);
+    expect_signal(0, resumed, 0);
+    drain();
+  endtask
 
-task automatic prepare_join(input int q, input string build_name, input string probe_name,
-                            input int join_type, input longint out_bytes, output job_t job);
-  table_t build;
-  table_t probe;
-  key_t   keys                  [4];
-  key_t   probe_keys            [4];
-  int     num_keys;
-  int     probe_num_keys;
-  int     pasid = ring_pasid[q];
-  int     kb;
-  int     slot;
-  longint capacity;
-  longint scratch_size;
-  load_table(build_name, pasid, build, keys, num_keys);
-  load_table(probe_name, pasid, probe, probe_keys, probe_num_keys);
-  keys[0].probe_column = probe_keys[0].column;
-  kb = keys[0].width + int'(build.column[keys[0].column].has_nulls ||
-                            probe.column[probe_keys[0].column].has_nulls);
-  slot = (((kb + 7) / 8 * 8 + 8) + 15) / 16 * 16;
-  capacity = 2097152 * 5 / 8 / (20 + (kb <= 8 ? 0 : slot));
-  scratch_size = build.rows <= capacity ? build.rows * slot :
-      2 * (build.rows + probe.rows) * slot + build.rows * slot;
-  job.descriptor = tb_alloc(pasid, 512);
-  job.output_size = out_bytes;
-  job.output_base = tb_alloc(pasid, out_bytes + 64);
-  job.scratch = tb_alloc(pasid, scratch_size);
-  job.continuation = tb_alloc(pasid, 512);
-  new_completion(pasid, job.completion);
-  write_descriptor(pasid, job.descriptor, PktJoin, num_keys, keys, build, probe, job.scratch,
-                   scratch_size, join_type, 0, 0);
-endtask
+  task prepare_join(input int q, input string build_name, input string probe_name,
+                              input int join_type, input longint out_bytes, output job_t job);
+    table_t build;
+    table_t probe;
+    key_t   keys                  [4];
+    key_t   probe_keys            [4];
+    int     num_keys;
+    int     probe_num_keys;
+    int     pasid = ring_pasid[q];
+    int     kb;
+    int     slot;
+    longint capacity;
+    longint scratch_size;
+    load_table(build_name, pasid, build, keys, num_keys);
+    load_table(probe_name, pasid, probe, probe_keys, probe_num_keys);
+    keys[0].probe_column = probe_keys[0].column;
+    kb = keys[0].width + int'(build.column[keys[0].column].has_nulls ||
+                              probe.column[probe_keys[0].column].has_nulls);
+    slot = (((kb + 7) / 8 * 8 + 8) + 15) / 16 * 16;
+    capacity = 2097152 * 5 / 8 / (20 + (kb <= 8 ? 0 : slot));
+    scratch_size = build.rows <= capacity ? build.rows * slot :
+        2 * (build.rows + probe.rows) * slot + build.rows * slot;
+    job.descriptor = tb_alloc(pasid, 512);
+    job.output_size = out_bytes;
+    job.output_base = tb_alloc(pasid, out_bytes + 64);
+    job.scratch = tb_alloc(pasid, scratch_size);
+    job.continuation = tb_alloc(pasid, 512);
+    new_completion(pasid, job.completion);
+    write_descriptor(pasid, job.descriptor, PktJoin, num_keys, keys, build, probe, job.scratch,
+                     scratch_size, join_type, 0, 0);
+  endtask
 
-task automatic test_join_types();
-  job_t job[5];
-  int index;
-  setup_queues(1, 4);
-  for (int t = 0; t < 5; t++) begin
-    prepare_join(0, "join_build", "join_probe", t, 1 << 20, job[t]);
-    submit(0, job_packet(PktJoin, 0, job[t]), 1, index);
-  end
-  for (int t = 0; t < 5; t++) expect_signal(0, job[t], 0);
-  drain();
-endtask
+  task test_join_types();
+    job_t job[5];
+    int index;
+    setup_queues(1, 4);
+    for (int t = 0; t < 5; t++) begin
+      prepare_join(0, "join_build", "join_probe", t, 1 << 20, job[t]);
+      submit(0, job_packet(PktJoin, 0, job[t]), 1, index);
+    end
+    for (int t = 0; t < 5; t++) expect_signal(0, job[t], 0);
+    drain();
+  endtask
 
-// 300 equal build keys fill a bucket and its chain
-task automatic test_join_build_same_bucket();
-  job_t job;
-  int   index;
-  setup_queues(1, 4);
-  prepare_join(0, "join_build_equal", "sort_all_equal", 0, 1 << 24, job);
-  submit(0, job_packet(PktJoin, 0, job), 1, index);
-  expect_signal(0, job, 0);
-  drain();
-endtask
+  // 300 equal build keys fill a bucket and its chain
+  task test_join_build_same_bucket();
+    job_t job;
+    int   index;
+    setup_queues(1, 4);
+    prepare_join(0, "join_build_equal", "sort_all_equal", 0, 1 << 24, job);
+    submit(0, job_packet(PktJoin, 0, job), 1, index);
+    expect_signal(0, job, 0);
+    drain();
+  endtask
 
-task automatic test_join_probe_suspend();
-  job_t first;
-  job_t second;
-  job_t third;
-  int   index;
-  setup_queues(1, 4);
-  prepare_join(0, "join_build", "join_probe", 1, 16 * 2000, first);
-  submit(0, job_packet(PktJoin, 0, first), 1, index);
-  expect_signal(0, first, 2);
-  resume_job(0, 0, first, 16 * 2000, second, index);
-  expect_signal(0, second, 2);
-  resume_job(0, 0, second, 1 << 20, third, index);
-  expect_signal(0, third, 0);
-  drain();
-endtask
+  task test_join_probe_suspend();
+    job_t first;
+    job_t second;
+    job_t third;
+    int   index;
+    setup_queues(1, 4);
+    prepare_join(0, "join_build", "join_probe", 1, 16 * 2000, first);
+    submit(0, job_packet(PktJoin, 0, first), 1, index);
+    expect_signal(0, first, 2);
+    resume_job(0, 0, first, 16 * 2000, second, index);
+    expect_signal(0, second, 2);
+    resume_job(0, 0, second, 1 << 20, third, index);
+    expect_signal(0, third, 0);
+    drain();
+  endtask
 
-task automatic test_join_large_build();
-  job_t job;
-  int   index;
-  setup_queues(1, 4);
-  prepare_join(0, "join_build_large", "join_probe", 0, 1 << 20, job);
-  submit(0, job_packet(PktJoin, 0, job), 1, index);
-  expect_signal(0, job, 0);
-  drain();
-endtask
+  task test_join_large_build();
+    job_t job;
+    int   index;
+    setup_queues(1, 4);
+    prepare_join(0, "join_build_large", "join_probe", 0, 1 << 20, job);
+    submit(0, job_packet(PktJoin, 0, job), 1, index);
+    expect_signal(0, job, 0);
+    drain();
+  endtask
 
-task automatic perf_join(input string probe_name, input string label);
-  job_t   job;
-  int     index;
-  longint start;
-  setup_queues(1, 4);
-  prepare_join(0, "perf_join_build", probe_name, 0, 64'd1 << 26, job);
-  start = cycle;
-  submit(0, job_packet(PktJoin, 0, job), 1, index);
-  expect_signal(0, job, 0);
-  $display("PERF %s: %0d cycles for 262144 probes, %f probes a cycle", label, cycle - start,
-           262144.0 / real'(cycle - start));
-  drain();
-endtask
+  task perf_join(input string probe_name, input string label);
+    job_t   job;
+    int     index;
+    longint start;
+    setup_queues(1, 4);
+    prepare_join(0, "perf_join_build", probe_name, 0, 64'd1 << 26, job);
+    start = vif.cycle;
+    submit(0, job_packet(PktJoin, 0, job), 1, index);
+    expect_signal(0, job, 0);
+    $display("PERF %s: %0d cycles for 262144 probes, %f probes a vif.cycle", label, vif.cycle - start,
+             262144.0 / real'(vif.cycle - start));
+    drain();
+  endtask
 
-// =============================================================================
-// Dispatch by name
-// =============================================================================
+  // =============================================================================
+  // Dispatch by name
+  // =============================================================================
 
-task automatic run_test(input string name);
-  case (name)
-    "test_sort_single_row":                  test_sort_case("sort_single_row");
-    "test_sort_empty":                       test_sort_case("sort_empty");
-    "test_sort_all_equal":                   test_sort_case("sort_all_equal");
-    "test_sort_random_small":                test_sort_case("sort_random_small");
-    "test_sort_zipf_small":                  test_sort_case("sort_zipf_small");
-    "test_sort_sorted_desc":                 test_sort_case("sort_sorted_small");
-    "test_sort_multirun_fence":              test_sort_multirun_fence();
-    "test_sort_multilevel":                  test_sort_case("sort_multilevel");
-    "test_sort_signed_desc":                 test_sort_case("sort_signed_desc");
-    "test_sort_float_special":               test_sort_case("sort_float_special");
-    "test_sort_nullable":                    test_sort_nullable();
-    "test_sort_long_nullable_key":           test_sort_long_nullable_key();
-    "test_sort_suspend_resume":              test_sort_suspend_resume();
-    "test_sort_filter":                      test_sort_filter();
-    "test_doorbell_out_of_order":            test_doorbell_out_of_order();
-    "test_barrier_after_suspend":            test_barrier_after_suspend();
-    "test_barrier_and_or":                   test_barrier_and_or();
-    "test_queue_abort_with_barrier_waiting": test_queue_abort_with_barrier_waiting();
-    "test_invalid_header_backoff":           test_invalid_header_backoff();
-    "test_invalid_descriptor":               test_invalid_descriptor();
-    "test_memory_error":                     test_memory_error();
-    "test_reset_idle":                       test_reset_idle();
-    "test_reset_mid_traffic":                test_reset_mid_traffic();
-    "test_access_first_cycle_after_reset":   test_access_first_cycle_after_reset();
-    "test_dispatch_idle":                    test_dispatch_idle();
-    "test_dispatch_under_load":              test_dispatch_under_load();
-    "test_partition_modes":                  test_partition_modes();
-    "test_partition_region_small":           test_partition_region_small();
-    "test_join_types":                       test_join_types();
-    "test_join_nullable_key":                test_join_types();
-    "test_join_build_same_bucket":           test_join_build_same_bucket();
-    "test_join_probe_suspend":               test_join_probe_suspend();
-    "test_join_large_build":                 test_join_large_build();
-    "perf_sort_1m":                          perf_sort("perf_sort_1m", "sort 1 Mi records");
-    "perf_sort_long_keys":                   perf_sort("perf_sort_long_keys", "sort 64-byte keys");
-    "perf_merge_skewed":                     perf_sort("perf_merge_skewed", "merge sorted input");
-    "perf_join_probe":                       perf_join("perf_join_probe_uniform", "probe uniform");
-    "perf_join_probe_zipf":                  perf_join("perf_join_probe_zipf", "probe Zipf 1.0");
-    default:                                 fail({"unknown test ", name});
-  endcase
-endtask
+  task run_test(input string name);
+    case (name)
+      "test_sort_single_row":                  test_sort_case("sort_single_row");
+      "test_sort_empty":                       test_sort_case("sort_empty");
+      "test_sort_all_equal":                   test_sort_case("sort_all_equal");
+      "test_sort_random_small":                test_sort_case("sort_random_small");
+      "test_sort_zipf_small":                  test_sort_case("sort_zipf_small");
+      "test_sort_sorted_desc":                 test_sort_case("sort_sorted_small");
+      "test_sort_multirun_fence":              test_sort_multirun_fence();
+      "test_sort_multilevel":                  test_sort_case("sort_multilevel");
+      "test_sort_signed_desc":                 test_sort_case("sort_signed_desc");
+      "test_sort_float_special":               test_sort_case("sort_float_special");
+      "test_sort_nullable":                    test_sort_nullable();
+      "test_sort_long_nullable_key":           test_sort_long_nullable_key();
+      "test_sort_suspend_resume":              test_sort_suspend_resume();
+      "test_sort_filter":                      test_sort_filter();
+      "test_doorbell_out_of_order":            test_doorbell_out_of_order();
+      "test_barrier_after_suspend":            test_barrier_after_suspend();
+      "test_barrier_and_or":                   test_barrier_and_or();
+      "test_queue_abort_with_barrier_waiting": test_queue_abort_with_barrier_waiting();
+      "test_invalid_header_backoff":           test_invalid_header_backoff();
+      "test_invalid_descriptor":               test_invalid_descriptor();
+      "test_memory_error":                     test_memory_error();
+      "test_reset_idle":                       test_reset_idle();
+      "test_reset_mid_traffic":                test_reset_mid_traffic();
+      "test_access_first_cycle_after_reset":   test_access_first_cycle_after_reset();
+      "test_dispatch_idle":                    test_dispatch_idle();
+      "test_dispatch_under_load":              test_dispatch_under_load();
+      "test_partition_modes":                  test_partition_modes();
+      "test_partition_region_small":           test_partition_region_small();
+      "test_join_types":                       test_join_types();
+      "test_join_nullable_key":                test_join_types();
+      "test_join_build_same_bucket":           test_join_build_same_bucket();
+      "test_join_probe_suspend":               test_join_probe_suspend();
+      "test_join_large_build":                 test_join_large_build();
+      "perf_sort_1m":                          perf_sort("perf_sort_1m", "sort 1 Mi records");
+      "perf_sort_long_keys":                   perf_sort("perf_sort_long_keys", "sort 64-byte keys");
+      "perf_merge_skewed":                     perf_sort("perf_merge_skewed", "merge sorted input");
+      "perf_join_probe":                       perf_join("perf_join_probe_uniform", "probe uniform");
+      "perf_join_probe_zipf":                  perf_join("perf_join_probe_zipf", "probe Zipf 1.0");
+      default:                                 fail({"unknown test ", name});
+    endcase
+  endtask
