@@ -1,0 +1,621 @@
+// =============================================================================
+// opw_cmdq.sv : Command queues, packet fetch, launch and barriers
+// =============================================================================
+
+module opw_cmdq
+  import opw_pkg::*;
+#(
+    parameter opw_cfg_t Cfg = OpwDefaultCfg
+) (
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic        enable_i,
+    input logic [31:0] backoff_i,
+    input logic [31:0] poll_interval_i,
+
+    // opw_csr
+    input  doorbell_t  doorbell_i,
+    input  logic       doorbell_valid_i,
+    output logic       doorbell_ready_o,
+    input  qreg_req_t  qreg_req_i,
+    input  logic       qreg_req_valid_i,
+    output logic       qreg_req_ready_o,
+    output qreg_rsp_t  qreg_rsp_o,
+    output logic       qreg_rsp_valid_o,
+    output err_event_t err_event_o,
+    output logic       err_event_valid_o,
+    input  logic       err_event_ready_i,
+
+    // opw_rd packet fetch client
+    output rd_ctrl_req_t fetch_req_o,
+    output logic         fetch_req_valid_o,
+    input  logic         fetch_req_ready_i,
+    input  rd_ctrl_rsp_t fetch_rsp_i,
+    input  logic         fetch_rsp_valid_i,
+    output logic         fetch_rsp_ready_o,
+
+    // opw_rd signal read client
+    output rd_ctrl_req_t signal_req_o,
+    output logic         signal_req_valid_o,
+    input  logic         signal_req_ready_i,
+    input  rd_ctrl_rsp_t signal_rsp_i,
+    input  logic         signal_rsp_valid_i,
+    output logic         signal_rsp_ready_o,
+
+    // opw_wr control client
+    output wr_ctrl_req_t wr_req_o,
+    output logic         wr_req_valid_o,
+    input  logic         wr_req_ready_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wr_ctrl_rsp_t wr_rsp_i,        // responses are matched in order, not by tag
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         wr_rsp_valid_i,
+    output logic         wr_rsp_ready_o,
+
+    // Completion records written by opw_wr. Every waiting barrier is read
+    // again on a note, so the address is not needed.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input addr_t signal_note_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic  signal_note_valid_i,
+
+    // opw_sched
+    output launch_t     launch_o,
+    output logic        launch_valid_o,
+    input  logic        launch_ready_i,
+    input  retire_t     retire_i,
+    input  logic        retire_valid_i,
+    output logic        retire_ready_o,
+    output queue_id_t   abort_queue_o,
+    output logic        abort_valid_o,
+    input  logic        abort_ready_i,
+    output perf_event_t perf_o,
+    output logic        busy_o
+);
+
+  localparam int unsigned NumQueues = Cfg.NumQueues;
+  localparam int unsigned WriteDepth = 8;
+  localparam int unsigned WriteCountWidth = $clog2(WriteDepth + 1);
+  localparam int unsigned NumLogSources = 4;
+
+  typedef enum logic [1:0] {
+    WriteHeader = 2'd0,
+    WriteRead   = 2'd1,
+    WriteRecord = 2'd2
+  } write_kind_e;
+
+  typedef struct packed {
+    write_kind_e kind;
+    queue_id_t   queue_id;
+    addr_t       addr;
+  } write_flight_t;
+
+  // ===========================================================================
+  // Signals
+  // ===========================================================================
+
+  queue_state_e    [    NumQueues-1:0]      state;
+  index_t          [    NumQueues-1:0]      write_index;
+  index_t          [    NumQueues-1:0]      fetch_index;
+  index_t          [    NumQueues-1:0]      read_index;
+  logic            [    NumQueues-1:0][4:0] size_log2;
+  pasid_t          [    NumQueues-1:0]      pasid;
+  addr_t           [    NumQueues-1:0]      base;
+  addr_t           [    NumQueues-1:0]      read_addr;
+  logic            [    NumQueues-1:0]      in_flight;
+  logic            [    NumQueues-1:0]      held_packet;
+  logic            [    NumQueues-1:0]      launching;
+  logic            [    NumQueues-1:0]      barrier_wait;
+  logic            [    NumQueues-1:0]      backoff;
+  logic            [    NumQueues-1:0]      read_dirty;
+  logic            [    NumQueues-1:0]      hold_ok;
+  logic            [    NumQueues-1:0]      disable_pending;
+  status_e         [    NumQueues-1:0]      error_code;
+  logic            [    NumQueues-1:0]      queue_busy;
+  logic            [    NumQueues-1:0]      eligible;
+  logic            [    NumQueues-1:0]      launchable;
+  logic            [    NumQueues-1:0]      fail;
+  status_e         [    NumQueues-1:0]      fail_code;
+
+  logic                                     doorbell_taken;
+  queue_id_t                                fetch_issue_queue;
+  logic                                     fetch_issue_valid;
+  queue_id_t                                fetch_done_queue;
+  logic                                     fetch_done_valid;
+  logic                                     fetch_done_owned;
+  logic                                     fetch_done_invalid;
+  logic                                     fetch_done_barrier_bit;
+  queue_id_t                                backoff_queue;
+  logic                                     backoff_valid;
+  queue_id_t                                fetch_fail_queue;
+  logic                                     fetch_fail_valid;
+  status_e                                  fetch_fail_code;
+  logic                                     fetch_busy;
+
+  logic                                     buffer_write;
+  queue_id_t                                buffer_write_queue;
+  beat_t                                    buffer_write_data;
+  beat_t                                    buffer_data;
+  logic                                     launch_read;
+  queue_id_t                                launch_read_queue;
+  logic                                     barrier_read;
+  queue_id_t                                barrier_read_queue;
+
+  queue_id_t                                launch_pick_queue;
+  logic                                     launch_pick_valid;
+  queue_id_t                                launch_done_queue;
+  logic                                     launch_done_valid;
+  logic                                     launch_done_barrier;
+  index_t                                   launch_done_index;
+  logic                                     barrier_start;
+  barrier_packet_t                          barrier_packet;
+  queue_id_t                                launch_busy_queue;
+  logic                                     launch_busy_valid;
+
+  logic                                     release_room;
+  wr_ctrl_req_t                             release_req;
+  logic                                     release_req_header;
+  logic                                     release_req_valid;
+  logic                                     release_req_ready;
+  queue_id_t                                read_issue_queue;
+  logic                                     read_issue_valid;
+  logic                                     release_busy;
+
+  wr_ctrl_req_t                             record_req;
+  logic                                     record_req_valid;
+  logic                                     record_req_ready;
+  queue_id_t                                barrier_end_queue;
+  logic                                     barrier_end_valid;
+  queue_id_t                                barrier_fail_queue;
+  logic                                     barrier_fail_valid;
+  status_e                                  barrier_fail_code;
+  logic                                     barrier_busy;
+
+  err_event_t      [NumLogSources-1:0]      log_event;
+  logic            [NumLogSources-1:0]      log_valid;
+  logic            [NumLogSources-1:0]      log_ready;
+
+  // ===========================================================================
+  // Queue tables
+  // ===========================================================================
+
+  queue_id_t                                header_ack_queue;
+  logic                                     header_ack_valid;
+  logic                                     header_ack_ok;
+  queue_id_t                                read_ack_queue;
+  logic                                     read_ack_valid;
+  queue_id_t                                record_ack_queue;
+  logic                                     record_ack_valid;
+
+  opw_cmdq_table #(
+      .Cfg(Cfg)
+  ) u_table (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .doorbell_i              (doorbell_i),
+      .doorbell_valid_i        (doorbell_valid_i),
+      .doorbell_ready_o        (doorbell_ready_o),
+      .doorbell_taken_o        (doorbell_taken),
+      .qreg_req_i              (qreg_req_i),
+      .qreg_req_valid_i        (qreg_req_valid_i),
+      .qreg_req_ready_o        (qreg_req_ready_o),
+      .qreg_rsp_o              (qreg_rsp_o),
+      .qreg_rsp_valid_o        (qreg_rsp_valid_o),
+      .err_event_o             (log_event[0]),
+      .err_event_valid_o       (log_valid[0]),
+      .err_event_ready_i       (log_ready[0]),
+      .state_o                 (state),
+      .write_index_o           (write_index),
+      .fetch_index_o           (fetch_index),
+      .read_index_o            (read_index),
+      .size_log2_o             (size_log2),
+      .pasid_o                 (pasid),
+      .base_o                  (base),
+      .read_addr_o             (read_addr),
+      .in_flight_o             (in_flight),
+      .held_packet_o           (held_packet),
+      .launching_o             (launching),
+      .barrier_wait_o          (barrier_wait),
+      .backoff_o               (backoff),
+      .read_dirty_o            (read_dirty),
+      .hold_ok_o               (hold_ok),
+      .disable_pending_o       (disable_pending),
+      .error_code_o            (error_code),
+      .busy_o                  (queue_busy),
+      .fetch_issue_queue_i     (fetch_issue_queue),
+      .fetch_issue_valid_i     (fetch_issue_valid),
+      .fetch_done_queue_i      (fetch_done_queue),
+      .fetch_done_valid_i      (fetch_done_valid),
+      .fetch_done_owned_i      (fetch_done_owned),
+      .fetch_done_invalid_i    (fetch_done_invalid),
+      .fetch_done_barrier_bit_i(fetch_done_barrier_bit),
+      .backoff_done_queue_i    (backoff_queue),
+      .backoff_done_valid_i    (backoff_valid),
+      .launch_pick_queue_i     (launch_pick_queue),
+      .launch_pick_valid_i     (launch_pick_valid),
+      .launch_done_queue_i     (launch_done_queue),
+      .launch_done_valid_i     (launch_done_valid),
+      .launch_done_barrier_i   (launch_done_barrier),
+      .barrier_end_queue_i     (barrier_end_queue),
+      .barrier_end_valid_i     (barrier_end_valid),
+      .header_ack_queue_i      (header_ack_queue),
+      .header_ack_valid_i      (header_ack_valid),
+      .header_ack_ok_i         (header_ack_ok),
+      .read_issue_queue_i      (read_issue_queue),
+      .read_issue_valid_i      (read_issue_valid),
+      .read_ack_queue_i        (read_ack_queue),
+      .read_ack_valid_i        (read_ack_valid),
+      .fail_i                  (fail),
+      .fail_code_i             (fail_code),
+      .retire_i                (retire_i),
+      .retire_valid_i          (retire_valid_i),
+      .retire_ready_o          (retire_ready_o),
+      .abort_queue_o           (abort_queue_o),
+      .abort_valid_o           (abort_valid_o),
+      .abort_ready_i           (abort_ready_i),
+      .launch_busy_queue_i     (launch_busy_queue),
+      .launch_busy_valid_i     (launch_busy_valid)
+  );
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      eligible[q]   = enable_i && state[q] == QueueActive && !in_flight[q] && !held_packet[q]
+                    && !launching[q] && !barrier_wait[q] && !backoff[q]
+                    && fetch_index[q] != write_index[q] && !disable_pending[q];
+      launchable[q] = enable_i && state[q] == QueueActive && held_packet[q] && hold_ok[q];
+    end
+  end
+
+  // ===========================================================================
+  // Fetch
+  // ===========================================================================
+
+  opw_cmdq_fetch #(
+      .Cfg(Cfg)
+  ) u_fetch (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .backoff_i         (backoff_i),
+      .eligible_i        (eligible),
+      .state_i           (state),
+      .fetch_index_i     (fetch_index),
+      .base_i            (base),
+      .size_log2_i       (size_log2),
+      .pasid_i           (pasid),
+      .fetch_req_o       (fetch_req_o),
+      .fetch_req_valid_o (fetch_req_valid_o),
+      .fetch_req_ready_i (fetch_req_ready_i),
+      .fetch_rsp_i       (fetch_rsp_i),
+      .fetch_rsp_valid_i (fetch_rsp_valid_i),
+      .fetch_rsp_ready_o (fetch_rsp_ready_o),
+      .issue_queue_o     (fetch_issue_queue),
+      .issue_valid_o     (fetch_issue_valid),
+      .done_queue_o      (fetch_done_queue),
+      .done_valid_o      (fetch_done_valid),
+      .done_owned_o      (fetch_done_owned),
+      .done_invalid_o    (fetch_done_invalid),
+      .done_barrier_bit_o(fetch_done_barrier_bit),
+      .backoff_queue_o   (backoff_queue),
+      .backoff_valid_o   (backoff_valid),
+      .fail_queue_o      (fetch_fail_queue),
+      .fail_valid_o      (fetch_fail_valid),
+      .fail_code_o       (fetch_fail_code),
+      .buffer_write_o    (buffer_write),
+      .buffer_queue_o    (buffer_write_queue),
+      .buffer_data_o     (buffer_write_data),
+      .err_event_o       (log_event[1]),
+      .err_event_valid_o (log_valid[1]),
+      .err_event_ready_i (log_ready[1]),
+      .busy_o            (fetch_busy)
+  );
+
+  // ===========================================================================
+  // Packet buffer
+  // ===========================================================================
+
+  // One entry a queue, written by the fetch response and read by the launch
+  // stage or, when launch leaves the port idle, by the barrier engine.
+  opw_ram_1r1w #(
+      .Depth(NumQueues),
+      .Width(AxiDataWidth)
+  ) u_buffer (
+      .clk_i  (clk_i),
+      .we_i   (buffer_write),
+      .waddr_i(buffer_write_queue),
+      .wdata_i(buffer_write_data),
+      .re_i   (launch_read || barrier_read),
+      .raddr_i(launch_read ? launch_read_queue : barrier_read_queue),
+      .rdata_o(buffer_data)
+  );
+
+  // ===========================================================================
+  // Launch
+  // ===========================================================================
+
+  opw_cmdq_launch #(
+      .Cfg(Cfg)
+  ) u_launch (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .launchable_i    (launchable),
+      .fetch_index_i   (fetch_index),
+      .pasid_i         (pasid),
+      .release_room_i  (release_room),
+      .buffer_read_o   (launch_read),
+      .buffer_queue_o  (launch_read_queue),
+      .buffer_data_i   (buffer_data),
+      .launch_o        (launch_o),
+      .launch_valid_o  (launch_valid_o),
+      .launch_ready_i  (launch_ready_i),
+      .pick_queue_o    (launch_pick_queue),
+      .pick_valid_o    (launch_pick_valid),
+      .done_queue_o    (launch_done_queue),
+      .done_valid_o    (launch_done_valid),
+      .done_barrier_o  (launch_done_barrier),
+      .done_index_o    (launch_done_index),
+      .barrier_start_o (barrier_start),
+      .barrier_packet_o(barrier_packet),
+      .busy_queue_o    (launch_busy_queue),
+      .busy_valid_o    (launch_busy_valid)
+  );
+
+  // ===========================================================================
+  // Release and read-index write-back
+  // ===========================================================================
+
+  opw_cmdq_release #(
+      .Cfg(Cfg)
+  ) u_release (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .push_queue_i      (launch_done_queue),
+      .push_index_i      (launch_done_index),
+      .push_valid_i      (launch_done_valid),
+      .room_o            (release_room),
+      .read_dirty_i      (read_dirty),
+      .read_index_i      (read_index),
+      .base_i            (base),
+      .read_addr_i       (read_addr),
+      .size_log2_i       (size_log2),
+      .pasid_i           (pasid),
+      .req_o             (release_req),
+      .req_header_o      (release_req_header),
+      .req_valid_o       (release_req_valid),
+      .req_ready_i       (release_req_ready),
+      .read_issue_queue_o(read_issue_queue),
+      .read_issue_valid_o(read_issue_valid),
+      .busy_o            (release_busy)
+  );
+
+  // ===========================================================================
+  // Barriers
+  // ===========================================================================
+
+  opw_cmdq_barrier #(
+      .Cfg(Cfg)
+  ) u_barrier (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .poll_interval_i   (poll_interval_i),
+      .state_i           (state),
+      .error_code_i      (error_code),
+      .fetch_index_i     (fetch_index),
+      .pasid_i           (pasid),
+      .start_queue_i     (launch_done_queue),
+      .start_valid_i     (barrier_start),
+      .start_packet_i    (barrier_packet),
+      .buffer_read_o     (barrier_read),
+      .buffer_queue_o    (barrier_read_queue),
+      .buffer_grant_i    (!launch_read),
+      .buffer_data_i     (buffer_data),
+      .signal_req_o      (signal_req_o),
+      .signal_req_valid_o(signal_req_valid_o),
+      .signal_req_ready_i(signal_req_ready_i),
+      .signal_rsp_i      (signal_rsp_i),
+      .signal_rsp_valid_i(signal_rsp_valid_i),
+      .signal_rsp_ready_o(signal_rsp_ready_o),
+      .record_o          (record_req),
+      .record_valid_o    (record_req_valid),
+      .record_ready_i    (record_req_ready),
+      .record_ack_queue_i(record_ack_queue),
+      .record_ack_valid_i(record_ack_valid),
+      .signal_note_i     (signal_note_valid_i),
+      .end_queue_o       (barrier_end_queue),
+      .end_valid_o       (barrier_end_valid),
+      .fail_queue_o      (barrier_fail_queue),
+      .fail_valid_o      (barrier_fail_valid),
+      .fail_code_o       (barrier_fail_code),
+      .err_event_o       (log_event[2]),
+      .err_event_valid_o (log_valid[2]),
+      .err_event_ready_i (log_ready[2]),
+      .busy_o            (barrier_busy)
+  );
+
+  // ===========================================================================
+  // Control writes
+  // ===========================================================================
+
+  wr_ctrl_req_t  [                1:0] write_source;
+  logic          [                1:0] write_source_valid;
+  logic          [                1:0] write_source_ready;
+  wr_ctrl_req_t                        write_out;
+  logic                                write_out_valid;
+  logic                                write_index_sel;
+  logic                                write_room;
+  logic          [WriteCountWidth-1:0] write_count;
+  write_flight_t                       write_push;
+  write_flight_t                       write_head;
+  logic                                write_head_valid;
+  logic                                write_in_ready;
+  logic                                write_rsp_taken;
+  logic                                write_log_valid_q;
+  err_event_t                          write_log_q;
+
+  assign write_source[0]       = release_req;
+  assign write_source_valid[0] = release_req_valid;
+  assign write_source[1]       = record_req;
+  assign write_source_valid[1] = record_req_valid;
+  assign release_req_ready     = write_source_ready[0];
+  assign record_req_ready      = write_source_ready[1];
+
+  // The room check only falls with a transfer, so a raised valid stays up.
+  assign write_room            = 32'(write_count) < WriteDepth;
+
+  opw_rr_arb #(
+      .T(wr_ctrl_req_t),
+      .N(2)
+  ) u_write_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_data_i (write_source),
+      .req_valid_i(write_source_valid),
+      .req_ready_o(write_source_ready),
+      .out_data_o (write_out),
+      .out_valid_o(write_out_valid),
+      .out_ready_i(wr_req_ready_i && write_room),
+      .out_index_o(write_index_sel)
+  );
+
+  assign wr_req_o       = write_out;
+  assign wr_req_valid_o = write_out_valid && write_room;
+
+  always_comb begin
+    write_push.queue_id = write_out.tag;
+    write_push.addr = write_out.addr;
+    if (write_index_sel) begin
+      write_push.kind = WriteRecord;
+    end else if (release_req_header) begin
+      write_push.kind = WriteHeader;
+    end else begin
+      write_push.kind = WriteRead;
+    end
+  end
+
+  // Responses of the control client return in request order.
+  opw_fifo #(
+      .T    (write_flight_t),
+      .Depth(WriteDepth)
+  ) u_write_flight (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (write_push),
+      .in_valid_i (wr_req_valid_o && wr_req_ready_i),
+      .in_ready_o (write_in_ready),
+      .out_data_o (write_head),
+      .out_valid_o(write_head_valid),
+      .out_ready_i(write_rsp_taken),
+      .count_o    (write_count)
+  );
+
+  assign wr_rsp_ready_o  = write_head_valid && (!write_log_valid_q || log_ready[3]);
+  assign write_rsp_taken = wr_rsp_valid_i && wr_rsp_ready_o;
+
+  assign header_ack_valid = write_rsp_taken && write_head.kind == WriteHeader;
+  assign header_ack_ok    = !wr_rsp_i.error;
+  assign header_ack_queue = write_head.queue_id;
+  assign read_ack_valid   = write_rsp_taken && write_head.kind == WriteRead;
+  assign read_ack_queue   = write_head.queue_id;
+  assign record_ack_valid = write_rsp_taken && write_head.kind == WriteRecord;
+  assign record_ack_queue = write_head.queue_id;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_log_valid_q <= 1'b0;
+      write_log_q       <= '0;
+    end else begin
+      if (log_ready[3]) begin
+        write_log_valid_q <= 1'b0;
+      end
+      if (write_rsp_taken && wr_rsp_i.error) begin
+        write_log_valid_q        <= 1'b1;
+        write_log_q.queue_id     <= write_head.queue_id;
+        write_log_q.packet_index <= read_index[write_head.queue_id];
+        write_log_q.code         <= StatusMemoryError;
+        write_log_q.addr         <= write_head.addr;
+      end
+    end
+  end
+
+  assign log_event[3] = write_log_q;
+  assign log_valid[3] = write_log_valid_q;
+
+  // ===========================================================================
+  // Errors
+  // ===========================================================================
+
+  always_comb begin
+    fail      = '0;
+    fail_code = '{default: StatusOk};
+    if (write_rsp_taken && wr_rsp_i.error) begin
+      fail[write_head.queue_id]      = 1'b1;
+      fail_code[write_head.queue_id] = StatusMemoryError;
+    end
+    if (barrier_fail_valid) begin
+      fail[barrier_fail_queue]      = 1'b1;
+      fail_code[barrier_fail_queue] = barrier_fail_code;
+    end
+    if (fetch_fail_valid) begin
+      fail[fetch_fail_queue]      = 1'b1;
+      fail_code[fetch_fail_queue] = fetch_fail_code;
+    end
+  end
+
+  logic [$clog2(NumLogSources)-1:0] log_index_unused;
+
+  opw_rr_arb #(
+      .T(err_event_t),
+      .N(NumLogSources)
+  ) u_log_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_data_i (log_event),
+      .req_valid_i(log_valid),
+      .req_ready_o(log_ready),
+      .out_data_o (err_event_o),
+      .out_valid_o(err_event_valid_o),
+      .out_ready_i(err_event_ready_i),
+      .out_index_o(log_index_unused)
+  );
+
+  // ===========================================================================
+  // Events and busy
+  // ===========================================================================
+
+  assign perf_o.launched = launch_done_valid;
+  assign perf_o.retired = retire_valid_i || barrier_end_valid;
+  assign perf_o.rd_beat = 1'b0;
+  assign perf_o.wr_beat = 1'b0;
+  assign perf_o.doorbell = doorbell_taken;
+
+  assign busy_o = |queue_busy || fetch_busy || release_busy || barrier_busy || launch_busy_valid
+                || write_head_valid;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  write_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(
+      wr_req_o
+  ));
+
+  write_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_req_valid_o && wr_req_ready_i |-> write_in_ready);
+
+  write_response_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_i |-> write_head_valid);
+
+  buffer_read_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(launch_read && barrier_read));
+
+  // release order: a header is written only for a packet that has launched
+  release_after_launch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    header_ack_valid |-> read_index[header_ack_queue] != fetch_index[header_ack_queue]);
+`endif
+
+endmodule

@@ -1,0 +1,166 @@
+// =============================================================================
+// opw_cmdq_launch.sv : In-order launch from the packet buffer
+// =============================================================================
+
+module opw_cmdq_launch
+  import opw_pkg::*;
+#(
+    parameter opw_cfg_t Cfg = OpwDefaultCfg,
+    localparam int unsigned NumQueues = Cfg.NumQueues
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic   [NumQueues-1:0] launchable_i,
+    input index_t [NumQueues-1:0] fetch_index_i,
+    input pasid_t [NumQueues-1:0] pasid_i,
+    input logic                   release_room_i,
+
+    // packet buffer read, one cycle latency
+    output logic      buffer_read_o,
+    output queue_id_t buffer_queue_o,
+    input  beat_t     buffer_data_i,
+
+    // opw_sched
+    output launch_t launch_o,
+    output logic    launch_valid_o,
+    input  logic    launch_ready_i,
+
+    // table events
+    output queue_id_t pick_queue_o,
+    output logic      pick_valid_o,
+    output queue_id_t done_queue_o,
+    output logic      done_valid_o,
+    output logic      done_barrier_o,
+    output index_t    done_index_o,
+
+    // barrier engine start
+    output logic            barrier_start_o,
+    output barrier_packet_t barrier_packet_o,
+
+    output queue_id_t busy_queue_o,
+    output logic      busy_valid_o
+);
+
+  localparam int unsigned QueueSelWidth = (NumQueues > 1) ? $clog2(NumQueues) : 1;
+
+  logic                            stage_valid_q;
+  queue_id_t                       stage_queue_q;
+  logic                            output_valid_q;
+  launch_t                         output_q;
+  logic                            can_pick;
+  logic                            arb_valid;
+  logic        [QueueSelWidth-1:0] arb_index;
+  logic        [    NumQueues-1:0] arb_ready_unused;
+  logic                            arb_data_unused;
+  logic                            launch_taken;
+  pkt_header_t                     header;
+  logic                            is_barrier;
+
+  // ===========================================================================
+  // Arbiter
+  // ===========================================================================
+
+  assign launch_taken = output_valid_q && launch_ready_i;
+  assign can_pick = !stage_valid_q && (!output_valid_q || launch_ready_i) && release_room_i;
+
+  opw_rr_arb #(
+      .T(logic),
+      .N(NumQueues)
+  ) u_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_data_i ('0),
+      .req_valid_i(launchable_i),
+      .req_ready_o(arb_ready_unused),
+      .out_data_o (arb_data_unused),
+      .out_valid_o(arb_valid),
+      .out_ready_i(can_pick),
+      .out_index_o(arb_index)
+  );
+
+  assign pick_valid_o   = arb_valid && can_pick;
+  assign pick_queue_o   = queue_id_t'(arb_index);
+  assign buffer_read_o  = pick_valid_o;
+  assign buffer_queue_o = pick_queue_o;
+
+  // ===========================================================================
+  // Data stage and launch register
+  // ===========================================================================
+
+  assign header         = pkt_header_t'(buffer_data_i[15:0]);
+  assign is_barrier     = header.kind == PktBarrierAnd || header.kind == PktBarrierOr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q  <= 1'b0;
+      stage_queue_q  <= '0;
+      output_valid_q <= 1'b0;
+    end else begin
+      if (launch_taken) begin
+        output_valid_q <= 1'b0;
+      end
+      stage_valid_q <= pick_valid_o;
+      if (pick_valid_o) begin
+        stage_queue_q <= pick_queue_o;
+      end
+      if (stage_valid_q && !is_barrier) begin
+        output_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  // The launch register carries the whole packet, so it has no reset.
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q && !is_barrier) begin
+      output_q.queue_id     <= stage_queue_q;
+      output_q.packet_index <= fetch_index_i[stage_queue_q];
+      output_q.pasid        <= pasid_i[stage_queue_q];
+      output_q.header       <= header;
+      output_q.packet       <= cmd_packet_t'(buffer_data_i);
+    end
+  end
+
+  assign launch_o       = output_q;
+  assign launch_valid_o = output_valid_q;
+
+  // A barrier packet launches as it leaves the data stage, a command packet
+  // when opw_sched takes it. The two never fall in one cycle.
+  always_comb begin
+    done_valid_o   = 1'b0;
+    done_queue_o   = output_q.queue_id;
+    done_barrier_o = 1'b0;
+    done_index_o   = output_q.packet_index;
+    if (stage_valid_q && is_barrier) begin
+      done_valid_o   = 1'b1;
+      done_queue_o   = stage_queue_q;
+      done_barrier_o = 1'b1;
+      done_index_o   = fetch_index_i[stage_queue_q];
+    end else if (launch_taken) begin
+      done_valid_o = 1'b1;
+    end
+  end
+
+  assign barrier_start_o = stage_valid_q && is_barrier;
+  assign barrier_packet_o = barrier_packet_t'(buffer_data_i);
+
+  assign busy_valid_o = stage_valid_q || output_valid_q;
+  assign busy_queue_o = stage_valid_q ? stage_queue_q : output_q.queue_id;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  launch_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    launch_valid_o && !launch_ready_i |=> launch_valid_o && $stable(
+      launch_o
+  ));
+
+  one_done_a_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(stage_valid_q && is_barrier && launch_taken));
+`endif
+
+endmodule
