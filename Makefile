@@ -48,9 +48,11 @@ lint-unit:
 
 # Fails on a latch left after proc, a combinational loop, or an undriven or
 # multiply driven net. Loops are searched after flattening so that paths
-# through several modules are seen.
+# through several modules are seen. read_slang ties an undriven variable to X
+# without a message, so slang checks for undriven ports and variables first.
 elab:
 	@mkdir -p $(BUILD)/elab
+	$(SLANG) -q -Wnone -Wundriven-port -Wunassigned-variable -Werror -f $(RTL_LIST) --top opw_top
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p ' \
 	  read_slang -f $(RTL_LIST) --top opw_top; \
 	  hierarchy -check -top opw_top; \

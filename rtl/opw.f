@@ -7,19 +7,12 @@ rtl/lib/opw_ram_1r1w.sv
 rtl/lib/opw_secded_enc.sv
 rtl/lib/opw_secded_dec.sv
 rtl/lib/opw_rst_sync.sv
+rtl/cmdq/opw_cmdq.sv
+rtl/cmdq/opw_cmdq_barrier.sv
 rtl/cmdq/opw_cmdq_fetch.sv
 rtl/cmdq/opw_cmdq_launch.sv
 rtl/cmdq/opw_cmdq_release.sv
 rtl/cmdq/opw_cmdq_table.sv
-rtl/sched/opw_sched_pkg.sv
-rtl/sched/opw_sched.sv
-rtl/sched/opw_sched_fetch.sv
-rtl/sched/opw_sched_leaves.sv
-rtl/sched/opw_sched_plan.sv
-rtl/rd/opw_rd.sv
-rtl/rd/opw_rd_extract.sv
-rtl/rd/opw_rd_scan.sv
-rtl/rd/opw_rd_split.sv
 rtl/spm/opw_spm.sv
 rtl/spm/opw_spm_bank.sv
 rtl/spm/opw_spm_xbar.sv
@@ -27,14 +20,5 @@ rtl/bsort/opw_bsort_pkg.sv
 rtl/bsort/opw_bsort.sv
 rtl/bsort/opw_bsort_net.sv
 rtl/bsort/opw_bsort_out.sv
-rtl/merge/opw_merge_pkg.sv
-rtl/merge/opw_merge.sv
-rtl/merge/opw_merge_fetch.sv
-rtl/merge/opw_merge_node.sv
-rtl/merge/opw_merge_out.sv
-rtl/merge/opw_merge_pack.sv
-rtl/merge/opw_merge_refill.sv
-rtl/merge/opw_merge_root.sv
-rtl/merge/opw_merge_tree.sv
 rtl/csr/opw_csr.sv
 rtl/top/opw_top.sv
