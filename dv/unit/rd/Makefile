@@ -1,0 +1,27 @@
+# =============================================================================
+# Makefile : Build and run the opw_rd unit testbench
+# =============================================================================
+
+ROOT  ?= $(abspath ../../..)
+BUILD ?= $(ROOT)/build/unit_rd
+
+RTL := $(ROOT)/rtl/pkg/opw_pkg.sv \
+       $(ROOT)/rtl/lib/opw_fifo.sv \
+       $(ROOT)/rtl/lib/opw_ram_1r1w.sv \
+       $(ROOT)/rtl/rd/opw_rd_split.sv \
+       $(ROOT)/rtl/rd/opw_rd_extract.sv \
+       $(ROOT)/rtl/rd/opw_rd_scan.sv \
+       $(ROOT)/rtl/rd/opw_rd.sv
+
+# The testbench drives each client from its own process, so the packed
+# request arrays are written from several blocks
+VFLAGS := --binary -Wno-MULTIDRIVEN --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+          --x-assign unique --x-initial unique --timescale 1ns/1ps
+
+run: $(BUILD)/Vtb_opw_rd
+	$(BUILD)/Vtb_opw_rd +verilator+rand+reset+2 +verilator+seed+7
+
+$(BUILD)/Vtb_opw_rd: $(RTL) tb_opw_rd.sv
+	verilator $(VFLAGS) --Mdir $(BUILD) --top-module tb_opw_rd $(RTL) tb_opw_rd.sv
+
+.PHONY: run

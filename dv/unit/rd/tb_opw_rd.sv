@@ -1,0 +1,896 @@
+// =============================================================================
+// tb_opw_rd.sv : Self-checking unit testbench of opw_rd
+// =============================================================================
+
+
+module tb_opw_rd;
+  import opw_pkg::*;
+
+  localparam int unsigned Seed = 32'h0dba_0001;
+  localparam longint unsigned Watchdog = 64'd3_000_000;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  axi_ax_t            ar;
+  logic               ar_valid;
+  logic               ar_ready;
+  axi_r_t             r;
+  logic               r_valid;
+  logic               r_ready;
+  rd_ctrl_req_t       ctrl_req        [3];
+  logic         [2:0] ctrl_req_valid;
+  logic         [2:0] ctrl_req_ready;
+  rd_ctrl_rsp_t       ctrl_rsp        [3];
+  logic         [2:0] ctrl_rsp_valid;
+  logic         [2:0] ctrl_rsp_ready;
+  scan_cmd_t          scan_cmd;
+  logic               scan_cmd_valid;
+  logic               scan_cmd_ready;
+  col_beat_t          col;
+  logic               col_valid;
+  logic               col_ready;
+  engine_done_t       scan_done;
+  logic               scan_done_valid;
+  rd_bulk_req_t [2:0] bulk_req;
+  logic         [2:0] bulk_req_valid;
+  logic         [2:0] bulk_req_ready;
+  rd_bulk_rsp_t [2:0] bulk_rsp;
+  logic         [2:0] bulk_rsp_valid;
+  logic         [2:0] bulk_rsp_ready;
+  job_err_t           err;
+  logic               err_valid;
+  logic               err_ready;
+  job_mask_t          job_kill;
+  logic               beat;
+
+  opw_rd #(
+      .Cfg(OpwDefaultCfg)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .ar_o              (ar),
+      .ar_valid_o        (ar_valid),
+      .ar_ready_i        (ar_ready),
+      .r_i               (r),
+      .r_valid_i         (r_valid),
+      .r_ready_o         (r_ready),
+      .fetch_req_i       (ctrl_req[0]),
+      .fetch_req_valid_i (ctrl_req_valid[0]),
+      .fetch_req_ready_o (ctrl_req_ready[0]),
+      .fetch_rsp_o       (ctrl_rsp[0]),
+      .fetch_rsp_valid_o (ctrl_rsp_valid[0]),
+      .fetch_rsp_ready_i (ctrl_rsp_ready[0]),
+      .signal_req_i      (ctrl_req[1]),
+      .signal_req_valid_i(ctrl_req_valid[1]),
+      .signal_req_ready_o(ctrl_req_ready[1]),
+      .signal_rsp_o      (ctrl_rsp[1]),
+      .signal_rsp_valid_o(ctrl_rsp_valid[1]),
+      .signal_rsp_ready_i(ctrl_rsp_ready[1]),
+      .sched_req_i       (ctrl_req[2]),
+      .sched_req_valid_i (ctrl_req_valid[2]),
+      .sched_req_ready_o (ctrl_req_ready[2]),
+      .sched_rsp_o       (ctrl_rsp[2]),
+      .sched_rsp_valid_o (ctrl_rsp_valid[2]),
+      .sched_rsp_ready_i (ctrl_rsp_ready[2]),
+      .scan_cmd_i        (scan_cmd),
+      .scan_cmd_valid_i  (scan_cmd_valid),
+      .scan_cmd_ready_o  (scan_cmd_ready),
+      .col_o             (col),
+      .col_valid_o       (col_valid),
+      .col_ready_i       (col_ready),
+      .scan_done_o       (scan_done),
+      .scan_done_valid_o (scan_done_valid),
+      .refill_req_i      (bulk_req[1:0]),
+      .refill_req_valid_i(bulk_req_valid[1:0]),
+      .refill_req_ready_o(bulk_req_ready[1:0]),
+      .refill_rsp_o      (bulk_rsp[1:0]),
+      .refill_rsp_valid_o(bulk_rsp_valid[1:0]),
+      .refill_rsp_ready_i(bulk_rsp_ready[1:0]),
+      .chain_req_i       (bulk_req[2]),
+      .chain_req_valid_i (bulk_req_valid[2]),
+      .chain_req_ready_o (bulk_req_ready[2]),
+      .chain_rsp_o       (bulk_rsp[2]),
+      .chain_rsp_valid_o (bulk_rsp_valid[2]),
+      .chain_rsp_ready_i (bulk_rsp_ready[2]),
+      .err_o             (err),
+      .err_valid_o       (err_valid),
+      .err_ready_i       (err_ready),
+      .job_kill_i        (job_kill),
+      .beat_o            (beat)
+  );
+
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+
+  int passed = 0;
+  int failed = 0;
+  int errors = 0;
+  string current = "";
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) $display("[%0d] %s: %s", cycle, current, msg);
+  endfunction
+
+  task automatic finish_test();
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s", current);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", current, errors);
+    end
+    errors = 0;
+  endtask
+
+  // ===========================================================================
+  // Memory image: a hash of the address unless written by a test
+  // ===========================================================================
+
+  byte unsigned overlay[longint unsigned];
+
+  function automatic byte unsigned mem_byte(longint unsigned a);
+    longint unsigned h;
+    if (overlay.exists(a)) return overlay[a];
+    h = (a ^ (a >> 13)) * 64'h9E37_79B9_7F4A_7C15;
+    return byte'(h >> 56);
+  endfunction
+
+  function automatic beat_t mem_beat(longint unsigned a);
+    beat_t b;
+    for (int i = 0; i < 64; i++) b[8*i+:8] = mem_byte(a + longint'(i));
+    return b;
+  endfunction
+
+  function automatic void write_u64(longint unsigned a, longint unsigned v);
+    for (int i = 0; i < 8; i++) overlay[a+longint'(i)] = byte'(v >> (8 * i));
+  endfunction
+
+  // Reads in [err_lo, err_hi) return SLVERR
+  longint unsigned err_lo = 0;
+  longint unsigned err_hi = 0;
+
+  // ===========================================================================
+  // AXI4 read slave: latency, stalls, out of order across IDs
+  // ===========================================================================
+
+  int unsigned latency = 20;
+  int unsigned jitter = 30;
+  int unsigned stall_pct = 10;
+
+  typedef struct {
+    axi_ax_t         ax;
+    longint unsigned due;
+    int              sent;
+  } burst_t;
+
+  burst_t pending[$];
+  int outstanding_by_id[64];
+  int max_outstanding = 0;
+  longint unsigned ar_count = 0;
+
+  function automatic bit chance(int unsigned pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_ready <= 1'b0;
+      r_valid  <= 1'b0;
+      pending.delete();
+      foreach (outstanding_by_id[i]) outstanding_by_id[i] = 0;
+    end else begin
+      // AR accept and protocol checks
+      if (ar_valid && ar_ready) begin
+        burst_t b;
+        if (ar.len > 8'd15) fail($sformatf("ARLEN %0d", ar.len));
+        if (ar.size != AxiSize64B || ar.burst != AxiBurstIncr) fail("AR size or burst");
+        if (ar.addr[5:0] != 0) fail("AR not beat aligned");
+        if ((ar.addr[11:0] + ((ar.len + 1) * 64)) > 4096) fail("AR crosses 4 KiB");
+        if (ar.id >= 4 && outstanding_by_id[ar.id] != 0) fail("bulk ID reused in flight");
+        b.ax   = ar;
+        b.due  = cycle + latency + $urandom_range(jitter);
+        b.sent = 0;
+        pending.push_back(b);
+        outstanding_by_id[ar.id]++;
+        ar_count++;
+        if (pending.size() > max_outstanding) max_outstanding = pending.size();
+        if (pending.size() > 64) fail("more than 64 reads outstanding");
+      end
+      ar_ready <= !chance(stall_pct);
+
+      // R beat
+      if (r_valid && r_ready) r_valid <= 1'b0;
+      if (!(r_valid && !r_ready) && !chance(stall_pct)) begin
+        automatic int cands[$];
+        for (int i = 0; i < pending.size(); i++) begin
+          automatic bit oldest = 1;
+          for (int k = 0; k < i; k++) if (pending[k].ax.id == pending[i].ax.id) oldest = 0;
+          if (oldest && pending[i].due <= cycle) cands.push_back(i);
+        end
+        if (cands.size() != 0) begin
+          int i;
+          longint unsigned a;
+          i = cands[$urandom_range(cands.size()-1)];
+          a = pending[i].ax.addr + longint'(pending[i].sent) * 64;
+          r.id <= pending[i].ax.id;
+          r.data <= mem_beat(a);
+          r.resp <= (a >= err_lo && a < err_hi) ? AxiRespSlverr : AxiRespOkay;
+          r.last <= (pending[i].sent == int'(pending[i].ax.len));
+          r_valid <= 1'b1;
+          pending[i].sent++;
+          if (pending[i].sent > int'(pending[i].ax.len)) begin
+            outstanding_by_id[pending[i].ax.id]--;
+            pending.delete(i);
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Control clients: fetch, signal, sched
+  // ===========================================================================
+
+  typedef struct {
+    addr_t           addr;
+    logic [4:0]      beats;
+    logic [5:0]      tag;
+    longint unsigned issued;
+  } ctrl_exp_t;
+
+  rd_ctrl_req_t ctrl_todo[3][$];
+  ctrl_exp_t ctrl_exp[3][$];
+  int ctrl_beat[3];
+  int ctrl_done[3];
+  longint unsigned ctrl_worst[3];
+  int ctrl_ready_pct = 90;
+
+  for (genvar c = 0; c < 3; c++) begin : g_ctrl
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ctrl_req_valid[c] <= 1'b0;
+        ctrl_rsp_ready[c] <= 1'b0;
+        ctrl_beat[c] = 0;
+      end else begin
+        if (ctrl_req_valid[c] && ctrl_req_ready[c]) begin
+          ctrl_exp[c].push_back('{ctrl_req[c].addr, ctrl_req[c].beats, ctrl_req[c].tag, cycle});
+          void'(ctrl_todo[c].pop_front());
+          ctrl_req_valid[c] <= 1'b0;
+        end
+        if (ctrl_todo[c].size() != 0) begin
+          ctrl_req[c] <= ctrl_todo[c][0];
+          ctrl_req_valid[c] <= 1'b1;
+        end
+        if (ctrl_rsp_valid[c] && ctrl_rsp_ready[c]) begin
+          if (ctrl_exp[c].size() == 0) begin
+            fail($sformatf("client %0d: response without request", c));
+          end else begin
+            ctrl_exp_t e;
+            bit bad;
+            e = ctrl_exp[c][0];
+            bad = (e.addr + longint'(ctrl_beat[c]) * 64 >= err_lo) &&
+                (e.addr + longint'(ctrl_beat[c]) * 64 < err_hi);
+            if (ctrl_rsp[c].data != mem_beat(e.addr + longint'(ctrl_beat[c]) * 64)) begin
+              fail($sformatf("client %0d: data of %h beat %0d", c, e.addr, ctrl_beat[c]));
+            end
+            if (ctrl_rsp[c].tag != e.tag) fail($sformatf("client %0d: tag", c));
+            if (ctrl_rsp[c].error != bad) fail($sformatf("client %0d: error flag", c));
+            if (ctrl_rsp[c].last != (ctrl_beat[c] == int'(e.beats) - 1)) begin
+              fail($sformatf("client %0d: last", c));
+            end
+            ctrl_beat[c]++;
+            if (ctrl_beat[c] == int'(e.beats)) begin
+              if (cycle - e.issued > ctrl_worst[c]) ctrl_worst[c] = cycle - e.issued;
+              ctrl_beat[c] = 0;
+              ctrl_done[c]++;
+              void'(ctrl_exp[c].pop_front());
+            end
+          end
+        end
+        ctrl_rsp_ready[c] <= chance(ctrl_ready_pct);
+      end
+    end
+  end
+
+  function automatic rd_ctrl_req_t random_ctrl(int c, longint unsigned region);
+    rd_ctrl_req_t q;
+    int unsigned  beats;
+    q = '0;
+    beats = (c == 2) ? $urandom_range(16, 1) : 1;
+    q.addr = region + (longint'($urandom_range(1023)) << 12) +
+        (longint'($urandom_range(64 - beats)) << 6);
+    q.beats = 5'(beats);
+    q.pasid = pasid_t'($urandom);
+    q.tag = 6'($urandom);
+    return q;
+  endfunction
+
+  // ===========================================================================
+  // Bulk clients: refill 0, refill 1, chain
+  // ===========================================================================
+
+  typedef struct {
+    addr_t   addr;
+    int      beats;
+    job_id_t job;
+  } bulk_exp_t;
+
+  rd_bulk_req_t bulk_todo[3][$];
+  bulk_exp_t bulk_exp[3][$];
+  int bulk_beat[3];
+  int bulk_done[3];
+  int bulk_ready_pct = 90;
+  bit bulk_drop_check = 1'b1;
+
+  for (genvar k = 0; k < 3; k++) begin : g_bulk
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bulk_req_valid[k] <= 1'b0;
+        bulk_rsp_ready[k] <= 1'b0;
+        bulk_beat[k] = 0;
+      end else begin
+        if (bulk_req_valid[k] && bulk_req_ready[k]) begin
+          if (bulk_req[k].beats != 0) begin
+            bulk_exp[k].push_back('{bulk_req[k].addr, int'(bulk_req[k].beats), bulk_req[k].job});
+          end
+          void'(bulk_todo[k].pop_front());
+          bulk_req_valid[k] <= 1'b0;
+        end
+        if (bulk_todo[k].size() != 0) begin
+          bulk_req[k] <= bulk_todo[k][0];
+          bulk_req_valid[k] <= 1'b1;
+        end
+        if (bulk_rsp_valid[k] && bulk_rsp_ready[k]) begin
+          if (job_kill[bulk_rsp[k].job]) fail($sformatf("bulk %0d: data of a killed job", k));
+          if (bulk_exp[k].size() == 0) begin
+            fail($sformatf("bulk %0d: response without request", k));
+          end else if (bulk_drop_check) begin
+            bulk_exp_t e;
+            longint unsigned a;
+            e = bulk_exp[k][0];
+            a = e.addr + longint'(bulk_beat[k]) * 64;
+            if (bulk_rsp[k].data != mem_beat(a)) begin
+              fail($sformatf("bulk %0d: data of %h beat %0d", k, e.addr, bulk_beat[k]));
+            end
+            if (bulk_rsp[k].job != e.job) fail($sformatf("bulk %0d: job", k));
+            if (bulk_rsp[k].last != (bulk_beat[k] == e.beats - 1))
+              fail($sformatf("bulk %0d: last", k));
+            bulk_beat[k]++;
+            if (bulk_beat[k] == e.beats) begin
+              bulk_beat[k] = 0;
+              bulk_done[k]++;
+              void'(bulk_exp[k].pop_front());
+            end
+          end
+        end
+        bulk_rsp_ready[k] <= chance(bulk_ready_pct);
+      end
+    end
+  end
+
+  function automatic rd_bulk_req_t random_bulk(int k, longint unsigned region, int max_beats);
+    rd_bulk_req_t q;
+    q = '0;
+    q.addr = region + (longint'($urandom_range(1 << 20)) << 6);
+    q.beats = 16'($urandom_range(max_beats, 1));
+    q.pasid = pasid_t'($urandom);
+    q.job = job_id_t'(k + 1);
+    return q;
+  endfunction
+
+  // ===========================================================================
+  // Scan reference model and checker
+  // ===========================================================================
+
+  col_beat_t scan_exp[$];
+  scan_cmd_t scan_now;
+  int scan_beats_seen = 0;
+  int scan_done_seen = 0;
+  int col_ready_pct = 95;
+  bit col_hold = 1'b0;
+
+  function automatic void expect_column(scan_cmd_t s, int c, longint unsigned r0, int n,
+                                        longint unsigned rows[$], bit last_col, bit last_tile,
+                                        longint unsigned addr0, longint unsigned row0);
+    int w;
+    int st;
+    int vpb;
+    bit nulls;
+    w = (c == 8) ? 8 : int'(s.col[c].width);
+    st = (c == 8) ? 8 : int'(s.col[c].stride);
+    nulls = (c != 8) && (s.col[c].null_bitmap != 0) && (s.mode != ScanRecords);
+    if (s.mode == ScanRecords) begin
+      w  = 16;
+      st = 16;
+    end
+    vpb = 64 / w;
+    for (int i = 0; i < n; i += vpb) begin
+      col_beat_t b;
+      int k;
+      k = (n - i < vpb) ? n - i : vpb;
+      b = '0;
+      b.job = s.job;
+      b.column = 4'(c);
+      b.count = 7'(k);
+      b.row = r0 + longint'(i);
+      b.tile_last = (i + k == n);
+      b.scan_last = b.tile_last && last_col && last_tile && (c != 8);
+      for (int j = 0; j < k; j++) begin
+        longint unsigned row_addr;
+        longint unsigned id;
+        if (s.mode == ScanGather && c != 8) begin
+          id = rows[i+j];
+          row_addr = s.col[c].base + id * longint'(st);
+        end else if (c == 8) begin
+          id = 0;
+          row_addr = s.rowid_list + (r0 + longint'(i + j)) * 8;
+        end else begin
+          id = r0 + longint'(i + j);
+          row_addr = addr0 + (id - row0) * longint'(st);
+        end
+        for (int x = 0; x < w; x++) b.data[8*(j*w+x)+:8] = mem_byte(row_addr + longint'(x));
+        if (nulls) begin
+          byte unsigned m;
+          m = mem_byte(s.col[c].null_bitmap + (id >> 3));
+          b.nulls[j] = m[id[2:0]];
+        end
+      end
+      scan_exp.push_back(b);
+    end
+  endfunction
+
+  function automatic void expect_scan(scan_cmd_t s);
+    longint unsigned rows;
+    longint unsigned first;
+    int ncols;
+    rows  = s.row_count;
+    first = s.row_start;
+    ncols = int'(s.num_columns);
+    if (s.mode == ScanRecords) begin
+      rows  = s.row_count * longint'(s.slot_bytes / 16);
+      first = s.row_start * longint'(s.slot_bytes / 16);
+      ncols = 1;
+    end
+    if (rows == 0) begin
+      col_beat_t b;
+      b = '0;
+      b.job = s.job;
+      b.row = s.row_start;
+      b.tile_last = 1'b1;
+      b.scan_last = 1'b1;
+      scan_exp.push_back(b);
+      return;
+    end
+    for (longint unsigned t = 0; t < rows; t += 64) begin
+      int n;
+      longint unsigned ids[$];
+      bit last_tile;
+      n = (rows - t < 64) ? int'(rows - t) : 64;
+      last_tile = (t + longint'(n) == rows);
+      if (s.mode == ScanGather) begin
+        for (int i = 0; i < n; i++) begin
+          longint unsigned v = 0;
+          for (int x = 0; x < 8; x++) begin
+            v |= longint'(mem_byte(s.rowid_list + (first + t + longint'(i)) * 8 + longint'(x))) <<
+                (8 * x);
+          end
+          ids.push_back(v);
+        end
+        expect_column(s, 8, first + t, n, ids, 1'b0, last_tile, 0, 0);
+      end
+      for (int c = 0; c < ncols; c++) begin
+        longint unsigned a0;
+        a0 = s.col[c].base + first * longint'((s.mode == ScanRecords) ? 16 : int'(s.col[c].stride));
+        expect_column(s, c, first + t, n, ids, c == ncols - 1, last_tile, a0, first);
+      end
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_ready <= 1'b0;
+    end else begin
+      if (col_valid && col_ready) begin
+        scan_beats_seen++;
+        if (scan_exp.size() == 0) begin
+          fail("column beat without expectation");
+        end else begin
+          col_beat_t e;
+          e = scan_exp.pop_front();
+          if (col !== e) begin
+            fail($sformatf(
+                 "col beat: got col %0d row %0d cnt %0d tl %0d sl %0d, exp col %0d row %0d cnt %0d tl %0d sl %0d data %0s nulls %0s",
+                 col.column,
+                 col.row,
+                 col.count,
+                 col.tile_last,
+                 col.scan_last,
+                 e.column,
+                 e.row,
+                 e.count,
+                 e.tile_last,
+                 e.scan_last,
+                 (col.data == e.data) ? "ok" : "differs",
+                 (col.nulls == e.nulls) ? "ok" : "differ"
+                 ));
+            if (errors < 6) begin
+              $display("  mode %0d w %0d stride %0d base %h ncol %0d start %0d count %0d",
+                       scan_now.mode, scan_now.col[col.column].width,
+                       scan_now.col[col.column].stride, scan_now.col[col.column].base,
+                       scan_now.num_columns, scan_now.row_start, scan_now.row_count);
+              $display("  got %h", col.data);
+              $display("  exp %h", e.data);
+            end
+          end
+        end
+      end
+      if (scan_done_valid) scan_done_seen++;
+      col_ready <= !col_hold && chance(col_ready_pct);
+    end
+  end
+
+  // ===========================================================================
+  // Errors and kill
+  // ===========================================================================
+
+  job_err_t err_seen[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_ready <= 1'b0;
+    end else begin
+      if (err_valid && err_ready) err_seen.push_back(err);
+      err_ready <= chance(80);
+    end
+  end
+
+  // ===========================================================================
+  // Sequences
+  // ===========================================================================
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    scan_cmd_valid = 1'b0;
+    job_kill = '0;
+    wait_cycles(5);
+    foreach (ctrl_todo[c]) begin
+      ctrl_todo[c].delete();
+      ctrl_exp[c].delete();
+      ctrl_done[c]  = 0;
+      ctrl_worst[c] = 0;
+    end
+    foreach (bulk_todo[k]) begin
+      bulk_todo[k].delete();
+      bulk_exp[k].delete();
+      bulk_done[k] = 0;
+    end
+    scan_exp.delete();
+    err_seen.delete();
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic run_scan(scan_cmd_t s);
+    int prior;
+    prior = scan_done_seen;
+    expect_scan(s);
+    scan_now = s;
+    @(negedge clk);
+    scan_cmd = s;
+    scan_cmd_valid = 1'b1;
+    do @(posedge clk); while (!scan_cmd_ready);
+    @(negedge clk);
+    scan_cmd_valid = 1'b0;
+    while (scan_done_seen == prior) @(posedge clk);
+    if (scan_exp.size() != 0) fail($sformatf("%0d column beats missing", scan_exp.size()));
+  endtask
+
+  task automatic wait_idle(int limit);
+    automatic int n = 0;
+    while (n < limit && (ctrl_todo[0].size() + ctrl_todo[1].size() + ctrl_todo[2].size() +
+                         ctrl_exp[0].size() + ctrl_exp[1].size() + ctrl_exp[2].size() +
+                         bulk_todo[0].size() + bulk_todo[1].size() + bulk_todo[2].size() +
+                         bulk_exp[0].size() + bulk_exp[1].size() + bulk_exp[2].size()) != 0) begin
+      @(posedge clk);
+      n++;
+    end
+    if (n == limit) fail("clients did not drain");
+  endtask
+
+  function automatic scan_cmd_t random_scan(scan_mode_e mode, int max_rows);
+    scan_cmd_t s;
+    int widths[7] = '{1, 2, 4, 8, 3, 16, 64};
+    s = '0;
+    s.job = job_id_t'($urandom_range(15));
+    s.pasid = pasid_t'($urandom);
+    s.mode = mode;
+    s.row_start = longint'($urandom_range(1000));
+    s.row_count = longint'($urandom_range(max_rows));
+    s.num_columns = 4'($urandom_range(8, 1));
+    s.rowid_list = 64'h0000_0040_0000_0000 + (longint'($urandom_range(4095)) << 3);
+    s.slot_bytes = 8'(16 * $urandom_range(5, 1));
+    for (int c = 0; c < 8; c++) begin
+      int w;
+      w = widths[$urandom_range(6)];
+      s.col[c].width = 8'(w);
+      s.col[c].stride = 16'(chance(50) ? w : w + $urandom_range(200));
+      s.col[c].base = 64'h0000_0010_0000_0000 * (c + 1) + longint'($urandom_range(1 << 16));
+      s.col[c].null_bitmap = chance(30) ?
+          64'h0000_00A0_0000_0000 + longint'($urandom_range(1 << 12)) : 0;
+    end
+    if (mode == ScanGather) begin
+      for (longint unsigned i = 0; i < s.row_start + s.row_count; i++) begin
+        write_u64(s.rowid_list + i * 8, longint'($urandom_range(100000)));
+      end
+    end
+    return s;
+  endfunction
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic test_ctrl_random();
+    current = "test_rd_ctrl_random";
+    do_reset();
+    for (int c = 0; c < 3; c++) begin
+      for (int i = 0; i < 200; i++)
+      ctrl_todo[c].push_back(random_ctrl(c, 64'h1_0000_0000 * (c + 1)));
+    end
+    wait_idle(200000);
+    for (int c = 0; c < 3; c++)
+      if (ctrl_done[c] != 200) fail($sformatf("client %0d finished %0d", c, ctrl_done[c]));
+    finish_test();
+  endtask
+
+  task automatic test_bulk_random();
+    current = "test_rd_bulk_random";
+    do_reset();
+    for (int k = 0; k < 3; k++) begin
+      for (int i = 0; i < 60; i++)
+      bulk_todo[k].push_back(random_bulk(k, 64'h8_0000_0000 * (k + 1), 200));
+      bulk_todo[k].push_back('{addr: 64'h9_0000_0000, beats: 16'd0, pasid: '0, job: '0});
+    end
+    for (int c = 0; c < 3; c++) begin
+      for (int i = 0; i < 50; i++)
+      ctrl_todo[c].push_back(random_ctrl(c, 64'h1_0000_0000 * (c + 1)));
+    end
+    wait_idle(400000);
+    for (int k = 0; k < 3; k++)
+      if (bulk_done[k] != 60) fail($sformatf("bulk %0d finished %0d", k, bulk_done[k]));
+    finish_test();
+  endtask
+
+  task automatic test_scan(scan_mode_e mode, string name, int count, int max_rows);
+    current = name;
+    do_reset();
+    for (int i = 0; i < count; i++) run_scan(random_scan(mode, max_rows));
+    finish_test();
+  endtask
+
+  task automatic test_scan_mixed();
+    current = "test_rd_scan_with_clients";
+    do_reset();
+    for (int k = 0; k < 2; k++) begin
+      for (int i = 0; i < 30; i++)
+      bulk_todo[k].push_back(random_bulk(k, 64'h8_0000_0000 * (k + 1), 300));
+    end
+    for (int c = 0; c < 3; c++) begin
+      for (int i = 0; i < 100; i++)
+      ctrl_todo[c].push_back(random_ctrl(c, 64'h1_0000_0000 * (c + 1)));
+    end
+    for (int i = 0; i < 6; i++) run_scan(random_scan(scan_mode_e'(i % 3), 400));
+    wait_idle(400000);
+    finish_test();
+  endtask
+
+  // A scan whose consumer stops must leave fetch and control reads moving
+  task automatic test_stalled_consumer();
+    scan_cmd_t s;
+    int prior[3];
+    current = "test_rd_stalled_consumer";
+    do_reset();
+    s = random_scan(ScanColumns, 1);
+    s.row_count = 64'd20000;
+    s.num_columns = 4'd1;
+    s.col[0].width = 8'd64;
+    s.col[0].stride = 16'd64;
+    s.col[0].null_bitmap = '0;
+    expect_scan(s);
+    col_hold = 1'b1;
+    @(negedge clk);
+    scan_cmd = s;
+    scan_cmd_valid = 1'b1;
+    do @(posedge clk); while (!scan_cmd_ready);
+    @(negedge clk);
+    scan_cmd_valid = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      for (int i = 0; i < 20; i++)
+      bulk_todo[k].push_back(random_bulk(k, 64'h8_0000_0000 * (k + 1), 100));
+    end
+    bulk_todo[2].push_back(random_bulk(2, 64'h20_0000_0000, 40));
+    wait_cycles(3000);
+    for (int c = 0; c < 3; c++) begin
+      prior[c] = ctrl_done[c];
+      for (int i = 0; i < 40; i++)
+      ctrl_todo[c].push_back(random_ctrl(c, 64'h1_0000_0000 * (c + 1)));
+    end
+    wait_idle(20000);
+    for (int c = 0; c < 3; c++) begin
+      if (ctrl_done[c] - prior[c] != 40) fail($sformatf("client %0d blocked by the scan", c));
+      if (ctrl_worst[c] > 600) fail($sformatf("client %0d waited %0d cycles", c, ctrl_worst[c]));
+    end
+    col_hold = 1'b0;
+    while (scan_exp.size() != 0) @(posedge clk);
+    wait_cycles(10);
+    finish_test();
+  endtask
+
+  task automatic test_error_and_kill();
+    rd_bulk_req_t q;
+    int seen;
+    current = "test_rd_error_and_kill";
+    do_reset();
+    bulk_drop_check = 1'b0;
+
+    // Error on a refill: reported once with the job, later beats of the job dropped
+    err_lo = 64'h8_0000_4000;
+    err_hi = 64'h8_0000_4400;
+    q = '{addr: 64'h8_0000_3000, beats: 16'd128, pasid: 20'h5, job: 4'd7};
+    bulk_todo[0].push_back(q);
+    wait_cycles(3000);
+    seen = 0;
+    foreach (err_seen[i])
+      if (err_seen[i].job == 4'd7 && err_seen[i].code == StatusMemoryError) seen++;
+    if (seen != 1) fail($sformatf("%0d error reports for job 7", seen));
+    if (bulk_beat[0] > 64 + 1) fail($sformatf("%0d beats delivered past the error", bulk_beat[0]));
+    job_kill[7] = 1'b1;
+    wait_cycles(5);
+    job_kill[7] = 1'b0;
+
+    // Control error: flag on the beat, no job report
+    err_seen.delete();
+    ctrl_todo[2].push_back('{addr: 64'h8_0000_4000, beats: 5'd2, pasid: '0, job: 4'd3,
+                           tag: 6'd9});
+    wait_cycles(500);
+    if (err_seen.size() != 0) fail("control read reported as a job error");
+    err_lo = 0;
+    err_hi = 0;
+
+    // Kill a chain job mid-stream: its data stops, IDs come back
+    bulk_exp[2].delete();
+    bulk_beat[2] = 0;
+    bulk_todo[2].push_back('{addr: 64'h30_0000_0000, beats: 16'd2000, pasid: '0, job: 4'd9});
+    wait_cycles(400);
+    job_kill[9] = 1'b1;
+    wait_cycles(1500);
+    job_kill[9] = 1'b0;
+    bulk_exp[0].delete();
+    bulk_exp[2].delete();
+    bulk_beat[0] = 0;
+    bulk_beat[2] = 0;
+    bulk_drop_check = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      for (int i = 0; i < 20; i++)
+      bulk_todo[k].push_back(random_bulk(k, 64'h8_0000_0000 * (k + 1), 200));
+    end
+    wait_idle(100000);
+    finish_test();
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    current = "test_rd_reset_mid_traffic";
+    do_reset();
+    for (int k = 0; k < 3; k++) begin
+      for (int i = 0; i < 20; i++)
+      bulk_todo[k].push_back(random_bulk(k, 64'h8_0000_0000 * (k + 1), 200));
+    end
+    fork
+      run_scan(random_scan(ScanColumns, 2000));
+    join_none
+    wait_cycles(700);
+    disable fork;
+    do_reset();
+
+    // A request presented in the first cycle after reset
+    ctrl_todo[0].push_back(random_ctrl(0, 64'h1_0000_0000));
+    for (int i = 0; i < 3; i++) run_scan(random_scan(ScanColumns, 300));
+    for (int k = 0; k < 3; k++) begin
+      for (int i = 0; i < 10; i++)
+      bulk_todo[k].push_back(random_bulk(k, 64'h8_0000_0000 * (k + 1), 100));
+    end
+    wait_idle(100000);
+    if (ctrl_done[0] != 1) fail("first request after reset lost");
+    finish_test();
+  endtask
+
+  task automatic measure_scan_rate(int width, int columns, string label);
+    scan_cmd_t s;
+    longint unsigned start;
+    int beats0;
+    s = random_scan(ScanColumns, 1);
+    s.row_start = 0;
+    s.row_count = (columns == 1) ? 64'd32768 * 64 / width : 64'd8192;
+    s.num_columns = 4'(columns);
+    for (int c = 0; c < 8; c++) begin
+      s.col[c].width = 8'(width);
+      s.col[c].stride = 16'(width);
+      s.col[c].null_bitmap = '0;
+      s.col[c].base = 64'h10_0000_0000 * (c + 1);
+    end
+    beats0 = scan_beats_seen;
+    start  = cycle;
+    run_scan(s);
+    $display("scan rate %s: %0.3f beats/cycle (%0d beats, %0d cycles, latency %0d, stalls %0d%%)",
+             label, real'(scan_beats_seen - beats0) / real'(cycle - start),
+             scan_beats_seen - beats0, cycle - start, latency, stall_pct);
+  endtask
+
+  task automatic test_scan_rate();
+    current = "perf_rd_scan_rate";
+    latency = 300;
+    jitter = 0;
+    stall_pct = 5;
+    col_ready_pct = 95;
+    do_reset();
+    measure_scan_rate(8, 1, "one 8-byte column");
+    measure_scan_rate(64, 1, "one 64-byte column");
+    measure_scan_rate(8, 4, "four 8-byte columns");
+    latency = 20;
+    jitter = 30;
+    stall_pct = 10;
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    void'($urandom(Seed));
+    job_kill = '0;
+    scan_cmd = '0;
+    scan_cmd_valid = 1'b0;
+    foreach (ctrl_req[c]) ctrl_req[c] = '0;
+    bulk_req = '0;
+
+    test_ctrl_random();
+    test_bulk_random();
+    test_scan(ScanColumns, "test_rd_scan_columns", 40, 300);
+    test_scan(ScanColumns, "test_rd_scan_columns_empty", 3, 0);
+    test_scan(ScanGather, "test_rd_scan_gather", 12, 150);
+    test_scan(ScanRecords, "test_rd_scan_records", 20, 300);
+    test_scan_mixed();
+    test_stalled_consumer();
+    test_error_and_kill();
+    test_reset_mid_traffic();
+    test_scan_rate();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "opw_rd unit tests failed");
+    $finish;
+  end
+
+  initial begin
+    wait (cycle == Watchdog);
+    $display("watchdog expired in %s", current);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,988 @@
+// =============================================================================
+// opw_rd.sv : Read DMA with per-client reorder buffer
+// =============================================================================
+
+module opw_rd
+  import opw_pkg::*;
+#(
+    parameter opw_cfg_t Cfg = OpwDefaultCfg
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    // AXI4 read channels
+    output axi_ax_t            ar_o,
+    output logic               ar_valid_o,
+    input  logic               ar_ready_i,
+    input  axi_r_t             r_i,
+    input  logic               r_valid_i,
+    output logic               r_ready_o,
+    // opw_cmdq packet fetch client
+    input  rd_ctrl_req_t       fetch_req_i,
+    input  logic               fetch_req_valid_i,
+    output logic               fetch_req_ready_o,
+    output rd_ctrl_rsp_t       fetch_rsp_o,
+    output logic               fetch_rsp_valid_o,
+    input  logic               fetch_rsp_ready_i,
+    // opw_cmdq signal client
+    input  rd_ctrl_req_t       signal_req_i,
+    input  logic               signal_req_valid_i,
+    output logic               signal_req_ready_o,
+    output rd_ctrl_rsp_t       signal_rsp_o,
+    output logic               signal_rsp_valid_o,
+    input  logic               signal_rsp_ready_i,
+    // opw_sched control client
+    input  rd_ctrl_req_t       sched_req_i,
+    input  logic               sched_req_valid_i,
+    output logic               sched_req_ready_o,
+    output rd_ctrl_rsp_t       sched_rsp_o,
+    output logic               sched_rsp_valid_o,
+    input  logic               sched_rsp_ready_i,
+    // scan engine
+    input  scan_cmd_t          scan_cmd_i,
+    input  logic               scan_cmd_valid_i,
+    output logic               scan_cmd_ready_o,
+    output col_beat_t          col_o,
+    output logic               col_valid_o,
+    input  logic               col_ready_i,
+    output engine_done_t       scan_done_o,
+    output logic               scan_done_valid_o,
+    // merge refill clients (merge0, merge1)
+    input  rd_bulk_req_t [1:0] refill_req_i,
+    input  logic         [1:0] refill_req_valid_i,
+    output logic         [1:0] refill_req_ready_o,
+    output rd_bulk_rsp_t [1:0] refill_rsp_o,
+    output logic         [1:0] refill_rsp_valid_o,
+    input  logic         [1:0] refill_rsp_ready_i,
+    // hash-join chain reader
+    input  rd_bulk_req_t       chain_req_i,
+    input  logic               chain_req_valid_i,
+    output logic               chain_req_ready_o,
+    output rd_bulk_rsp_t       chain_rsp_o,
+    output logic               chain_rsp_valid_o,
+    input  logic               chain_rsp_ready_i,
+    // errors and kill
+    output job_err_t           err_o,
+    output logic               err_valid_o,
+    input  logic               err_ready_i,
+    input  job_mask_t          job_kill_i,
+    output logic               beat_o
+);
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+
+  localparam int unsigned SlotBeats = MaxBurstBeats;
+  localparam int unsigned NumSlots = Cfg.RdRobBeats / SlotBeats;
+  localparam int unsigned RobAddrWidth = $clog2(Cfg.RdRobBeats);
+  localparam int unsigned BeatAddrWidth = AxiAddrWidth - 6;
+
+  // Control IDs own a slot each, used as a ring. Bulk IDs map one to one on
+  // the remaining slots, so a bulk ID is reused only once its slot is empty.
+  localparam int unsigned IdFetch = 0;
+  localparam int unsigned IdSignal = 1;
+  localparam int unsigned IdSched = 2;
+  localparam int unsigned IdChain = 3;
+  localparam int unsigned NumCtrl = 4;
+  localparam int unsigned CtrlBursts = 4;
+
+  localparam int unsigned BulkLimit = Cfg.RdOutstanding - Cfg.RdFetchPool - 3 * CtrlBursts;
+  localparam int unsigned BulkCountWidth = $clog2(Cfg.RdOutstanding + 1);
+
+  // Bulk issue sources
+  localparam int unsigned BulkScan = 0;
+  localparam int unsigned BulkRefill0 = 1;
+  localparam int unsigned NumBulk = 3;
+
+  // Read-out clients of the reorder buffer
+  localparam int unsigned RcChain = 3;
+  localparam int unsigned RcRefill0 = 4;
+  localparam int unsigned RcScan = 6;
+  localparam int unsigned NumRc = 7;
+  localparam int unsigned RspDepth = 4;
+  localparam int unsigned RspCountWidth = $clog2(RspDepth + 1);
+
+  if (NumSlots != (1 << AxiIdWidth)) begin : g_bad_rob
+    $error("opw_rd needs one 16-beat reorder slot per read ID");
+  end
+  if (Cfg.RdFetchPool > SlotBeats || Cfg.RdFetchPool == 0) begin : g_bad_pool
+    $error("opw_rd packet fetch pool must fit one slot");
+  end
+  if (BulkLimit < 1 || Cfg.RdScanCap + 2 * Cfg.RdRefillCap > NumSlots - NumCtrl) begin : g_bad_caps
+    $error("opw_rd bulk caps exceed the bulk IDs");
+  end
+
+  // Open outputs of the library blocks are not needed here
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  typedef struct packed {
+    pasid_t  pasid;
+    job_id_t job;
+  } bulk_meta_t;
+
+  typedef struct packed {
+    logic [BeatAddrWidth-1:0] beat_addr;
+    logic [4:0]               beats;
+    logic [QueueIdWidth-1:0]  tag;
+    job_id_t                  job;
+    logic                     last;
+  } ctrl_meta_t;
+
+  typedef struct packed {
+    axi_id_t                  id;
+    logic [BeatAddrWidth-1:0] beat_addr;
+    logic [4:0]               beats;
+    job_id_t                  job;
+    logic                     last;
+  } bulk_order_t;
+
+  typedef struct packed {
+    addr_t                   addr;
+    logic [4:0]              beats;
+    pasid_t                  pasid;
+    job_id_t                 job;
+    logic [QueueIdWidth-1:0] tag;
+    logic                    last;
+  } issue_t;
+
+  function automatic logic [2:0] pick_rr(input logic [7:0] req, input logic [2:0] last);
+    logic found;
+    pick_rr = '0;
+    found   = 1'b0;
+    for (int i = 0; i < 8; i++) begin
+      if (!found && req[i] && (3'(i) > last)) begin
+        pick_rr = 3'(i);
+        found   = 1'b1;
+      end
+    end
+    for (int i = 0; i < 8; i++) begin
+      if (!found && req[i]) begin
+        pick_rr = 3'(i);
+        found   = 1'b1;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Control request inputs
+  // ===========================================================================
+
+  rd_ctrl_req_t [2:0] ctrl_req;
+  logic         [2:0] ctrl_req_valid;
+  logic         [2:0] ctrl_req_pop;
+
+  opw_fifo #(
+      .T    (rd_ctrl_req_t),
+      .Depth(2)
+  ) u_fetch_req (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (fetch_req_i),
+      .in_valid_i (fetch_req_valid_i),
+      .in_ready_o (fetch_req_ready_o),
+      .out_data_o (ctrl_req[IdFetch]),
+      .out_valid_o(ctrl_req_valid[IdFetch]),
+      .out_ready_i(ctrl_req_pop[IdFetch]),
+      .count_o    ()
+  );
+
+  opw_fifo #(
+      .T    (rd_ctrl_req_t),
+      .Depth(2)
+  ) u_signal_req (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (signal_req_i),
+      .in_valid_i (signal_req_valid_i),
+      .in_ready_o (signal_req_ready_o),
+      .out_data_o (ctrl_req[IdSignal]),
+      .out_valid_o(ctrl_req_valid[IdSignal]),
+      .out_ready_i(ctrl_req_pop[IdSignal]),
+      .count_o    ()
+  );
+
+  opw_fifo #(
+      .T    (rd_ctrl_req_t),
+      .Depth(2)
+  ) u_sched_req (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (sched_req_i),
+      .in_valid_i (sched_req_valid_i),
+      .in_ready_o (sched_req_ready_o),
+      .out_data_o (ctrl_req[IdSched]),
+      .out_valid_o(ctrl_req_valid[IdSched]),
+      .out_ready_i(ctrl_req_pop[IdSched]),
+      .count_o    ()
+  );
+
+  // ===========================================================================
+  // Burst splitters: chain reader and merge refills
+  // ===========================================================================
+
+  job_mask_t errored_q;
+  job_mask_t dead_jobs;
+
+  assign dead_jobs = errored_q | job_kill_i;
+
+  addr_t            chain_addr;
+  logic       [4:0] chain_beats;
+  logic             chain_last;
+  bulk_meta_t       chain_meta;
+  logic             chain_valid;
+  logic             chain_take;
+
+  opw_rd_split #(
+      .CountWidth(16),
+      .meta_t    (bulk_meta_t)
+  ) u_chain_split (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .drop_i       (dead_jobs[chain_meta.job]),
+      .req_addr_i   (chain_req_i.addr),
+      .req_beats_i  (chain_req_i.beats),
+      .req_meta_i   ('{pasid: chain_req_i.pasid, job: chain_req_i.job}),
+      .req_valid_i  (chain_req_valid_i),
+      .req_ready_o  (chain_req_ready_o),
+      .burst_addr_o (chain_addr),
+      .burst_beats_o(chain_beats),
+      .burst_last_o (chain_last),
+      .burst_meta_o (chain_meta),
+      .burst_valid_o(chain_valid),
+      .burst_ready_i(chain_take)
+  );
+
+  addr_t      [1:0]      refill_addr;
+  logic       [1:0][4:0] refill_beats;
+  logic       [1:0]      refill_last;
+  bulk_meta_t [1:0]      refill_meta;
+  logic       [1:0]      refill_valid;
+  logic       [1:0]      refill_take;
+
+  for (genvar k = 0; k < 2; k++) begin : g_refill_split
+    opw_rd_split #(
+        .CountWidth(16),
+        .meta_t    (bulk_meta_t)
+    ) u_split (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .drop_i       (dead_jobs[refill_meta[k].job]),
+        .req_addr_i   (refill_req_i[k].addr),
+        .req_beats_i  (refill_req_i[k].beats),
+        .req_meta_i   ('{pasid: refill_req_i[k].pasid, job: refill_req_i[k].job}),
+        .req_valid_i  (refill_req_valid_i[k]),
+        .req_ready_o  (refill_req_ready_o[k]),
+        .burst_addr_o (refill_addr[k]),
+        .burst_beats_o(refill_beats[k]),
+        .burst_last_o (refill_last[k]),
+        .burst_meta_o (refill_meta[k]),
+        .burst_valid_o(refill_valid[k]),
+        .burst_ready_i(refill_take[k])
+    );
+  end
+
+  // ===========================================================================
+  // Scan engine
+  // ===========================================================================
+
+  addr_t         scan_addr;
+  logic    [4:0] scan_beats;
+  pasid_t        scan_pasid;
+  job_id_t       scan_job;
+  logic          scan_valid;
+  logic          scan_take;
+  beat_t         scan_src;
+  logic          scan_src_valid;
+  logic          scan_src_ready;
+  logic          scan_drained;
+
+  opw_rd_scan u_scan (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cmd_i        (scan_cmd_i),
+      .cmd_valid_i  (scan_cmd_valid_i),
+      .cmd_ready_o  (scan_cmd_ready_o),
+      .col_o        (col_o),
+      .col_valid_o  (col_valid_o),
+      .col_ready_i  (col_ready_i),
+      .done_o       (scan_done_o),
+      .done_valid_o (scan_done_valid_o),
+      .burst_addr_o (scan_addr),
+      .burst_beats_o(scan_beats),
+      .burst_pasid_o(scan_pasid),
+      .burst_job_o  (scan_job),
+      .burst_valid_o(scan_valid),
+      .burst_ready_i(scan_take),
+      .src_data_i   (scan_src),
+      .src_valid_i  (scan_src_valid),
+      .src_ready_o  (scan_src_ready),
+      .drained_i    (scan_drained),
+      .job_kill_i   (job_kill_i),
+      .job_error_i  (errored_q)
+  );
+
+  // ===========================================================================
+  // Issue state
+  // ===========================================================================
+
+  logic        [       NumCtrl-1:0][4:0] ctrl_free_q;  // ring beats not yet reserved
+  logic        [       NumCtrl-1:0][4:0] ctrl_out_q;  // bursts on the port
+  logic        [BulkCountWidth-1:0]      bulk_out_q;
+  logic        [      NumSlots-1:0]      id_free_q;
+  logic        [               4:0]      wcount_q                                    [NumSlots];
+  logic        [               4:0]      rcount_q                                    [NumSlots];
+
+  logic        [       NumCtrl-1:0]      ctrl_meta_push;
+  ctrl_meta_t  [       NumCtrl-1:0]      ctrl_meta;
+  logic        [       NumCtrl-1:0]      ctrl_meta_valid;
+  logic        [       NumCtrl-1:0]      ctrl_meta_pop;
+
+  logic        [       NumBulk-1:0]      order_push;
+  logic        [       NumBulk-1:0]      order_ready;
+  bulk_order_t [       NumBulk-1:0]      order_head;
+  logic        [       NumBulk-1:0]      order_valid;
+  logic        [       NumBulk-1:0]      order_pop;
+
+  // ===========================================================================
+  // AR arbitration
+  // ===========================================================================
+
+  issue_t      [       NumCtrl-1:0]      ctrl_issue;
+  issue_t      [       NumBulk-1:0]      bulk_issue;
+  logic        [       NumCtrl-1:0]      ctrl_ok;
+  logic        [       NumBulk-1:0]      bulk_ok;
+  logic        [               2:0]      ctrl_last_q;
+  logic        [               2:0]      bulk_last_q;
+  logic        [               2:0]      ctrl_pick;
+  logic        [               2:0]      bulk_pick;
+  logic                                  ar_load;
+  logic                                  grant_ctrl;
+  logic                                  grant_bulk;
+  issue_t                                grant_req;
+  axi_id_t                               free_id;
+  logic                                  any_free;
+  axi_ax_t                               ar_q;
+  logic                                  ar_valid_q;
+
+  for (genvar c = 0; c < 3; c++) begin : g_ctrl_issue
+    assign ctrl_issue[c] = '{
+            addr: ctrl_req[c].addr,
+            beats: ctrl_req[c].beats,
+            pasid: ctrl_req[c].pasid,
+            job: ctrl_req[c].job,
+            tag: ctrl_req[c].tag,
+            last: 1'b1
+        };
+  end
+
+  assign ctrl_issue[IdChain] = '{
+          addr: chain_addr,
+          beats: chain_beats,
+          pasid: chain_meta.pasid,
+          job: chain_meta.job,
+          tag: '0,
+          last: chain_last
+      };
+
+  assign bulk_issue[BulkScan] = '{
+          addr: scan_addr,
+          beats: scan_beats,
+          pasid: scan_pasid,
+          job: scan_job,
+          tag: '0,
+          last: 1'b1
+      };
+
+  for (genvar k = 0; k < 2; k++) begin : g_refill_issue
+    assign bulk_issue[BulkRefill0+k] = '{
+            addr: refill_addr[k],
+            beats: refill_beats[k],
+            pasid: refill_meta[k].pasid,
+            job: refill_meta[k].job,
+            tag: '0,
+            last: refill_last[k]
+        };
+  end
+
+  // Eligibility: reserved ring space for control IDs, caps for bulk
+  always_comb begin
+    ctrl_ok[IdFetch] = ctrl_req_valid[IdFetch] &&
+        (ctrl_free_q[IdFetch] >= ctrl_req[IdFetch].beats) &&
+        (32'(ctrl_out_q[IdFetch]) < Cfg.RdFetchPool);
+    ctrl_ok[IdSignal] = ctrl_req_valid[IdSignal] &&
+        (ctrl_free_q[IdSignal] >= ctrl_req[IdSignal].beats) &&
+        (32'(ctrl_out_q[IdSignal]) < CtrlBursts);
+    ctrl_ok[IdSched] = ctrl_req_valid[IdSched] &&
+        (ctrl_free_q[IdSched] >= ctrl_req[IdSched].beats) &&
+        (32'(ctrl_out_q[IdSched]) < CtrlBursts);
+    ctrl_ok[IdChain] = chain_valid && (ctrl_free_q[IdChain] >= chain_beats) &&
+        (32'(ctrl_out_q[IdChain]) < CtrlBursts);
+    for (int k = 0; k < NumBulk; k++) begin
+      bulk_ok[k] = order_ready[k] && any_free && (32'(bulk_out_q) < BulkLimit);
+    end
+    bulk_ok[BulkScan] = bulk_ok[BulkScan] && scan_valid;
+    bulk_ok[BulkRefill0] = bulk_ok[BulkRefill0] && refill_valid[0];
+    bulk_ok[BulkRefill0+1] = bulk_ok[BulkRefill0+1] && refill_valid[1];
+  end
+
+  always_comb begin
+    free_id  = '0;
+    any_free = 1'b0;
+    for (int i = NumSlots - 1; i >= NumCtrl; i--) begin
+      if (id_free_q[i]) begin
+        free_id  = axi_id_t'(i);
+        any_free = 1'b1;
+      end
+    end
+  end
+
+  assign ctrl_pick  = pick_rr(8'(ctrl_ok), ctrl_last_q);
+  assign bulk_pick  = pick_rr(8'(bulk_ok), bulk_last_q);
+  assign ar_load    = !ar_valid_q || ar_ready_i;
+  assign grant_ctrl = ar_load && (ctrl_ok != '0);
+  assign grant_bulk = ar_load && (ctrl_ok == '0) && (bulk_ok != '0);
+  assign grant_req  = grant_ctrl ? ctrl_issue[ctrl_pick[1:0]] : bulk_issue[bulk_pick[1:0]];
+
+  always_comb begin
+    ctrl_req_pop = '0;
+    chain_take   = 1'b0;
+    scan_take    = 1'b0;
+    refill_take  = '0;
+    if (grant_ctrl) begin
+      if (ctrl_pick == 3'(IdChain)) chain_take = 1'b1;
+      else ctrl_req_pop[ctrl_pick[1:0]] = 1'b1;
+    end
+    if (grant_bulk) begin
+      if (bulk_pick == 3'(BulkScan)) scan_take = 1'b1;
+      else if (bulk_pick == 3'(BulkRefill0)) refill_take[0] = 1'b1;
+      else refill_take[1] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q  <= 1'b0;
+      ctrl_last_q <= 3'(NumCtrl - 1);
+      bulk_last_q <= 3'(NumBulk - 1);
+    end else begin
+      if (ar_load) ar_valid_q <= grant_ctrl || grant_bulk;
+      if (grant_ctrl) ctrl_last_q <= ctrl_pick;
+      if (grant_bulk) bulk_last_q <= bulk_pick;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant_ctrl || grant_bulk) begin
+      ar_q.id    <= grant_ctrl ? axi_id_t'(ctrl_pick) : free_id;
+      ar_q.addr  <= grant_req.addr;
+      ar_q.len   <= 8'(grant_req.beats - 5'd1);
+      ar_q.size  <= AxiSize64B;
+      ar_q.burst <= AxiBurstIncr;
+      ar_q.user  <= grant_req.pasid;
+    end
+  end
+
+  assign ar_o       = ar_q;
+  assign ar_valid_o = ar_valid_q;
+
+  // ===========================================================================
+  // Per-ID bookkeeping
+  // ===========================================================================
+
+  for (genvar c = 0; c < NumCtrl; c++) begin : g_ctrl_meta
+    assign ctrl_meta_push[c] = grant_ctrl && (ctrl_pick == 3'(c));
+
+    opw_fifo #(
+        .T    (ctrl_meta_t),
+        .Depth(SlotBeats)
+    ) u_meta (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .flush_i(1'b0),
+        .in_data_i(
+        '{
+            beat_addr: grant_req.addr[AxiAddrWidth-1:6],
+            beats: grant_req.beats,
+            tag: grant_req.tag,
+            job: grant_req.job,
+            last: grant_req.last
+        }
+        ),
+        .in_valid_i(ctrl_meta_push[c]),
+        .in_ready_o(),
+        .out_data_o(ctrl_meta[c]),
+        .out_valid_o(ctrl_meta_valid[c]),
+        .out_ready_i(ctrl_meta_pop[c]),
+        .count_o()
+    );
+  end
+
+  for (genvar k = 0; k < NumBulk; k++) begin : g_bulk_order
+    localparam int unsigned Cap = (k == BulkScan) ? Cfg.RdScanCap : Cfg.RdRefillCap;
+
+    assign order_push[k] = grant_bulk && (bulk_pick == 3'(k));
+
+    opw_fifo #(
+        .T    (bulk_order_t),
+        .Depth(Cap)
+    ) u_order (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .flush_i(1'b0),
+        .in_data_i(
+        '{
+            id: free_id,
+            beat_addr: grant_req.addr[AxiAddrWidth-1:6],
+            beats: grant_req.beats,
+            job: grant_req.job,
+            last: grant_req.last
+        }
+        ),
+        .in_valid_i(order_push[k]),
+        .in_ready_o(order_ready[k]),
+        .out_data_o(order_head[k]),
+        .out_valid_o(order_valid[k]),
+        .out_ready_i(order_pop[k]),
+        .count_o()
+    );
+  end
+
+  // ===========================================================================
+  // R capture and reorder buffer write
+  // ===========================================================================
+
+  logic r_ready_q;
+  logic r_valid_q;
+  axi_r_t r_q;
+  logic rob_we;
+  logic [RobAddrWidth-1:0] rob_waddr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_ready_q <= 1'b0;
+      r_valid_q <= 1'b0;
+    end else begin
+      r_ready_q <= 1'b1;
+      r_valid_q <= r_valid_i && r_ready_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_i && r_ready_q) r_q <= r_i;
+  end
+
+  assign r_ready_o = r_ready_q;
+  assign beat_o    = r_valid_i && r_ready_q;
+  assign rob_we    = r_valid_q;
+  assign rob_waddr = {r_q.id, wcount_q[r_q.id][3:0]};
+
+  // ===========================================================================
+  // Reorder buffer read-out
+  // ===========================================================================
+
+  logic    [       NumRc-1:0]                    rc_req;
+  axi_id_t [       NumRc-1:0]                    rc_slot;
+  logic    [       NumRc-1:0]                    rc_pending_q;
+  logic    [       NumRc-1:0][RspCountWidth-1:0] rc_count;
+  logic    [             2:0]                    rc_last_q;
+  logic    [             2:0]                    rc_pick;
+  logic                                          rob_re;
+  axi_id_t                                       rd_slot;
+  logic    [             3:0]                    rd_beat;
+  logic    [             4:0]                    rd_beats;
+  logic                                          rd_burst_end;
+  logic    [     NumCtrl-1:0][              3:0] ctrl_index_q;
+  logic    [RobAddrWidth-1:0]                    rob_raddr;
+  logic    [  AxiDataWidth:0]                    rob_rdata;
+
+  typedef struct packed {
+    logic [2:0]               client;
+    logic [QueueIdWidth-1:0]  tag;
+    job_id_t                  job;
+    logic                     last;
+    logic [BeatAddrWidth-1:0] beat_addr;
+  } rd_meta_t;
+
+  logic     rd2_valid_q;
+  rd_meta_t rd2_q;
+  rd_meta_t rd1_meta;
+
+  always_comb begin
+    for (int c = 0; c < NumCtrl; c++) begin
+      rc_slot[c] = axi_id_t'(c);
+    end
+    rc_slot[RcRefill0]   = order_head[BulkRefill0].id;
+    rc_slot[RcRefill0+1] = order_head[BulkRefill0+1].id;
+    rc_slot[RcScan]      = order_head[BulkScan].id;
+    for (int c = 0; c < NumRc; c++) begin
+      rc_req[c] = (wcount_q[rc_slot[c]] != rcount_q[rc_slot[c]]) &&
+          ((32'(rc_count[c]) + 32'(rc_pending_q[c])) < RspDepth);
+    end
+    rc_req[RcRefill0]   = rc_req[RcRefill0] && order_valid[BulkRefill0];
+    rc_req[RcRefill0+1] = rc_req[RcRefill0+1] && order_valid[BulkRefill0+1];
+    rc_req[RcScan]      = rc_req[RcScan] && order_valid[BulkScan];
+  end
+
+  assign rc_pick   = pick_rr(8'(rc_req), rc_last_q);
+  assign rob_re    = (rc_req != '0);
+  assign rd_slot   = rc_slot[rc_pick];
+  assign rd_beat   = rcount_q[rd_slot][3:0];
+  assign rob_raddr = {rd_slot, rd_beat};
+
+  always_comb begin
+    rd1_meta        = '0;
+    rd1_meta.client = rc_pick;
+    ctrl_meta_pop   = '0;
+    order_pop       = '0;
+    rd_beats        = 5'd0;
+    rd_burst_end    = 1'b0;
+    if (rc_pick < 3'(NumCtrl)) begin
+      rd_beats                    = ctrl_meta[rc_pick[1:0]].beats;
+      rd_burst_end                = (5'(ctrl_index_q[rc_pick[1:0]]) == rd_beats - 5'd1);
+      rd1_meta.tag                = ctrl_meta[rc_pick[1:0]].tag;
+      rd1_meta.job                = ctrl_meta[rc_pick[1:0]].job;
+      rd1_meta.beat_addr          = ctrl_meta[rc_pick[1:0]].beat_addr;
+      rd1_meta.last               = rd_burst_end && ctrl_meta[rc_pick[1:0]].last;
+      ctrl_meta_pop[rc_pick[1:0]] = rob_re && rd_burst_end;
+    end else begin
+      for (int k = 0; k < NumBulk; k++) begin
+        if ((k == BulkScan && rc_pick == 3'(RcScan)) ||
+            (k != BulkScan && rc_pick == 3'(RcRefill0 + k - BulkRefill0))) begin
+          rd_beats           = order_head[k].beats;
+          rd_burst_end       = (5'(rd_beat) == rd_beats - 5'd1);
+          rd1_meta.job       = order_head[k].job;
+          rd1_meta.beat_addr = order_head[k].beat_addr;
+          rd1_meta.last      = rd_burst_end && order_head[k].last;
+          order_pop[k]       = rob_re && rd_burst_end;
+        end
+      end
+    end
+  end
+
+  opw_ram_1r1w #(
+      .Depth(Cfg.RdRobBeats),
+      .Width(AxiDataWidth + 1)
+  ) u_rob (
+      .clk_i  (clk_i),
+      .we_i   (rob_we),
+      .waddr_i(rob_waddr),
+      .wdata_i({r_q.resp[1], r_q.data}),
+      .re_i   (rob_re),
+      .raddr_i(rob_raddr),
+      .rdata_o(rob_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd2_valid_q  <= 1'b0;
+      rc_last_q    <= 3'(NumRc - 1);
+      rc_pending_q <= '0;
+    end else begin
+      rd2_valid_q  <= rob_re;
+      rc_pending_q <= '0;
+      if (rob_re) begin
+        rc_last_q             <= rc_pick;
+        rc_pending_q[rc_pick] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rob_re) rd2_q <= rd1_meta;
+  end
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+
+  logic [NumCtrl-1:0] ctrl_issue_now;
+  logic [NumCtrl-1:0] ctrl_read_now;
+  logic [NumCtrl-1:0] ctrl_done_now;
+  logic               bulk_done_now;
+
+  always_comb begin
+    for (int c = 0; c < NumCtrl; c++) begin
+      ctrl_issue_now[c] = ctrl_meta_push[c];
+      ctrl_read_now[c]  = rob_re && (rc_pick == 3'(c));
+      ctrl_done_now[c]  = r_valid_q && r_q.last && (r_q.id == axi_id_t'(c));
+    end
+    bulk_done_now = r_valid_q && r_q.last && (32'(r_q.id) >= NumCtrl);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumCtrl; c++) begin
+        ctrl_free_q[c]  <= 5'(SlotBeats);
+        ctrl_out_q[c]   <= '0;
+        ctrl_index_q[c] <= '0;
+      end
+      bulk_out_q <= '0;
+      id_free_q  <= '0;
+      for (int i = NumCtrl; i < NumSlots; i++) id_free_q[i] <= 1'b1;
+      for (int i = 0; i < NumSlots; i++) begin
+        wcount_q[i] <= '0;
+        rcount_q[i] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NumCtrl; c++) begin
+        ctrl_free_q[c] <= ctrl_free_q[c] - (ctrl_issue_now[c] ? grant_req.beats : 5'd0) +
+            5'(ctrl_read_now[c]);
+        ctrl_out_q[c] <= ctrl_out_q[c] + 5'(ctrl_issue_now[c]) - 5'(ctrl_done_now[c]);
+        if (ctrl_read_now[c]) begin
+          ctrl_index_q[c] <= ctrl_meta_pop[c] ? 4'd0 : ctrl_index_q[c] + 4'd1;
+        end
+      end
+      bulk_out_q <= bulk_out_q + BulkCountWidth'(grant_bulk) - BulkCountWidth'(bulk_done_now);
+
+      if (rob_we) wcount_q[r_q.id] <= wcount_q[r_q.id] + 5'd1;
+      if (rob_re) rcount_q[rd_slot] <= rcount_q[rd_slot] + 5'd1;
+
+      // Bulk slot returns to the pool after its last beat is read
+      if (rob_re && rd_burst_end && (rc_pick >= 3'(NumCtrl))) id_free_q[rd_slot] <= 1'b1;
+      if (grant_bulk) begin
+        id_free_q[free_id] <= 1'b0;
+        wcount_q[free_id]  <= '0;
+        rcount_q[free_id]  <= '0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Delivery, drop and error report
+  // ===========================================================================
+
+  logic                     rd2_bulk;
+  logic                     rd2_error;
+  logic                     rd2_drop;
+  logic                     rd2_keep;
+  rd_ctrl_rsp_t             ctrl_rsp;
+  rd_bulk_rsp_t             bulk_rsp;
+  logic         [NumRc-1:0] rc_push;
+
+  assign rd2_bulk = (rd2_q.client >= 3'(RcChain));
+  assign rd2_error = rob_rdata[AxiDataWidth];
+  assign rd2_drop = rd2_bulk && dead_jobs[rd2_q.job];
+  assign rd2_keep = rd2_valid_q && !rd2_drop;
+
+  assign ctrl_rsp = '{
+          data: rob_rdata[AxiDataWidth-1:0],
+          tag: rd2_q.tag,
+          last: rd2_q.last,
+          error: rd2_error
+      };
+
+  assign bulk_rsp = '{
+          data: rob_rdata[AxiDataWidth-1:0],
+          job: rd2_q.job,
+          last: rd2_q.last,
+          error: rd2_error
+      };
+
+  always_comb begin
+    rc_push = '0;
+    rc_push[rd2_q.client] = rd2_keep;
+  end
+
+  opw_fifo #(
+      .T    (rd_ctrl_rsp_t),
+      .Depth(RspDepth)
+  ) u_fetch_rsp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (ctrl_rsp),
+      .in_valid_i (rc_push[IdFetch]),
+      .in_ready_o (),
+      .out_data_o (fetch_rsp_o),
+      .out_valid_o(fetch_rsp_valid_o),
+      .out_ready_i(fetch_rsp_ready_i),
+      .count_o    (rc_count[IdFetch])
+  );
+
+  opw_fifo #(
+      .T    (rd_ctrl_rsp_t),
+      .Depth(RspDepth)
+  ) u_signal_rsp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (ctrl_rsp),
+      .in_valid_i (rc_push[IdSignal]),
+      .in_ready_o (),
+      .out_data_o (signal_rsp_o),
+      .out_valid_o(signal_rsp_valid_o),
+      .out_ready_i(signal_rsp_ready_i),
+      .count_o    (rc_count[IdSignal])
+  );
+
+  opw_fifo #(
+      .T    (rd_ctrl_rsp_t),
+      .Depth(RspDepth)
+  ) u_sched_rsp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (ctrl_rsp),
+      .in_valid_i (rc_push[IdSched]),
+      .in_ready_o (),
+      .out_data_o (sched_rsp_o),
+      .out_valid_o(sched_rsp_valid_o),
+      .out_ready_i(sched_rsp_ready_i),
+      .count_o    (rc_count[IdSched])
+  );
+
+  opw_fifo #(
+      .T    (rd_bulk_rsp_t),
+      .Depth(RspDepth)
+  ) u_chain_rsp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (bulk_rsp),
+      .in_valid_i (rc_push[RcChain]),
+      .in_ready_o (),
+      .out_data_o (chain_rsp_o),
+      .out_valid_o(chain_rsp_valid_o),
+      .out_ready_i(chain_rsp_ready_i),
+      .count_o    (rc_count[RcChain])
+  );
+
+  for (genvar k = 0; k < 2; k++) begin : g_refill_rsp
+    opw_fifo #(
+        .T    (rd_bulk_rsp_t),
+        .Depth(RspDepth)
+    ) u_rsp (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_data_i  (bulk_rsp),
+        .in_valid_i (rc_push[RcRefill0+k]),
+        .in_ready_o (),
+        .out_data_o (refill_rsp_o[k]),
+        .out_valid_o(refill_rsp_valid_o[k]),
+        .out_ready_i(refill_rsp_ready_i[k]),
+        .count_o    (rc_count[RcRefill0+k])
+    );
+  end
+
+  opw_fifo #(
+      .T    (beat_t),
+      .Depth(RspDepth)
+  ) u_scan_src (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (rob_rdata[AxiDataWidth-1:0]),
+      .in_valid_i (rc_push[RcScan]),
+      .in_ready_o (),
+      .out_data_o (scan_src),
+      .out_valid_o(scan_src_valid),
+      .out_ready_i(scan_src_ready),
+      .count_o    (rc_count[RcScan])
+  );
+
+  assign scan_drained = !order_valid[BulkScan] && (rc_count[RcScan] == '0) &&
+      !rc_pending_q[RcScan] && !(grant_bulk && bulk_pick == 3'(BulkScan));
+
+  // Errors are reported once a job; the bit clears when the job's kill ends
+  job_mask_t                     err_pending_q;
+  job_mask_t                     kill_q;
+  logic      [BeatAddrWidth-1:0] err_addr_q    [MaxJobs];
+  logic                          err_valid_q;
+  job_err_t                      err_q;
+  logic                          rd2_report;
+  job_id_t                       err_pick;
+  logic                          err_load;
+
+  assign rd2_report = rd2_keep && rd2_bulk && rd2_error;
+  assign err_load   = !err_valid_q || err_ready_i;
+
+  always_comb begin
+    err_pick = '0;
+    for (int j = MaxJobs - 1; j >= 0; j--) begin
+      if (err_pending_q[j]) err_pick = job_id_t'(j);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      errored_q     <= '0;
+      err_pending_q <= '0;
+      kill_q        <= '0;
+      err_valid_q   <= 1'b0;
+    end else begin
+      kill_q    <= job_kill_i;
+      errored_q <= errored_q & ~(kill_q & ~job_kill_i);
+      if (rd2_report) begin
+        errored_q[rd2_q.job]     <= 1'b1;
+        err_pending_q[rd2_q.job] <= 1'b1;
+      end
+      if (err_load) begin
+        err_valid_q <= (err_pending_q != '0);
+        if (err_pending_q != '0) err_pending_q[err_pick] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd2_report) err_addr_q[rd2_q.job] <= rd2_q.beat_addr;
+    if (err_load && (err_pending_q != '0)) begin
+      err_q <= '{job: err_pick, code: StatusMemoryError, addr: {err_addr_q[err_pick], 6'd0}};
+    end
+  end
+
+  assign err_o       = err_q;
+  assign err_valid_o = err_valid_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
+      ar_o
+  ));
+
+  err_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      err_valid_o && !err_ready_i |=> err_valid_o && $stable(
+      err_o
+  ));
+
+  r_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r_valid_q |-> (32'(r_q.id) < NumCtrl) ? ctrl_out_q[r_q.id[1:0]] != '0 : !id_free_q[r_q.id]);
+
+  bulk_within_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(bulk_out_q) <= BulkLimit);
+
+  ctrl_ring_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_free_q[0] <= 5'(SlotBeats) && ctrl_free_q[1] <= 5'(SlotBeats) &&
+      ctrl_free_q[2] <= 5'(SlotBeats) && ctrl_free_q[3] <= 5'(SlotBeats));
+
+  slot_not_overrun :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rob_we |-> (wcount_q[r_q.id] - rcount_q[r_q.id]) < 5'(SlotBeats));
+
+  ctrl_request_in_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_ctrl && ctrl_pick != 3'(IdChain) |->
+      grant_req.beats != 5'd0 && grant_req.beats <= 5'(SlotBeats) &&
+      (7'(grant_req.addr[11:6]) + 7'(grant_req.beats)) <= 7'd64);
+
+  ctrl_read_has_meta :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rob_re && rc_pick < 3'(NumCtrl) |-> ctrl_meta_valid[rc_pick[1:0]]);
+
+  delivery_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd2_keep |-> 32'(rc_count[rd2_q.client]) < RspDepth);
+`endif
+
+endmodule

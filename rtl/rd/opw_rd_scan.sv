@@ -1,0 +1,887 @@
+// =============================================================================
+// opw_rd_scan.sv : Column, gather and record scan sequencer
+// =============================================================================
+
+module opw_rd_scan
+  import opw_pkg::*;
+(
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    // command from opw_sched
+    input  scan_cmd_t          cmd_i,
+    input  logic               cmd_valid_i,
+    output logic               cmd_ready_o,
+    // column beats
+    output col_beat_t          col_o,
+    output logic               col_valid_o,
+    input  logic               col_ready_i,
+    output engine_done_t       done_o,
+    output logic               done_valid_o,
+    // bursts to the AR arbiter
+    output addr_t              burst_addr_o,
+    output logic         [4:0] burst_beats_o,
+    output pasid_t             burst_pasid_o,
+    output job_id_t            burst_job_o,
+    output logic               burst_valid_o,
+    input  logic               burst_ready_i,
+    // read data in burst order
+    input  beat_t              src_data_i,
+    input  logic               src_valid_i,
+    output logic               src_ready_o,
+    input  logic               drained_i,
+    input  job_mask_t          job_kill_i,
+    input  job_mask_t          job_error_i
+);
+
+  localparam int unsigned PopWidth = 17;
+  localparam int unsigned SegCountWidth = 48;
+  localparam int unsigned TileRows = 64;
+  localparam int unsigned ChunkDepth = 512;
+  localparam logic [ColIdWidth-1:0] RowIdColumn = ColIdWidth'(MaxColumns);
+
+  localparam logic [1:0] KindValue = 2'd0;
+  localparam logic [1:0] KindNullMask = 2'd1;
+  localparam logic [1:0] KindNullBit = 2'd2;
+  localparam logic [1:0] KindEmpty = 2'd3;
+
+  // Both tables are constant and become small ROMs
+  function automatic logic [6:0] values_per_beat(input logic [7:0] width);
+    values_per_beat = 7'd1;
+    for (int w = 1; w <= 64; w++) begin
+      if (width == 8'(w)) values_per_beat = 7'(64 / w);
+    end
+  endfunction
+
+  function automatic logic [6:0] full_bytes(input logic [7:0] width);
+    full_bytes = 7'd64;
+    for (int w = 1; w <= 64; w++) begin
+      if (width == 8'(w)) full_bytes = 7'((64 / w) * w);
+    end
+  endfunction
+
+  // Open outputs of the library blocks are not needed here
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  typedef struct packed {
+    logic [1:0]            kind;
+    logic [5:0]            offset;
+    logic [6:0]            len;
+    logic                  span2;
+    logic [5:0]            pos;
+    logic [PopWidth-1:0]   pop;
+    logic                  emit;
+    logic [2:0]            bitsel;
+    logic [5:0]            index;
+    logic [6:0]            count;
+    logic                  clear;
+    logic                  nulls;
+    logic [ColIdWidth-1:0] column;
+    logic [63:0]           row;
+    logic                  tile_last;
+    logic                  scan_last;
+  } chunk_t;
+
+  typedef struct packed {
+    addr_t                    addr;
+    logic [SegCountWidth-1:0] beats;
+  } segment_t;
+
+  typedef enum logic [4:0] {
+    SIdle,
+    SSetupIssue,
+    SSetupWait,
+    SSegCalc,
+    SWholeSeg,
+    STile,
+    SColStart,
+    SNullSeg,
+    SValSeg,
+    SChunk,
+    SListSeg,
+    SGatherWait,
+    SGColStart,
+    SGNull,
+    SGValIssue,
+    SGValAddr,
+    SGValPush,
+    SEmpty,
+    SDrain,
+    SAbort
+  } state_e;
+
+  state_e    state_q;
+  state_e    state_d;
+
+  // ===========================================================================
+  // Command registers
+  // ===========================================================================
+
+  // The row-ID list address is used at acceptance only
+  /* verilator lint_off UNUSEDSIGNAL */
+  scan_cmd_t cmd_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      whole_q;
+  logic      accept;
+
+  assign cmd_ready_o = (state_q == SIdle);
+  assign accept      = cmd_valid_i && cmd_ready_o;
+
+  always_ff @(posedge clk_i) begin
+    if (accept) cmd_q <= cmd_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      whole_q <= 1'b0;
+    end else if (accept) begin
+      whole_q <= (cmd_i.mode == ScanRecords) ||
+          (cmd_i.mode == ScanColumns && cmd_i.num_columns == 4'd1 && cmd_i.col[0].null_bitmap == '0);
+    end
+  end
+
+  // ===========================================================================
+  // Multiplier, 64 x 16 bits in two stages
+  // ===========================================================================
+
+  logic [63:0]       mul_a_q;
+  logic [15:0]       mul_b_q;
+  logic [ 3:0][31:0] mul_part_q;
+  logic [63:0]       mul_q;
+  logic [ 1:0]       mul_wait_q;
+  logic              mul_start;
+  logic [63:0]       mul_a;
+  logic [15:0]       mul_b;
+
+  always_ff @(posedge clk_i) begin
+    if (mul_start) begin
+      mul_a_q <= mul_a;
+      mul_b_q <= mul_b;
+    end
+    for (int k = 0; k < 4; k++) mul_part_q[k] <= mul_a_q[16*k+:16] * mul_b_q;
+    mul_q <= 64'(mul_part_q[0]) + 64'({mul_part_q[1], 16'd0}) + {mul_part_q[2], 32'd0} +
+        {mul_part_q[3][15:0], 48'd0};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_wait_q <= '0;
+    end else if (mul_start) begin
+      mul_wait_q <= 2'd3;
+    end else if (mul_wait_q != '0) begin
+      mul_wait_q <= mul_wait_q - 2'd1;
+    end
+  end
+
+  // ===========================================================================
+  // Walk state
+  // ===========================================================================
+
+  logic      [MaxColumns-1:0][63:0] col_addr_q;
+  logic      [           3:0]       col_q;
+  logic      [           1:0]       setup_step_q;
+  logic      [          63:0]       rows_left_q;
+  logic      [          63:0]       tile_row_q;
+  logic      [           6:0]       n_q;
+  logic      [           6:0]       rem_q;
+  logic      [          63:0]       start_q;
+  logic      [          63:0]       tile_next_q;
+  logic      [          63:0]       seg_last_q;
+  logic      [          23:0]       end_off_q;
+  logic      [          63:0]       nb_first_q;
+  logic      [          63:0]       list_q;
+  logic      [           5:0]       j_q;
+  logic      [           5:0]       pos_q;
+  logic      [           5:0]       ob_first_q;
+  logic                             list_phase_q;
+
+  // Current column context
+  logic      [           7:0]       ctx_width_q;
+  logic      [          15:0]       ctx_stride_q;
+  logic                             ctx_dense_q;
+  logic      [           6:0]       ctx_vpb_q;
+  logic      [           6:0]       ctx_full_q;
+  logic      [ColIdWidth-1:0]       ctx_column_q;
+  logic                             ctx_nulls_q;
+  addr_t                            ctx_bitmap_q;
+  addr_t                            ctx_base_q;
+
+  // Row IDs of the current gather tile
+  beat_t     [           7:0]       rowid_q;
+  logic      [           2:0]       capture_q;
+  logic                             captured_q;
+  logic      [          63:0]       rowid;
+
+  scan_col_t                        col_cfg;
+  logic                             last_tile;
+  logic                             last_column;
+  logic      [          63:0]       rows_after;
+  logic      [           6:0]       n_after;
+  logic      [           5:0]       last_row;
+
+  assign col_cfg     = cmd_q.col[col_q[2:0]];
+  assign last_tile   = (rows_left_q == 64'(n_q));
+  assign last_column = whole_q || (col_q == cmd_q.num_columns - 4'd1);
+  assign rows_after  = rows_left_q - 64'(n_q);
+  assign last_row    = n_q[5:0] - 6'd1;
+  assign n_after     = (rows_after >= 64'(TileRows)) ? 7'(TileRows) : 7'(rows_after);
+  assign rowid       = rowid_q[rem_q[5:3]][64*rem_q[2:0]+:64];
+
+  // ===========================================================================
+  // Chunk in the value walk
+  // ===========================================================================
+
+  logic   [         6:0] nv;
+  logic                  tile_end;
+  logic   [         6:0] tail_bytes;
+  logic   [         6:0] chunk_len;
+  logic   [         6:0] chunk_index;
+  logic                  chunk_emit;
+  logic   [        63:0] next_start;
+  logic                  seg_end;
+  logic   [PopWidth-1:0] chunk_pop;
+  chunk_t                walk_chunk;
+
+  always_comb begin
+    nv = ctx_dense_q ? ((rem_q < ctx_vpb_q) ? rem_q : ctx_vpb_q) : 7'd1;
+    tile_end = (rem_q == nv);
+    tail_bytes = 7'(13'(rem_q) * 13'(ctx_width_q));
+    chunk_len = ctx_dense_q ? (tile_end ? tail_bytes : ctx_full_q) : ctx_width_q[6:0];
+    chunk_index = ctx_dense_q ? (n_q - rem_q) : 7'(ob_first_q);
+    chunk_emit = ctx_dense_q || tile_end || (7'(j_q) + 7'd1 == ctx_vpb_q);
+    next_start  = tile_end ? tile_next_q :
+        start_q + (ctx_dense_q ? 64'(ctx_full_q) : 64'(ctx_stride_q));
+    seg_end = tile_end && (!whole_q || last_tile);
+    chunk_pop   = seg_end ? PopWidth'(seg_last_q[23:0] + 24'd1 - start_q[29:6]) :
+        PopWidth'(next_start[29:6] - start_q[29:6]);
+
+    walk_chunk = '0;
+    walk_chunk.kind = KindValue;
+    walk_chunk.offset = start_q[5:0];
+    walk_chunk.len = chunk_len;
+    walk_chunk.span2 = (7'(start_q[5:0]) + chunk_len) > 7'd64;
+    walk_chunk.pos = ctx_dense_q ? 6'd0 : pos_q;
+    walk_chunk.pop = chunk_pop;
+    walk_chunk.emit = chunk_emit;
+    walk_chunk.index = chunk_index[5:0];
+    walk_chunk.count = ctx_dense_q ? nv : 7'(j_q) + 7'd1;
+    walk_chunk.nulls = ctx_nulls_q;
+    walk_chunk.column = ctx_column_q;
+    walk_chunk.row = tile_row_q + 64'(chunk_index);
+    walk_chunk.tile_last = tile_end;
+    walk_chunk.scan_last = tile_end && last_tile && last_column && !list_phase_q;
+  end
+
+  // ===========================================================================
+  // Gather rows
+  // ===========================================================================
+
+  logic   [63:0] gather_addr_q;
+  logic   [63:0] null_byte;
+  logic          gather_last_row;
+  logic          gather_span2;
+  chunk_t        null_chunk;
+  chunk_t        gather_chunk;
+  chunk_t        mask_chunk;
+  chunk_t        empty_chunk;
+  logic   [ 6:0] mask_tail;
+  logic   [57:0] mask_last_beat;
+
+  assign null_byte       = ctx_bitmap_q + (rowid >> 3);
+  assign gather_last_row = (rem_q == n_q - 7'd1);
+  assign gather_span2    = (7'(gather_addr_q[5:0]) + ctx_width_q[6:0]) > 7'd64;
+  assign mask_tail       = (7'(tile_row_q[2:0]) + n_q - 7'd1) >> 3;
+  assign mask_last_beat  = 58'((nb_first_q + 64'(mask_tail)) >> 6);
+
+  always_comb begin
+    null_chunk             = '0;
+    null_chunk.kind        = KindNullBit;
+    null_chunk.offset      = null_byte[5:0];
+    null_chunk.len         = 7'd1;
+    null_chunk.pop         = PopWidth'(1);
+    null_chunk.bitsel      = rowid[2:0];
+    null_chunk.index       = rem_q[5:0];
+    null_chunk.clear       = (rem_q == 7'd0);
+
+    gather_chunk           = '0;
+    gather_chunk.kind      = KindValue;
+    gather_chunk.offset    = gather_addr_q[5:0];
+    gather_chunk.len       = ctx_width_q[6:0];
+    gather_chunk.span2     = gather_span2;
+    gather_chunk.pos       = pos_q;
+    gather_chunk.pop       = gather_span2 ? PopWidth'(2) : PopWidth'(1);
+    gather_chunk.emit      = gather_last_row || (7'(j_q) + 7'd1 == ctx_vpb_q);
+    gather_chunk.index     = ob_first_q;
+    gather_chunk.count     = 7'(j_q) + 7'd1;
+    gather_chunk.nulls     = ctx_nulls_q;
+    gather_chunk.column    = ctx_column_q;
+    gather_chunk.row       = tile_row_q + 64'(ob_first_q);
+    gather_chunk.tile_last = gather_last_row;
+    gather_chunk.scan_last = gather_last_row && last_tile && last_column;
+
+    mask_chunk             = '0;
+    mask_chunk.kind        = KindNullMask;
+    mask_chunk.offset      = nb_first_q[5:0];
+    mask_chunk.span2       = (mask_last_beat != nb_first_q[63:6]);
+    mask_chunk.pop         = mask_chunk.span2 ? PopWidth'(2) : PopWidth'(1);
+    mask_chunk.bitsel      = tile_row_q[2:0];
+    mask_chunk.count       = n_q;
+
+    empty_chunk            = '0;
+    empty_chunk.kind       = KindEmpty;
+    empty_chunk.row        = cmd_q.row_start;
+    empty_chunk.tile_last  = 1'b1;
+    empty_chunk.scan_last  = 1'b1;
+  end
+
+  // ===========================================================================
+  // Segment and chunk queues
+  // ===========================================================================
+
+  logic     flush;
+  segment_t seg;
+  logic     seg_push;
+  logic     seg_ready;
+  segment_t seg_head;
+  logic     seg_head_valid;
+  logic     seg_head_take;
+  chunk_t   chunk;
+  logic     chunk_push;
+  logic     chunk_ready;
+  chunk_t   chunk_head;
+  logic     chunk_head_valid;
+  logic     chunk_head_take;
+  logic     both_ready;
+
+  assign flush      = (state_q == SAbort);
+  assign both_ready = seg_ready && chunk_ready;
+
+  opw_fifo #(
+      .T    (segment_t),
+      .Depth(4)
+  ) u_segments (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush),
+      .in_data_i  (seg),
+      .in_valid_i (seg_push),
+      .in_ready_o (seg_ready),
+      .out_data_o (seg_head),
+      .out_valid_o(seg_head_valid),
+      .out_ready_i(seg_head_take),
+      .count_o    ()
+  );
+
+  opw_rd_split #(
+      .CountWidth(SegCountWidth),
+      .meta_t    (logic)
+  ) u_split (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .drop_i       (flush),
+      .req_addr_i   (seg_head.addr),
+      .req_beats_i  (seg_head.beats),
+      .req_meta_i   (1'b0),
+      .req_valid_i  (seg_head_valid),
+      .req_ready_o  (seg_head_take),
+      .burst_addr_o (burst_addr_o),
+      .burst_beats_o(burst_beats_o),
+      .burst_last_o (),
+      .burst_meta_o (),
+      .burst_valid_o(burst_valid_o),
+      .burst_ready_i(burst_ready_i)
+  );
+
+  assign burst_pasid_o = cmd_q.pasid;
+  assign burst_job_o   = cmd_q.job;
+
+  opw_fifo #(
+      .T    (chunk_t),
+      .Depth(ChunkDepth)
+  ) u_chunks (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush),
+      .in_data_i  (chunk),
+      .in_valid_i (chunk_push),
+      .in_ready_o (chunk_ready),
+      .out_data_o (chunk_head),
+      .out_valid_o(chunk_head_valid),
+      .out_ready_i(chunk_head_take),
+      .count_o    ()
+  );
+
+  opw_rd_extract #(
+      .PopWidth(PopWidth)
+  ) u_extract (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush),
+      .cmd_valid_i    (chunk_head_valid),
+      .cmd_ready_o    (chunk_head_take),
+      .cmd_kind_i     (chunk_head.kind),
+      .cmd_offset_i   (chunk_head.offset),
+      .cmd_len_i      (chunk_head.len),
+      .cmd_span2_i    (chunk_head.span2),
+      .cmd_pos_i      (chunk_head.pos),
+      .cmd_pop_i      (chunk_head.pop),
+      .cmd_emit_i     (chunk_head.emit),
+      .cmd_bit_i      (chunk_head.bitsel),
+      .cmd_index_i    (chunk_head.index),
+      .cmd_count_i    (chunk_head.count),
+      .cmd_clear_i    (chunk_head.clear),
+      .cmd_nulls_i    (chunk_head.nulls),
+      .cmd_column_i   (chunk_head.column),
+      .cmd_row_i      (chunk_head.row),
+      .cmd_tile_last_i(chunk_head.tile_last),
+      .cmd_scan_last_i(chunk_head.scan_last),
+      .cmd_job_i      (cmd_q.job),
+      .src_data_i     (src_data_i),
+      .src_valid_i    (src_valid_i),
+      .src_ready_o    (src_ready_o),
+      .col_o          (col_o),
+      .col_valid_o    (col_valid_o),
+      .col_ready_i    (col_ready_i)
+  );
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+
+  logic        col_taken;
+  logic        dead;
+  logic [63:0] seg_last_beat;
+  logic [57:0] list_end_beat;
+
+  assign col_taken     = col_valid_o && col_ready_i;
+  assign dead          = job_kill_i[cmd_q.job] || job_error_i[cmd_q.job];
+  assign seg_last_beat = (start_q + 64'(end_off_q)) >> 6;
+  assign list_end_beat = 58'((list_q + 64'({n_q, 3'd0}) - 64'd1) >> 6);
+
+  always_comb begin
+    state_d    = state_q;
+    seg        = '0;
+    seg_push   = 1'b0;
+    chunk      = walk_chunk;
+    chunk_push = 1'b0;
+    mul_start  = 1'b0;
+    mul_a      = cmd_q.row_start;
+    mul_b      = col_cfg.stride;
+
+    case (state_q)
+      SIdle: begin
+        if (accept) begin
+          if (cmd_i.row_count == '0) state_d = SEmpty;
+          else if (cmd_i.mode == ScanGather) state_d = STile;
+          else state_d = SSetupIssue;
+        end
+      end
+
+      SSetupIssue: begin
+        mul_start = 1'b1;
+        if (cmd_q.mode == ScanRecords) begin
+          mul_a = (setup_step_q == 2'd0) ? cmd_q.row_start : cmd_q.row_count;
+          mul_b = (setup_step_q == 2'd0) ? 16'(cmd_q.slot_bytes) : 16'(cmd_q.slot_bytes[7:4]);
+        end else if (setup_step_q == 2'd1) begin
+          mul_a = cmd_q.row_count - 64'd1;
+          mul_b = cmd_q.col[0].stride;
+        end
+        state_d = SSetupWait;
+      end
+
+      SSetupWait: begin
+        if (mul_wait_q == 2'd0) begin
+          if (cmd_q.mode == ScanRecords) begin
+            state_d = (setup_step_q == 2'd0) ? SSetupIssue : SSegCalc;
+          end else if (setup_step_q == 2'd1) begin
+            state_d = SSegCalc;
+          end else if (col_q != cmd_q.num_columns - 4'd1) begin
+            state_d = SSetupIssue;
+          end else begin
+            state_d = whole_q ? SSetupIssue : STile;
+          end
+        end
+      end
+
+      SSegCalc: state_d = SWholeSeg;
+
+      SWholeSeg: begin
+        seg.addr  = {start_q[63:6], 6'd0};
+        seg.beats = SegCountWidth'(seg_last_q[63:6] - start_q[63:6] + 58'd1);
+        seg_push  = seg_ready;
+        if (seg_ready) state_d = SChunk;
+      end
+
+      STile: state_d = (cmd_q.mode == ScanGather) ? SListSeg : SColStart;
+
+      SColStart: state_d = (col_cfg.null_bitmap != '0) ? SNullSeg : SValSeg;
+
+      SNullSeg: begin
+        seg.addr   = {nb_first_q[63:6], 6'd0};
+        seg.beats  = mask_chunk.span2 ? SegCountWidth'(2) : SegCountWidth'(1);
+        chunk      = mask_chunk;
+        seg_push   = both_ready;
+        chunk_push = both_ready;
+        if (both_ready) state_d = SValSeg;
+      end
+
+      SValSeg: begin
+        seg.addr  = {start_q[63:6], 6'd0};
+        seg.beats = SegCountWidth'(seg_last_beat[57:0] - start_q[63:6] + 58'd1);
+        seg_push  = seg_ready;
+        if (seg_ready) state_d = SChunk;
+      end
+
+      SChunk: begin
+        chunk_push = chunk_ready;
+        if (chunk_ready && tile_end) begin
+          if (list_phase_q) begin
+            state_d = SGatherWait;
+          end else if (whole_q) begin
+            if (last_tile) state_d = SDrain;
+          end else if (last_column) begin
+            state_d = last_tile ? SDrain : STile;
+          end else begin
+            state_d = SColStart;
+          end
+        end
+      end
+
+      SListSeg: begin
+        seg.addr  = {list_q[63:6], 6'd0};
+        seg.beats = SegCountWidth'(list_end_beat - list_q[63:6] + 58'd1);
+        seg_push  = seg_ready;
+        if (seg_ready) state_d = SChunk;
+      end
+
+      SGatherWait: if (captured_q) state_d = SGColStart;
+
+      SGColStart: state_d = (col_cfg.null_bitmap != '0) ? SGNull : SGValIssue;
+
+      SGNull: begin
+        seg.addr   = {null_byte[63:6], 6'd0};
+        seg.beats  = SegCountWidth'(1);
+        chunk      = null_chunk;
+        seg_push   = both_ready;
+        chunk_push = both_ready;
+        if (both_ready && rem_q == n_q - 7'd1) state_d = SGValIssue;
+      end
+
+      SGValIssue: begin
+        mul_start = 1'b1;
+        mul_a     = rowid;
+        mul_b     = ctx_stride_q;
+        state_d   = SGValAddr;
+      end
+
+      SGValAddr: if (mul_wait_q == 2'd0) state_d = SGValPush;
+
+      SGValPush: begin
+        seg.addr   = {gather_addr_q[63:6], 6'd0};
+        seg.beats  = gather_span2 ? SegCountWidth'(2) : SegCountWidth'(1);
+        chunk      = gather_chunk;
+        seg_push   = both_ready;
+        chunk_push = both_ready;
+        if (both_ready) begin
+          if (!gather_last_row) state_d = SGValIssue;
+          else if (!last_column) state_d = SGColStart;
+          else if (!last_tile) state_d = STile;
+          else state_d = SDrain;
+        end
+      end
+
+      SEmpty: begin
+        chunk      = empty_chunk;
+        chunk_push = chunk_ready;
+        if (chunk_ready) state_d = SDrain;
+      end
+
+      SDrain: if (col_taken && col_o.scan_last) state_d = SIdle;
+
+      SAbort: if (drained_i) state_d = SIdle;
+
+      default: state_d = SIdle;
+    endcase
+
+    if (state_q != SIdle && state_q != SAbort && dead) begin
+      state_d    = SAbort;
+      seg_push   = 1'b0;
+      chunk_push = 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Sequencer registers
+  // ===========================================================================
+
+  logic chunk_done;
+  logic strided_step;
+
+  assign chunk_done   = chunk_push && (state_q == SChunk);
+  assign strided_step = (chunk_done && !ctx_dense_q) || (chunk_push && state_q == SGValPush);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= SIdle;
+      col_q        <= '0;
+      setup_step_q <= '0;
+      list_phase_q <= 1'b0;
+      captured_q   <= 1'b0;
+      capture_q    <= '0;
+      rem_q        <= '0;
+      n_q          <= '0;
+      j_q          <= '0;
+      pos_q        <= '0;
+      ob_first_q   <= '0;
+      done_valid_o <= 1'b0;
+      done_o       <= '0;
+    end else begin
+      state_q      <= state_d;
+      done_valid_o <= 1'b0;
+
+      // Completion
+      if (state_q == SDrain && state_d == SIdle) begin
+        done_valid_o <= 1'b1;
+        done_o       <= '{job: cmd_q.job, status: StatusOk};
+      end
+      if (state_q == SAbort && state_d == SIdle) begin
+        done_valid_o <= 1'b1;
+        done_o <= '{
+            job: cmd_q.job,
+            status: job_error_i[cmd_q.job] ? StatusMemoryError : StatusAborted
+        };
+      end
+
+      // Setup steps
+      if (accept) begin
+        col_q        <= '0;
+        setup_step_q <= '0;
+        list_phase_q <= 1'b0;
+      end
+      if (state_q == SSetupWait && mul_wait_q == 2'd0) begin
+        if (cmd_q.mode == ScanRecords || whole_q && col_q == cmd_q.num_columns - 4'd1) begin
+          setup_step_q <= setup_step_q + 2'd1;
+        end else if (col_q != cmd_q.num_columns - 4'd1) begin
+          col_q <= col_q + 4'd1;
+        end
+        if (state_d == STile) col_q <= '0;
+      end
+
+      // Tile and column starts
+      if (state_q == STile) begin
+        col_q        <= '0;
+        list_phase_q <= (cmd_q.mode == ScanGather);
+      end
+      if (accept) begin
+        n_q <= (cmd_i.row_count >= 64'(TileRows)) ? 7'(TileRows) : 7'(cmd_i.row_count);
+      end
+      if (state_q == SSegCalc && cmd_q.mode == ScanRecords) begin
+        n_q <= (rows_left_q >= 64'(TileRows)) ? 7'(TileRows) : 7'(rows_left_q);
+      end
+      if (state_q == SColStart || state_q == SWholeSeg || state_q == SListSeg) begin
+        rem_q      <= n_q;
+        j_q        <= '0;
+        pos_q      <= '0;
+        ob_first_q <= '0;
+      end
+      if (state_q == SGColStart) begin
+        rem_q      <= '0;
+        j_q        <= '0;
+        pos_q      <= '0;
+        ob_first_q <= '0;
+      end
+
+      // Row ID capture for gathers
+      if (state_q == SListSeg) begin
+        captured_q <= 1'b0;
+        capture_q  <= '0;
+      end
+      if (col_taken && col_o.column == RowIdColumn) begin
+        capture_q <= capture_q + 3'd1;
+        if (col_o.tile_last) captured_q <= 1'b1;
+      end
+      if (state_q == SGatherWait && captured_q) begin
+        list_phase_q <= 1'b0;
+        col_q        <= '0;
+      end
+
+      // Value walk
+      if (chunk_done) begin
+        rem_q <= rem_q - nv;
+        if (tile_end) begin
+          if (!whole_q && !list_phase_q && !last_column) col_q <= col_q + 4'd1;
+          if ((whole_q || last_column) && !list_phase_q && !last_tile) begin
+            n_q   <= n_after;
+            rem_q <= n_after;
+          end
+        end
+      end
+      if (strided_step) begin
+        if (state_q == SGValPush ? gather_chunk.emit : walk_chunk.emit) begin
+          j_q        <= '0;
+          pos_q      <= '0;
+          ob_first_q <= (state_q == SGValPush) ? rem_q[5:0] + 6'd1 : 6'(n_q - rem_q + 7'd1);
+        end else begin
+          j_q   <= j_q + 6'd1;
+          pos_q <= pos_q + ctx_width_q[5:0];
+        end
+      end
+      if (chunk_done && tile_end) begin
+        j_q        <= '0;
+        pos_q      <= '0;
+        ob_first_q <= '0;
+      end
+
+      // Gather row index
+      if (state_q == SGNull && both_ready) begin
+        rem_q <= (rem_q == n_q - 7'd1) ? 7'd0 : rem_q + 7'd1;
+      end
+      if (state_q == SGValPush && both_ready) begin
+        rem_q <= rem_q + 7'd1;
+        if (gather_last_row) begin
+          if (!last_column) col_q <= col_q + 4'd1;
+          else if (!last_tile) n_q <= n_after;
+        end
+      end
+    end
+  end
+
+  // Datapath registers; every one is written before its state reads it
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      rows_left_q <= cmd_i.row_count;
+      tile_row_q  <= cmd_i.row_start;
+      list_q      <= cmd_i.rowid_list + {cmd_i.row_start[60:0], 3'd0};
+      for (int c = 0; c < MaxColumns; c++) col_addr_q[c] <= cmd_i.col[c].base;
+    end
+
+    // Setup results
+    if (state_q == SSetupWait && mul_wait_q == 2'd0) begin
+      if (cmd_q.mode == ScanRecords) begin
+        if (setup_step_q == 2'd0) begin
+          col_addr_q[0] <= cmd_q.col[0].base + mul_q;
+          tile_row_q    <= {4'd0, mul_q[63:4]};
+        end else begin
+          rows_left_q <= mul_q;
+        end
+      end else if (setup_step_q == 2'd1) begin
+        end_off_q  <= '0;
+        seg_last_q <= mul_q + 64'(cmd_q.col[0].width) - 64'd1;
+      end else begin
+        col_addr_q[col_q[2:0]] <= col_cfg.base + mul_q;
+      end
+    end
+    if (state_q == SSegCalc) begin
+      start_q <= col_addr_q[0];
+      if (cmd_q.mode == ScanRecords) begin
+        seg_last_q <= col_addr_q[0] + {rows_left_q[59:0], 4'd0} - 64'd1;
+      end else begin
+        seg_last_q <= col_addr_q[0] + seg_last_q;
+      end
+    end
+
+    // Context for the whole-column walk
+    if (state_q == SSegCalc) begin
+      ctx_column_q <= '0;
+      ctx_nulls_q  <= 1'b0;
+      ctx_bitmap_q <= '0;
+      ctx_base_q   <= col_addr_q[0];
+      if (cmd_q.mode == ScanRecords) begin
+        ctx_width_q  <= 8'(LaneBytes);
+        ctx_stride_q <= 16'(LaneBytes);
+        ctx_dense_q  <= 1'b1;
+        ctx_vpb_q    <= 7'(LanesPerBeat);
+        ctx_full_q   <= 7'(BeatBytes);
+        tile_next_q  <= col_addr_q[0] + 64'(LaneBytes * TileRows);
+      end else begin
+        ctx_width_q  <= cmd_q.col[0].width;
+        ctx_stride_q <= cmd_q.col[0].stride;
+        ctx_dense_q  <= (16'(cmd_q.col[0].width) == cmd_q.col[0].stride);
+        ctx_vpb_q    <= values_per_beat(cmd_q.col[0].width);
+        ctx_full_q   <= full_bytes(cmd_q.col[0].width);
+        tile_next_q  <= col_addr_q[0] + 64'({cmd_q.col[0].stride, 6'd0});
+      end
+    end
+    if (state_q == SWholeSeg && seg_ready) seg_last_q <= {6'd0, seg_last_q[63:6]};
+
+    // Context for one column of a tile
+    if (state_q == SColStart || state_q == SGColStart) begin
+      ctx_width_q  <= col_cfg.width;
+      ctx_stride_q <= col_cfg.stride;
+      ctx_dense_q  <= (16'(col_cfg.width) == col_cfg.stride);
+      ctx_vpb_q    <= values_per_beat(col_cfg.width);
+      ctx_full_q   <= full_bytes(col_cfg.width);
+      ctx_column_q <= ColIdWidth'(col_q);
+      ctx_nulls_q  <= (col_cfg.null_bitmap != '0);
+      ctx_bitmap_q <= col_cfg.null_bitmap;
+      ctx_base_q   <= col_cfg.base;
+      start_q      <= col_addr_q[col_q[2:0]];
+      tile_next_q  <= col_addr_q[col_q[2:0]] + 64'({col_cfg.stride, 6'd0});
+      end_off_q    <= 24'(22'(last_row) * 22'(col_cfg.stride)) + 24'(col_cfg.width) - 24'd1;
+      nb_first_q   <= col_cfg.null_bitmap + {3'd0, tile_row_q[63:3]};
+    end
+    if (state_q == SValSeg) seg_last_q <= seg_last_beat;
+
+    // Row-ID list context
+    if (state_q == SListSeg) begin
+      ctx_width_q  <= 8'd8;
+      ctx_stride_q <= 16'd8;
+      ctx_dense_q  <= 1'b1;
+      ctx_vpb_q    <= 7'd8;
+      ctx_full_q   <= 7'(BeatBytes);
+      ctx_column_q <= RowIdColumn;
+      ctx_nulls_q  <= 1'b0;
+      start_q      <= list_q;
+      seg_last_q   <= {6'd0, list_end_beat};
+    end
+
+    // Walk
+    if (chunk_done) begin
+      start_q <= next_start;
+      if (tile_end) begin
+        col_addr_q[col_q[2:0]] <= tile_next_q;
+        if (whole_q && !last_tile) begin
+          tile_next_q <= tile_next_q + (cmd_q.mode == ScanRecords ?
+              64'(LaneBytes * TileRows) : 64'({ctx_stride_q, 6'd0}));
+        end
+        if ((whole_q || last_column) && !list_phase_q && !last_tile) begin
+          rows_left_q <= rows_after;
+          tile_row_q  <= tile_row_q + 64'(TileRows);
+        end
+      end
+    end
+    if (state_q == SGValPush && both_ready && gather_last_row && last_column && !last_tile) begin
+      rows_left_q <= rows_after;
+      tile_row_q  <= tile_row_q + 64'(TileRows);
+      list_q      <= list_q + 64'(TileRows * 8);
+    end
+
+    // Gather address
+    if (state_q == SGValAddr && mul_wait_q == 2'd0) gather_addr_q <= ctx_base_q + mul_q;
+
+    if (col_taken && col_o.column == RowIdColumn) rowid_q[capture_q] <= col_o.data;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  command_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && cmd_i.row_count != '0 && cmd_i.mode != ScanRecords |->
+      cmd_i.num_columns != 4'd0 && 32'(cmd_i.num_columns) <= MaxColumns);
+
+  record_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && cmd_i.mode == ScanRecords |->
+      cmd_i.slot_bytes[3:0] == 4'd0 && cmd_i.slot_bytes != 8'd0);
+
+  walk_in_tile :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == SChunk |-> rem_q != 7'd0 && rem_q <= n_q);
+
+  done_after_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o |-> state_q == SIdle);
+`endif
+
+endmodule
