@@ -13,6 +13,10 @@ rtl/cmdq/opw_cmdq_fetch.sv
 rtl/cmdq/opw_cmdq_launch.sv
 rtl/cmdq/opw_cmdq_release.sv
 rtl/cmdq/opw_cmdq_table.sv
+rtl/rd/opw_rd.sv
+rtl/rd/opw_rd_extract.sv
+rtl/rd/opw_rd_scan.sv
+rtl/rd/opw_rd_split.sv
 rtl/spm/opw_spm.sv
 rtl/spm/opw_spm_bank.sv
 rtl/spm/opw_spm_xbar.sv
