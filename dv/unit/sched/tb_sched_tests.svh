@@ -1,0 +1,440 @@
+// =============================================================================
+// tb_sched_tests.svh : Directed scheduler tests
+// =============================================================================
+
+int tests_passed = 0;
+int tests_failed = 0;
+
+task automatic finish_test(string name, int errors_before);
+  if (errors == errors_before) begin
+    tests_passed++;
+    $display("PASS %s", name);
+  end else begin
+    tests_failed++;
+    $display("FAIL %s", name);
+  end
+endtask
+
+function automatic sort_t plain_sort(longint rows);
+  sort_t s;
+  s.num_keys     = 1;
+  s.width        = '{8, 0, 0, 0};
+  s.kind         = '{KeyUint, KeyUint, KeyUint, KeyUint};
+  s.nulls        = '{1'b0, 1'b0, 1'b0, 1'b0};
+  s.rows         = rows;
+  s.scratch_base = 64'h4000_0000;
+  s.scratch_size = 64'h1000_0000;
+  s.op           = PktSort;
+  s.bad_width    = 1'b0;
+  return s;
+endfunction
+
+// Completion and retire of the last job
+task automatic check_completion(status_e status, longint rows, longint bytes, queue_id_t queue,
+                                int index, longint cmpl_addr);
+  completion_t rec;
+  check(cmpl_log.size() != 0, "no completion record");
+  if (cmpl_log.size() == 0) return;
+  rec = cmpl_log[$].record;
+  check(cmpl_log[$].addr == cmpl_addr, "completion address");
+  check(rec.status == status, $sformatf("completion status %0d, expected %0d", rec.status, status));
+  check(
+      rec.signal == ((status == StatusOk) ? 64'd0 : (status == StatusSuspended) ? 64'd2 :
+        -64'(status)),
+      $sformatf("signal value %h", rec.signal));
+  check(rec.queue_id == 16'(queue), "completion queue");
+  check(rec.packet_index == index, "completion packet index");
+  check(rec.rows_written == rows, $sformatf("rows written %0d, expected %0d", rec.rows_written, rows
+        ));
+  check(rec.bytes_written == bytes, $sformatf(
+        "bytes written %0d, expected %0d", rec.bytes_written, bytes));
+  check(retire_log.size() != 0 && retire_log[$].status == status, "retire status");
+  check(retire_log.size() != 0 && retire_log[$].queue_id == queue, "retire queue");
+  check(retire_log.size() != 0 && retire_log[$].packet_index == index, "retire index");
+endtask
+
+// ---------------------------------------------------------------------------
+// One run, written straight to the output region
+// ---------------------------------------------------------------------------
+task automatic test_single_run();
+  int     start_errors;
+  sort_t  s;
+  longint desc;
+  start_errors = errors;
+  clear_logs();
+  s          = plain_sort(1000);
+  s.nulls[0] = 1'b1;  // 9-byte key, 32-byte slot
+  desc       = 64'h10F80;  // crosses a 4 KiB page after two beats
+  put_descriptor(desc, s);
+  for (int j = 0; j < 16; j++) total_rows[j] = 1000;
+  send_launch(PktSort, 6'd3, 17, desc, 64'h8000_0000, 64'h100000, 0, 64'h9000);
+  wait_retires(1);
+
+  check(scan_log.size() == 1, "one scan command");
+  if (scan_log.size() == 1) begin
+    check(scan_log[0].mode == ScanColumns, "scan mode");
+    check(scan_log[0].row_count == 1000, "scan rows");
+    check(scan_log[0].num_columns == 1, "scan columns");
+    check(scan_log[0].col[0].base == 64'h2000_0000, "scan column base");
+    check(scan_log[0].col[0].null_bitmap == 64'h4000_0000, "scan null bitmap");
+    check(scan_log[0].col[0].stride == 16 && scan_log[0].col[0].width == 8, "scan shape");
+    check(scan_log[0].pasid == 20'h5, "scan pasid");
+  end
+  check(norm_log.size() == 1, "one norm command");
+  if (norm_log.size() == 1) begin
+    check(norm_log[0].num_keys == 1 && norm_log[0].key[0].column == 0, "norm key column");
+    check(norm_log[0].key[0].nullable && !norm_log[0].key[0].descending, "norm key flags");
+    check(norm_log[0].shape.key_bytes == 9 && norm_log[0].shape.slot_bytes == 32, "norm shape");
+  end
+  check(bsort_log.size() == 1, "one bsort command");
+  if (bsort_log.size() == 1) begin
+    check(bsort_log[0].run_records == 16 * 1024, "bsort run records");
+    check(bsort_log[0].group_lines == 512, "bsort half lines");
+  end
+  check(merge_log[0].size() == 1 && merge_log[1].size() == 1, "both trees in run generation");
+  if (merge_log[0].size() == 1 && merge_log[1].size() == 1) begin
+    check(merge_log[0][0].src == MergeFromSpm && merge_log[0][0].dst == MergeToSpm, "merge0 kind");
+    check(merge_log[0][0].ways == 32 && merge_log[0][0].sets == 1, "merge0 sets");
+    check(merge_log[0][0].in_base == bsort_log[0].group_base, "merge0 input area");
+    check(merge_log[0][0].out_base == bsort_log[0].group_base + 1024, "merge0 output area");
+    check(merge_log[0][0].out_lines == 16 * 512, "merge0 output half");
+    check(merge_log[1][0].dst == MergeToStream && merge_log[1][0].ways == 16, "merge1 ways");
+    check(merge_log[1][0].in_base == merge_log[0][0].out_base, "merge1 input area");
+    check(merge_log[1][0].sets == 1, "merge1 sets");
+  end
+  check(stream_log[1].size() == 1, "one stream load");
+  if (stream_log[1].size() == 1) begin
+    check(stream_log[1][0].compact && stream_log[1][0].base == 64'h8000_0000, "output stream");
+    check(stream_log[1][0].out_bytes == 17 && stream_log[1][0].skip_records == 0, "out bytes");
+    check(stream_log[1][0].limit_bytes == 64'h100000, "output limit");
+  end
+  check_completion(StatusOk, 1000, 17000, 6'd3, 17, 64'h9000);
+  finish_test("test_single_run", start_errors);
+endtask
+
+// ---------------------------------------------------------------------------
+// Two runs: the merge pass waits for the run writes (R1)
+// ---------------------------------------------------------------------------
+task automatic test_two_runs_fence();
+  int    start_errors;
+  sort_t s;
+  start_errors = errors;
+  clear_logs();
+  s              = plain_sort(32 * 1024 + 1);
+  s.scratch_size = s.rows * 16;
+  put_descriptor(64'h20000, s);
+  for (int j = 0; j < 16; j++) total_rows[j] = s.rows;
+  for (int j = 0; j < 16; j++) busy_hold[j] = 300;
+  send_launch(PktSort, 6'd4, 5, 64'h20000, 64'h8100_0000, 64'h1000_0000, 0, 64'h9040);
+  wait_retires(1);
+  busy_hold.delete();
+
+  check(
+      stream_log[1].size() >= 1 && !stream_log[1][0].compact &&
+        stream_log[1][0].base == s.scratch_base,
+      "runs go to scratch area A");
+  check(stream_log[1].size() >= 1 && stream_log[1][0].limit_bytes == s.rows * 16, "scratch limit");
+  check(merge_log[0].size() + merge_log[1].size() == 3, "one merge pass after run generation");
+  for (int t = 0; t < 2; t++) begin
+    foreach (merge_log[t][i]) begin
+      if (merge_log[t][i].src == MergeFromMemory) begin
+        check(merge_log[t][i].ways == 2 && merge_log[t][i].sets == 1, "merge pass ways and sets");
+        check(leaf_log[t].size() == 2, "two leaves");
+        if (leaf_log[t].size() == 2) begin
+          check(leaf_log[t][0].addr == s.scratch_base && leaf_log[t][0].records == 32768, "leaf 0");
+          check(
+              leaf_log[t][1].addr == s.scratch_base + 32768 * 16 &&
+                leaf_log[t][1].records == 1 && leaf_log[t][1].leaf == 1,
+              "leaf 1");
+        end
+        check(stream_log[t][$].compact && stream_log[t][$].base == 64'h8100_0000,
+              "merge pass writes the output region");
+      end
+    end
+  end
+  check_completion(StatusOk, s.rows, s.rows * 16, 6'd4, 5, 64'h9040);
+  finish_test("test_two_runs_fence", start_errors);
+endtask
+
+// ---------------------------------------------------------------------------
+// More than 32 runs: two merge levels through area B
+// ---------------------------------------------------------------------------
+task automatic test_multilevel();
+  int          start_errors;
+  sort_t       s;
+  merge_leaf_t leaves       [$];
+  merge_cmd_t  passes       [$];
+  stream_cfg_t loads        [$];
+  longint      area;
+  start_errors = errors;
+  clear_logs();
+  s              = plain_sort(33 * 32768 + 5);
+  area           = s.rows * 16;
+  s.scratch_size = 2 * area;
+  put_descriptor(64'h30000, s);
+  for (int j = 0; j < 16; j++) total_rows[j] = s.rows;
+  send_launch(PktSort, 6'd1, 9, 64'h30000, 64'h8200_0000, 64'h1000_0000, 0, 64'h9080);
+  wait_retires(1);
+
+  // Merge passes in order of issue across both trees
+  for (int t = 0; t < 2; t++) begin
+    foreach (merge_log[t][i]) begin
+      if (merge_log[t][i].src == MergeFromMemory) begin
+        passes.push_back(merge_log[t][i]);
+      end
+    end
+  end
+  check(passes.size() == 2, $sformatf("two merge levels, saw %0d", passes.size()));
+  leaves = leaf_all;
+  check(leaves.size() == 64 + 2, $sformatf("leaf count %0d", leaves.size()));
+  if (leaves.size() == 66) begin
+    longint total;
+    total = 0;
+    for (int i = 0; i < 64; i++) begin
+      check(leaves[i].leaf == 5'(i % 32), "level 0 leaf index");
+      if (i < 34) begin
+        check(leaves[i].addr == s.scratch_base + 64'(i) * 32768 * 16, "level 0 run address");
+      end else begin
+        check(leaves[i].records == 0, "level 0 padding leaf is empty");
+      end
+      total += leaves[i].records;
+    end
+    check(total == s.rows, "level 0 leaves cover every record");
+    check(leaves[64].addr == s.scratch_base + area && leaves[64].records == 32 * 32768,
+          "level 1 run 0");
+    check(
+        leaves[65].addr == s.scratch_base + area + 32 * 32768 * 16 &&
+          leaves[65].records == s.rows - 32 * 32768,
+        "level 1 run 1");
+  end
+  foreach (passes[i]) begin
+    if (passes[i].sets == 2) check(passes[i].ways == 32, "level 0 ways");
+    else check(passes[i].ways == 2 && passes[i].sets == 1, "level 1 ways");
+  end
+  for (int t = 0; t < 2; t++) foreach (stream_log[t][i]) loads.push_back(stream_log[t][i]);
+  check(loads.size() == 3, "three stream loads");
+  foreach (loads[i]) begin
+    if (loads[i].base == s.scratch_base + area) check(!loads[i].compact, "level 0 to area B");
+  end
+  check_completion(StatusOk, s.rows, s.rows * 16, 6'd1, 9, 64'h9080);
+  finish_test("test_multilevel", start_errors);
+endtask
+
+// ---------------------------------------------------------------------------
+// Descriptor and scratch checks
+// ---------------------------------------------------------------------------
+task automatic test_invalid_descriptor();
+  int    start_errors;
+  sort_t s;
+  start_errors = errors;
+  clear_logs();
+  s           = plain_sort(100);
+  s.bad_width = 1'b1;
+  put_descriptor(64'h40000, s);
+  send_launch(PktSort, 6'd2, 1, 64'h40000, 64'h8300_0000, 64'h1000, 0, 64'h90C0);
+  wait_retires(1);
+  check(scan_log.size() == 0, "no scan for an invalid descriptor");
+  check_completion(StatusInvalidDescriptor, 0, 0, 6'd2, 1, 64'h90C0);
+
+  // Packet type and descriptor op differ
+  clear_logs();
+  s    = plain_sort(100);
+  s.op = PktJoin;
+  put_descriptor(64'h40400, s);
+  send_launch(PktSort, 6'd2, 2, 64'h40400, 64'h8300_0000, 64'h1000, 0, 64'h90C0);
+  wait_retires(1);
+  check_completion(StatusInvalidDescriptor, 0, 0, 6'd2, 2, 64'h90C0);
+
+  // Five-byte key is below the four-byte minimum only without a width error
+  clear_logs();
+  s          = plain_sort(100);
+  s.width[0] = 2;
+  put_descriptor(64'h40800, s);
+  send_launch(PktSort, 6'd2, 3, 64'h40800, 64'h8300_0000, 64'h1000, 0, 64'h90C0);
+  wait_retires(1);
+  check_completion(StatusInvalidDescriptor, 0, 0, 6'd2, 3, 64'h90C0);
+  finish_test("test_invalid_descriptor", start_errors);
+endtask
+
+task automatic test_scratch_overflow();
+  int    start_errors;
+  sort_t s;
+  start_errors = errors;
+  clear_logs();
+  s              = plain_sort(32 * 1024 + 1);
+  s.scratch_size = s.rows * 16 - 1;
+  put_descriptor(64'h50000, s);
+  send_launch(PktSort, 6'd2, 4, 64'h50000, 64'h8300_0000, 64'h100000, 0, 64'h9100);
+  wait_retires(1);
+  check(scan_log.size() == 0, "no pass start_errors a scratch overflow");
+  check_completion(StatusScratchOverflow, 0, 0, 6'd2, 4, 64'h9100);
+  finish_test("test_scratch_overflow", start_errors);
+endtask
+
+// ---------------------------------------------------------------------------
+// Output region fills, then RESUME from another queue
+// ---------------------------------------------------------------------------
+task automatic test_suspend_resume();
+  int    start_errors;
+  sort_t s;
+  beat_t cont;
+  start_errors = errors;
+  clear_logs();
+  s = plain_sort(1000);
+  put_descriptor(64'h60000, s);
+  for (int j = 0; j < 16; j++) total_rows[j] = 1000;
+  send_launch(PktSort, 6'd9, 30, 64'h60000, 64'h8400_0000, 300 * 16 + 5, 64'h7000, 64'h9140);
+  wait_retires(1);
+  check(wr_log.size() == 8, $sformatf("continuation is 8 beats, saw %0d", wr_log.size()));
+  cont = mem_read(64'h7000);
+  check(cont[31:0] == 32'h4F50574E, "continuation magic");
+  check(cont[63:32] == 9, "continuation origin queue");
+  check(cont[95:64] == 0 && cont[127:96] == 0, "continuation pass");
+  check(cont[191:128] == 300, "records already emitted");
+  check_completion(StatusSuspended, 300, 4800, 6'd9, 30, 64'h9140);
+  check(cmpl_log.size() != 0 && cmpl_log[$].record.continuation_addr == 64'h7000,
+        "continuation address in the record");
+
+  clear_logs();
+  send_launch(PktResume, 6'd12, 2, 64'h60000, 64'h8500_0000, 64'h100000, 64'h7000, 64'h9180);
+  wait_retires(1);
+  check(stream_log[1].size() == 1 && stream_log[1][0].skip_records == 300, "resume skips");
+  check(stream_log[1].size() == 1 && stream_log[1][0].base == 64'h8500_0000, "new region");
+  check_completion(StatusOk, 700, 700 * 16, 6'd12, 2, 64'h9180);
+  check(retire_log.size() != 0 && retire_log[$].resume && retire_log[$].origin_queue == 9,
+        "resume retire carries the origin queue");
+  finish_test("test_suspend_resume", start_errors);
+endtask
+
+// ---------------------------------------------------------------------------
+// Errors and abort
+// ---------------------------------------------------------------------------
+task automatic test_memory_error();
+  int    start_errors;
+  sort_t s;
+  int    guard;
+  start_errors = errors;
+  clear_logs();
+  s = plain_sort(1000);
+  put_descriptor(64'h70000, s);
+  for (int j = 0; j < 16; j++) total_rows[j] = 1000;
+  front_hold <= 1'b1;
+  send_launch(PktSort, 6'd5, 8, 64'h70000, 64'h8600_0000, 64'h100000, 0, 64'h91C0);
+  guard = 0;
+  while (scan_log.size() == 0 && guard < 10000) begin
+    @(posedge clk);
+    guard++;
+  end
+  repeat (20) @(posedge clk);
+  rd_err       <= '{job: scan_log[0].job, code: StatusMemoryError, addr: 64'h1234};
+  rd_err_valid <= 1'b1;
+  @(posedge clk);
+  rd_err_valid <= 1'b0;
+  repeat (3) @(posedge clk);
+  check(job_kill[scan_log[0].job], "kill raised for the failing job");
+  repeat (50) @(posedge clk);
+  check(job_kill[scan_log[0].job] && cmpl_log.size() == 0, "kill held while engines busy");
+  front_hold <= 1'b0;
+  wait_retires(1);
+  check(!job_kill[scan_log[0].job], "kill dropped after completion");
+  check_completion(StatusMemoryError, 0, 0, 6'd5, 8, 64'h91C0);
+  finish_test("test_memory_error", start_errors);
+endtask
+
+task automatic test_descriptor_read_error();
+  int    start_errors;
+  sort_t s;
+  start_errors = errors;
+  clear_logs();
+  s = plain_sort(1000);
+  put_descriptor(64'h71000, s);
+  error_addr_lo = 64'h71040;
+  error_addr_hi = 64'h71080;
+  send_launch(PktSort, 6'd5, 9, 64'h71000, 64'h8600_0000, 64'h100000, 0, 64'h91C0);
+  wait_retires(1);
+  error_addr_lo = '1;
+  error_addr_hi = '0;
+  check(scan_log.size() == 0, "no pass after a failed descriptor read");
+  check_completion(StatusMemoryError, 0, 0, 6'd5, 9, 64'h91C0);
+  finish_test("test_descriptor_read_error", start_errors);
+endtask
+
+task automatic test_abort_queue();
+  int    start_errors;
+  sort_t s;
+  start_errors = errors;
+  clear_logs();
+  s = plain_sort(1000);
+  put_descriptor(64'h72000, s);
+  for (int j = 0; j < 16; j++) total_rows[j] = 1000;
+  front_hold <= 1'b1;
+  send_launch(PktSort, 6'd7, 1, 64'h72000, 64'h8700_0000, 64'h100000, 0, 64'h9200);
+  send_launch(PktSort, 6'd7, 2, 64'h72000, 64'h8800_0000, 64'h100000, 0, 64'h9240);
+  send_launch(PktSort, 6'd8, 1, 64'h72000, 64'h8900_0000, 64'h100000, 0, 64'h9280);
+  repeat (400) @(posedge clk);
+  abort_queue <= 6'd7;
+  abort_valid <= 1'b1;
+  @(posedge clk);
+  abort_valid <= 1'b0;
+  repeat (20) @(posedge clk);
+  front_hold <= 1'b0;
+  wait_retires(3);
+  foreach (retire_log[i]) begin
+    if (retire_log[i].queue_id == 7) begin
+      check(retire_log[i].status == StatusQueueError, "aborted queue ends with QUEUE_ERROR");
+    end else begin
+      check(retire_log[i].status == StatusOk, "other queue completes");
+    end
+  end
+  foreach (cmpl_log[i]) begin
+    check(
+        cmpl_log[i].record.status == ((cmpl_log[i].record.queue_id == 7) ? StatusQueueError :
+          StatusOk),
+        "completion record status after abort");
+  end
+  finish_test("test_abort_queue", start_errors);
+endtask
+
+// ---------------------------------------------------------------------------
+// Several jobs at once, every one completes exactly once
+// ---------------------------------------------------------------------------
+task automatic test_concurrent();
+  int    start_errors;
+  sort_t s;
+  int    seen[int];
+  start_errors = errors;
+  clear_logs();
+  s              = plain_sort(2 * 32768 + 7);
+  s.scratch_size = s.rows * 16;
+  put_descriptor(64'h80000, s);
+  s = plain_sort(100);
+  put_descriptor(64'h80400, s);
+  for (int j = 0; j < 16; j++) total_rows[j] = 2 * 32768 + 7;
+  for (int i = 0; i < 12; i++) begin
+    send_launch(PktSort, 6'(i), 100 + i, 64'h80000, 64'h9000_0000 + 64'h100_0000 * i, 64'h1000_0000,
+                0, 64'hA000 + 64 * i);
+  end
+  wait_retires(12);
+  check(retire_log.size() == 12, "every job retired");
+  foreach (retire_log[i]) begin
+    check(!seen.exists(retire_log[i].packet_index), "retired once");
+    seen[retire_log[i].packet_index] = 1;
+    check(retire_log[i].status == StatusOk, "concurrent job status");
+  end
+  check(merge_log[0].size() + merge_log[1].size() == 12 * 3, "one merge pass a job");
+  check(leaf_all.size() == 12 * 3, "three leaves a job");
+  finish_test("test_concurrent", start_errors);
+endtask
+
+task automatic run_tests();
+  test_single_run();
+  test_two_runs_fence();
+  test_multilevel();
+  test_invalid_descriptor();
+  test_scratch_overflow();
+  test_suspend_resume();
+  test_memory_error();
+  test_descriptor_read_error();
+  test_abort_queue();
+  test_concurrent();
+endtask

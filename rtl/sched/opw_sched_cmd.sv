@@ -1,0 +1,286 @@
+// =============================================================================
+// opw_sched_cmd.sv : Engine commands, stream loads and record mailboxes
+// =============================================================================
+
+module opw_sched_cmd
+  import opw_pkg::*;
+  import opw_sched_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    // sequencer
+    input  job_id_t                       sel_i,
+    input  logic                          tree_i,
+    input  job_ctx_t                      ctx_i,
+    input  beat_t        [           3:0] stage_i,             // descriptor beats 0 to 3
+    input  logic                          rungen_issue_i,
+    input  logic                          merge_issue_i,
+    input  logic                          cont_push_i,
+    input  logic                          complete_i,
+    input  logic                          retire_i,
+    input  spm_line_t                     rungen_line_i,
+    input  spm_line_t                     pool_line_i,
+    input  logic         [           5:0] merge_ways_i,
+    input  logic         [          15:0] merge_sets_i,
+    input  logic                          merge_to_output_i,
+    input  addr_t                         merge_out_base_i,
+    input  logic         [           2:0] cont_beat_i,
+    input  logic                          merge_pass_i,
+    input  status_e                       status_i,
+    input  logic                          resume_i,
+    output logic                          front_mbox_o,
+    output logic         [  NumTrees-1:0] merge_mbox_o,
+    output logic                          wr_mbox_o,
+    output logic                          cmpl_mbox_o,
+    output logic                          retire_mbox_o,
+    // engines
+    output scan_cmd_t                     scan_cmd_o,
+    output logic                          scan_cmd_valid_o,
+    input  logic                          scan_cmd_ready_i,
+    output norm_cmd_t                     norm_cmd_o,
+    output logic                          norm_cmd_valid_o,
+    input  logic                          norm_cmd_ready_i,
+    output bsort_cmd_t                    bsort_cmd_o,
+    output logic                          bsort_cmd_valid_o,
+    input  logic                          bsort_cmd_ready_i,
+    output merge_cmd_t   [  NumTrees-1:0] merge_cmd_o,
+    output logic         [  NumTrees-1:0] merge_cmd_valid_o,
+    input  logic         [  NumTrees-1:0] merge_cmd_ready_i,
+    // opw_wr and opw_cmdq
+    output stream_cfg_t  [NumStreams-1:0] stream_cfg_o,
+    output logic         [NumStreams-1:0] stream_cfg_valid_o,
+    output wr_ctrl_req_t                  wr_req_o,
+    output logic                          wr_req_valid_o,
+    input  logic                          wr_req_ready_i,
+    output cmpl_req_t                     cmpl_req_o,
+    output logic                          cmpl_req_valid_o,
+    input  logic                          cmpl_req_ready_i,
+    output retire_t                       retire_o,
+    output logic                          retire_valid_o,
+    input  logic                          retire_ready_i
+);
+
+  desc_job_t         desc_job;
+  desc_table_t       desc_table;
+  desc_cols_t  [1:0] desc_cols;
+
+  assign desc_job = desc_job_t'(stage_i[0][$bits(desc_job_t)-1:0]);
+  assign desc_table = desc_table_t'(stage_i[1][$bits(desc_table_t)-1:0]);
+  assign desc_cols = {
+    desc_cols_t'(stage_i[3][$bits(desc_cols_t)-1:0]),
+    desc_cols_t'(stage_i[2][$bits(desc_cols_t)-1:0])
+  };
+
+  // ===========================================================================
+  // Mailbox valids
+  // ===========================================================================
+
+  logic                scan_mbox_q;
+  logic                norm_mbox_q;
+  logic                bsort_mbox_q;
+  logic [NumTrees-1:0] merge_mbox_q;
+  logic                wr_mbox_q;
+  logic                cmpl_mbox_q;
+  logic                retire_mbox_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_mbox_q   <= 1'b0;
+      norm_mbox_q   <= 1'b0;
+      bsort_mbox_q  <= 1'b0;
+      merge_mbox_q  <= '0;
+      wr_mbox_q     <= 1'b0;
+      cmpl_mbox_q   <= 1'b0;
+      retire_mbox_q <= 1'b0;
+    end else begin
+      if (scan_cmd_ready_i) scan_mbox_q <= 1'b0;
+      if (norm_cmd_ready_i) norm_mbox_q <= 1'b0;
+      if (bsort_cmd_ready_i) bsort_mbox_q <= 1'b0;
+      for (int t = 0; t < NumTrees; t++) begin
+        if (merge_cmd_ready_i[t]) merge_mbox_q[t] <= 1'b0;
+      end
+      if (wr_req_ready_i) wr_mbox_q <= 1'b0;
+      if (cmpl_req_ready_i) cmpl_mbox_q <= 1'b0;
+      if (retire_ready_i) retire_mbox_q <= 1'b0;
+
+      if (rungen_issue_i) begin
+        scan_mbox_q  <= 1'b1;
+        norm_mbox_q  <= 1'b1;
+        bsort_mbox_q <= 1'b1;
+        merge_mbox_q <= '1;
+      end
+      if (merge_issue_i) merge_mbox_q[tree_i] <= 1'b1;
+      if (cont_push_i) wr_mbox_q <= 1'b1;
+      if (complete_i) cmpl_mbox_q <= 1'b1;
+      if (retire_i) retire_mbox_q <= 1'b1;
+    end
+  end
+
+  assign scan_cmd_valid_o  = scan_mbox_q;
+  assign norm_cmd_valid_o  = norm_mbox_q;
+  assign bsort_cmd_valid_o = bsort_mbox_q;
+  assign merge_cmd_valid_o = merge_mbox_q;
+  assign wr_req_valid_o    = wr_mbox_q;
+  assign cmpl_req_valid_o  = cmpl_mbox_q;
+  assign retire_valid_o    = retire_mbox_q;
+  assign front_mbox_o      = scan_mbox_q || norm_mbox_q || bsort_mbox_q;
+  assign merge_mbox_o      = merge_mbox_q;
+  assign wr_mbox_o         = wr_mbox_q;
+  assign cmpl_mbox_o       = cmpl_mbox_q;
+  assign retire_mbox_o     = retire_mbox_q;
+
+  // ===========================================================================
+  // Engine commands
+  // ===========================================================================
+
+  always_ff @(posedge clk_i) begin
+    if (rungen_issue_i) begin
+      scan_cmd_o     <= build_scan(sel_i, ctx_i, desc_job, desc_table, desc_cols);
+      norm_cmd_o     <= build_norm(sel_i, ctx_i, desc_job, desc_table);
+      bsort_cmd_o    <= build_bsort(sel_i, ctx_i, rungen_line_i);
+      merge_cmd_o[0] <= build_rungen_merge(1'b0, sel_i, ctx_i, rungen_line_i);
+      merge_cmd_o[1] <= build_rungen_merge(1'b1, sel_i, ctx_i, rungen_line_i);
+    end
+
+    if (merge_issue_i) begin
+      merge_cmd_o[tree_i]           <= '0;
+      merge_cmd_o[tree_i].job       <= sel_i;
+      merge_cmd_o[tree_i].pasid     <= ctx_i.pasid;
+      merge_cmd_o[tree_i].src       <= MergeFromMemory;
+      merge_cmd_o[tree_i].dst       <= MergeToStream;
+      merge_cmd_o[tree_i].shape     <= ctx_i.shape;
+      merge_cmd_o[tree_i].ways      <= merge_ways_i;
+      merge_cmd_o[tree_i].sets      <= merge_sets_i;
+      merge_cmd_o[tree_i].pool_base <= pool_line_i;
+    end
+  end
+
+  // ===========================================================================
+  // Stream loads
+  // ===========================================================================
+
+  stream_cfg_t [NumTrees-1:0] stream_cfg_q;
+  logic        [NumTrees-1:0] stream_load_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_load_q <= '0;
+    end else begin
+      stream_load_q <= '0;
+      if (rungen_issue_i) stream_load_q[RunGenTree] <= 1'b1;
+      if (merge_issue_i) stream_load_q[tree_i] <= 1'b1;
+    end
+  end
+
+  // One run goes straight to the output region, more runs go to area A
+  always_ff @(posedge clk_i) begin
+    if (rungen_issue_i) begin
+      stream_cfg_q[RunGenTree]           <= '0;
+      stream_cfg_q[RunGenTree].job       <= sel_i;
+      stream_cfg_q[RunGenTree].pasid     <= ctx_i.pasid;
+      stream_cfg_q[RunGenTree].shape     <= ctx_i.shape;
+      stream_cfg_q[RunGenTree].out_bytes <= ctx_i.out_bytes;
+      if (ctx_i.runs <= 64'd1) begin
+        stream_cfg_q[RunGenTree].base         <= ctx_i.output_base;
+        stream_cfg_q[RunGenTree].limit_bytes  <= ctx_i.output_size;
+        stream_cfg_q[RunGenTree].compact      <= 1'b1;
+        stream_cfg_q[RunGenTree].skip_records <= ctx_i.skip;
+      end else begin
+        stream_cfg_q[RunGenTree].base        <= ctx_i.scratch_base;
+        stream_cfg_q[RunGenTree].limit_bytes <= ctx_i.area_bytes;
+      end
+    end
+
+    if (merge_issue_i) begin
+      stream_cfg_q[tree_i]           <= '0;
+      stream_cfg_q[tree_i].job       <= sel_i;
+      stream_cfg_q[tree_i].pasid     <= ctx_i.pasid;
+      stream_cfg_q[tree_i].shape     <= ctx_i.shape;
+      stream_cfg_q[tree_i].out_bytes <= ctx_i.out_bytes;
+      if (merge_to_output_i) begin
+        stream_cfg_q[tree_i].base         <= ctx_i.output_base;
+        stream_cfg_q[tree_i].limit_bytes  <= ctx_i.output_size;
+        stream_cfg_q[tree_i].compact      <= 1'b1;
+        stream_cfg_q[tree_i].skip_records <= ctx_i.skip;
+      end else begin
+        stream_cfg_q[tree_i].base        <= merge_out_base_i;
+        stream_cfg_q[tree_i].limit_bytes <= ctx_i.area_bytes;
+      end
+    end
+  end
+
+  // Join and partition streams are not driven by this scheduler yet
+  assign stream_cfg_o       = {stream_cfg_t'('0), stream_cfg_t'('0), stream_cfg_q};
+  assign stream_cfg_valid_o = {2'b00, stream_load_q};
+
+  // ===========================================================================
+  // Continuation, completion and retire
+  // ===========================================================================
+
+  always_ff @(posedge clk_i) begin
+    if (cont_push_i) begin
+      wr_req_o           <= '0;
+      wr_req_o.addr      <= ctx_i.continuation_addr + addr_t'({cont_beat_i, 6'd0});
+      wr_req_o.data      <= (cont_beat_i == '0) ? build_continuation(ctx_i, merge_pass_i) : '0;
+      wr_req_o.strb      <= '1;
+      wr_req_o.pasid     <= ctx_i.pasid;
+      wr_req_o.job       <= sel_i;
+      wr_req_o.job_write <= 1'b1;
+      wr_req_o.tag       <= QueueIdWidth'(sel_i);
+    end
+
+    if (complete_i) begin
+      cmpl_req_o.job    <= sel_i;
+      cmpl_req_o.pasid  <= ctx_i.pasid;
+      cmpl_req_o.addr   <= ctx_i.completion_addr;
+      cmpl_req_o.record <= build_completion(ctx_i, status_i);
+    end
+
+    if (retire_i) begin
+      retire_o.queue_id     <= ctx_i.queue_id;
+      retire_o.origin_queue <= ctx_i.origin_queue;
+      retire_o.resume       <= resume_i;
+      retire_o.packet_index <= ctx_i.packet_index;
+      retire_o.job          <= sel_i;
+      retire_o.status       <= status_i;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  retire_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retire_valid_o && !retire_ready_i |=> retire_valid_o && $stable(
+      retire_o
+  ));
+
+  cmpl_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmpl_req_valid_o && !cmpl_req_ready_i |=> cmpl_req_valid_o && $stable(
+      cmpl_req_o
+  ));
+
+  wr_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(
+      wr_req_o
+  ));
+
+  scan_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scan_cmd_valid_o && !scan_cmd_ready_i |=> scan_cmd_valid_o && $stable(
+      scan_cmd_o
+  ));
+
+  no_overwrite :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rungen_issue_i |-> !front_mbox_o && merge_mbox_q == '0) and
+      (merge_issue_i |-> !merge_mbox_q[tree_i]) and
+      (cont_push_i |-> !wr_mbox_q || wr_req_ready_i) and
+      (complete_i |-> !cmpl_mbox_q) and (retire_i |-> !retire_mbox_q));
+`endif
+
+endmodule

@@ -1,0 +1,231 @@
+// =============================================================================
+// opw_sched_pkg.sv : Scheduler job context and plan types
+// =============================================================================
+
+package opw_sched_pkg;
+
+  import opw_pkg::*;
+
+  localparam int unsigned RunLevelWidth = 5;
+  localparam int unsigned NumTrees = 2;
+  localparam logic RunGenTree = 1'b1;  // merge1 and StreamMerge1
+  localparam logic [31:0] ContMagic = 32'h4F50_574E;
+
+  // Pass kinds as written to the continuation
+  localparam logic [31:0] ContPassRunGen = 32'd0;
+  localparam logic [31:0] ContPassMerge = 32'd1;
+
+  // ===========================================================================
+  // Job context, one word a job in the context RAM
+  // ===========================================================================
+
+  typedef struct packed {
+    addr_t                    descriptor_addr;
+    addr_t                    output_base;
+    logic [63:0]              output_size;
+    addr_t                    continuation_addr;
+    addr_t                    completion_addr;
+    queue_id_t                queue_id;
+    queue_id_t                origin_queue;
+    index_t                   packet_index;
+    pasid_t                   pasid;
+    logic [63:0]              rows;               // N
+    rec_shape_t               shape;
+    logic [7:0]               out_bytes;
+    logic [5:0]               blocks;             // B, blocks a run
+    logic [63:0]              runs;               // runs after run generation
+    addr_t                    scratch_base;       // area A
+    logic [63:0]              area_bytes;         // N*S, area B follows area A
+    logic [RunLevelWidth-1:0] level;              // merge level of the next pass
+    logic [63:0]              skip;               // records already emitted
+    logic [63:0]              rows_written;
+    logic [63:0]              bytes_written;
+    logic                     cont_written;
+  } job_ctx_t;
+
+  // ===========================================================================
+  // Descriptor fetch
+  // ===========================================================================
+
+  typedef struct packed {
+    job_id_t job;
+    logic    cont;  // continuation, otherwise descriptor
+    addr_t   addr;
+    pasid_t  pasid;
+  } fetch_cmd_t;
+
+  typedef struct packed {
+    job_id_t job;
+    logic    cont;
+    logic    error;
+  } fetch_done_t;
+
+  // Descriptor RAM holds beats 0 to 6 of a descriptor and, in place of the
+  // reserved beat 7, beat 0 of a continuation
+  localparam logic [2:0] ContBeat = 3'd7;
+
+  // ===========================================================================
+  // Plan of a SORT
+  // ===========================================================================
+
+  typedef struct packed {
+    status_e     status;
+    logic        is_sort;      // a SORT, other valid commands are not built
+    rec_shape_t  shape;
+    logic [7:0]  out_bytes;
+    logic [5:0]  blocks;
+    logic [63:0] runs;
+    logic [63:0] area_bytes;
+    logic        wide_rungen;  // run generation needs the larger allocation
+  } plan_t;
+
+  // Leaf generator start
+  typedef struct packed {
+    job_id_t     job;
+    addr_t       base;
+    logic [63:0] run_bytes;
+    logic [63:0] run_records;
+    logic [63:0] rows;
+    logic [5:0]  ways;
+    logic [15:0] sets;
+  } leaf_plan_t;
+
+  // ===========================================================================
+  // Command builders
+  // ===========================================================================
+
+  // Builders take whole records and read only the fields of their command
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Areas of run generation in scratchpad lines, from the segment base
+  function automatic logic [15:0] group_half_lines(rec_shape_t shape);
+    return 16'(shape.slot_bytes) << 4;
+  endfunction
+
+  function automatic logic [15:0] block_half_lines(rec_shape_t shape, logic [5:0] blocks);
+    return 16'(blocks) * group_half_lines(shape);
+  endfunction
+
+  function automatic logic [15:0] blocks_in_pass(logic [63:0] rows);
+    logic [63:0] blocks;
+    blocks = (rows >> 10) + 64'(rows[9:0] != '0);
+    return (blocks == '0) ? 16'd1 : blocks[15:0];
+  endfunction
+
+  // The scan reads only the key columns, key i arriving as column i
+  function automatic scan_cmd_t build_scan(job_id_t job, job_ctx_t ctx, desc_job_t desc,
+                                           desc_table_t tbl, desc_cols_t [1:0] cols);
+    scan_cmd_t cmd;
+    cmd             = '0;
+    cmd.job         = job;
+    cmd.pasid       = ctx.pasid;
+    cmd.mode        = (tbl.rowid_list != '0) ? ScanGather : ScanColumns;
+    cmd.row_count   = ctx.rows;
+    cmd.rowid_list  = tbl.rowid_list;
+    cmd.num_columns = desc.num_keys[3:0];
+    for (int k = 0; k < MaxKeyCols; k++) begin
+      logic [2:0] column;
+      column = desc.key[k].column[2:0];
+      if (3'(k) < desc.num_keys[2:0]) begin
+        cmd.col[k].base   = cols[column[2]].col[column[1:0]].base;
+        cmd.col[k].stride = tbl.shape[column].stride;
+        cmd.col[k].width  = tbl.shape[column].width;
+        if (tbl.shape[column].has_nulls) begin
+          cmd.col[k].null_bitmap = cols[column[2]].col[column[1:0]].null_bitmap;
+        end
+      end
+    end
+    return cmd;
+  endfunction
+
+  function automatic norm_cmd_t build_norm(job_id_t job, job_ctx_t ctx, desc_job_t desc,
+                                           desc_table_t tbl);
+    norm_cmd_t cmd;
+    cmd           = '0;
+    cmd.job       = job;
+    cmd.num_keys  = desc.num_keys[2:0];
+    cmd.shape     = ctx.shape;
+    cmd.row_count = ctx.rows;
+    for (int k = 0; k < MaxKeyCols; k++) begin
+      if (3'(k) < desc.num_keys[2:0]) begin
+        cmd.key[k].column     = 8'(k);
+        cmd.key[k].kind       = desc.key[k].kind;
+        cmd.key[k].width      = desc.key[k].width;
+        cmd.key[k].nullable   = tbl.shape[desc.key[k].column[2:0]].has_nulls;
+        cmd.key[k].descending = desc.key[k].descending;
+        cmd.key[k].nulls_last = desc.key[k].nulls_last;
+      end
+    end
+    return cmd;
+  endfunction
+
+  function automatic bsort_cmd_t build_bsort(job_id_t job, job_ctx_t ctx, spm_line_t base);
+    bsort_cmd_t cmd;
+    cmd             = '0;
+    cmd.job         = job;
+    cmd.shape       = ctx.shape;
+    cmd.row_count   = ctx.rows;
+    cmd.run_records = 32'(ctx.blocks) << 10;
+    cmd.group_base  = base;
+    cmd.group_lines = group_half_lines(ctx.shape);
+    return cmd;
+  endfunction
+
+  // merge0 turns bsort halves into blocks, merge1 turns blocks into runs
+  function automatic merge_cmd_t build_rungen_merge(logic second, job_id_t job, job_ctx_t ctx,
+                                                    spm_line_t base);
+    merge_cmd_t cmd;
+    spm_line_t  block_base;
+    block_base = base + spm_line_t'({group_half_lines(ctx.shape), 1'b0});
+    cmd        = '0;
+    cmd.job    = job;
+    cmd.pasid  = ctx.pasid;
+    cmd.src    = MergeFromSpm;
+    cmd.shape  = ctx.shape;
+    if (!second) begin
+      cmd.dst         = MergeToSpm;
+      cmd.ways        = 6'd32;
+      cmd.sets        = blocks_in_pass(ctx.rows);
+      cmd.set_records = 16'd32;
+      cmd.in_base     = base;
+      cmd.in_lines    = group_half_lines(ctx.shape);
+      cmd.out_base    = block_base;
+      cmd.out_lines   = block_half_lines(ctx.shape, ctx.blocks);
+    end else begin
+      cmd.dst         = MergeToStream;
+      cmd.ways        = ctx.blocks;
+      cmd.sets        = (ctx.runs == '0) ? 16'd1 : ctx.runs[15:0];
+      cmd.set_records = 16'd1024;
+      cmd.in_base     = block_base;
+      cmd.in_lines    = block_half_lines(ctx.shape, ctx.blocks);
+    end
+    return cmd;
+  endfunction
+
+  function automatic beat_t build_continuation(job_ctx_t ctx, logic merge_pass);
+    beat_t beat;
+    beat          = '0;
+    beat[31:0]    = ContMagic;
+    beat[63:32]   = 32'(ctx.origin_queue);
+    beat[95:64]   = merge_pass ? ContPassMerge : ContPassRunGen;
+    beat[127:96]  = 32'(ctx.level);
+    beat[191:128] = ctx.skip;
+    return beat;
+  endfunction
+
+  function automatic completion_t build_completion(job_ctx_t ctx, status_e status);
+    completion_t record;
+    record                   = '0;
+    record.signal            = signal_value(status);
+    record.status            = status;
+    record.queue_id          = 16'(ctx.queue_id);
+    record.packet_index      = ctx.packet_index;
+    record.rows_written      = ctx.rows_written;
+    record.bytes_written     = ctx.bytes_written;
+    record.continuation_addr = ctx.cont_written ? ctx.continuation_addr : '0;
+    return record;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

@@ -1,0 +1,276 @@
+// =============================================================================
+// opw_sched_plan.sv : Descriptor check and SORT pass plan
+// =============================================================================
+
+module opw_sched_plan
+  import opw_pkg::*;
+  import opw_sched_pkg::*;
+#(
+    parameter opw_cfg_t Cfg = OpwDefaultCfg
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            start_i,
+    input  pkt_type_e                       kind_i,        // packet type
+    input  logic                            resume_i,
+    input  logic        [             31:0] cont_pass_i,   // from the continuation
+    input  logic        [RunLevelWidth-1:0] cont_level_i,
+    // Descriptor beats come whole and only the checked fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  desc_job_t                       job_i,
+    input  desc_table_t                     table_i,
+    input  desc_cols_t  [              1:0] cols_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output plan_t                           plan_o,
+    output logic                            done_o
+);
+
+  localparam int unsigned TotalSegments = SpmBanks * Cfg.SpmBankLines / SpmSegLines;
+  localparam int unsigned NarrowRunGenSegments = 17;
+  localparam int unsigned WideRunGenSegments = 18;
+  localparam int unsigned DivSteps = 64;
+
+  typedef enum logic [2:0] {
+    PlanIdle,
+    PlanCheck,
+    PlanDivide,
+    PlanArea,
+    PlanResume,
+    PlanDone
+  } plan_state_e;
+
+  plan_state_e state_q;
+
+  // ===========================================================================
+  // Per-key checks
+  // ===========================================================================
+
+  logic [MaxKeyCols-1:0] key_used;
+  logic [MaxKeyCols-1:0] key_ok;
+  logic [MaxKeyCols-1:0][7:0] key_encoded;
+
+  always_comb begin
+    for (int k = 0; k < MaxKeyCols; k++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      key_def_t         key;
+      col_shape_t       shape;
+      addr_t            base;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic             width_ok;
+      logic             numeric;
+      logic       [6:0] align_mask;
+
+      key   = job_i.key[k];
+      shape = table_i.shape[key.column[2:0]];
+      base  = cols_i[key.column[2]].col[key.column[1:0]].base;
+
+      unique case (key.kind)
+        KeyUint, KeySint: begin
+          width_ok = (key.width == 8'd1) || (key.width == 8'd2) || (key.width == 8'd4) ||
+              (key.width == 8'd8);
+          numeric = 1'b1;
+        end
+        KeyFloat32: begin
+          width_ok = (key.width == 8'd4);
+          numeric  = 1'b1;
+        end
+        KeyFloat64: begin
+          width_ok = (key.width == 8'd8);
+          numeric  = 1'b1;
+        end
+        KeyString: begin
+          width_ok = (key.width >= 8'd1) && (key.width <= 8'd64);
+          numeric  = 1'b0;
+        end
+        default: begin
+          width_ok = 1'b0;
+          numeric  = 1'b0;
+        end
+      endcase
+
+      align_mask = numeric ? 7'(key.width - 8'd1) : 7'd0;
+
+      key_used[k] = (3'(k) < job_i.num_keys[2:0]);
+      key_encoded[k] = key.width + 8'(shape.has_nulls);
+      key_ok[k] = width_ok && (key.column < table_i.num_columns) && (shape.width == key.width) &&
+          (shape.stride >= 16'(key.width)) && ((base[6:0] & align_mask) == '0) &&
+          ((shape.stride[6:0] & align_mask) == '0);
+    end
+  end
+
+  logic [8:0] key_bytes;
+  logic       op_ok;
+  logic       desc_ok;
+
+  always_comb begin
+    key_bytes = '0;
+    for (int k = 0; k < MaxKeyCols; k++) begin
+      if (key_used[k]) key_bytes = key_bytes + 9'(key_encoded[k]);
+    end
+
+    if (resume_i) begin
+      op_ok = (job_i.op == PktSort) || (job_i.op == PktPartition) || (job_i.op == PktJoin);
+    end else begin
+      op_ok = (job_i.op == kind_i);
+    end
+
+    desc_ok = op_ok && (job_i.num_keys >= 8'd1) && (job_i.num_keys <= 8'(MaxKeyCols)) &&
+        (table_i.num_columns >= 8'd1) && (table_i.num_columns <= 8'(MaxColumns)) &&
+        (&(key_ok | ~key_used)) && (key_bytes >= 9'd4) && (key_bytes <= 9'(MaxKeyBytes)) &&
+        (job_i.partition_bits <= 8'd10) && (job_i.join_type <= JoinAnti);
+  end
+
+  // ===========================================================================
+  // Record shape
+  // ===========================================================================
+
+  // Slot multiple m = S/16 and the blocks a run from min(32, 512/S)
+  logic [8:0] key_padded;
+  logic [2:0] slot_units;
+  logic [5:0] blocks;
+
+  always_comb begin
+    key_padded = (key_bytes + 9'd7) & ~9'd7;
+    slot_units = 3'((key_padded + 9'd8 + 9'd15) >> 4);
+    unique case (slot_units)
+      3'd1:    blocks = 6'd32;
+      3'd2:    blocks = 6'd16;
+      3'd3:    blocks = 6'd10;
+      3'd4:    blocks = 6'd8;
+      default: blocks = 6'd6;
+    endcase
+  end
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  logic [63:0] dividend_q;
+  logic [ 6:0] remainder_q;
+  logic [ 6:0] remainder_shift;
+  logic [63:0] quotient_q;
+  logic [ 6:0] step_q;
+  logic [63:0] runs_q;
+  logic [63:0] times_units_q;
+  logic [63:0] required_q;
+  logic [63:0] level_runs;
+  logic [63:0] level_round;
+  logic [ 7:0] level_shift;
+
+  assign remainder_shift = {remainder_q[5:0], dividend_q[63]};
+  assign level_shift     = 8'(cont_level_i) * 8'd5;
+  assign level_round     = (64'd1 << level_shift) - 64'd1;
+  assign level_runs      = (runs_q + level_round) >> level_shift;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= PlanIdle;
+      plan_o  <= '0;
+      done_o  <= 1'b0;
+      step_q  <= '0;
+    end else begin
+      done_o <= 1'b0;
+      unique case (state_q)
+        PlanIdle: begin
+          if (start_i) state_q <= PlanCheck;
+        end
+
+        // Check, shape and run count setup
+        PlanCheck: begin
+          plan_o                  <= '0;
+          plan_o.status           <= desc_ok ? StatusOk : StatusInvalidDescriptor;
+          plan_o.is_sort          <= (job_i.op == PktSort);
+          plan_o.shape.key_bytes  <= key_bytes[7:0];
+          plan_o.shape.slot_bytes <= {1'b0, slot_units, 4'd0};
+          plan_o.out_bytes        <= key_bytes[7:0] + 8'd8;
+          plan_o.blocks           <= blocks;
+          plan_o.wide_rungen      <= (slot_units >= 3'd4);
+          step_q                  <= '0;
+          if (!desc_ok || job_i.op != PktSort) begin
+            state_q <= PlanDone;
+          end else begin
+            state_q <= PlanDivide;
+          end
+        end
+
+        // Runs = ceil(ceil(N / 1024) / B), one quotient bit a cycle
+        PlanDivide: begin
+          step_q <= step_q + 7'd1;
+          if (step_q == 7'(DivSteps)) begin
+            runs_q  <= quotient_q + 64'(remainder_q != '0);
+            state_q <= PlanArea;
+          end
+        end
+
+        PlanArea: begin
+          plan_o.runs       <= runs_q;
+          plan_o.area_bytes <= times_units_q << 4;
+          state_q           <= PlanResume;
+        end
+
+        PlanResume: begin
+          if ((runs_q <= 64'd1) ? 1'b0 : (runs_q <= 64'd32) ? (required_q > job_i.scratch_size) :
+              ({required_q, 1'b0} > {1'b0, job_i.scratch_size})) begin
+            plan_o.status <= StatusScratchOverflow;
+          end
+          if ((plan_o.wide_rungen ? WideRunGenSegments : NarrowRunGenSegments) > TotalSegments) begin
+            plan_o.status <= StatusScratchOverflow;
+          end
+          if (resume_i) begin
+            if (cont_pass_i == ContPassRunGen) begin
+              if (runs_q > 64'd1) plan_o.status <= StatusInvalidDescriptor;
+            end else if (cont_pass_i == ContPassMerge) begin
+              if (level_runs <= 64'd1 || level_runs > 64'd32 || level_shift >= 8'd64) begin
+                plan_o.status <= StatusInvalidDescriptor;
+              end
+            end else begin
+              plan_o.status <= StatusInvalidDescriptor;
+            end
+          end
+          state_q <= PlanDone;
+        end
+
+        PlanDone: begin
+          done_o  <= 1'b1;
+          state_q <= PlanIdle;
+        end
+
+        default: state_q <= PlanIdle;
+      endcase
+    end
+  end
+
+  // Divider and area datapath
+  always_ff @(posedge clk_i) begin
+    if (state_q == PlanCheck) begin
+      dividend_q <= (table_i.row_count >> 10) + 64'(table_i.row_count[9:0] != '0);
+      remainder_q <= '0;
+      quotient_q <= '0;
+      times_units_q <= (slot_units[0] ? table_i.row_count : 64'd0) +
+          (slot_units[1] ? table_i.row_count << 1 : 64'd0);
+      required_q <= slot_units[2] ? table_i.row_count << 2 : 64'd0;
+    end else if (state_q == PlanDivide && step_q != 7'(DivSteps)) begin
+      dividend_q <= dividend_q << 1;
+      quotient_q <= {quotient_q[62:0], remainder_shift >= {1'b0, plan_o.blocks}};
+      remainder_q <= (remainder_shift >= {1'b0, plan_o.blocks}) ?
+          remainder_shift - {1'b0, plan_o.blocks} : remainder_shift;
+      if (step_q == '0) times_units_q <= times_units_q + required_q;
+      if (step_q == 7'd1) required_q <= times_units_q << 4;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  no_restart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == PlanIdle);
+
+  slot_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_o && plan_o.status == StatusOk |-> plan_o.shape.slot_bytes inside {8'd16, 8'd32,
+      8'd48, 8'd64, 8'd80});
+`endif
+
+endmodule
