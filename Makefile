@@ -19,13 +19,13 @@ UNIT_SV    = $(filter-out $(shell cat $(LIB_LIST)), \
                $(sort $(wildcard rtl/$(UNIT)/*_pkg.sv)) \
                $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(UNIT)/*.sv))))
 
-.PHONY: lint lint-default lint-layout lint-unit elab test model mutants synth pnr
+.PHONY: lint lint-default lint-layout lint-macros lint-unit elab test model mutants synth pnr
 
 # =============================================================================
 # Lint
 # =============================================================================
 
-lint: lint-default lint-layout
+lint: lint-default lint-layout lint-macros
 
 lint-default:
 	$(VLINT) -f $(RTL_LIST) --top-module opw_top
@@ -35,6 +35,11 @@ lint-default:
 lint-layout:
 	$(VLINT) -DOPW_LAYOUT -f $(RTL_LIST) --top-module opw_top
 	$(SLANG) -q -DOPW_LAYOUT -f $(RTL_LIST) --top opw_top
+
+# Synthesis build: RAM wrappers on the ASAP7 macros, checked with their models
+lint-macros:
+	$(VLINT) -DOPW_ASAP7_MACROS -f $(RTL_LIST) rtl/lib/macros/*.sv --top-module opw_top
+	$(SLANG) -q -DOPW_ASAP7_MACROS -f $(RTL_LIST) rtl/lib/macros/*.sv --top opw_top
 
 lint-unit:
 	@test -n "$(UNIT)" || { echo "usage: make lint-unit UNIT=<rtl folder> [TOP=<module>]"; exit 1; }
