@@ -13,6 +13,13 @@ rtl/cmdq/opw_cmdq_fetch.sv
 rtl/cmdq/opw_cmdq_launch.sv
 rtl/cmdq/opw_cmdq_release.sv
 rtl/cmdq/opw_cmdq_table.sv
+rtl/sched/opw_sched_pkg.sv
+rtl/sched/opw_sched.sv
+rtl/sched/opw_sched_cmd.sv
+rtl/sched/opw_sched_fetch.sv
+rtl/sched/opw_sched_leaves.sv
+rtl/sched/opw_sched_plan.sv
+rtl/sched/opw_sched_res.sv
 rtl/rd/opw_rd.sv
 rtl/rd/opw_rd_extract.sv
 rtl/rd/opw_rd_scan.sv
