@@ -607,7 +607,7 @@ module opw_cmdq
     wr_req_valid_o && wr_req_ready_i |-> write_in_ready);
 
   write_response_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_i |-> write_head_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_i |-> write_count != '0);
 
   buffer_read_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(launch_read && barrier_read));

@@ -461,7 +461,7 @@ module opw_cmdq_barrier
   ));
 
   response_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) signal_rsp_valid_i |-> flight_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) signal_rsp_valid_i |-> flight_count != '0);
 
   flight_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) request_taken |-> flight_in_ready);

@@ -323,7 +323,7 @@ module opw_cmdq_fetch
   ));
 
   response_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_rsp_valid_i |-> flight_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_rsp_valid_i |-> flight_count != '0);
 
   response_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
