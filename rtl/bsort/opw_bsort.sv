@@ -34,6 +34,7 @@ module opw_bsort
   localparam int unsigned StageCountWidth = $clog2(NetWays + 1);
   localparam int unsigned CreditWidth = $clog2(PermDepth + 1);
   localparam int unsigned LaneSelWidth = 2;
+  localparam int unsigned RunNear = 8;  // a run can end within the next beat
 
   typedef logic [StoreRowWidth-1:0] row_t;
 
@@ -147,7 +148,8 @@ module opw_bsort
 
   logic [            2:0]      part_q;
   logic [            5:0]      pos_q;
-  logic [           31:0]      run_count_q;
+  logic [           31:0]      run_left_q;
+  logic                        run_near_q;
   row_t                        group_first_row_q;
   logic [StoreRowWidth:0]      group_rows_q;
   row_t                        store_write_row_q;
@@ -157,7 +159,8 @@ module opw_bsort
   logic [     Replicas:0][5:0] pos;
   logic [   Replicas-1:0]      starts;
   logic                        lane_any;
-  logic [           31:0]      run_count_next;
+  logic [           31:0]      run_left_next;
+  logic [            2:0]      started;
   logic                        run_end;
   logic                        group_close;
   logic                        marker;
@@ -185,8 +188,9 @@ module opw_bsort
   assign unused_eos = rec_i.eos;
 
   assign lane_any = (rec_i.lanes != '0);
-  assign run_count_next = run_count_q + 32'(pos[Replicas] - pos_q);
-  assign run_end = (run_count_next == run_records_q);
+  assign started = 3'(pos[Replicas] - pos_q);
+  assign run_left_next = run_left_q - 32'(started);
+  assign run_end = (run_left_q == 32'(started));
   // A group closes when its last record is complete, which for wide slots is
   // one beat after that record started
   assign group_close    = (pos[Replicas] != '0) && (rec_i.eop ||
@@ -198,9 +202,11 @@ module opw_bsort
   logic       group_in_ready;
   logic       input_space;
 
-  // A close fills the high staging half even when no record reached it
+  // A close fills the high staging half even when no record reached it. Ready
+  // looks only at the end-of-pass bit of the beat and at registered state, so
+  // that the group and run arithmetic stays off the handshake path.
   assign input_space = (store_used_q < (StoreRowWidth + 1)'(StoreRows)) && group_in_ready &&
-      !stage_busy_q[stage_half] && !(group_close && stage_busy_q[1]);
+      !stage_busy_q[stage_half] && !(stage_busy_q[1] && (rec_i.eop || run_near_q));
 
   assign rec_ready_o = (phase_q == PhaseRun && !kill && input_space) || (phase_q == PhaseDrain);
   assign rec_fire = rec_valid_i && rec_ready_o && (phase_q == PhaseRun);
@@ -277,26 +283,35 @@ module opw_bsort
     if (!rst_ni) begin
       part_q            <= '0;
       pos_q             <= '0;
-      run_count_q       <= '0;
+      run_left_q        <= '0;
+      run_near_q        <= 1'b0;
       group_first_row_q <= '0;
       group_rows_q      <= '0;
-    end else if (flush || start) begin
+    end else if (flush) begin
       part_q            <= '0;
       pos_q             <= '0;
-      run_count_q       <= '0;
+      group_first_row_q <= '0;
+      group_rows_q      <= '0;
+    end else if (start) begin
+      part_q            <= '0;
+      pos_q             <= '0;
+      run_left_q        <= cmd_i.run_records;
+      run_near_q        <= (cmd_i.run_records < 32'(RunNear));
       group_first_row_q <= '0;
       group_rows_q      <= '0;
     end else if (rec_fire) begin
       if (group_close || marker) begin
-        part_q            <= '0;
-        pos_q             <= '0;
-        run_count_q       <= run_end ? '0 : run_count_next;
+        part_q <= '0;
+        pos_q <= '0;
+        run_left_q <= run_end ? run_records_q : run_left_next;
+        run_near_q <= run_end ? (run_records_q < 32'(RunNear)) : (run_left_next < 32'(RunNear));
         group_first_row_q <= store_write_row_q + row_t'(lane_any);
-        group_rows_q      <= '0;
+        group_rows_q <= '0;
       end else begin
         part_q       <= part[Replicas];
         pos_q        <= pos[Replicas];
-        run_count_q  <= run_count_next;
+        run_left_q   <= run_left_next;
+        run_near_q   <= (run_left_next < 32'(RunNear));
         group_rows_q <= group_rows_q + (StoreRowWidth + 1)'(lane_any);
       end
     end
@@ -758,9 +773,10 @@ module opw_bsort
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(credits_q) + 32'(perm_count) <= PermDepth);
 
-  // The store holds at most one row a group, so the group queue never fills
+  // Every group in the queue except the pass end marker owns lane-store rows
   group_queue_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(group_count) <= StoreRows / 2 + 1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(group_count) <= 32'(store_used_q) + 1);
 
   area_in_scratchpad :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

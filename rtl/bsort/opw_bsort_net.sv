@@ -53,9 +53,29 @@ module opw_bsort_net
   logic               level_valid[Stages+1];
   Tag                 level_tag  [Stages+1];
 
-  assign level[0]       = in_data_i;
-  assign level_valid[0] = in_valid_i;
-  assign level_tag[0]   = in_tag_i;
+  // Inputs are registered first, because callers select among several
+  // sources and the first compare would not fit behind that multiplexer
+  logic               in_valid_q;
+  Tag                 in_tag_q;
+  T     [NetWays-1:0] in_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      in_tag_q   <= Tag'(0);
+    end else begin
+      in_valid_q <= in_valid_i && !flush_i;
+      if (in_valid_i) in_tag_q <= in_tag_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) in_data_q <= in_data_i;
+  end
+
+  assign level[0]       = in_data_q;
+  assign level_valid[0] = in_valid_q;
+  assign level_tag[0]   = in_tag_q;
 
   for (genvar s = 0; s < Stages; s++) begin : g_stage
     localparam int unsigned Block = stage_block(s);

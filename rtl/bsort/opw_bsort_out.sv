@@ -360,8 +360,10 @@ module opw_bsort_out
   no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_valid_q |-> out_in_ready);
 
+  // A free in the cycle of a kill is dropped with the rest of the pass
   free_only_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) half_free_i |-> held_q[free_ptr_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      half_free_i |-> held_q[free_ptr_q]);
 
   token_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -10,7 +10,7 @@ package opw_bsort_pkg;
   localparam int unsigned PosWidth = 5;
   localparam int unsigned LabelWidth = 5;
   localparam int unsigned KeyWordWidth = 64;
-  localparam int unsigned StoreRows = 64;
+  localparam int unsigned StoreRows = 128;
   localparam int unsigned StoreRowWidth = $clog2(StoreRows);
   localparam int unsigned Replicas = 4;
   localparam int unsigned LaneWidth = 128;

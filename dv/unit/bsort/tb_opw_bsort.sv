@@ -268,24 +268,28 @@ module tb_opw_bsort;
     end
   endtask
 
+  // Frees still waiting when the block is reset belong to the old epoch and are dropped
+  int unsigned pending_frees = 0;
+  int unsigned free_epoch = 0;
+
   task automatic merge0_model();
-    int unsigned pending_frees = 0;
     while (1) begin
       @(posedge clk);
       if (half_valid && half_ready) begin
         set_token_t  token = half;
         int unsigned number = tokens_seen;
+        int unsigned epoch = free_epoch;
         tokens_seen++;
         check_half(token, number);
         fork
           begin
             repeat ($urandom_range(free_delay_max)) @(posedge clk);
-            pending_frees++;
+            if (epoch == free_epoch) pending_frees++;
           end
         join_none
       end
       @(negedge clk);
-      half_free = (pending_frees != 0);
+      half_free = (pending_frees != 0) && rst_n;
       if (half_free) pending_frees--;
     end
   endtask
@@ -387,6 +391,16 @@ module tb_opw_bsort;
     report("test_bsort_rate", errors_at_start);
   endtask
 
+  // Wide slots have no rate target of their own, so the figure is printed only
+  task automatic test_bsort_wide_rate(string name, int unsigned key, int unsigned mode);
+    int errors_at_start = errors;
+    stress(0);
+    drive_empty_eop = 1'b0;
+    run_pass(2048, key, mode, 32768, 4'd7);
+    $display("  %s: %0.2f records a cycle (%0d-byte slots)", name, last_rate, slot_bytes);
+    report(name, errors_at_start);
+  endtask
+
   task automatic test_bsort_kill();
     int errors_at_start = errors;
     int unsigned tokens_at_kill = 0;
@@ -419,6 +433,8 @@ module tb_opw_bsort;
         idle(400);
         @(negedge clk);
         job_kill[9] = 1'b1;
+        free_epoch++;
+        pending_frees = 0;
         do @(posedge clk); while (!done_valid);
         if (done.status != StatusAborted) fail("kill not reported");
         tokens_at_kill = tokens_seen;
@@ -455,6 +471,8 @@ module tb_opw_bsort;
     half_free = 1'b0;
     idle(4);
     @(negedge clk);
+    free_epoch++;
+    pending_frees = 0;
     rst_n = 1'b1;
     fork
       merge0_model();
@@ -490,6 +508,7 @@ module tb_opw_bsort;
     test_case("test_bsort_equal_k64", 700, 64, 1, 32768, 1, 1'b0);
     test_case("test_bsort_tail_ties_k68", 700, 68, 3, 1024, 1, 1'b0);
     test_case("test_bsort_random_k12", 1200, 12, 0, 32768, 1, 1'b0);
+    test_case("test_bsort_prefix_ties_k64", 900, 64, 4, 32768, 1, 1'b0);
     test_case("test_bsort_zero_rows", 0, 8, 0, 32768, 1, 1'b0);
     test_case("test_bsort_single_row", 1, 24, 0, 32768, 1, 1'b0);
     test_case("test_bsort_half_then_empty_eop", 2048, 8, 0, 1024, 1, 1'b1);
@@ -498,6 +517,9 @@ module tb_opw_bsort;
     test_case("test_bsort_after_kill", 600, 16, 2, 32768, 1, 1'b0);
     test_bsort_reset_mid();
     test_bsort_rate();
+    test_bsort_wide_rate("test_bsort_rate_k20", 20, 0);
+    test_bsort_wide_rate("test_bsort_rate_k64", 64, 0);
+    test_bsort_wide_rate("test_bsort_rate_k64_equal", 64, 1);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
