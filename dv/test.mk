@@ -7,12 +7,13 @@ PYTHON    ?= python3
 CC        ?= gcc
 
 BUILD     := build/verif
-OBJ       := $(BUILD)/obj
+OBJ       ?= $(BUILD)/obj
 SIM       := $(OBJ)/Vopw_tb_top
 CASES     := $(BUILD)/cases
 MODEL_LIB := $(BUILD)/libopw_model.so
 
 RTL_LIST  := rtl/opw.f
+RTL_FILES := $(filter %.sv %.v,$(shell cat $(RTL_LIST) 2>/dev/null))
 TB_FILES  := dv/tb/opw_tb_pkg.sv dv/tb/opw_tb_if.sv dv/tb/opw_tb_env.sv dv/tb/opw_tb_mem.sv \
              dv/tb/opw_tb_top.sv
 C_FILES   := dv/model/opw_model.c dv/tb/opw_tb.c
@@ -42,7 +43,7 @@ perf: sim perf-cases
 
 sim: $(SIM)
 
-$(SIM): $(RTL_LIST) $(TB_FILES) $(C_FILES) $(C_HEADERS) dv/tests/opw_tests.svh
+$(SIM): $(RTL_LIST) $(RTL_FILES) $(TB_FILES) $(C_FILES) $(C_HEADERS) dv/tests/opw_tests.svh
 	@command -v $(VERILATOR) >/dev/null || { echo "verilator not found"; exit 1; }
 	@test -f $(RTL_LIST) || { echo "$(RTL_LIST) missing"; exit 1; }
 	$(VERILATOR) $(VFLAGS) -f $(RTL_LIST) $(TB_FILES) $(C_FILES) >$(BUILD)/build.log 2>&1 \

@@ -82,6 +82,9 @@ static int           sb_completions;
 static uint64_t      beats_read;
 static uint64_t      beats_written;
 static int           tb_ready_flag;
+static range_t       watch[8];
+static int64_t       watch_first[8][2];
+static int64_t       watch_last[8][2];
 static uint64_t     *completion_pa;
 static size_t        completion_count;
 static size_t        completion_capacity;
@@ -190,6 +193,7 @@ void tb_init(int seed, int rd_latency, int wr_latency, int stall, int interleave
   }
   sb_errors = 0;
   sb_completions = 0;
+  memset(watch, 0, sizeof(watch));
   tb_axi_reset();
   tb_ready_flag = 1;
 }
@@ -661,6 +665,27 @@ static void on_write_beat(uint64_t pa, const burst_t *burst) {
              (unsigned long long)pa);
 }
 
+/* First and last cycle of read and write beats into an address range */
+void tb_watch(int slot, int pasid, int64_t va, int64_t bytes) {
+  watch[slot].pa = va_to_pa((uint32_t)pasid, (uint64_t)va);
+  watch[slot].bytes = (uint64_t)bytes;
+  watch_first[slot][0] = watch_first[slot][1] = -1;
+  watch_last[slot][0] = watch_last[slot][1] = -1;
+}
+
+int64_t tb_watch_cycle(int slot, int write, int last) {
+  return last ? watch_last[slot][write] : watch_first[slot][write];
+}
+
+static void note_beat(uint64_t pa, int write, int64_t cycle) {
+  int i;
+  for (i = 0; i < 8; i++) {
+    if (!watch[i].bytes || pa < watch[i].pa || pa - watch[i].pa >= watch[i].bytes) continue;
+    if (watch_first[i][write] < 0) watch_first[i][write] = cycle;
+    watch_last[i][write] = cycle;
+  }
+}
+
 int tb_errors(void) { return sb_errors; }
 int tb_completions(void) { return sb_completions; }
 int64_t tb_beats(int write) { return (int64_t)(write ? beats_written : beats_read); }
@@ -793,6 +818,7 @@ int tb_r_next(int64_t cycle, int *id, uint32_t *data, int *resp, int *last) {
   else
     opw_image_read(&dut_image, pa, bytes, 64);
   beat_words(bytes, data);
+  if (!error) note_beat(pa, 0, cycle);
   *id = b->id;
   *resp = error ? 2 : 0;
   *last = b->beat == b->len;
@@ -858,6 +884,7 @@ static void apply_writes(int64_t cycle) {
       for (k = 0; k < 64; k++)
         if ((w->strb >> k) & 1) old[k] = bytes[k];
       opw_image_write(&dut_image, pa, old, 64);
+      note_beat(pa, 1, cycle);
     }
     beats_written++;
     if ((b->beat == b->len) != (w->last != 0))

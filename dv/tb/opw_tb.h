@@ -39,6 +39,8 @@ int     tb_model_pending(void);
 void    tb_block_reset(void);
 
 /* Scoreboard */
+void    tb_watch(int slot, int pasid, int64_t va, int64_t bytes);
+int64_t tb_watch_cycle(int slot, int write, int last);
 int     tb_errors(void);
 int     tb_completions(void);
 int64_t tb_beats(int write);

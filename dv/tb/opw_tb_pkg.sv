@@ -111,6 +111,17 @@ package opw_tb_pkg;
   // Scoreboard
   // ===========================================================================
 
+  import "DPI-C" function void tb_watch(
+    input int slot,
+    input int pasid,
+    input longint va,
+    input longint bytes
+  );
+  import "DPI-C" function longint tb_watch_cycle(
+    input int slot,
+    input int write,
+    input int last
+  );
   import "DPI-C" function int tb_errors();
   import "DPI-C" function int tb_completions();
   import "DPI-C" function longint tb_beats(input int write);

@@ -355,6 +355,78 @@
     drain();
   endtask
 
+  // Head entry of the error log, then pop it
+  task expect_log(input int q, input int code, input int index, input longint addr);
+    logic [31:0] value;
+    reg_read(RegErrlogCount, value);
+    if (value[7:0] == 0) begin
+      fail($sformatf("no error log entry for queue %0d code %0d", q, code));
+      return;
+    end
+    reg_read(RegErrlogInfo, value);
+    expect_equal("error log queue", value[5:0], q);
+    expect_equal("error log code", value[31:16], code);
+    reg_read(RegErrlogIndex, value);
+    expect_equal("error log packet index", value, index);
+    reg_read(RegErrlogInfo + 16'h8, value);
+    expect_equal("error log address low", value, addr[31:0]);
+    reg_read(RegErrlogInfo + 16'hC, value);
+    expect_equal("error log address high", value, addr[63:32]);
+    reg_write(RegErrlogPop, 0);
+  endtask
+
+  // A doorbell to a disabled queue is dropped, one past the ring fails the queue
+  task test_bad_doorbell();
+    logic [31:0] value;
+    setup_queues(2, 2);
+    reg_write(queue_reg(1, QwCtrl), 0);
+    tb_queue_enable(1, 0);
+    ring_doorbell(1, 1);
+    expect_log(1, StatusBadDoorbell, 1, 0);
+    reg_read(queue_reg(1, QwStatus), value);
+    expect_equal("disabled queue after a doorbell", value, 0);
+    ring_doorbell(0, 5);
+    expect_log(0, StatusBadDoorbell, 5, 0);
+    reg_read(queue_reg(0, QwStatus), value);
+    expect_equal("queue state after an over-range doorbell", value[1:0], QueueError);
+    expect_equal("queue error after an over-range doorbell", value[31:16], StatusBadDoorbell);
+    queues_used = 1;
+    drain();
+  endtask
+
+  // An unknown type stops the queue at that packet with no completion record
+  task test_malformed_packet();
+    job_t        job;
+    int          index;
+    longint      completion;
+    bit   [511:0] packet;
+    setup_queues(1, 4);
+    sort_case("sort_single_row", 0, -1, 0, job, index);
+    expect_signal(0, job, 0);
+    new_completion(1, completion);
+    packet = command_packet(PktSort, 0, job.descriptor, job.output_base, job.output_size,
+                            job.continuation, completion);
+    packet[7:0] = 8'd9;
+    submit(0, packet, 1, index);
+    wait_cycles(3000);
+    expect_log(0, StatusMalformedPacket, 1, slot_va(0, 1));
+    expect_equal("record of a malformed packet", tb_host_read(1, completion, 8), 1);
+    drain();
+  endtask
+
+  // The merge pass fills the region, so the RESUME reruns the merge
+  task test_sort_suspend_merge();
+    job_t first;
+    job_t resumed;
+    int   index;
+    setup_queues(1, 4);
+    sort_case("sort_multirun_fence", 0, 20000, 0, first, index);
+    expect_signal(0, first, 2);
+    resume_job(0, 0, first, 32769 * 16, resumed, index);
+    expect_signal(0, resumed, 0);
+    drain();
+  endtask
+
   // =============================================================================
   // Reset
   // =============================================================================
@@ -497,20 +569,48 @@
   // Performance
   // =============================================================================
 
-  task perf_sort(input string name, input string label);
+  // Phases are timed from the traffic of each region: run generation from the
+  // first input read to the last scratch write, the merge from the first scratch
+  // read to the last output write.
+  task perf_sort(input string name, input string label, input bit long_keys);
+    table_t table_value;
+    key_t   keys                                                                    [4];
+    int     num_keys;
     job_t   job;
     int     index;
-    longint start;
-    longint rd_start;
-    longint cycles;
+    int     pasid;
+    int     kb;
+    longint rungen_cycles;
+    longint merge_cycles;
+    real    rungen_rate;
+    real    merge_rate;
+    real    port_share;
     setup_queues(1, 4);
-    start = vif.cycle;
-    rd_start = tb_beats(1);
-    sort_case(name, 0, -1, 0, job, index);
+    pasid = ring_pasid[0];
+    load_table(name, pasid, table_value, keys, num_keys);
+    kb = key_bytes(table_value, keys, num_keys);
+    prepare_sort(pasid, table_value, keys, num_keys, table_value.rows * (kb + 8), job);
+    tb_watch(0, pasid, table_value.column[keys[0].column].base,
+             table_value.rows * table_value.column[keys[0].column].stride);
+    tb_watch(1, pasid, job.scratch, sort_scratch(table_value.rows, kb));
+    tb_watch(2, pasid, job.output_base, job.output_size);
+    submit(0, job_packet(PktSort, 0, job), 1, index);
     expect_signal(0, job, 0);
-    cycles = vif.cycle - start;
-    $display("PERF %s: %0d cycles for the job, %0d write beats", label, cycles, tb_beats(1
-             ) - rd_start);
+    rungen_cycles = tb_watch_cycle(1, 1, 1) - tb_watch_cycle(0, 0, 0);
+    merge_cycles  = tb_watch_cycle(2, 1, 1) - tb_watch_cycle(1, 0, 0);
+    rungen_rate   = real'(table_value.rows) / real'(rungen_cycles);
+    merge_rate    = real'(table_value.rows) / real'(merge_cycles);
+    port_share    = real'(job.output_size) / 64.0 / real'(merge_cycles);
+    $display("PERF %s: run generation %0d cycles, %0.2f records a cycle", label, rungen_cycles,
+             rungen_rate);
+    $display("PERF %s: merge %0d cycles, %0.2f records a cycle, %0.1f%% of the write port",
+             label, merge_cycles, merge_rate, 100.0 * port_share);
+    if (long_keys) begin
+      if (port_share < 0.75) fail($sformatf("%s: merge below 75%% of the write port", label));
+    end else begin
+      if (rungen_rate < 3.4) fail($sformatf("%s: run generation below 3.4 records a cycle", label));
+      if (merge_rate < 3.4) fail($sformatf("%s: merge below 3.4 records a cycle", label));
+    end
     drain();
   endtask
 
@@ -677,6 +777,9 @@
       "test_sort_long_nullable_key":           test_sort_long_nullable_key();
       "test_sort_suspend_resume":              test_sort_suspend_resume();
       "test_sort_filter":                      test_sort_filter();
+      "test_bad_doorbell":                     test_bad_doorbell();
+      "test_malformed_packet":                 test_malformed_packet();
+      "test_sort_suspend_merge":               test_sort_suspend_merge();
       "test_doorbell_out_of_order":            test_doorbell_out_of_order();
       "test_barrier_after_suspend":            test_barrier_after_suspend();
       "test_barrier_and_or":                   test_barrier_and_or();
@@ -696,9 +799,9 @@
       "test_join_build_same_bucket":           test_join_build_same_bucket();
       "test_join_probe_suspend":               test_join_probe_suspend();
       "test_join_large_build":                 test_join_large_build();
-      "perf_sort_1m":                          perf_sort("perf_sort_1m", "sort 1 Mi records");
-      "perf_sort_long_keys":                   perf_sort("perf_sort_long_keys", "sort 64-byte keys");
-      "perf_merge_skewed":                     perf_sort("perf_merge_skewed", "merge sorted input");
+      "perf_sort_1m":                          perf_sort("perf_sort_1m", "sort 1 Mi records", 0);
+      "perf_sort_long_keys":                   perf_sort("perf_sort_long_keys", "sort 64-byte keys", 1);
+      "perf_merge_skewed":                     perf_sort("perf_merge_skewed", "merge sorted input", 0);
       "perf_join_probe":                       perf_join("perf_join_probe_uniform", "probe uniform");
       "perf_join_probe_zipf":                  perf_join("perf_join_probe_zipf", "probe Zipf 1.0");
       default:                                 fail({"unknown test ", name});
