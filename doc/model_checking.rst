@@ -1,10 +1,10 @@
-==============================
-Opuwo-DBA Model Checking
-==============================
+.. =============================================================================
+.. model_checking.rst : Murphi models of the queue protocol
+.. =============================================================================
 
-.. ======================================================================
-.. model_checking.rst : Murphi models of the queue protocol and opw_cmdq
-.. ======================================================================
+########################
+Opuwo-DBA Model Checking
+########################
 
 1. Models
 =========

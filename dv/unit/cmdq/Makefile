@@ -1,0 +1,25 @@
+# =============================================================================
+# Makefile : opw_cmdq unit testbench
+# =============================================================================
+
+ROOT      := $(abspath ../../..)
+BUILD     := $(ROOT)/build/unit/cmdq
+VERILATOR ?= verilator
+SEED      ?= 1
+
+SOURCES := rtl/lint_waivers.vlt -f rtl/opw_lib.f $(sort $(wildcard $(ROOT)/rtl/cmdq/*.sv)) \
+           $(ROOT)/dv/unit/cmdq/opw_cmdq_tb.sv
+VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+           --top-module opw_cmdq_tb +incdir+$(ROOT)/dv/unit/cmdq -o sim
+
+.PHONY: run clean
+
+run:
+	@rm -rf $(BUILD) && mkdir -p $(BUILD)
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --Mdir $(BUILD) $(SOURCES) \
+	  > $(BUILD)/build.log 2>&1 || { cat $(BUILD)/build.log; exit 1; }
+	$(BUILD)/sim +verilator+seed+$(SEED) | tee $(BUILD)/sim.log
+	@grep -q ' 0 failed' $(BUILD)/sim.log
+
+clean:
+	rm -rf $(BUILD)
