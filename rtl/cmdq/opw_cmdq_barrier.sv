@@ -151,7 +151,7 @@ module opw_cmdq_barrier
 
   assign can_record = !stage_valid_q && (!record_valid_q || record_ready_i) && buffer_grant_i;
   assign can_read   = !stage_valid_q && (!request_valid_q || signal_req_ready_i)
-                    && buffer_grant_i && !record_arb_valid
+                    && buffer_grant_i && !(|record_ready)
                     && 32'(flight_count) + 32'(request_valid_q) < FlightDepth;
 
   opw_rr_arb #(
@@ -161,7 +161,7 @@ module opw_cmdq_barrier
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_data_i ('0),
-      .req_valid_i(record_ready),
+      .req_valid_i(record_ready & {NumQueues{can_record}}),
       .req_ready_o(record_arb_ready_unused),
       .out_data_o (record_arb_data_unused),
       .out_valid_o(record_arb_valid),
@@ -176,7 +176,7 @@ module opw_cmdq_barrier
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_data_i ('0),
-      .req_valid_i(read_ready),
+      .req_valid_i(read_ready & {NumQueues{can_read}}),
       .req_ready_o(read_arb_ready_unused),
       .out_data_o (read_arb_data_unused),
       .out_valid_o(read_arb_valid),

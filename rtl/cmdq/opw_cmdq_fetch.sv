@@ -95,6 +95,8 @@ module opw_cmdq_fetch
   assign can_issue = !pick_valid_q && (!request_valid_q || fetch_req_ready_i)
                    && (32'(flight_count) + 32'(request_valid_q) < PoolDepth);
 
+  // Requests are masked with the issue condition, so the arbiter never holds a
+  // stalled grant while the eligibility of a queue changes.
   opw_rr_arb #(
       .T(logic),
       .N(NumQueues)
@@ -102,7 +104,7 @@ module opw_cmdq_fetch
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_data_i ('0),
-      .req_valid_i(eligible_i),
+      .req_valid_i(eligible_i & {NumQueues{can_issue}}),
       .req_ready_o(arb_ready_unused),
       .out_data_o (arb_data_unused),
       .out_valid_o(arb_valid),

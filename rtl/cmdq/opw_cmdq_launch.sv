@@ -71,7 +71,7 @@ module opw_cmdq_launch
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_data_i ('0),
-      .req_valid_i(launchable_i),
+      .req_valid_i(launchable_i & {NumQueues{can_pick}}),
       .req_ready_o(arb_ready_unused),
       .out_data_o (arb_data_unused),
       .out_valid_o(arb_valid),

@@ -104,7 +104,7 @@ module opw_cmdq_release
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_data_i ('0),
-      .req_valid_i(read_dirty_i),
+      .req_valid_i(read_dirty_i & {NumQueues{output_free && !head_valid}}),
       .req_ready_o(arb_ready_unused),
       .out_data_o (arb_data_unused),
       .out_valid_o(arb_valid),

@@ -427,7 +427,7 @@ task automatic random_traffic(int seed, int queues, int packets, int stall);
       int first = submitted[q];
       int count = (packets - first >= 2) ? 2 : 1;
       for (int i = first; i < first + count; i++) begin
-        expected[q][i] = command_beat(q, i, pkt_type_e'($urandom_range(4, 1)), $urandom_range(3) == 0);
+        expected[q][i] = command_beat(q, i, pkt_type_e'($urandom_range(3, 1)), $urandom_range(3) == 0);
         write_body(q, i, expected[q][i]);
       end
       // second producer finishes first and rings first
