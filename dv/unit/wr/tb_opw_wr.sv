@@ -1,0 +1,819 @@
+// =============================================================================
+// tb_opw_wr.sv : Self-checking unit testbench of opw_wr
+// =============================================================================
+
+module tb_opw_wr;
+  import opw_pkg::*;
+
+  localparam int unsigned Seed = 32'h0dba_0002;
+  localparam longint unsigned Watchdog = 64'd2_000_000;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  axi_ax_t                         aw;
+  logic                            aw_valid;
+  logic                            aw_ready;
+  axi_w_t                          w;
+  logic                            w_valid;
+  logic                            w_ready;
+  axi_b_t                          b;
+  logic                            b_valid;
+  logic                            b_ready;
+  stream_cfg_t    [NumStreams-1:0] scfg;
+  logic           [NumStreams-1:0] scfg_valid;
+  slot_beat_t     [NumStreams-1:0] sbeat;
+  logic           [NumStreams-1:0] sbeat_valid;
+  logic           [NumStreams-1:0] sbeat_ready;
+  stream_status_t [NumStreams-1:0] sstatus;
+  wr_ctrl_req_t                    creq           [3];
+  logic           [           2:0] creq_valid;
+  logic           [           2:0] creq_ready;
+  wr_ctrl_rsp_t                    crsp           [3];
+  logic           [           2:0] crsp_valid;
+  logic           [           2:0] crsp_ready;
+  cmpl_req_t                       cmpl_req;
+  logic                            cmpl_req_valid;
+  logic                            cmpl_req_ready;
+  cmpl_rsp_t                       cmpl_rsp;
+  logic                            cmpl_rsp_valid;
+  addr_t                           note;
+  logic                            note_valid;
+  job_mask_t                       job_busy;
+  job_err_t                        err;
+  logic                            err_valid;
+  logic                            err_ready;
+  job_mask_t                       job_kill;
+  logic                            beat;
+
+  opw_wr #(
+      .Cfg(OpwDefaultCfg)
+  ) dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .aw_o               (aw),
+      .aw_valid_o         (aw_valid),
+      .aw_ready_i         (aw_ready),
+      .w_o                (w),
+      .w_valid_o          (w_valid),
+      .w_ready_i          (w_ready),
+      .b_i                (b),
+      .b_valid_i          (b_valid),
+      .b_ready_o          (b_ready),
+      .stream_cfg_i       (scfg),
+      .stream_cfg_valid_i (scfg_valid),
+      .stream_i           (sbeat),
+      .stream_valid_i     (sbeat_valid),
+      .stream_ready_o     (sbeat_ready),
+      .stream_status_o    (sstatus),
+      .cmdq_req_i         (creq[0]),
+      .cmdq_req_valid_i   (creq_valid[0]),
+      .cmdq_req_ready_o   (creq_ready[0]),
+      .cmdq_rsp_o         (crsp[0]),
+      .cmdq_rsp_valid_o   (crsp_valid[0]),
+      .cmdq_rsp_ready_i   (crsp_ready[0]),
+      .sched_req_i        (creq[1]),
+      .sched_req_valid_i  (creq_valid[1]),
+      .sched_req_ready_o  (creq_ready[1]),
+      .sched_rsp_o        (crsp[1]),
+      .sched_rsp_valid_o  (crsp_valid[1]),
+      .sched_rsp_ready_i  (crsp_ready[1]),
+      .chain_req_i        (creq[2]),
+      .chain_req_valid_i  (creq_valid[2]),
+      .chain_req_ready_o  (creq_ready[2]),
+      .chain_rsp_o        (crsp[2]),
+      .chain_rsp_valid_o  (crsp_valid[2]),
+      .chain_rsp_ready_i  (crsp_ready[2]),
+      .cmpl_req_i         (cmpl_req),
+      .cmpl_req_valid_i   (cmpl_req_valid),
+      .cmpl_req_ready_o   (cmpl_req_ready),
+      .cmpl_rsp_o         (cmpl_rsp),
+      .cmpl_rsp_valid_o   (cmpl_rsp_valid),
+      .signal_note_o      (note),
+      .signal_note_valid_o(note_valid),
+      .job_busy_o         (job_busy),
+      .err_o              (err),
+      .err_valid_o        (err_valid),
+      .err_ready_i        (err_ready),
+      .job_kill_i         (job_kill),
+      .beat_o             (beat)
+  );
+
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+
+  int passed = 0;
+  int failed = 0;
+  int errors = 0;
+  string current = "";
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) $display("[%0d] %s: %s", cycle, current, msg);
+  endfunction
+
+  task automatic finish_test();
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s", current);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", current, errors);
+    end
+    errors = 0;
+  endtask
+
+  function automatic bit chance(int unsigned pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  // ===========================================================================
+  // Memory image
+  // ===========================================================================
+
+  byte unsigned mem[longint unsigned];
+
+  function automatic byte unsigned background(longint unsigned a);
+    longint unsigned h;
+    h = (a ^ (a >> 11)) * 64'hD6E8_FEB8_6659_FD93;
+    return byte'(h >> 56);
+  endfunction
+
+  function automatic byte unsigned mem_byte(longint unsigned a);
+    return mem.exists(a) ? mem[a] : background(a);
+  endfunction
+
+  // Writes in [err_lo, err_hi) get SLVERR and still land
+  longint unsigned err_lo = 0;
+  longint unsigned err_hi = 0;
+
+  // ===========================================================================
+  // AXI4 write slave
+  // ===========================================================================
+
+  int unsigned latency = 20;
+  int unsigned jitter = 30;
+  int unsigned stall_pct = 10;
+
+  typedef struct {
+    axi_ax_t ax;
+    int      got;
+    bit      bad;
+    int      job;
+  } wburst_t;
+
+  typedef struct {
+    axi_id_t         id;
+    bit              bad;
+    longint unsigned due;
+  } bresp_t;
+
+  wburst_t aw_queue[$];
+  axi_w_t w_queue[$];
+  bresp_t b_pending[$];
+  int outstanding = 0;
+  int max_outstanding = 0;
+  longint unsigned w_beats = 0;
+
+  // Job each write ID is currently working for, as the testbench issued it
+  int stream_job_now[NumStreams];
+  int ctrl_job_q[3][$];
+  int open_by_job[16];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_ready <= 1'b0;
+      w_ready  <= 1'b0;
+      b_valid  <= 1'b0;
+      aw_queue.delete();
+      w_queue.delete();
+      b_pending.delete();
+      outstanding = 0;
+      foreach (open_by_job[j]) open_by_job[j] = 0;
+    end else begin
+      if (aw_valid && aw_ready) begin
+        wburst_t n;
+        if (aw.len > 8'd15) fail("AWLEN over 15");
+        if (aw.size != AxiSize64B || aw.burst != AxiBurstIncr) fail("AW size or burst");
+        if (aw.addr[5:0] != 0) fail("AW not beat aligned");
+        if ((aw.addr[11:0] + ((aw.len + 1) * 64)) > 4096) fail("AW crosses 4 KiB");
+        n.ax  = aw;
+        n.got = 0;
+        n.bad = 0;
+        n.job = -1;
+        if (aw.id < NumStreams) begin
+          n.job = stream_job_now[aw.id];
+          open_by_job[n.job]++;
+        end else if (aw.id < 7) begin
+          n.job = ctrl_job_q[aw.id-4].pop_front();
+        end
+        b_job_by_id[aw.id].push_back(n.job);
+        if (aw.id == 7) begin
+          if (open_by_job[cmpl_job_now] > late_by_job[cmpl_job_now]) begin
+            fail($sformatf(
+                 "completion of job %0d issued with %0d writes unacknowledged",
+                 cmpl_job_now,
+                 open_by_job[cmpl_job_now]
+                 ));
+          end
+          for (int k = 0; k < NumStreams; k++) begin
+            if (stream_job_now[k] == cmpl_job_now && stream_todo[k].size() != 0) begin
+              fail($sformatf("completion of job %0d before its stream ended", cmpl_job_now));
+            end
+          end
+        end
+        aw_queue.push_back(n);
+        outstanding++;
+        if (outstanding > max_outstanding) max_outstanding = outstanding;
+        if (outstanding > 32) fail("more than 32 writes outstanding");
+      end
+      if (w_valid && w_ready) begin
+        w_queue.push_back(w);
+        w_beats++;
+      end
+
+      // Apply W beats to bursts in AW order
+      while (w_queue.size() != 0) begin
+        int k;
+        axi_w_t d;
+        longint unsigned a;
+        k = -1;
+        foreach (aw_queue[i]) if (k < 0 && aw_queue[i].got <= int'(aw_queue[i].ax.len)) k = i;
+        if (k < 0) break;
+        d = w_queue.pop_front();
+        a = aw_queue[k].ax.addr + longint'(aw_queue[k].got) * 64;
+        for (int x = 0; x < 64; x++) if (d.strb[x]) mem[a+longint'(x)] = d.data[8*x+:8];
+        if (a >= err_lo && a < err_hi) aw_queue[k].bad = 1;
+        if (d.last != (aw_queue[k].got == int'(aw_queue[k].ax.len))) fail("WLAST misplaced");
+        aw_queue[k].got++;
+        if (aw_queue[k].got > int'(aw_queue[k].ax.len)) begin
+          b_pending.push_back('{aw_queue[k].ax.id, aw_queue[k].bad,
+                              cycle + latency + $urandom_range(jitter)});
+        end
+      end
+      while (aw_queue.size() != 0 && aw_queue[0].got > int'(aw_queue[0].ax.len)) begin
+        void'(aw_queue.pop_front());
+      end
+
+      if (b_valid && b_ready) begin
+        b_valid <= 1'b0;
+        outstanding--;
+      end
+      if (!(b_valid && !b_ready) && !chance(stall_pct)) begin
+        automatic int cands[$];
+        for (int i = 0; i < b_pending.size(); i++) begin
+          automatic bit oldest = 1;
+          for (int k = 0; k < i; k++) if (b_pending[k].id == b_pending[i].id) oldest = 0;
+          if (oldest && b_pending[i].due <= cycle) cands.push_back(i);
+        end
+        if (cands.size() != 0) begin
+          int i;
+          i = cands[$urandom_range(cands.size()-1)];
+          b.id <= b_pending[i].id;
+          b.resp <= b_pending[i].bad ? AxiRespSlverr : AxiRespOkay;
+          b_valid <= 1'b1;
+          b_job_out(b_pending[i].id);
+          b_pending.delete(i);
+        end
+      end
+      aw_ready <= !chance(stall_pct);
+      w_ready  <= !chance(stall_pct);
+    end
+  end
+
+  // B responses return per ID in order; the job of each is kept the same way
+  int b_job_by_id[8][$];
+  int cmpl_job_now = 0;
+  bit cmpl_pending = 0;
+
+  // Writes of a job accepted after its completion request are not fenced by it
+  int late_by_job[16];
+
+  function automatic void b_job_out(axi_id_t id);
+    if (b_job_by_id[id].size() != 0) begin
+      int j;
+      j = b_job_by_id[id].pop_front();
+      if (j >= 0) open_by_job[j]--;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Record streams
+  // ===========================================================================
+
+  slot_beat_t stream_todo[NumStreams][$];
+  int stream_ready_pct = 95;
+
+  for (genvar k = 0; k < NumStreams; k++) begin : g_stream
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sbeat_valid[k] <= 1'b0;
+      end else begin
+        if (sbeat_valid[k] && sbeat_ready[k]) void'(stream_todo[k].pop_front());
+        if (stream_todo[k].size() != 0 && (chance(stream_ready_pct) || sbeat_valid[k])) begin
+          sbeat[k] <= stream_todo[k][0];
+          sbeat_valid[k] <= 1'b1;
+        end else begin
+          sbeat_valid[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  typedef struct {
+    stream_cfg_t     cfg;
+    longint unsigned rows;
+    longint unsigned bytes;
+    bit              full;
+  } pass_t;
+
+  // Builds the records of one pass, queues its beats and writes the expected image
+  byte unsigned exp_img[NumStreams][longint unsigned];
+  bit full_beats = 1'b0;
+
+  function automatic pass_t make_pass(int k, stream_cfg_t c, int records);
+    pass_t p;
+    byte unsigned lanes[$];
+    int slot;
+    int ob;
+    longint unsigned at;
+    slot = int'(c.shape.slot_bytes);
+    ob   = c.compact ? int'(c.out_bytes) : slot;
+    exp_img[k].delete();
+    for (longint unsigned a = c.base - 64; a < c.base + longint'(records * slot) + 64; a++) begin
+      if (mem.exists(a)) mem.delete(a);
+    end
+    p.cfg = c;
+    p.rows = 0;
+    p.bytes = 0;
+    p.full = 0;
+    at = c.base;
+    for (int r = 0; r < records; r++) begin
+      byte unsigned rec[];
+      rec = new[slot];
+      for (int x = 0; x < slot; x++) rec[x] = byte'($urandom);
+      for (int x = int'(c.shape.key_bytes); x < slot - 8; x++) rec[x] = 8'h00;
+      foreach (rec[x]) lanes.push_back(rec[x]);
+      if (r < int'(c.skip_records)) continue;
+      if (p.full || (p.bytes + longint'(ob) > c.limit_bytes)) begin
+        p.full = 1;
+        continue;
+      end
+      for (int x = 0; x < slot; x++) begin
+        if (!c.compact || x < int'(c.shape.key_bytes) || x >= slot - 8) begin
+          exp_img[k][at] = rec[x];
+          at++;
+        end
+      end
+      p.rows++;
+      p.bytes += longint'(ob);
+    end
+    while (lanes.size() != 0) begin
+      slot_beat_t s;
+      int n;
+      s = '0;
+      n = full_beats ? 4 : $urandom_range(4, 1);
+      if (n * 16 > lanes.size()) n = lanes.size() / 16;
+      for (int x = 0; x < n * 16; x++) s.data[8*x+:8] = lanes.pop_front();
+      s.lanes = 3'(n);
+      s.eop   = (lanes.size() == 0);
+      stream_todo[k].push_back(s);
+    end
+    if (records == 0 || chance(30)) begin
+      slot_beat_t s;
+      if (stream_todo[k].size() != 0) stream_todo[k][$].eop = 1'b0;
+      s = '0;
+      s.eop = 1'b1;
+      stream_todo[k].push_back(s);
+    end
+    return p;
+  endfunction
+
+  function automatic stream_cfg_t random_cfg(int k, int job);
+    stream_cfg_t c;
+    int slot;
+    int key;
+    c = '0;
+    slot = 16 * $urandom_range(5, 1);
+    key = $urandom_range(slot - 8 - ((slot == 16) ? 4 : 0), (slot == 16) ? 4 : slot - 8 - 15 + 8);
+    if (key > slot - 8) key = slot - 8;
+    if (((key + 7) / 8) * 8 + 8 > slot || ((((key + 7) / 8) * 8 + 8 + 15) / 16) * 16 != slot) begin
+      key = slot - 8;
+    end
+    c.job = job_id_t'(job);
+    c.pasid = pasid_t'($urandom);
+    c.base = 64'h1_0000_0000 * (k + 1) + longint'($urandom_range(1 << 20));
+    c.limit_bytes = chance(30) ? longint'($urandom_range(4000)) : 64'hffff_ffff;
+    c.compact = chance(50);
+    c.shape.key_bytes = 8'(key);
+    c.shape.slot_bytes = 8'(slot);
+    c.out_bytes = 8'(key + 8);
+    c.skip_records = chance(30) ? longint'($urandom_range(20)) : 0;
+    return c;
+  endfunction
+
+  task automatic load_stream(int k, stream_cfg_t c);
+    @(negedge clk);
+    scfg[k] = c;
+    scfg_valid[k] = 1'b1;
+    stream_job_now[k] = int'(c.job);
+    @(negedge clk);
+    scfg_valid[k] = 1'b0;
+  endtask
+
+  task automatic check_region(int k, pass_t p);
+    longint unsigned lo;
+    longint unsigned hi;
+    int bad;
+    lo  = p.cfg.base;
+    hi  = p.cfg.base + p.bytes;
+    bad = 0;
+    for (longint unsigned a = lo - 64; a < hi + 64; a++) begin
+      byte unsigned e;
+      e = (a >= lo && a < hi) ? exp_img[k][a] : background(a);
+      if (mem_byte(a) != e) begin
+        if (bad == 0)
+          $display(
+              "  first bad at %0d from base, region %0d bytes, got %h exp %h",
+              longint'(a - lo),
+              hi - lo,
+              mem_byte(
+                  a
+              ),
+              e
+          );
+        bad++;
+      end
+    end
+    if (bad != 0)
+      fail($sformatf(
+           "%0d bytes differ around %h (compact %0d slot %0d key %0d skip %0d)",
+           bad,
+           lo,
+           p.cfg.compact,
+           p.cfg.shape.slot_bytes,
+           p.cfg.shape.key_bytes,
+           p.cfg.skip_records
+           ));
+  endtask
+
+  task automatic wait_stream_done(int k, int limit);
+    automatic int n = 0;
+    while (!sstatus[k].done && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    if (n == limit) fail($sformatf("stream %0d not done", k));
+  endtask
+
+  task automatic check_status(int k, pass_t p);
+    if (sstatus[k].rows != p.rows)
+      fail($sformatf("rows %0d, expected %0d", sstatus[k].rows, p.rows));
+    if (sstatus[k].bytes != p.bytes)
+      fail($sformatf("bytes %0d, expected %0d", sstatus[k].bytes, p.bytes));
+    if (sstatus[k].full != p.full)
+      fail($sformatf("full %0d, expected %0d", sstatus[k].full, p.full));
+  endtask
+
+  // ===========================================================================
+  // Control clients and completions
+  // ===========================================================================
+
+  wr_ctrl_req_t ctrl_todo[3][$];
+  wr_ctrl_rsp_t ctrl_rsp_exp[3][$];
+  int ctrl_done[3];
+
+  for (genvar c = 0; c < 3; c++) begin : g_ctrl
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        creq_valid[c] <= 1'b0;
+        crsp_ready[c] <= 1'b0;
+      end else begin
+        if (creq_valid[c] && creq_ready[c]) begin
+          wr_ctrl_req_t q;
+          q = ctrl_todo[c].pop_front();
+          ctrl_rsp_exp[c].push_back('{tag: q.tag, error: (q.addr >= err_lo && q.addr < err_hi)});
+          ctrl_job_q[c].push_back(q.job_write ? int'(q.job) : -1);
+          if (q.job_write) open_by_job[q.job]++;
+          if (q.job_write && cmpl_pending && int'(q.job) == cmpl_job_now) late_by_job[q.job]++;
+        end
+        if (ctrl_todo[c].size() != 0) begin
+          creq[c] <= ctrl_todo[c][0];
+          creq_valid[c] <= 1'b1;
+        end else begin
+          creq_valid[c] <= 1'b0;
+        end
+        if (crsp_valid[c] && crsp_ready[c]) begin
+          if (ctrl_rsp_exp[c].size() == 0) fail("control response without request");
+          else if (crsp[c] != ctrl_rsp_exp[c].pop_front())
+            fail($sformatf("control %0d response", c));
+          ctrl_done[c]++;
+        end
+        crsp_ready[c] <= chance(80);
+      end
+    end
+  end
+
+  byte unsigned ctrl_exp[longint unsigned];
+
+  function automatic wr_ctrl_req_t random_ctrl(int c, int job);
+    wr_ctrl_req_t q;
+    q = '0;
+    q.addr = 64'h20_0000_0000 * (c + 1) + (longint'($urandom_range(255)) << 6);
+    for (int x = 0; x < 16; x++) q.data[32*x+:32] = $urandom;
+    q.strb = {$urandom, $urandom};
+    q.pasid = pasid_t'($urandom);
+    q.job = job_id_t'(job);
+    q.job_write = chance(60);
+    q.tag = 6'($urandom);
+    for (int x = 0; x < 64; x++) if (q.strb[x]) ctrl_exp[q.addr+longint'(x)] = q.data[8*x+:8];
+    return q;
+  endfunction
+
+  int cmpl_rsp_seen = 0;
+  int note_seen = 0;
+  cmpl_rsp_t last_cmpl_rsp;
+  addr_t last_note;
+  job_err_t err_seen[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_ready <= 1'b0;
+    end else begin
+      if (cmpl_rsp_valid) begin
+        cmpl_rsp_seen++;
+        last_cmpl_rsp = cmpl_rsp;
+      end
+      if (note_valid) begin
+        note_seen++;
+        last_note = note;
+      end
+      if (err_valid && err_ready) err_seen.push_back(err);
+      err_ready <= chance(70);
+    end
+  end
+
+  task automatic complete(int job, addr_t a);
+    completion_t rec;
+    int prior;
+    rec = '0;
+    rec.signal = 64'd0;
+    rec.status = StatusOk;
+    rec.rows_written = 64'(job * 3 + 1);
+    rec.bytes_written = 64'h1234_5678;
+    prior = cmpl_rsp_seen;
+    @(negedge clk);
+    cmpl_req = '{job: job_id_t'(job), pasid: 20'h77, addr: a, record: rec};
+    cmpl_req_valid = 1'b1;
+    cmpl_job_now = job;
+    do @(posedge clk); while (!cmpl_req_ready);
+    cmpl_pending = 1'b1;
+    foreach (late_by_job[j]) late_by_job[j] = 0;
+    @(negedge clk);
+    cmpl_req_valid = 1'b0;
+    while (cmpl_rsp_seen == prior) @(posedge clk);
+    cmpl_pending = 1'b0;
+    @(posedge clk);
+    if (last_cmpl_rsp.job != job_id_t'(job)) fail("completion response job");
+    if (last_note != a) fail("signal note address");
+    for (int x = 0; x < 64; x++) begin
+      if (mem_byte(a + longint'(x)) != rec[8*x+:8]) begin
+        fail("completion record content");
+        break;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Sequences
+  // ===========================================================================
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    scfg_valid = '0;
+    cmpl_req_valid = 1'b0;
+    job_kill = '0;
+    wait_cycles(5);
+    foreach (stream_todo[k]) stream_todo[k].delete();
+    foreach (ctrl_todo[c]) begin
+      ctrl_todo[c].delete();
+      ctrl_rsp_exp[c].delete();
+      ctrl_job_q[c].delete();
+      ctrl_done[c] = 0;
+    end
+    foreach (b_job_by_id[i]) b_job_by_id[i].delete();
+    err_seen.delete();
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic run_passes(int count, int max_records);
+    for (int i = 0; i < count; i++) begin
+      pass_t p[NumStreams];
+      int records;
+      for (int k = 0; k < NumStreams; k++) begin
+        stream_cfg_t c;
+        c = random_cfg(k, 4 * (i % 4) + k);
+        records = $urandom_range(max_records);
+        load_stream(k, c);
+        p[k] = make_pass(k, c, records);
+      end
+      for (int k = 0; k < NumStreams; k++) begin
+        wait_stream_done(k, 200000);
+        check_status(k, p[k]);
+        check_region(k, p[k]);
+        if (open_by_job[p[k].cfg.job] == 0 && job_busy[p[k].cfg.job]) begin
+          fail("job busy after its stream is done");
+        end
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic test_streams();
+    current = "test_wr_streams_random";
+    do_reset();
+    run_passes(12, 300);
+    finish_test();
+  endtask
+
+  task automatic test_ctrl_and_fence();
+    current = "test_wr_ctrl_and_fence";
+    do_reset();
+    for (int i = 0; i < 40; i++) begin
+      for (int c = 0; c < 3; c++) ctrl_todo[c].push_back(random_ctrl(c, i % 16));
+    end
+    fork
+      run_passes(2, 200);
+    join_none
+    for (int i = 0; i < 8; i++) complete(i, 64'h30_0000_0000 + longint'(i) * 64);
+    wait fork;
+    while (ctrl_todo[0].size() + ctrl_todo[1].size() + ctrl_todo[2].size() +
+           ctrl_rsp_exp[0].size() + ctrl_rsp_exp[1].size() + ctrl_rsp_exp[2].size() != 0) begin
+      @(posedge clk);
+    end
+    wait_cycles(50);
+    foreach (ctrl_exp[a]) if (mem_byte(a) != ctrl_exp[a]) fail($sformatf("control byte at %h", a));
+    if (job_busy != '0) fail("jobs still busy after every write returned");
+    finish_test();
+  endtask
+
+  task automatic test_error();
+    stream_cfg_t c;
+    pass_t p;
+    int seen;
+    current = "test_wr_error_response";
+    do_reset();
+    c = random_cfg(0, 5);
+    c.limit_bytes = 64'hffff_ffff;
+    c.skip_records = 0;
+    err_lo = (c.base + 256) & ~64'h3f;
+    err_hi = err_lo + 256;
+    load_stream(0, c);
+    p = make_pass(0, c, 100);
+    wait_stream_done(0, 100000);
+    if (!sstatus[0].error) fail("stream error not set");
+    wait_cycles(20);
+    seen = 0;
+    foreach (err_seen[i])
+      if (err_seen[i].job == 4'd5 && err_seen[i].code == StatusMemoryError) seen++;
+    if (seen != 1) fail($sformatf("%0d error reports for job 5", seen));
+    ctrl_todo[1].push_back(random_ctrl(1, 6));
+    ctrl_todo[1][0].addr = err_lo;
+    while (ctrl_rsp_exp[1].size() != 0 || ctrl_todo[1].size() != 0) @(posedge clk);
+    err_lo = 0;
+    err_hi = 0;
+    finish_test();
+  endtask
+
+  task automatic test_kill();
+    stream_cfg_t c;
+    pass_t p;
+    current = "test_wr_kill_mid_stream";
+    do_reset();
+    c = random_cfg(2, 9);
+    c.limit_bytes = 64'hffff_ffff;
+    load_stream(2, c);
+    p = make_pass(2, c, 3000);
+    wait_cycles(300);
+    job_kill[9] = 1'b1;
+    wait_stream_done(2, 20000);
+    wait_cycles(20);
+    if (job_busy[9]) fail("killed job still busy");
+    if (aw_queue.size() != 0) fail("issued burst without all its W beats");
+    job_kill[9] = 1'b0;
+    stream_todo[2].delete();
+    wait_cycles(20);
+    run_passes(2, 100);
+    finish_test();
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    current = "test_wr_reset_mid_traffic";
+    do_reset();
+    fork
+      run_passes(1, 3000);
+    join_none
+    wait_cycles(400);
+    disable fork;
+    do_reset();
+
+    // A write presented in the first cycle after reset
+    ctrl_todo[0].push_back(random_ctrl(0, 1));
+    run_passes(3, 200);
+    while (ctrl_rsp_exp[0].size() != 0 || ctrl_todo[0].size() != 0) @(posedge clk);
+    if (ctrl_done[0] != 1) fail("first write after reset lost");
+    finish_test();
+  endtask
+
+  task automatic test_rate();
+    stream_cfg_t c;
+    pass_t p;
+    longint unsigned start;
+    longint unsigned beats0;
+    current = "perf_wr_stream_rate";
+    latency = 300;
+    jitter = 0;
+    stall_pct = 5;
+    stream_ready_pct = 100;
+    full_beats = 1'b1;
+    do_reset();
+    for (int mode = 0; mode < 2; mode++) begin
+      c = '0;
+      c.job = 4'd1;
+      c.base = 64'h5_0000_0000;
+      c.limit_bytes = 64'hffff_ffff;
+      c.compact = (mode == 1);
+      c.shape.key_bytes = (mode == 1) ? 8'd4 : 8'd8;
+      c.shape.slot_bytes = 8'd16;
+      c.out_bytes = c.shape.key_bytes + 8'd8;
+      load_stream(0, c);
+      p = make_pass(0, c, 32768);
+      start = cycle;
+      beats0 = w_beats;
+      wait_stream_done(0, 200000);
+      check_region(0, p);
+      $display(
+          "write rate %s: %0.3f beats/cycle (%0d beats, %0d cycles, B latency %0d, stalls %0d%%)",
+          (mode == 1) ? "compact 12-byte records" : "slot 16-byte records",
+          real'(w_beats - beats0) / real'(cycle - start), w_beats - beats0, cycle - start, latency,
+          stall_pct);
+    end
+    latency = 20;
+    jitter = 30;
+    stall_pct = 10;
+    stream_ready_pct = 95;
+    full_beats = 1'b0;
+    finish_test();
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    void'($urandom(Seed));
+    scfg = '0;
+    scfg_valid = '0;
+    sbeat = '0;
+    cmpl_req = '0;
+    cmpl_req_valid = 1'b0;
+    job_kill = '0;
+    foreach (creq[c]) creq[c] = '0;
+
+    test_streams();
+    test_ctrl_and_fence();
+    test_error();
+    test_kill();
+    test_reset_mid_traffic();
+    test_rate();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "opw_wr unit tests failed");
+    $finish;
+  end
+
+  initial begin
+    wait (cycle == Watchdog);
+    $display("watchdog expired in %s", current);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

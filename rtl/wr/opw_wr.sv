@@ -1,0 +1,706 @@
+// =============================================================================
+// opw_wr.sv : Write DMA with record streams and release fence
+// =============================================================================
+
+module opw_wr
+  import opw_pkg::*;
+#(
+    parameter opw_cfg_t Cfg = OpwDefaultCfg
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // AXI4 write channels
+    output axi_ax_t                         aw_o,
+    output logic                            aw_valid_o,
+    input  logic                            aw_ready_i,
+    output axi_w_t                          w_o,
+    output logic                            w_valid_o,
+    input  logic                            w_ready_i,
+    input  axi_b_t                          b_i,
+    input  logic                            b_valid_i,
+    output logic                            b_ready_o,
+    // record streams (StreamMerge0, StreamMerge1, StreamJoin, StreamPart)
+    input  stream_cfg_t    [NumStreams-1:0] stream_cfg_i,
+    input  logic           [NumStreams-1:0] stream_cfg_valid_i,
+    input  slot_beat_t     [NumStreams-1:0] stream_i,
+    input  logic           [NumStreams-1:0] stream_valid_i,
+    output logic           [NumStreams-1:0] stream_ready_o,
+    output stream_status_t [NumStreams-1:0] stream_status_o,
+    // control clients
+    input  wr_ctrl_req_t                    cmdq_req_i,
+    input  logic                            cmdq_req_valid_i,
+    output logic                            cmdq_req_ready_o,
+    output wr_ctrl_rsp_t                    cmdq_rsp_o,
+    output logic                            cmdq_rsp_valid_o,
+    input  logic                            cmdq_rsp_ready_i,
+    input  wr_ctrl_req_t                    sched_req_i,
+    input  logic                            sched_req_valid_i,
+    output logic                            sched_req_ready_o,
+    output wr_ctrl_rsp_t                    sched_rsp_o,
+    output logic                            sched_rsp_valid_o,
+    input  logic                            sched_rsp_ready_i,
+    input  wr_ctrl_req_t                    chain_req_i,
+    input  logic                            chain_req_valid_i,
+    output logic                            chain_req_ready_o,
+    output wr_ctrl_rsp_t                    chain_rsp_o,
+    output logic                            chain_rsp_valid_o,
+    input  logic                            chain_rsp_ready_i,
+    // completion records (release fence)
+    input  cmpl_req_t                       cmpl_req_i,
+    input  logic                            cmpl_req_valid_i,
+    output logic                            cmpl_req_ready_o,
+    output cmpl_rsp_t                       cmpl_rsp_o,
+    output logic                            cmpl_rsp_valid_o,
+    output addr_t                           signal_note_o,
+    output logic                            signal_note_valid_o,
+    output job_mask_t                       job_busy_o,
+    output job_err_t                        err_o,
+    output logic                            err_valid_o,
+    input  logic                            err_ready_i,
+    input  job_mask_t                       job_kill_i,
+    output logic                            beat_o
+);
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+
+  // One AXI ID a source: streams 0 to 3, then cmdq, sched, chain, completion
+  localparam int unsigned NumCtrl = 3;
+  localparam int unsigned SrcCtrl0 = NumStreams;
+  localparam int unsigned SrcCmpl = NumStreams + NumCtrl;
+  localparam int unsigned NumSrc = SrcCmpl + 1;
+  localparam int unsigned CtrlOwed = 4;
+  localparam int unsigned OwedWidth = $clog2(CtrlOwed + 1);
+  localparam int unsigned OutWidth = $clog2(Cfg.WrOutstanding + 1);
+  localparam int unsigned PendWidth = $clog2(NumCtrl * CtrlOwed + 1);
+
+  if (NumSrc > 8) begin : g_bad_sources
+    $error("opw_wr sources exceed the round-robin pick");
+  end
+
+  // Open outputs of the library FIFOs are not needed here
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  typedef struct packed {
+    logic [2:0] source;
+    logic [4:0] beats;
+  } worder_t;
+
+  typedef struct packed {
+    beat_t data;
+    strb_t strb;
+  } single_t;
+
+  typedef struct packed {
+    logic [QueueIdWidth-1:0] tag;
+    job_id_t                 job;
+    logic                    job_write;
+    addr_t                   addr;
+  } ctrl_meta_t;
+
+  typedef struct packed {
+    job_id_t job;
+    addr_t   addr;
+  } cmpl_meta_t;
+
+  function automatic logic [2:0] pick_rr(input logic [7:0] req, input logic [2:0] last);
+    logic found;
+    pick_rr = '0;
+    found   = 1'b0;
+    for (int i = 0; i < 8; i++) begin
+      if (!found && req[i] && (3'(i) > last)) begin
+        pick_rr = 3'(i);
+        found   = 1'b1;
+      end
+    end
+    for (int i = 0; i < 8; i++) begin
+      if (!found && req[i]) begin
+        pick_rr = 3'(i);
+        found   = 1'b1;
+      end
+    end
+  endfunction
+
+  // Ready outputs stay low until the first cycle after reset
+  logic alive_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) alive_q <= 1'b0;
+    else alive_q <= 1'b1;
+  end
+
+  // ===========================================================================
+  // Record streams
+  // ===========================================================================
+
+  addr_t   [NumStreams-1:0]      stream_addr;
+  logic    [NumStreams-1:0][4:0] stream_beats;
+  logic    [NumStreams-1:0]      stream_burst_valid;
+  logic    [NumStreams-1:0]      stream_burst_take;
+  beat_t   [NumStreams-1:0]      stream_wdata;
+  strb_t   [NumStreams-1:0]      stream_wstrb;
+  logic    [NumStreams-1:0]      stream_wvalid;
+  logic    [NumStreams-1:0]      stream_wtake;
+  logic    [NumStreams-1:0]      stream_b_done;
+  logic                          b_error;
+  job_id_t [NumStreams-1:0]      stream_job;
+  pasid_t  [NumStreams-1:0]      stream_pasid;
+  logic    [NumStreams-1:0]      stream_busy;
+
+  for (genvar k = 0; k < NumStreams; k++) begin : g_stream
+    opw_wr_stream u_stream (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .cfg_i        (stream_cfg_i[k]),
+        .cfg_valid_i  (stream_cfg_valid_i[k]),
+        .in_i         (stream_i[k]),
+        .in_valid_i   (stream_valid_i[k]),
+        .in_ready_o   (stream_ready_o[k]),
+        .kill_i       (job_kill_i[stream_job[k]]),
+        .burst_addr_o (stream_addr[k]),
+        .burst_beats_o(stream_beats[k]),
+        .burst_valid_o(stream_burst_valid[k]),
+        .burst_ready_i(stream_burst_take[k]),
+        .wdata_o      (stream_wdata[k]),
+        .wstrb_o      (stream_wstrb[k]),
+        .wvalid_o     (stream_wvalid[k]),
+        .wready_i     (stream_wtake[k]),
+        .b_done_i     (stream_b_done[k]),
+        .b_error_i    (b_error),
+        .status_o     (stream_status_o[k]),
+        .job_o        (stream_job[k]),
+        .pasid_o      (stream_pasid[k]),
+        .busy_o       (stream_busy[k])
+    );
+  end
+
+  // ===========================================================================
+  // Control request queues
+  // ===========================================================================
+
+  wr_ctrl_req_t [NumCtrl-1:0]                ctrl_in;
+  logic         [NumCtrl-1:0]                ctrl_in_valid;
+  logic         [NumCtrl-1:0]                ctrl_in_ready;
+  logic         [NumCtrl-1:0]                ctrl_accept;
+  wr_ctrl_req_t [NumCtrl-1:0]                ctrl_head;
+  logic         [NumCtrl-1:0]                ctrl_head_valid;
+  logic         [NumCtrl-1:0]                ctrl_pop;
+  logic         [NumCtrl-1:0][OwedWidth-1:0] ctrl_owed_q;
+  logic         [NumCtrl-1:0]                ctrl_fifo_ready;
+  wr_ctrl_rsp_t [NumCtrl-1:0]                ctrl_rsp;
+  logic         [NumCtrl-1:0]                ctrl_rsp_valid;
+  logic         [NumCtrl-1:0]                ctrl_rsp_take;
+
+  assign ctrl_in[0]        = cmdq_req_i;
+  assign ctrl_in[1]        = sched_req_i;
+  assign ctrl_in[2]        = chain_req_i;
+  assign ctrl_in_valid[0]  = cmdq_req_valid_i;
+  assign ctrl_in_valid[1]  = sched_req_valid_i;
+  assign ctrl_in_valid[2]  = chain_req_valid_i;
+  assign cmdq_req_ready_o  = ctrl_in_ready[0];
+  assign sched_req_ready_o = ctrl_in_ready[1];
+  assign chain_req_ready_o = ctrl_in_ready[2];
+
+  assign cmdq_rsp_o        = ctrl_rsp[0];
+  assign sched_rsp_o       = ctrl_rsp[1];
+  assign chain_rsp_o       = ctrl_rsp[2];
+  assign cmdq_rsp_valid_o  = ctrl_rsp_valid[0];
+  assign sched_rsp_valid_o = ctrl_rsp_valid[1];
+  assign chain_rsp_valid_o = ctrl_rsp_valid[2];
+  assign ctrl_rsp_take[0]  = ctrl_rsp_valid[0] && cmdq_rsp_ready_i;
+  assign ctrl_rsp_take[1]  = ctrl_rsp_valid[1] && sched_rsp_ready_i;
+  assign ctrl_rsp_take[2]  = ctrl_rsp_valid[2] && chain_rsp_ready_i;
+
+  // A client holds at most CtrlOwed writes without a taken response, so B never waits
+  for (genvar c = 0; c < NumCtrl; c++) begin : g_ctrl
+    assign ctrl_in_ready[c] = ctrl_fifo_ready[c] && (32'(ctrl_owed_q[c]) < CtrlOwed);
+    assign ctrl_accept[c]   = ctrl_in_valid[c] && ctrl_in_ready[c];
+
+    opw_fifo #(
+        .T    (wr_ctrl_req_t),
+        .Depth(2)
+    ) u_req (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_data_i  (ctrl_in[c]),
+        .in_valid_i (ctrl_accept[c]),
+        .in_ready_o (ctrl_fifo_ready[c]),
+        .out_data_o (ctrl_head[c]),
+        .out_valid_o(ctrl_head_valid[c]),
+        .out_ready_i(ctrl_pop[c]),
+        .count_o    ()
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ctrl_owed_q[c] <= '0;
+      end else begin
+        ctrl_owed_q[c] <= ctrl_owed_q[c] + OwedWidth'(ctrl_accept[c]) -
+            OwedWidth'(ctrl_rsp_take[c]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Completion holding register
+  // ===========================================================================
+
+  cmpl_req_t cmpl_q;
+  logic      cmpl_valid_q;
+  logic      cmpl_ok;
+  logic      cmpl_issue;
+
+  assign cmpl_req_ready_o = alive_q && !cmpl_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmpl_valid_q <= 1'b0;
+    end else if (cmpl_req_valid_i && cmpl_req_ready_o) begin
+      cmpl_valid_q <= 1'b1;
+    end else if (cmpl_issue) begin
+      cmpl_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmpl_req_valid_i && cmpl_req_ready_o) cmpl_q <= cmpl_req_i;
+  end
+
+  // ===========================================================================
+  // Per-job writes awaiting B
+  // ===========================================================================
+
+  logic      [MaxJobs-1:0][PendWidth-1:0] job_pending_q;
+  job_mask_t                              stream_jobs;
+
+  always_comb begin
+    stream_jobs = '0;
+    for (int k = 0; k < NumStreams; k++) begin
+      if (stream_busy[k]) stream_jobs[stream_job[k]] = 1'b1;
+    end
+    for (int j = 0; j < MaxJobs; j++) begin
+      job_busy_o[j] = (job_pending_q[j] != '0) || stream_jobs[j];
+    end
+  end
+
+  // The record waits until every earlier write of its job has its B response
+  assign cmpl_ok = cmpl_valid_q && !job_busy_o[cmpl_q.job];
+
+  // ===========================================================================
+  // AW arbitration
+  // ===========================================================================
+
+  logic    [  NumSrc-1:0] src_ok;
+  logic    [         2:0] src_pick;
+  logic    [         2:0] src_last_q;
+  logic                   aw_load;
+  logic                   grant;
+  logic                   space;
+  logic    [OutWidth-1:0] out_q;
+  logic                   worder_ready;
+  logic                   single_ready;
+  logic                   cmeta_ready;
+  logic    [ NumCtrl-1:0] cm_ready;
+  axi_ax_t                aw_q;
+  logic                   aw_valid_q;
+  axi_ax_t                grant_ax;
+  single_t                grant_single;
+  logic                   grant_is_single;
+
+  assign space = (32'(out_q) < Cfg.WrOutstanding) && worder_ready;
+
+  always_comb begin
+    for (int k = 0; k < NumStreams; k++) src_ok[k] = stream_burst_valid[k] && space;
+    for (int c = 0; c < NumCtrl; c++) begin
+      src_ok[SrcCtrl0+c] = ctrl_head_valid[c] && space && single_ready && cm_ready[c];
+    end
+    src_ok[SrcCmpl] = cmpl_ok && space && single_ready && cmeta_ready;
+  end
+
+  assign src_pick        = pick_rr(8'(src_ok), src_last_q);
+  assign aw_load         = !aw_valid_q || aw_ready_i;
+  assign grant           = aw_load && (src_ok != '0);
+  assign grant_is_single = (32'(src_pick) >= NumStreams);
+  assign cmpl_issue      = grant && (src_pick == 3'(SrcCmpl));
+
+  always_comb begin
+    grant_ax       = '0;
+    grant_ax.id    = axi_id_t'(src_pick);
+    grant_ax.size  = AxiSize64B;
+    grant_ax.burst = AxiBurstIncr;
+    grant_single   = '0;
+    if (32'(src_pick) < NumStreams) begin
+      grant_ax.addr = stream_addr[src_pick[1:0]];
+      grant_ax.len  = 8'(stream_beats[src_pick[1:0]] - 5'd1);
+      grant_ax.user = stream_pasid[src_pick[1:0]];
+    end else if (src_pick == 3'(SrcCmpl)) begin
+      grant_ax.addr = cmpl_q.addr;
+      grant_ax.user = cmpl_q.pasid;
+      grant_single  = '{data: beat_t'(cmpl_q.record), strb: '1};
+    end else begin
+      grant_ax.addr = ctrl_head[src_pick-3'(SrcCtrl0)].addr;
+      grant_ax.user = ctrl_head[src_pick-3'(SrcCtrl0)].pasid;
+      grant_single = '{
+          data: ctrl_head[src_pick-3'(SrcCtrl0)].data,
+          strb: ctrl_head[src_pick-3'(SrcCtrl0)].strb
+      };
+    end
+  end
+
+  always_comb begin
+    stream_burst_take = '0;
+    ctrl_pop          = '0;
+    for (int k = 0; k < NumStreams; k++) begin
+      stream_burst_take[k] = grant && (src_pick == 3'(k));
+    end
+    for (int c = 0; c < NumCtrl; c++) begin
+      ctrl_pop[c] = grant && (src_pick == 3'(SrcCtrl0 + c));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+      src_last_q <= 3'(NumSrc - 1);
+    end else begin
+      if (aw_load) aw_valid_q <= grant;
+      if (grant) src_last_q <= src_pick;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant) aw_q <= grant_ax;
+  end
+
+  assign aw_o       = aw_q;
+  assign aw_valid_o = aw_valid_q;
+
+  // ===========================================================================
+  // W ordering
+  // ===========================================================================
+
+  worder_t       worder_head;
+  logic          worder_valid;
+  logic          worder_pop;
+  single_t       single_head;
+  logic          single_valid;
+  logic          single_pop;
+  logic    [4:0] w_index_q;
+  logic          w_load;
+  logic          w_have;
+  logic          w_last;
+  axi_w_t        w_q;
+  logic          w_valid_q;
+  logic    [1:0] w_stream;
+
+  opw_fifo #(
+      .T    (worder_t),
+      .Depth(Cfg.WrOutstanding)
+  ) u_worder (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_data_i(
+      '{source: src_pick, beats: grant_is_single ? 5'd1 : stream_beats[src_pick[1:0]]}
+      ),
+      .in_valid_i(grant),
+      .in_ready_o(worder_ready),
+      .out_data_o(worder_head),
+      .out_valid_o(worder_valid),
+      .out_ready_i(worder_pop),
+      .count_o()
+  );
+
+  opw_fifo #(
+      .T    (single_t),
+      .Depth(4)
+  ) u_single (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (grant_single),
+      .in_valid_i (grant && grant_is_single),
+      .in_ready_o (single_ready),
+      .out_data_o (single_head),
+      .out_valid_o(single_valid),
+      .out_ready_i(single_pop),
+      .count_o    ()
+  );
+
+  assign w_stream = worder_head.source[1:0];
+  assign w_load = !w_valid_q || w_ready_i;
+  assign w_have   = worder_valid && ((32'(worder_head.source) < NumStreams) ?
+      stream_wvalid[w_stream] : single_valid);
+  assign w_last = (w_index_q == worder_head.beats - 5'd1);
+  assign worder_pop = w_load && w_have && w_last;
+  assign single_pop = w_load && w_have && (32'(worder_head.source) >= NumStreams);
+
+  always_comb begin
+    stream_wtake = '0;
+    if (w_load && w_have && (32'(worder_head.source) < NumStreams)) stream_wtake[w_stream] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+      w_index_q <= '0;
+    end else if (w_load) begin
+      w_valid_q <= w_have;
+      if (w_have) w_index_q <= w_last ? 5'd0 : w_index_q + 5'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_load && w_have) begin
+      if (32'(worder_head.source) < NumStreams) begin
+        w_q <= '{data: stream_wdata[w_stream], strb: stream_wstrb[w_stream], last: w_last};
+      end else begin
+        w_q <= '{data: single_head.data, strb: single_head.strb, last: 1'b1};
+      end
+    end
+  end
+
+  assign w_o       = w_q;
+  assign w_valid_o = w_valid_q;
+  assign beat_o    = w_valid_q && w_ready_i;
+
+  // ===========================================================================
+  // B responses
+  // ===========================================================================
+
+  logic                     b_take;
+  logic       [        2:0] b_source;
+  ctrl_meta_t [NumCtrl-1:0] cm_head;
+  logic       [NumCtrl-1:0] cm_pop;
+  cmpl_meta_t               cmeta_head;
+  logic                     cmeta_pop;
+
+  assign b_ready_o = alive_q;
+  assign b_take    = b_valid_i && b_ready_o;
+  assign b_source  = b_i.id[2:0];
+  assign b_error   = b_i.resp[1];
+  assign cmeta_pop = b_take && (b_source == 3'(SrcCmpl));
+
+  always_comb begin
+    stream_b_done = '0;
+    cm_pop        = '0;
+    for (int k = 0; k < NumStreams; k++) stream_b_done[k] = b_take && (b_source == 3'(k));
+    for (int c = 0; c < NumCtrl; c++) cm_pop[c] = b_take && (b_source == 3'(SrcCtrl0 + c));
+  end
+
+  for (genvar c = 0; c < NumCtrl; c++) begin : g_ctrl_b
+    opw_fifo #(
+        .T    (ctrl_meta_t),
+        .Depth(CtrlOwed)
+    ) u_meta (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .flush_i(1'b0),
+        .in_data_i(
+        '{
+            tag: ctrl_head[c].tag,
+            job: ctrl_head[c].job,
+            job_write: ctrl_head[c].job_write,
+            addr: ctrl_head[c].addr
+        }
+        ),
+        .in_valid_i(ctrl_pop[c]),
+        .in_ready_o(cm_ready[c]),
+        .out_data_o(cm_head[c]),
+        .out_valid_o(),
+        .out_ready_i(cm_pop[c]),
+        .count_o()
+    );
+
+    opw_fifo #(
+        .T    (wr_ctrl_rsp_t),
+        .Depth(CtrlOwed)
+    ) u_rsp (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_data_i  ('{tag: cm_head[c].tag, error: b_error}),
+        .in_valid_i (cm_pop[c]),
+        .in_ready_o (),
+        .out_data_o (ctrl_rsp[c]),
+        .out_valid_o(ctrl_rsp_valid[c]),
+        .out_ready_i(ctrl_rsp_take[c]),
+        .count_o    ()
+    );
+  end
+
+  opw_fifo #(
+      .T    (cmpl_meta_t),
+      .Depth(4)
+  ) u_cmpl_meta (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  ('{job: cmpl_q.job, addr: cmpl_q.addr}),
+      .in_valid_i (cmpl_issue),
+      .in_ready_o (cmeta_ready),
+      .out_data_o (cmeta_head),
+      .out_valid_o(),
+      .out_ready_i(cmeta_pop),
+      .count_o    ()
+  );
+
+  // Completion response and note: both on the B of the record
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmpl_rsp_valid_o    <= 1'b0;
+      signal_note_valid_o <= 1'b0;
+    end else begin
+      cmpl_rsp_valid_o    <= cmeta_pop;
+      signal_note_valid_o <= cmeta_pop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmeta_pop) begin
+      cmpl_rsp_o    <= '{job: cmeta_head.job, error: b_error};
+      signal_note_o <= cmeta_head.addr;
+    end
+  end
+
+  // Outstanding bursts and per-job control writes
+  logic [MaxJobs-1:0] job_dec;
+
+  always_comb begin
+    job_dec = '0;
+    for (int c = 0; c < NumCtrl; c++) begin
+      if (cm_pop[c] && cm_head[c].job_write) job_dec[cm_head[c].job] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q         <= '0;
+      job_pending_q <= '0;
+    end else begin
+      out_q <= out_q + OutWidth'(grant) - OutWidth'(b_take);
+      for (int j = 0; j < MaxJobs; j++) begin
+        logic [PendWidth-1:0] add;
+        add = '0;
+        for (int c = 0; c < NumCtrl; c++) begin
+          if (ctrl_accept[c] && ctrl_in[c].job_write && ctrl_in[c].job == job_id_t'(j)) begin
+            add = add + PendWidth'(1);
+          end
+        end
+        job_pending_q[j] <= job_pending_q[j] + add - PendWidth'(job_dec[j]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Error report, one a job until the job is killed
+  // ===========================================================================
+
+  job_mask_t err_pending_q;
+  job_mask_t reported_q;
+  job_mask_t kill_q;
+  addr_t     err_addr_q    [MaxJobs];
+  logic      err_valid_q;
+  job_err_t  err_q;
+  job_id_t   err_pick;
+  logic      err_load;
+  logic      b_report;
+  job_id_t   b_job;
+  addr_t     b_addr;
+
+  always_comb begin
+    b_report = 1'b0;
+    b_job    = '0;
+    b_addr   = '0;
+    if (b_take && b_error) begin
+      if (32'(b_source) < NumStreams) begin
+        b_report = 1'b1;
+        b_job    = stream_job[b_source[1:0]];
+        b_addr   = stream_cfg_i[b_source[1:0]].base;
+      end else if (b_source != 3'(SrcCmpl)) begin
+        b_report = cm_head[b_source-3'(SrcCtrl0)].job_write;
+        b_job    = cm_head[b_source-3'(SrcCtrl0)].job;
+        b_addr   = cm_head[b_source-3'(SrcCtrl0)].addr;
+      end
+    end
+  end
+
+  assign err_load = !err_valid_q || err_ready_i;
+
+  always_comb begin
+    err_pick = '0;
+    for (int j = MaxJobs - 1; j >= 0; j--) begin
+      if (err_pending_q[j]) err_pick = job_id_t'(j);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_pending_q <= '0;
+      reported_q    <= '0;
+      kill_q        <= '0;
+      err_valid_q   <= 1'b0;
+    end else begin
+      kill_q     <= job_kill_i;
+      reported_q <= reported_q & ~(kill_q & ~job_kill_i);
+      if (b_report && !reported_q[b_job]) begin
+        reported_q[b_job]    <= 1'b1;
+        err_pending_q[b_job] <= 1'b1;
+      end
+      if (err_load) begin
+        err_valid_q <= (err_pending_q != '0);
+        if (err_pending_q != '0) err_pending_q[err_pick] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_report && !reported_q[b_job]) err_addr_q[b_job] <= b_addr;
+    if (err_load && (err_pending_q != '0)) begin
+      err_q <= '{job: err_pick, code: StatusMemoryError, addr: err_addr_q[err_pick]};
+    end
+  end
+
+  assign err_o       = err_q;
+  assign err_valid_o = err_valid_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
+      aw_o
+  ));
+
+  w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_valid_o && !w_ready_i |=> w_valid_o && $stable(
+      w_o
+  ));
+
+  err_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      err_valid_o && !err_ready_i |=> err_valid_o && $stable(
+      err_o
+  ));
+
+  outstanding_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(out_q) <= Cfg.WrOutstanding);
+
+  b_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_take |-> out_q != '0);
+
+  b_known_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_take |-> 32'(b_i.id) < NumSrc);
+
+  cmpl_fenced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmpl_issue |-> job_pending_q[cmpl_q.job] == '0);
+`endif
+
+endmodule
