@@ -401,6 +401,24 @@ module tb_opw_spm;
         reads++;
       end
     end
+    // Sixteen ports read faulty lines of sixteen banks in the same cycle
+    for (int round = 0; round < 2; round++) begin
+      @(negedge clk);
+      for (int p = 0; p < Ports; p++) begin
+        req_valid[p] = 1'b1;
+        req[p].write = 1'b0;
+        req[p].line  = spm_line_t'(lines[p]);
+        req[p].job   = job_id_t'(p);
+      end
+      @(negedge clk);
+      while (fired != '1) begin
+        for (int p = 0; p < Ports; p++) if (fired[p]) req_valid[p] = 1'b0;
+        @(negedge clk);
+      end
+      req_valid = '0;
+      reads += Ports;
+    end
+
     idle(ReadLatency + 40);
     drain();
 
