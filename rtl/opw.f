@@ -24,9 +24,15 @@ rtl/rd/opw_rd.sv
 rtl/rd/opw_rd_extract.sv
 rtl/rd/opw_rd_scan.sv
 rtl/rd/opw_rd_split.sv
+rtl/wr/opw_wr.sv
+rtl/wr/opw_wr_stream.sv
 rtl/spm/opw_spm.sv
 rtl/spm/opw_spm_bank.sv
 rtl/spm/opw_spm_xbar.sv
+rtl/norm/opw_norm_pkg.sv
+rtl/norm/opw_norm.sv
+rtl/norm/opw_norm_key.sv
+rtl/norm/opw_norm_pack.sv
 rtl/bsort/opw_bsort_pkg.sv
 rtl/bsort/opw_bsort.sv
 rtl/bsort/opw_bsort_net.sv
