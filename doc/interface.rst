@@ -283,7 +283,10 @@ error       ENABLE = 1, or ABORT = 1                           No change, OKAY
 
 Enabling a queue sets WR_INDEX and FETCH_INDEX to RD_INDEX, sets HELD to 0 and
 clears the error code. Disabling a queue discards every packet fetched but not
-launched, and those packets stay in the ring.
+launched, and those packets stay in the ring. The response to a write that
+disables a queue is held until the queue's outstanding fetch, header releases
+and read-index write-back have finished, so no late response lands in a queue
+that is enabled again.
 
 4.3 Doorbells
 -------------
@@ -402,7 +405,7 @@ in any order. At most 16 jobs are in flight in the whole block. Barrier packets
 do not take a job-table entry.
 
 A packet with the barrier bit set launches only when its queue has no job or
-barrier in flight and the queue's HELD count is 0. Jobs of one queue may
+barrier in flight and the queue's HELD count is 0 or less. Jobs of one queue may
 complete in any order. The HELD count is described in section 13.
 
 5.6 Barrier packets
@@ -1105,13 +1108,15 @@ This is counted in the HELD register of the queue:
 * When a SORT, PARTITION or JOIN completes with SUSPENDED, HELD of its queue is
   incremented.
 * When a RESUME completes with any status other than SUSPENDED, HELD of the
-  origin queue named in its continuation record is decremented. A decrement at
-  0 has no effect.
+  origin queue named in its continuation record is decremented. HELD is a
+  signed count and may read -1 (0xFFFFFFFF), because software can submit the
+  RESUME as soon as it sees SUSPENDED in the completion record, and the RESUME
+  can then complete before the suspended job has retired.
 * A RESUME that completes with SUSPENDED leaves every HELD unchanged.
 * A RESUME whose continuation fails check 12 of section 7.5 changes no HELD
   count.
 
-A barrier-bit packet launches only when HELD of its queue is 0 (section 5.5).
+A barrier-bit packet launches only when HELD of its queue is 0 or less (section 5.5).
 A RESUME that sits in the same queue behind such a packet can therefore never
 launch. When a barrier-bit packet follows the suspended packet in its queue,
 the RESUME must be submitted through another queue. A RESUME with the barrier
