@@ -198,6 +198,7 @@ module tb_opw_rd;
         if (ar.addr[5:0] != 0) fail("AR not beat aligned");
         if ((ar.addr[11:0] + ((ar.len + 1) * 64)) > 4096) fail("AR crosses 4 KiB");
         if (ar.id >= 4 && outstanding_by_id[ar.id] != 0) fail("bulk ID reused in flight");
+        if (ar.user != ar.addr[59:40]) fail("ARUSER is not the PASID of the request");
         b.ax   = ar;
         b.due  = cycle + latency + $urandom_range(jitter);
         b.sent = 0;
@@ -312,6 +313,7 @@ module tb_opw_rd;
         (longint'($urandom_range(64 - beats)) << 6);
     q.beats = 5'(beats);
     q.pasid = pasid_t'($urandom);
+    q.addr[59:40] = q.pasid;
     q.tag = 6'($urandom);
     return q;
   endfunction
@@ -385,6 +387,7 @@ module tb_opw_rd;
     q.addr = region + (longint'($urandom_range(1 << 20)) << 6);
     q.beats = 16'($urandom_range(max_beats, 1));
     q.pasid = pasid_t'($urandom);
+    q.addr[59:40] = q.pasid;
     q.job = job_id_t'(k + 1);
     return q;
   endfunction
@@ -612,6 +615,15 @@ module tb_opw_rd;
     if (n == limit) fail("clients did not drain");
   endtask
 
+  // Test addresses carry the PASID in bits 59:40 so that the memory model can check ARUSER
+  function automatic void tag_scan(ref scan_cmd_t s);
+    s.rowid_list[59:40] = s.pasid;
+    for (int c = 0; c < 8; c++) begin
+      s.col[c].base[59:40] = s.pasid;
+      if (s.col[c].null_bitmap != 0) s.col[c].null_bitmap[59:40] = s.pasid;
+    end
+  endfunction
+
   function automatic scan_cmd_t random_scan(scan_mode_e mode, int max_rows);
     scan_cmd_t s;
     int widths[7] = '{1, 2, 4, 8, 3, 16, 64};
@@ -633,6 +645,7 @@ module tb_opw_rd;
       s.col[c].null_bitmap = chance(30) ?
           64'h0000_00A0_0000_0000 + longint'($urandom_range(1 << 12)) : 0;
     end
+    tag_scan(s);
     if (mode == ScanGather) begin
       for (longint unsigned i = 0; i < s.row_start + s.row_count; i++) begin
         write_u64(s.rowid_list + i * 8, longint'($urandom_range(100000)));
@@ -751,7 +764,7 @@ module tb_opw_rd;
     // Error on a refill: reported once with the job, later beats of the job dropped
     err_lo = 64'h8_0000_4000;
     err_hi = 64'h8_0000_4400;
-    q = '{addr: 64'h8_0000_3000, beats: 16'd128, pasid: 20'h5, job: 4'd7};
+    q = '{addr: 64'h8_0000_3000, beats: 16'd128, pasid: 20'h0, job: 4'd7};
     bulk_todo[0].push_back(q);
     wait_cycles(3000);
     seen = 0;
@@ -819,6 +832,28 @@ module tb_opw_rd;
     finish_test();
   endtask
 
+  // Cycles from a fetch request to its ARVALID on an idle port, against a budget of 4
+  task automatic test_fetch_dispatch();
+    longint unsigned t0;
+    longint unsigned worst;
+    current = "test_rd_fetch_dispatch";
+    do_reset();
+    worst = 0;
+    for (int i = 0; i < 20; i++) begin
+      wait_idle(10000);
+      wait_cycles($urandom_range(20, 1));
+      ctrl_todo[0].push_back(random_ctrl(0, 64'h1_0000_0000));
+      do @(posedge clk); while (!ctrl_req_valid[0]);
+      t0 = cycle;
+      while (!(ar_valid && ar.id == 6'd0)) @(posedge clk);
+      if (cycle - t0 > worst) worst = cycle - t0;
+    end
+    wait_idle(10000);
+    $display("fetch dispatch: %0d cycles from request valid to ARVALID (budget 4)", worst);
+    if (worst > 4) fail($sformatf("fetch dispatch took %0d cycles", worst));
+    finish_test();
+  endtask
+
   task automatic measure_scan_rate(int width, int columns, string label);
     scan_cmd_t s;
     longint unsigned start;
@@ -833,6 +868,7 @@ module tb_opw_rd;
       s.col[c].null_bitmap = '0;
       s.col[c].base = 64'h10_0000_0000 * (c + 1);
     end
+    tag_scan(s);
     beats0 = scan_beats_seen;
     start  = cycle;
     run_scan(s);
@@ -879,6 +915,7 @@ module tb_opw_rd;
     test_stalled_consumer();
     test_error_and_kill();
     test_reset_mid_traffic();
+    test_fetch_dispatch();
     test_scan_rate();
 
     $display("%0d passed, %0d failed", passed, failed);
