@@ -34,31 +34,53 @@ report() {
   printf '%-44s %-5s %s\n' "$name" "$status" "$detail"
 }
 
-# Top-level tests
-while read -r name seconds plusargs; do
-  [ -z "$name" ] && continue
-  case "$name" in \#*) continue ;; esac
-  log="$log_dir/$name.log"
-  if [ ! -x "$sim" ]; then
-    report "$name" FAIL "simulator not built"
-    continue
-  fi
+# One top-level test; its verdict goes to a file read back in list order
+run_one() {
+  local name=$1 seconds=$2 plusargs=$3
+  local log="$log_dir/$name.log" verdict="$log_dir/$name.verdict"
+  local start rc elapsed figure reason
   start=$(date +%s)
   # shellcheck disable=SC2086
-  timeout "${seconds:-300}" "$sim" +test="$name" +verilator+rand+reset+2 +verilator+seed+7 \
+  timeout "$seconds" "$sim" +test="$name" +verilator+rand+reset+2 +verilator+seed+7 \
     $plusargs </dev/null >"$log" 2>&1
   rc=$?
   elapsed=$(( $(date +%s) - start ))
   figure=$(grep -E '^(DISPATCH|PERF|first access)' "$log" | head -3 | tr '\n' ' ')
   if [ $rc -eq 124 ]; then
-    report "$name" FAIL "time-out after ${seconds}s"
+    echo "FAIL time-out after ${seconds}s" >"$verdict"
   elif grep -q "^RESULT $name PASS" "$log" && [ $rc -eq 0 ]; then
-    report "$name" PASS "${elapsed}s $figure"
+    echo "PASS ${elapsed}s $figure" >"$verdict"
   else
     reason=$(grep -m1 -E 'FAIL|ERROR|Error|Assertion' "$log" | cut -c1-110)
-    report "$name" FAIL "${reason:-exit code $rc}"
+    echo "FAIL ${reason:-exit code $rc}" >"$verdict"
   fi
+}
+
+# Top-level tests, JOBS at a time
+names=()
+while read -r name seconds plusargs; do
+  [ -z "$name" ] && continue
+  case "$name" in \#*) continue ;; esac
+  names+=("$name")
+  rm -f "$log_dir/$name.verdict"
+  [ -x "$sim" ] || continue
+  while [ "$(jobs -rp | wc -l)" -ge "${JOBS:-2}" ]; do
+    wait -n
+  done
+  run_one "$name" "${seconds:-300}" "$plusargs" &
 done <"$list"
+wait
+
+for name in "${names[@]}"; do
+  if [ ! -x "$sim" ]; then
+    report "$name" FAIL "simulator not built"
+  elif [ -f "$log_dir/$name.verdict" ]; then
+    read -r status detail <"$log_dir/$name.verdict"
+    report "$name" "$status" "$detail"
+  else
+    report "$name" FAIL "no verdict"
+  fi
+done
 
 # Unit testbenches, each through its own Makefile or run script
 for dir in "${unit_dirs[@]}"; do

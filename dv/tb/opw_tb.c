@@ -50,6 +50,7 @@ typedef struct {
 typedef struct {
   uint64_t  ring_pa;
   uint64_t  ring_bytes;
+  uint64_t  rdidx_pa;
   uint32_t *owner;
   uint32_t  slots;
   uint8_t  *valid_reads;
@@ -294,6 +295,7 @@ void tb_queue_config(int q, int64_t base, int size_log2, int pasid, int64_t rdid
                          (uint32_t)rd_index);
   ring->ring_pa = va_to_pa((uint32_t)pasid, (uint64_t)base);
   ring->ring_bytes = 64ull << size_log2;
+  ring->rdidx_pa = va_to_pa((uint32_t)pasid, (uint64_t)rdidx_addr);
   ring->slots = 1u << size_log2;
   free(ring->owner);
   ring->owner = (uint32_t *)calloc(ring->slots, sizeof(uint32_t));
@@ -372,6 +374,10 @@ int tb_unlaunched(int q, int rd_index) {
     opw_image_read(&dut_image, ring->ring_pa + done, block, chunk);
     opw_image_write(&opw_model_image, ring->ring_pa + done, block, chunk);
     done += chunk;
+  }
+  if (ring->rdidx_pa != ~0ull) {
+    opw_image_read(&dut_image, ring->rdidx_pa, block, 4);
+    opw_image_write(&opw_model_image, ring->rdidx_pa, block, 4);
   }
   return dropped;
 }

@@ -27,8 +27,12 @@ module opw_tb_top;
 
   initial begin
     clk = 1'b0;
-    tb_if.rst_n = 1'b0;
+    tb_if.rst_n = 1'b1;
     tb_if.cycle = 0;
+
+    // An edge on rst_ni is needed for the asynchronous reset to take hold
+    #1;
+    tb_if.rst_n = 1'b0;
   end
 
   always #(HalfPeriod) clk = ~clk;
@@ -216,7 +220,21 @@ module opw_tb_top;
   assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid &&
                    !m_axi_rready && !m_axi_bready && !tb_if.s_axil_awready && !tb_if.s_axil_wready &&
                    !tb_if.s_axil_arready && !tb_if.s_axil_bvalid && !tb_if.s_axil_rvalid && !tb_if.irq)
-  else port_error("a port is active while rst_ni is low");
+  else
+    port_error($sformatf(
+               "a port is active while rst_ni is low: ar %b aw %b w %b r %b b %b lite %b%b%b%b%b irq %b",
+               m_axi_arvalid,
+               m_axi_awvalid,
+               m_axi_wvalid,
+               m_axi_rready,
+               m_axi_bready,
+               tb_if.s_axil_awready,
+               tb_if.s_axil_wready,
+               tb_if.s_axil_arready,
+               tb_if.s_axil_bvalid,
+               tb_if.s_axil_rvalid,
+               tb_if.irq
+               ));
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
