@@ -29,11 +29,8 @@ module opw_bsort
 );
 
   localparam int unsigned HalfWays = NetWays / 2;
-  localparam int unsigned ReadBatches = GroupRecords / Replicas;
-  localparam int unsigned BatchWidth = $clog2(ReadBatches + 1);
   localparam int unsigned StageCountWidth = $clog2(NetWays + 1);
   localparam int unsigned CreditWidth = $clog2(PermDepth + 1);
-  localparam int unsigned LaneSelWidth = 2;
   localparam int unsigned RunNear = 8;  // a run can end within the next beat
 
   typedef logic [StoreRowWidth-1:0] row_t;
@@ -44,15 +41,6 @@ module opw_bsort
     PhaseFinish,
     PhaseDrain
   } phase_e;
-
-  typedef enum logic [2:0] {
-    RefineIdle,
-    RefineCheck,
-    RefineRead,
-    RefineIssueLow,
-    RefineIssueHigh,
-    RefineSort
-  } refine_state_e;
 
   // ===========================================================================
   // Command and phase
@@ -376,29 +364,31 @@ module opw_bsort
   // Pass issue
   // ===========================================================================
 
-  logic                         net_in_valid;
-  pass_e                        net_in_tag;
-  net_row_t                     net_in_data;
-  logic                         net_out_valid;
-  pass_e                        net_out_tag;
-  net_row_t                     net_out_data;
+  logic                       net_in_valid;
+  pass_e                      net_in_tag;
+  net_row_t                   net_in_data;
+  logic                       net_out_valid;
+  pass_e                      net_out_tag;
+  net_row_t                   net_out_data;
 
-  net_row_t                     low_hold_q;
-  entry_t     [   HalfWays-1:0] high_odd_hold_q;
-  net_row_t                     even_hold_q;
-  logic                         odd_issue_q;
-  logic                         even_issue;
+  net_row_t                   low_hold_q;
+  entry_t   [   HalfWays-1:0] high_odd_hold_q;
+  net_row_t                   even_hold_q;
+  logic                       odd_issue_q;
+  logic                       even_issue;
 
-  logic       [CreditWidth-1:0] credits_q;
-  logic                         sorting_q;
-  logic                         refine_issue;
-  logic                         refine_issue_want;
-  logic                         refine_high;
-  logic                         refine_done;
-  group_row_t                   refine_q;
-  net_row_t                     stage_row;
-  logic                         stage_ready;
-  logic                         perm_pop;
+  logic     [CreditWidth-1:0] credits_q;
+  logic                       sorting_q;
+  logic                       refine_issue_valid;
+  logic                       refine_issue_high;
+  net_row_t                   refine_issue_data;
+  logic                       refine_busy;
+  perm_t                      refine_perm;
+  logic                       refine_perm_valid;
+  row_t                       sort_first_row_q;
+  net_row_t                   stage_row;
+  logic                       stage_ready;
+  logic                       perm_pop;
 
   // The second pass of a group rides on the credit taken by its first pass
   assign stage_ready = stage_busy_q[stage_next_q] && (stage_next_q ||
@@ -422,7 +412,6 @@ module opw_bsort
     net_in_tag   = PassLow;
     net_in_data  = stage_row;
     stage_issue  = 1'b0;
-    refine_issue = 1'b0;
     if (even_issue) begin
       net_in_tag = PassEven;
       for (int i = 0; i < HalfWays; i++) begin
@@ -435,10 +424,9 @@ module opw_bsort
         net_in_data[i]          = low_hold_q[2*i+1];
         net_in_data[HalfWays+i] = high_odd_hold_q[i];
       end
-    end else if (refine_high || refine_issue_want) begin
-      refine_issue = 1'b1;
-      net_in_tag   = refine_high ? PassHigh : PassLow;
-      net_in_data  = refine_high ? refine_q[NetWays+:NetWays] : refine_q[0+:NetWays];
+    end else if (refine_issue_valid) begin
+      net_in_tag  = refine_issue_high ? PassHigh : PassLow;
+      net_in_data = refine_issue_data;
     end else if (stage_ready && !flush) begin
       stage_issue = 1'b1;
       net_in_tag  = stage_next_q ? PassHigh : PassLow;
@@ -478,7 +466,7 @@ module opw_bsort
       if (stage_issue) stage_next_q <= !stage_next_q;
       credits_q <= credits_q - CreditWidth'(stage_issue && !stage_next_q) + CreditWidth'(perm_pop);
       if (stage_issue && !stage_next_q && long_q) sorting_q <= 1'b1;
-      else if (refine_done) sorting_q <= 1'b0;
+      else if (refine_perm_valid) sorting_q <= 1'b0;
     end
   end
 
@@ -531,159 +519,51 @@ module opw_bsort
   // Tie-break rounds
   // ===========================================================================
 
-  // Records whose words so far are equal get a common label, and the group is
-  // sorted again on the next key word read from the lane store
-  refine_state_e                                      refine_state_q;
-  logic          [             3:0]                   round_q;
-  logic          [GroupRecords-1:0]                   boundary;
-  logic          [GroupRecords-1:0]                   boundary_q;
-  logic                                               tie;
-  logic          [  BatchWidth-1:0]                   batch_q;
-  logic          [  BatchWidth-1:0]                   data_batch_q;
-  logic                                               data_pending_q;
-  logic          [    Replicas-1:0][LaneSelWidth-1:0] data_sel_q;
-  logic          [  LabelWidth-1:0]                   label_carry_q;
-  logic          [    Replicas-1:0][  LabelWidth-1:0] next_label;
-  row_t                                               sort_first_row_q;
-  logic                                               refine_final;
-  logic                                               refine_grant;
-  perm_t                                              perm_in;
-  logic                                               perm_push;
-  logic                                               perm_in_ready;
-
-  always_comb begin
-    boundary[0] = 1'b1;
-    tie         = 1'b0;
-    for (int i = 1; i < GroupRecords; i++) begin
-      boundary[i] = {refine_q[i].label, refine_q[i].word} !=
-          {refine_q[i-1].label, refine_q[i-1].word};
-      if (!boundary[i] && !refine_q[i].pad) tie = 1'b1;
-    end
-  end
-
-  assign refine_final      = (refine_state_q == RefineCheck) &&
-      (!tie || (round_q + 4'd1 >= key_words_q));
-  assign refine_done = refine_final;
-  assign refine_issue_want = (refine_state_q == RefineIssueLow);
-  assign refine_high = (refine_state_q == RefineIssueHigh);
-  assign refine_grant      = (refine_state_q == RefineRead) && (batch_q != BatchWidth'(ReadBatches))
-      && !writer_read;
-  assign refine_read = refine_grant;
-
-  logic [Replicas-1:0][SourceLaneWidth-1:0] refine_source;
-
-  always_comb begin
-    for (int j = 0; j < Replicas; j++) begin
-      refine_source[j] = SourceLaneWidth'(refine_q[batch_q[2:0]*Replicas+j].pos) *
-          SourceLaneWidth'(lanes_q) + SourceLaneWidth'(round_q >> 1);
-      refine_row[j] = sort_first_row_q + row_t'(refine_source[j] >> LaneSelWidth);
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      refine_state_q   <= RefineIdle;
-      round_q          <= '0;
-      boundary_q       <= '0;
-      batch_q          <= '0;
-      data_batch_q     <= '0;
-      data_pending_q   <= 1'b0;
-      data_sel_q       <= '0;
-      label_carry_q    <= '0;
       sort_first_row_q <= '0;
-    end else if (flush || start) begin
-      refine_state_q <= RefineIdle;
-      round_q        <= '0;
-      data_pending_q <= 1'b0;
-    end else begin
-      if (stage_issue && !stage_next_q) sort_first_row_q <= stage_first_row_q;
-      data_pending_q <= refine_grant;
-      if (refine_grant) begin
-        data_batch_q <= batch_q;
-        batch_q      <= batch_q + 1'b1;
-        for (int j = 0; j < Replicas; j++) begin
-          data_sel_q[j] <= refine_source[j][LaneSelWidth-1:0];
-        end
-      end
-
-      case (refine_state_q)
-        RefineIdle, RefineSort: begin
-          if (result_valid_q && long_q) refine_state_q <= RefineCheck;
-        end
-        RefineCheck: begin
-          if (refine_final) begin
-            refine_state_q <= RefineIdle;
-            round_q        <= '0;
-          end else begin
-            refine_state_q <= RefineRead;
-            round_q        <= round_q + 4'd1;
-            boundary_q     <= boundary;
-            batch_q        <= '0;
-            label_carry_q  <= '0;
-          end
-        end
-        RefineRead: begin
-          if (data_pending_q && data_batch_q == BatchWidth'(ReadBatches - 1)) begin
-            refine_state_q <= RefineIssueLow;
-          end
-        end
-        RefineIssueLow: begin
-          if (refine_issue) refine_state_q <= RefineIssueHigh;
-        end
-        RefineIssueHigh: begin
-          if (refine_issue) refine_state_q <= RefineSort;
-        end
-        default: refine_state_q <= RefineIdle;
-      endcase
-
-      if (data_pending_q) label_carry_q <= next_label[Replicas-1];
+    end else if (stage_issue && !stage_next_q) begin
+      sort_first_row_q <= stage_first_row_q;
     end
   end
 
-  always_comb begin
-    logic [LabelWidth-1:0] carry;
-    carry = label_carry_q;
-    for (int j = 0; j < Replicas; j++) begin
-      logic [PosWidth-1:0] index;
-      index = PosWidth'(data_batch_q[2:0] * Replicas + j);
-      next_label[j] = boundary_q[index] ? index : carry;
-      carry = next_label[j];
-    end
-  end
-
-  logic [Replicas-1:0][KeyWordWidth-1:0] refine_word;
-
-  always_comb begin
-    for (int j = 0; j < Replicas; j++) begin
-      refine_word[j] =
-          byte_swap(store_data[j][data_sel_q[j]*LaneWidth+round_q[0]*KeyWordWidth+:KeyWordWidth]);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (result_valid_q && long_q) begin
-      refine_q <= result_q;
-    end else if (data_pending_q) begin
-      for (int j = 0; j < Replicas; j++) begin
-        if (!refine_q[data_batch_q[2:0]*Replicas+j].pad) begin
-          refine_q[data_batch_q[2:0]*Replicas+j].word  <= refine_word[j];
-          refine_q[data_batch_q[2:0]*Replicas+j].label <= next_label[j];
-        end
-      end
-    end
-  end
+  opw_bsort_refine u_refine (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (flush || start),
+      .lanes_per_record_i(lanes_q),
+      .key_words_i       (key_words_q),
+      .first_row_i       (sort_first_row_q),
+      .result_i          (result_q),
+      .result_valid_i    (result_valid_q && long_q),
+      .busy_o            (refine_busy),
+      .writer_read_i     (writer_read),
+      .store_read_o      (refine_read),
+      .store_row_o       (refine_row),
+      .store_data_i      (store_data),
+      .issue_valid_o     (refine_issue_valid),
+      .issue_high_o      (refine_issue_high),
+      .issue_data_o      (refine_issue_data),
+      .issue_ready_i     (!even_issue && !odd_issue_q),
+      .perm_o            (refine_perm),
+      .perm_valid_o      (refine_perm_valid)
+  );
 
   // ===========================================================================
   // Sorted order to the writer
   // ===========================================================================
 
+  perm_t perm_in;
+  logic  perm_push;
+  logic  perm_in_ready;
+
   always_comb begin
     for (int i = 0; i < GroupRecords; i++) begin
-      perm_in[i] = long_q ? refine_q[i].pos : result_q[i].pos;
+      perm_in[i] = long_q ? refine_perm[i] : result_q[i].pos;
     end
   end
 
-  assign perm_push = long_q ? refine_final : result_valid_q;
+  assign perm_push = long_q ? refine_perm_valid : result_valid_q;
 
   perm_t                           perm_out;
   logic                            perm_out_valid;
@@ -766,7 +646,7 @@ module opw_bsort
 
   refine_not_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      result_valid_q && long_q |-> refine_state_q == RefineIdle || refine_state_q == RefineSort);
+      result_valid_q && long_q |-> !refine_busy);
 
   // Every sorted group holds its credit until the writer takes its order
   credit_bound :

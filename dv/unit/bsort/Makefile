@@ -9,6 +9,7 @@ SEED  ?= 1
 SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/opw_lib.f)) \
            $(ROOT)/rtl/bsort/opw_bsort_pkg.sv \
            $(ROOT)/rtl/bsort/opw_bsort_net.sv \
+           $(ROOT)/rtl/bsort/opw_bsort_refine.sv \
            $(ROOT)/rtl/bsort/opw_bsort_out.sv \
            $(ROOT)/rtl/bsort/opw_bsort.sv \
            $(ROOT)/dv/unit/bsort/tb_opw_bsort.sv

@@ -1,0 +1,218 @@
+// =============================================================================
+// opw_bsort_refine.sv : Tie-break rounds on later key words
+// =============================================================================
+
+module opw_bsort_refine
+  import opw_pkg::*;
+  import opw_bsort_pkg::*;
+(
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              flush_i,
+    input  logic       [              2:0]                    lanes_per_record_i,
+    input  logic       [              3:0]                    key_words_i,
+    input  logic       [StoreRowWidth-1:0]                    first_row_i,
+    // merged group from the network
+    input  group_row_t                                        result_i,
+    input  logic                                              result_valid_i,
+    output logic                                              busy_o,
+    // lane store reads, all replicas together
+    input  logic                                              writer_read_i,
+    output logic                                              store_read_o,
+    output logic       [     Replicas-1:0][StoreRowWidth-1:0] store_row_o,
+    input  beat_t      [     Replicas-1:0]                    store_data_i,
+    // passes back into the network
+    output logic                                              issue_valid_o,
+    output logic                                              issue_high_o,
+    output net_row_t                                          issue_data_o,
+    input  logic                                              issue_ready_i,
+    // final order
+    output perm_t                                             perm_o,
+    output logic                                              perm_valid_o
+);
+
+  localparam int unsigned ReadBatches = GroupRecords / Replicas;
+  localparam int unsigned BatchWidth = $clog2(ReadBatches + 1);
+  localparam int unsigned LaneSelWidth = 2;
+
+  typedef logic [StoreRowWidth-1:0] row_t;
+
+  typedef enum logic [2:0] {
+    RefineIdle,
+    RefineCheck,
+    RefineRead,
+    RefineIssueLow,
+    RefineIssueHigh,
+    RefineSort
+  } refine_state_e;
+
+  // ===========================================================================
+  // Tie check
+  // ===========================================================================
+
+  // Records whose words so far are equal share a label, which is the rank of
+  // the first record of their segment. The group is then sorted again on the
+  // next key word, read from the lane store, below that label.
+  refine_state_e                    state_q;
+  group_row_t                       group_q;
+  logic          [             3:0] round_q;
+  logic          [GroupRecords-1:0] boundary;
+  logic          [GroupRecords-1:0] boundary_q;
+  logic                             tie;
+  logic                             final_round;
+  logic                             issue;
+
+  always_comb begin
+    boundary[0] = 1'b1;
+    tie         = 1'b0;
+    for (int i = 1; i < GroupRecords; i++) begin
+      boundary[i] = {group_q[i].label, group_q[i].word} != {group_q[i-1].label, group_q[i-1].word};
+      if (!boundary[i] && !group_q[i].pad) tie = 1'b1;
+    end
+  end
+
+  assign final_round   = (state_q == RefineCheck) && (!tie || (round_q + 4'd1 >= key_words_i));
+  assign issue_valid_o = (state_q == RefineIssueLow) || (state_q == RefineIssueHigh);
+  assign issue_high_o  = (state_q == RefineIssueHigh);
+  assign issue_data_o  = issue_high_o ? group_q[NetWays+:NetWays] : group_q[0+:NetWays];
+  assign issue         = issue_valid_o && issue_ready_i;
+  assign busy_o        = (state_q != RefineIdle) && (state_q != RefineSort);
+
+  always_comb begin
+    for (int i = 0; i < GroupRecords; i++) perm_o[i] = group_q[i].pos;
+  end
+
+  assign perm_valid_o = final_round;
+
+  // ===========================================================================
+  // Word reads
+  // ===========================================================================
+
+  logic [BatchWidth-1:0]                      batch_q;
+  logic [BatchWidth-1:0]                      data_batch_q;
+  logic                                       data_pending_q;
+  logic [  Replicas-1:0][   LaneSelWidth-1:0] data_sel_q;
+  logic [LabelWidth-1:0]                      label_carry_q;
+  logic [  Replicas-1:0][     LabelWidth-1:0] next_label;
+  logic [  Replicas-1:0][SourceLaneWidth-1:0] source;
+  logic [  Replicas-1:0][   KeyWordWidth-1:0] word;
+
+  // The writer owns the store read port whenever it wants it
+  assign store_read_o = (state_q == RefineRead) && (batch_q != BatchWidth'(ReadBatches)) &&
+      !writer_read_i;
+
+  always_comb begin
+    for (int j = 0; j < Replicas; j++) begin
+      source[j] = SourceLaneWidth'(group_q[batch_q[2:0]*Replicas+j].pos) *
+          SourceLaneWidth'(lanes_per_record_i) + SourceLaneWidth'(round_q >> 1);
+      store_row_o[j] = first_row_i + row_t'(source[j] >> LaneSelWidth);
+    end
+  end
+
+  always_comb begin
+    logic [LabelWidth-1:0] carry;
+    carry = label_carry_q;
+    for (int j = 0; j < Replicas; j++) begin
+      logic [PosWidth-1:0] index;
+      index         = PosWidth'(data_batch_q[2:0] * Replicas + j);
+      next_label[j] = boundary_q[index] ? index : carry;
+      carry         = next_label[j];
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < Replicas; j++) begin
+      word[j] =
+          byte_swap(store_data_i[j][data_sel_q[j]*LaneWidth+round_q[0]*KeyWordWidth+:KeyWordWidth]);
+    end
+  end
+
+  // ===========================================================================
+  // Round sequence
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= RefineIdle;
+      round_q        <= '0;
+      boundary_q     <= '0;
+      batch_q        <= '0;
+      data_batch_q   <= '0;
+      data_pending_q <= 1'b0;
+      data_sel_q     <= '0;
+      label_carry_q  <= '0;
+    end else if (flush_i) begin
+      state_q        <= RefineIdle;
+      round_q        <= '0;
+      data_pending_q <= 1'b0;
+    end else begin
+      data_pending_q <= store_read_o;
+      if (store_read_o) begin
+        data_batch_q <= batch_q;
+        batch_q      <= batch_q + 1'b1;
+        for (int j = 0; j < Replicas; j++) data_sel_q[j] <= source[j][LaneSelWidth-1:0];
+      end
+
+      case (state_q)
+        RefineIdle, RefineSort: begin
+          if (result_valid_i) state_q <= RefineCheck;
+        end
+        RefineCheck: begin
+          if (final_round) begin
+            state_q <= RefineIdle;
+            round_q <= '0;
+          end else begin
+            state_q       <= RefineRead;
+            round_q       <= round_q + 4'd1;
+            boundary_q    <= boundary;
+            batch_q       <= '0;
+            label_carry_q <= '0;
+          end
+        end
+        RefineRead: begin
+          if (data_pending_q && data_batch_q == BatchWidth'(ReadBatches - 1)) begin
+            state_q <= RefineIssueLow;
+          end
+        end
+        RefineIssueLow: if (issue) state_q <= RefineIssueHigh;
+        RefineIssueHigh: if (issue) state_q <= RefineSort;
+        default: state_q <= RefineIdle;
+      endcase
+
+      if (data_pending_q) label_carry_q <= next_label[Replicas-1];
+    end
+  end
+
+  // Padding keeps its word of all ones and sorts last in every round
+  always_ff @(posedge clk_i) begin
+    if (result_valid_i) begin
+      group_q <= result_i;
+    end else if (data_pending_q) begin
+      for (int j = 0; j < Replicas; j++) begin
+        if (!group_q[data_batch_q[2:0]*Replicas+j].pad) begin
+          group_q[data_batch_q[2:0]*Replicas+j].word  <= word[j];
+          group_q[data_batch_q[2:0]*Replicas+j].label <= next_label[j];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  one_group_at_a_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_i |-> !busy_o);
+
+  no_read_while_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_pending_q |-> state_q == RefineRead);
+
+  issue_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      issue_valid_o && !issue_ready_i |=> issue_valid_o && $stable(
+      issue_data_o
+  ));
+`endif
+
+endmodule
