@@ -1,0 +1,34 @@
+# =============================================================================
+# Makefile : opw_merge unit testbench
+# =============================================================================
+
+ROOT  ?= ../../..
+BUILD ?= $(ROOT)/build/merge/tb
+SEED  ?= 1
+
+SOURCES := \
+	$(ROOT)/rtl/pkg/opw_pkg.sv \
+	$(ROOT)/rtl/lib/opw_fifo.sv \
+	$(ROOT)/rtl/lib/opw_rr_arb.sv \
+	$(ROOT)/rtl/lib/opw_ram_1r1w.sv \
+	$(ROOT)/rtl/merge/opw_merge_pkg.sv \
+	$(ROOT)/rtl/merge/opw_merge_fetch.sv \
+	$(ROOT)/rtl/merge/opw_merge_refill.sv \
+	$(ROOT)/rtl/merge/opw_merge_node.sv \
+	$(ROOT)/rtl/merge/opw_merge_tree.sv \
+	$(ROOT)/rtl/merge/opw_merge_root.sv \
+	$(ROOT)/rtl/merge/opw_merge_pack.sv \
+	$(ROOT)/rtl/merge/opw_merge_out.sv \
+	$(ROOT)/rtl/merge/opw_merge.sv \
+	tb_merge.sv
+
+.PHONY: test build
+
+test: build
+	$(BUILD)/Vtb_merge +seed=$(SEED)
+
+build: $(BUILD)/Vtb_merge
+
+$(BUILD)/Vtb_merge: $(SOURCES)
+	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 \
+		--top-module tb_merge -Mdir $(BUILD) -o Vtb_merge $(SOURCES)

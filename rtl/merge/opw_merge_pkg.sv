@@ -1,0 +1,131 @@
+// =============================================================================
+// opw_merge_pkg.sv : Merge tree internal types and helpers
+// =============================================================================
+
+package opw_merge_pkg;
+
+  import opw_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned Leaves = MaxMergeWays;
+  localparam int unsigned LeafWidth = $clog2(Leaves);
+  localparam int unsigned StoreLines = 16;  // lines held per leaf
+  localparam int unsigned StoreLineWidth = $clog2(StoreLines);
+  localparam int unsigned StoreLaneWidth = StoreLineWidth + 2;
+  localparam int unsigned StoreRows = Leaves * StoreLines / 2;  // even and odd RAMs
+  localparam int unsigned StoreRowWidth = $clog2(StoreRows);
+  localparam int unsigned CodeWidth = 64;
+  localparam int unsigned LaneWidth = LaneBytes * 8;
+  localparam int unsigned SlotLanes = MaxSlotBytes / LaneBytes;
+  localparam int unsigned RunWidth = 40;  // lanes and lines of one leaf run
+  localparam int unsigned PackLanes = 5;  // lanes into the packer a cycle
+
+  typedef logic [CodeWidth-1:0] code_t;
+  typedef logic [LeafWidth-1:0] leaf_t;
+  typedef logic [LaneWidth-1:0] lane_t;
+  typedef logic [StoreLaneWidth-1:0] store_lane_t;
+  typedef logic [StoreLineWidth-1:0] store_line_t;
+  typedef logic [RunWidth-1:0] run_count_t;
+  typedef logic [2:0] slot_lanes_t;  // lanes a record, 1 to 5
+
+  // ===========================================================================
+  // Tree element
+  // ===========================================================================
+
+  // A record code with its leaf and storage position, or an end-of-set marker
+  typedef struct packed {
+    logic        end_mark;
+    logic        last;      // last record of its leaf run
+    store_lane_t lane;
+    leaf_t       leaf;
+    code_t       code;
+  } elem_t;
+
+  // ===========================================================================
+  // Leaf runs and sets
+  // ===========================================================================
+
+  typedef struct packed {
+    spm_line_t  line;        // first scratchpad line (input area)
+    logic [1:0] first_lane;  // lane of the first record in that line
+    run_count_t lanes;       // 0 for an empty run
+  } leaf_run_t;
+
+  typedef logic [AxiAddrWidth-7:0] mem_line_t;
+
+  typedef struct packed {
+    mem_line_t  line;        // first 64-byte line in memory
+    logic [1:0] first_lane;
+    run_count_t lines;       // 0 for an empty run
+  } mem_run_t;
+
+  typedef struct packed {
+    logic run_last;
+    logic pass_last;
+  } set_info_t;
+
+  // Full-key compare between two heads with equal codes
+  typedef struct packed {
+    leaf_t       leaf_a;
+    store_lane_t lane_a;
+    leaf_t       leaf_b;
+    store_lane_t lane_b;
+  } tie_req_t;
+
+  // Packer input: up to five lanes, or the end of a set
+  typedef struct packed {
+    logic                           end_mark;
+    logic [2:0]                     count;     // valid lanes from lane 0
+    logic [2:0]                     records;   // records among them
+    logic [PackLanes*LaneWidth-1:0] data;
+  } pack_item_t;
+
+  typedef struct packed {
+    logic [15:0] records;
+    logic        run_last;
+    logic        pass_last;
+  } set_end_t;
+
+  // Packed beat with the closing set on its last beat
+  typedef struct packed {
+    slot_beat_t beat;
+    set_end_t   set_end;
+  } out_beat_t;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  // Key code: the first eight slot bytes, byte 0 most significant
+  function automatic code_t lane_code(lane_t lane);
+    code_t code;
+    for (int b = 0; b < 8; b++) begin
+      code[63-8*b-:8] = lane[8*b+:8];
+    end
+    return code;
+  endfunction
+
+  // x times lanes a record (1 to 5) with shifts and adds
+  function automatic logic [63:0] times_lanes(logic [63:0] x, slot_lanes_t n);
+    logic [63:0] result;
+    result = '0;
+    if (n[0]) result = result + x;
+    if (n[1]) result = result + (x << 1);
+    if (n[2]) result = result + (x << 2);
+    return result;
+  endfunction
+
+  // (value) mod n for value up to 8 and n from 1 to 5
+  function automatic logic [2:0] small_mod(logic [3:0] value, slot_lanes_t n);
+    logic [3:0] rest;
+    rest = value;
+    for (int i = 0; i < 8; i++) begin
+      if (rest >= {1'b0, n}) rest = rest - {1'b0, n};
+    end
+    return rest[2:0];
+  endfunction
+
+endpackage

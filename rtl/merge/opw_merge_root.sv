@@ -1,0 +1,302 @@
+// =============================================================================
+// opw_merge_root.sv : Leaf storage, record join and full-key compare
+// =============================================================================
+
+module opw_merge_root
+  import opw_pkg::*;
+  import opw_merge_pkg::*;
+#(
+    // Every unit module takes the configuration, whether or not it reads a field
+    /* verilator lint_off UNUSEDPARAM */
+    parameter opw_cfg_t Cfg = OpwDefaultCfg
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          flush_i,
+    input  slot_lanes_t                   slot_lanes_i,
+    // storage writes from the fetch
+    input  logic                          store_we_i,
+    input  leaf_t                         store_leaf_i,
+    input  store_line_t                   store_line_i,
+    input  beat_t                         store_data_i,
+    output logic        [Leaves-1:0][1:0] release_o,
+    // winners from the tree
+    input  elem_t                         elem_i,
+    input  logic                          elem_valid_i,
+    output logic                          elem_ready_o,
+    // full-key compare
+    input  tie_req_t                      tie_req_i,
+    input  logic                          tie_req_valid_i,
+    output logic                          tie_req_ready_o,
+    output logic                          tie_done_o,
+    output logic                          tie_a_first_o,
+    // records to the packer
+    output pack_item_t                    item_o,
+    output logic                          item_valid_o,
+    input  logic                          item_ready_i,
+    output logic                          busy_o
+);
+
+  localparam int unsigned ItemDepth = 4;
+  localparam int unsigned WindowLanes = 2 * LanesPerBeat;
+  localparam int unsigned KeyChunks = (MaxSlotBytes - 8 - 8) / 8;
+
+  typedef enum logic [2:0] {
+    TieIdle,
+    TieReadA,
+    TieReadB,
+    TieCaptureB,
+    TieCompare,
+    TieDone
+  } tie_state_e;
+
+  typedef logic [SlotLanes*LaneWidth-1:0] record_t;
+
+  // ===========================================================================
+  // Storage
+  // ===========================================================================
+
+  logic  [StoreRowWidth-1:0] write_row;
+  logic                      read_enable;
+  logic  [StoreRowWidth-1:0] read_row_even;
+  logic  [StoreRowWidth-1:0] read_row_odd;
+  beat_t                     rdata_even;
+  beat_t                     rdata_odd;
+
+  assign write_row = {store_leaf_i, store_line_i[StoreLineWidth-1:1]};
+
+  opw_ram_1r1w #(
+      .Depth(StoreRows),
+      .Width(AxiDataWidth)
+  ) u_even (
+      .clk_i  (clk_i),
+      .we_i   (store_we_i && !store_line_i[0]),
+      .waddr_i(write_row),
+      .wdata_i(store_data_i),
+      .re_i   (read_enable),
+      .raddr_i(read_row_even),
+      .rdata_o(rdata_even)
+  );
+
+  opw_ram_1r1w #(
+      .Depth(StoreRows),
+      .Width(AxiDataWidth)
+  ) u_odd (
+      .clk_i  (clk_i),
+      .we_i   (store_we_i && store_line_i[0]),
+      .waddr_i(write_row),
+      .wdata_i(store_data_i),
+      .re_i   (read_enable),
+      .raddr_i(read_row_odd),
+      .rdata_o(rdata_odd)
+  );
+
+  // Rows of the line holding a record start and of the line after it
+  function automatic logic [2*StoreRowWidth-1:0] rows_of(leaf_t leaf, store_line_t line);
+    logic [StoreLineWidth-2:0] even;
+    even = (StoreLineWidth - 1)'((line + store_line_t'(1)) >> 1);
+    return {leaf, even, leaf, line[StoreLineWidth-1:1]};
+  endfunction
+
+  // Five lanes from the two lines read, starting at the record's lane
+  function automatic record_t record_of(beat_t even, beat_t odd, logic odd_first, logic [1:0] lane);
+    logic [WindowLanes*LaneWidth-1:0] window;
+    window = odd_first ? {even, odd} : {odd, even};
+    return window[32'(lane)*LaneWidth+:SlotLanes*LaneWidth];
+  endfunction
+
+  // ===========================================================================
+  // Record join
+  // ===========================================================================
+
+  tie_state_e                            tie_state_q;
+  tie_req_t                              tie_q;
+  logic                                  s1_valid_q;
+  logic                                  s1_end_q;
+  logic                                  s1_odd_first_q;
+  logic        [                    1:0] s1_lane_q;
+  logic                                  root_take;
+  logic        [$clog2(ItemDepth+1)-1:0] item_count;
+  logic                                  item_ready;
+  pack_item_t                            item_in;
+  store_line_t [             Leaves-1:0] release_line_q;
+
+  assign elem_ready_o = (32'(item_count) + 32'(s1_valid_q) < ItemDepth - 1) &&
+      (tie_state_q != TieReadA) && (tie_state_q != TieReadB) && !flush_i;
+  assign root_take = elem_valid_i && elem_ready_o;
+
+  always_comb begin
+    read_enable   = 1'b0;
+    read_row_even = '0;
+    read_row_odd  = '0;
+    if (tie_state_q == TieReadA) begin
+      read_enable = 1'b1;
+      {read_row_even, read_row_odd} = rows_of(tie_q.leaf_a, tie_q.lane_a[StoreLaneWidth-1:2]);
+    end else if (tie_state_q == TieReadB) begin
+      read_enable = 1'b1;
+      {read_row_even, read_row_odd} = rows_of(tie_q.leaf_b, tie_q.lane_b[StoreLaneWidth-1:2]);
+    end else if (root_take && !elem_i.end_mark) begin
+      read_enable = 1'b1;
+      {read_row_even, read_row_odd} = rows_of(elem_i.leaf, elem_i.lane[StoreLaneWidth-1:2]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= root_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (root_take) begin
+      s1_end_q       <= elem_i.end_mark;
+      s1_odd_first_q <= elem_i.lane[2];
+      s1_lane_q      <= elem_i.lane[1:0];
+    end
+  end
+
+  always_comb begin
+    item_in          = '0;
+    item_in.end_mark = s1_end_q;
+    if (!s1_end_q) begin
+      item_in.count   = slot_lanes_i;
+      item_in.records = 3'd1;
+      item_in.data    = record_of(rdata_even, rdata_odd, s1_odd_first_q, s1_lane_q);
+    end
+  end
+
+  opw_fifo #(
+      .T    (pack_item_t),
+      .Depth(ItemDepth)
+  ) u_items (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_data_i  (item_in),
+      .in_valid_i (s1_valid_q),
+      .in_ready_o (item_ready),
+      .out_data_o (item_o),
+      .out_valid_o(item_valid_o),
+      .out_ready_i(item_ready_i),
+      .count_o    (item_count)
+  );
+
+  // Storage lines are released once the root has read past them
+  store_lane_t next_lane;
+  store_line_t release_target;
+
+  always_comb begin
+    next_lane      = elem_i.lane + StoreLaneWidth'(slot_lanes_i);
+    release_target = next_lane[StoreLaneWidth-1:2];
+    if (elem_i.last && next_lane[1:0] != 2'd0) release_target = release_target + store_line_t'(1);
+    release_o = '0;
+    if (root_take && !elem_i.end_mark) begin
+      release_o[elem_i.leaf] = 2'(release_target - release_line_q[elem_i.leaf]);
+    end
+  end
+
+  // Codes have done their work once a record reaches the root
+  logic unused_code;
+  assign unused_code = ^elem_i.code;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_line_q <= '0;
+    end else if (flush_i) begin
+      release_line_q <= '0;
+    end else begin
+      for (int l = 0; l < Leaves; l++) begin
+        release_line_q[l] <= release_line_q[l] + store_line_t'(release_o[l]);
+      end
+    end
+  end
+
+  assign busy_o = s1_valid_q || item_valid_o || (tie_state_q != TieIdle);
+
+  // ===========================================================================
+  // Full-key compare
+  // ===========================================================================
+
+  record_t                 tie_record_a_q;
+  record_t                 tie_record_b_q;
+  logic    [KeyChunks-1:0] chunk_greater_q;
+  logic    [KeyChunks-1:0] chunk_less_q;
+  logic                    tie_a_first;
+
+  // Key bytes 8 and up, most significant first, with the row ID masked off
+  function automatic logic [KeyChunks*64-1:0] key_tail(record_t record, slot_lanes_t lanes);
+    logic        [KeyChunks*64-1:0] key;
+    int unsigned                    limit;
+    limit = 16 * 32'(lanes) - 8;
+    for (int k = 0; k < KeyChunks * 8; k++) begin
+      key[KeyChunks*64-1-8*k-:8] = (k + 8 < int'(limit)) ? record[8*(k+8)+:8] : 8'd0;
+    end
+    return key;
+  endfunction
+
+  assign tie_req_ready_o = (tie_state_q == TieIdle) && !flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tie_state_q <= TieIdle;
+    end else if (flush_i) begin
+      tie_state_q <= TieIdle;
+    end else begin
+      unique case (tie_state_q)
+        TieIdle:     if (tie_req_valid_i) tie_state_q <= TieReadA;
+        TieReadA:    tie_state_q <= TieReadB;
+        TieReadB:    tie_state_q <= TieCaptureB;
+        TieCaptureB: tie_state_q <= TieCompare;
+        TieCompare:  tie_state_q <= TieDone;
+        TieDone:     tie_state_q <= TieIdle;
+        default:     tie_state_q <= TieIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic [KeyChunks*64-1:0] key_a;
+    logic [KeyChunks*64-1:0] key_b;
+    if (tie_req_valid_i && tie_req_ready_o) tie_q <= tie_req_i;
+    if (tie_state_q == TieReadB) begin
+      tie_record_a_q <= record_of(rdata_even, rdata_odd, tie_q.lane_a[2], tie_q.lane_a[1:0]);
+    end
+    if (tie_state_q == TieCaptureB) begin
+      tie_record_b_q <= record_of(rdata_even, rdata_odd, tie_q.lane_b[2], tie_q.lane_b[1:0]);
+    end
+    key_a = key_tail(tie_record_a_q, slot_lanes_i);
+    key_b = key_tail(tie_record_b_q, slot_lanes_i);
+    for (int c = 0; c < KeyChunks; c++) begin
+      chunk_greater_q[c] <= key_a[KeyChunks*64-1-64*c-:64] > key_b[KeyChunks*64-1-64*c-:64];
+      chunk_less_q[c]    <= key_a[KeyChunks*64-1-64*c-:64] < key_b[KeyChunks*64-1-64*c-:64];
+    end
+  end
+
+  // The left head goes first unless its key is greater, which keeps leaf order on equal keys
+  always_comb begin
+    tie_a_first = 1'b1;
+    for (int c = KeyChunks - 1; c >= 0; c--) begin
+      if (chunk_greater_q[c]) tie_a_first = 1'b0;
+      if (chunk_less_q[c]) tie_a_first = 1'b1;
+    end
+  end
+
+  assign tie_done_o    = (tie_state_q == TieDone);
+  assign tie_a_first_o = tie_a_first;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  item_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q |-> item_ready);
+
+`endif
+
+endmodule

@@ -1,0 +1,109 @@
+// =============================================================================
+// opw_merge_tree.sv : Thirty-two leaf tree of merge nodes
+// =============================================================================
+
+module opw_merge_tree
+  import opw_pkg::*;
+  import opw_merge_pkg::*;
+#(
+    // Every unit module takes the configuration, whether or not it reads a field
+    /* verilator lint_off UNUSEDPARAM */
+    parameter opw_cfg_t Cfg = OpwDefaultCfg
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  flush_i,
+    input  logic                  long_keys_i,
+    input  elem_t    [Leaves-1:0] leaf_i,
+    input  logic     [Leaves-1:0] leaf_valid_i,
+    output logic     [Leaves-1:0] leaf_ready_o,
+    output elem_t                 root_o,
+    output logic                  root_valid_o,
+    input  logic                  root_ready_i,
+    // one full-key compare at a time for the whole tree
+    output tie_req_t              tie_req_o,
+    output logic                  tie_req_valid_o,
+    input  logic                  tie_req_ready_i,
+    input  logic                  tie_done_i,
+    input  logic                  tie_a_first_i
+);
+
+  localparam int unsigned Nodes = Leaves - 1;
+  localparam int unsigned NodeWidth = $clog2(Leaves);
+
+  // Heap numbering: node 1 is the root, node i has children 2i and 2i+1,
+  // and positions Leaves to 2*Leaves-1 are the leaves
+  elem_t    [ 2*Leaves-1:1] link;
+  logic     [ 2*Leaves-1:1] link_valid;
+  logic     [ 2*Leaves-1:1] link_ready;
+
+  tie_req_t [    Nodes-1:0] tie_req;
+  logic     [    Nodes-1:0] tie_req_valid;
+  logic     [    Nodes-1:0] tie_req_ready;
+  logic     [NodeWidth-1:0] tie_index;
+  logic     [NodeWidth-1:0] tie_owner_q;
+
+  for (genvar l = 0; l < Leaves; l++) begin : g_leaf
+    assign link[Leaves+l]       = leaf_i[l];
+    assign link_valid[Leaves+l] = leaf_valid_i[l];
+    assign leaf_ready_o[l]      = link_ready[Leaves+l];
+  end
+
+  for (genvar i = 1; i < Leaves; i++) begin : g_node
+    opw_merge_node #(
+        .Cfg(Cfg)
+    ) u_node (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .flush_i        (flush_i),
+        .long_keys_i    (long_keys_i),
+        .a_i            (link[2*i]),
+        .a_valid_i      (link_valid[2*i]),
+        .a_ready_o      (link_ready[2*i]),
+        .b_i            (link[2*i+1]),
+        .b_valid_i      (link_valid[2*i+1]),
+        .b_ready_o      (link_ready[2*i+1]),
+        .out_o          (link[i]),
+        .out_valid_o    (link_valid[i]),
+        .out_ready_i    (link_ready[i]),
+        .tie_req_o      (tie_req[i-1]),
+        .tie_req_valid_o(tie_req_valid[i-1]),
+        .tie_req_ready_i(tie_req_ready[i-1]),
+        .tie_done_i     (tie_done_i && (tie_owner_q == NodeWidth'(i - 1))),
+        .tie_a_first_i  (tie_a_first_i)
+    );
+  end
+
+  assign root_o        = link[1];
+  assign root_valid_o  = link_valid[1];
+  assign link_ready[1] = root_ready_i;
+
+  // ===========================================================================
+  // Tie arbitration
+  // ===========================================================================
+
+  opw_rr_arb #(
+      .T(tie_req_t),
+      .N(Nodes)
+  ) u_tie_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_data_i (tie_req),
+      .req_valid_i(tie_req_valid),
+      .req_ready_o(tie_req_ready),
+      .out_data_o (tie_req_o),
+      .out_valid_o(tie_req_valid_o),
+      .out_ready_i(tie_req_ready_i),
+      .out_index_o(tie_index)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tie_owner_q <= '0;
+    end else if (tie_req_valid_o && tie_req_ready_i) begin
+      tie_owner_q <= tie_index;
+    end
+  end
+
+endmodule
