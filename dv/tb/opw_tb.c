@@ -662,7 +662,7 @@ static int is_completion_address(uint64_t pa) {
 
 static void on_write_beat(uint64_t pa, const burst_t *burst) {
   int job;
-  if (pa % 64) return;
+  if (pa % 64 || !is_completion_address(pa)) return;
   job = opw_model_find_job(pa);
   if (job >= 0)
     check_completion(job, pa, burst);
@@ -791,15 +791,14 @@ void tb_ar(int id, int64_t addr, int len, int size, int burst, int user, int64_t
 /* Oldest ready burst of a randomly chosen ID */
 static int pick_burst(burst_list_t *list, uint64_t cycle) {
   int candidates[64];
+  uint64_t seen = 0;
   int count = 0;
   size_t i;
-  for (i = 0; i < list->count && count < 64; i++) {
-    size_t k;
-    int older = 0;
-    if (list->item[i].ready > cycle) continue;
-    for (k = 0; k < i; k++)
-      if (list->item[k].id == list->item[i].id) older = 1;
-    if (!older) candidates[count++] = (int)i;
+  for (i = 0; i < list->count; i++) {
+    uint64_t bit = 1ull << (list->item[i].id & 63);
+    int older = (seen & bit) != 0;
+    seen |= bit;
+    if (!older && list->item[i].ready <= (uint64_t)cycle) candidates[count++] = (int)i;
   }
   if (!count) return -1;
   return candidates[next_random() % (uint64_t)count];
