@@ -131,6 +131,7 @@ module opw_sched
   status_e status_q[MaxJobs];
   queue_id_t queue_q[MaxJobs];
   logic [MaxJobs-1:0] resume_q;
+  logic [MaxJobs-1:0] cont_ok_q;  // the continuation of a RESUME passed its check
   logic [MaxJobs-1:0] killed_q;
   logic [MaxJobs-1:0] merge_next_q;  // next or current pass is a merge
   logic [MaxJobs-1:0] out_pass_q;  // current pass writes the output region
@@ -286,6 +287,7 @@ module opw_sched
   logic                            plan_done;
 
   logic                            launch_take;
+  logic                            cont_good;
   logic                            launch_bad;
   logic                            launch_fetch;
   job_id_t                         launch_job;
@@ -312,6 +314,7 @@ module opw_sched
   assign launch_job = encode(free_onehot);
   assign launch_bad   = (launch_i.packet.descriptor_addr[5:0] != '0) ||
       (launch_i.packet.continuation_addr[5:0] != '0) ||
+      (launch_i.packet.output_base[5:0] != '0) ||
       !(launch_i.header.kind inside {PktSort, PktPartition, PktJoin, PktResume}) ||
       ((launch_i.header.kind == PktResume) && (launch_i.packet.continuation_addr == '0));
   assign launch_fetch = !launch_bad;
@@ -346,14 +349,17 @@ module opw_sched
       fetch_cmd.pasid = launch_i.pasid;
       fetch_cmd_valid = launch_take && launch_fetch;
     end else if (seq_q == SeqCont) begin
-      fetch_cmd.job = sel_q;
-      fetch_cmd.cont = 1'b0;
-      fetch_cmd.addr = ctx_q.descriptor_addr;
+      fetch_cmd.job   = sel_q;
+      fetch_cmd.cont  = 1'b0;
+      fetch_cmd.addr  = ctx_q.descriptor_addr;
       fetch_cmd.pasid = ctx_q.pasid;
-      fetch_cmd_valid = !killed_q[sel_q] && (stage_q[0][31:0] == ContMagic) &&
-          (stage_q[0][95:64] <= ContPassMerge) && (stage_q[0][127:96] < 32'd32);
+      fetch_cmd_valid = !killed_q[sel_q] && cont_good;
     end
   end
+
+  // Continuation check: the fields for software, then the private ones
+  assign cont_good = (stage_q[0][31:0] == ContMagic) && (stage_q[0][63:32] < 32'(MaxQueues)) &&
+      (stage_q[0][95:64] <= ContPassMerge) && (stage_q[0][127:96] < 32'd32);
 
   // Context and descriptor reads
   logic [MaxJobs-1:0] pick;
@@ -655,6 +661,7 @@ module opw_sched
         cont_count_q[j] <= '0;
       end
       resume_q     <= '0;
+      cont_ok_q    <= '0;
       killed_q     <= '0;
       merge_next_q <= '0;
       out_pass_q   <= '0;
@@ -720,7 +727,10 @@ module opw_sched
           kill        = 1'b1;
           kill_status = bsort_done_i.status;
         end
-        if (kill && valid[j] && !finishing[j] && !killed_q[j]) begin
+        // A job waiting for its completion record still takes the error,
+        // unless the record is being built in this cycle
+        if (kill && valid[j] && !killed_q[j] && (!finishing[j] || phase_q[j] == PhComplete &&
+            !(seq_q == SeqComplete && sel_q == job_id_t'(j)))) begin
           killed_q[j] <= 1'b1;
           status_q[j] <= kill_status;
         end
@@ -780,6 +790,7 @@ module opw_sched
           status_q[j]     <= launch_bad ? StatusInvalidDescriptor : StatusOk;
           queue_q[j]      <= launch_i.queue_id;
           resume_q[j]     <= (launch_i.header.kind == PktResume);
+          cont_ok_q[j]    <= 1'b0;
           killed_q[j]     <= 1'b0;
           merge_next_q[j] <= 1'b0;
           out_pass_q[j]   <= 1'b0;
@@ -792,6 +803,7 @@ module opw_sched
       end
 
       // Flags set by the sequencer
+      if (seq_q == SeqCont && cont_good) cont_ok_q[sel_q] <= 1'b1;
       if (seq_q == SeqCont && fetch_cmd_valid && fetch_cmd_ready) begin
         merge_next_q[sel_q] <= (stage_q[0][95:64] == ContPassMerge);
       end
@@ -899,7 +911,7 @@ module opw_sched
       .cont_beat_i       (beat_q),
       .merge_pass_i      (merge_next_q[sel_q]),
       .status_i          (status_q[sel_q]),
-      .resume_i          (resume_q[sel_q]),
+      .resume_i          (resume_q[sel_q] && cont_ok_q[sel_q]),
       .front_mbox_o      (front_mbox),
       .merge_mbox_o      (merge_mbox),
       .wr_mbox_o         (wr_mbox),

@@ -215,14 +215,16 @@ package opw_sched_pkg;
 
   function automatic completion_t build_completion(job_ctx_t ctx, status_e status);
     completion_t record;
-    record                   = '0;
-    record.signal            = signal_value(status);
-    record.status            = status;
-    record.queue_id          = 16'(ctx.queue_id);
-    record.packet_index      = ctx.packet_index;
-    record.rows_written      = ctx.rows_written;
-    record.bytes_written     = ctx.bytes_written;
-    record.continuation_addr = ctx.cont_written ? ctx.continuation_addr : '0;
+    record              = '0;
+    record.signal       = signal_value(status);
+    record.status       = status;
+    record.queue_id     = 16'(ctx.queue_id);
+    record.packet_index = ctx.packet_index;
+    if (status == StatusOk || status == StatusSuspended) begin
+      record.rows_written      = ctx.rows_written;
+      record.bytes_written     = ctx.bytes_written;
+      record.continuation_addr = ctx.cont_written ? ctx.continuation_addr : '0;
+    end
     return record;
   endfunction
 

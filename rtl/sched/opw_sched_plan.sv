@@ -55,14 +55,16 @@ module opw_sched_plan
       key_def_t         key;
       col_shape_t       shape;
       addr_t            base;
+      addr_t            null_bitmap;
       /* verilator lint_on UNUSEDSIGNAL */
       logic             width_ok;
       logic             numeric;
       logic       [6:0] align_mask;
 
-      key   = job_i.key[k];
-      shape = table_i.shape[key.column[2:0]];
-      base  = cols_i[key.column[2]].col[key.column[1:0]].base;
+      key         = job_i.key[k];
+      shape       = table_i.shape[key.column[2:0]];
+      base        = cols_i[key.column[2]].col[key.column[1:0]].base;
+      null_bitmap = cols_i[key.column[2]].col[key.column[1:0]].null_bitmap;
 
       unique case (key.kind)
         KeyUint, KeySint: begin
@@ -94,7 +96,7 @@ module opw_sched_plan
       key_encoded[k] = key.width + 8'(shape.has_nulls);
       key_ok[k] = width_ok && (key.column < table_i.num_columns) && (shape.width == key.width) &&
           (shape.stride >= 16'(key.width)) && ((base[6:0] & align_mask) == '0) &&
-          ((shape.stride[6:0] & align_mask) == '0);
+          ((shape.stride[6:0] & align_mask) == '0) && !(shape.has_nulls && null_bitmap == '0);
     end
   end
 
@@ -117,7 +119,11 @@ module opw_sched_plan
     desc_ok = op_ok && (job_i.num_keys >= 8'd1) && (job_i.num_keys <= 8'(MaxKeyCols)) &&
         (table_i.num_columns >= 8'd1) && (table_i.num_columns <= 8'(MaxColumns)) &&
         (&(key_ok | ~key_used)) && (key_bytes >= 9'd4) && (key_bytes <= 9'(MaxKeyBytes)) &&
-        (job_i.partition_bits <= 8'd10) && (job_i.join_type <= JoinAnti);
+        (job_i.partition_bits <= 8'd10) && (job_i.partition_mode <= 8'd1) &&
+        (job_i.join_type <= JoinAnti) && (table_i.rowid_list[2:0] == '0) &&
+        (job_i.scratch_base[5:0] == '0) && (job_i.num_predicates <= 8'(MaxPredicates)) &&
+        ((job_i.num_predicates == '0) ||
+         ((job_i.filter_addr != '0) && (job_i.filter_addr[5:0] == '0)));
   end
 
   // ===========================================================================
@@ -186,7 +192,7 @@ module opw_sched_plan
           plan_o.blocks           <= blocks;
           plan_o.wide_rungen      <= (slot_units >= 3'd4);
           step_q                  <= '0;
-          if (!desc_ok || job_i.op != PktSort) begin
+          if (!desc_ok || job_i.op != PktSort || job_i.num_predicates != '0) begin
             state_q <= PlanDone;
           end else begin
             state_q <= PlanDivide;

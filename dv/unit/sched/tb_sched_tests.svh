@@ -253,6 +253,39 @@ task automatic test_invalid_descriptor();
   send_launch(PktSort, 6'd2, 3, 64'h40800, 64'h8300_0000, 64'h1000, 0, 64'h90C0);
   wait_retires(1);
   check_completion(StatusInvalidDescriptor, 0, 0, 6'd2, 3, 64'h90C0);
+
+  // Misaligned output region
+  clear_logs();
+  s = plain_sort(100);
+  put_descriptor(64'h40C00, s);
+  send_launch(PktSort, 6'd2, 4, 64'h40C00, 64'h8300_0020, 64'h1000, 0, 64'h90C0);
+  wait_retires(1);
+  check_completion(StatusInvalidDescriptor, 0, 0, 6'd2, 4, 64'h90C0);
+
+  // Nullable column without a null bitmap
+  clear_logs();
+  s          = plain_sort(100);
+  s.nulls[0] = 1'b1;
+  put_descriptor(64'h41000, s);
+  begin
+    desc_cols_t cols;
+    cols                     = desc_cols_t'(memory[(64'h41000>>6)+2]);
+    cols.col[1].null_bitmap  = '0;
+    memory[(64'h41000>>6)+2] = beat_t'(cols);
+  end
+  send_launch(PktSort, 6'd2, 5, 64'h41000, 64'h8300_0000, 64'h1000, 0, 64'h90C0);
+  wait_retires(1);
+  check_completion(StatusInvalidDescriptor, 0, 0, 6'd2, 5, 64'h90C0);
+
+  // RESUME of a continuation without the magic changes no HELD count
+  clear_logs();
+  s = plain_sort(100);
+  put_descriptor(64'h41400, s);
+  memory[64'h7400>>6] = beat_t'(64'h1234);
+  send_launch(PktResume, 6'd2, 6, 64'h41400, 64'h8300_0000, 64'h1000, 64'h7400, 64'h90C0);
+  wait_retires(1);
+  check_completion(StatusInvalidDescriptor, 0, 0, 6'd2, 6, 64'h90C0);
+  check(retire_log.size() != 0 && !retire_log[$].resume, "failed continuation retires as plain");
   finish_test("test_invalid_descriptor", start_errors);
 endtask
 
