@@ -37,5 +37,15 @@ rtl/bsort/opw_bsort_pkg.sv
 rtl/bsort/opw_bsort.sv
 rtl/bsort/opw_bsort_net.sv
 rtl/bsort/opw_bsort_out.sv
+rtl/bsort/opw_bsort_refine.sv
+rtl/merge/opw_merge_pkg.sv
+rtl/merge/opw_merge.sv
+rtl/merge/opw_merge_fetch.sv
+rtl/merge/opw_merge_node.sv
+rtl/merge/opw_merge_out.sv
+rtl/merge/opw_merge_pack.sv
+rtl/merge/opw_merge_refill.sv
+rtl/merge/opw_merge_root.sv
+rtl/merge/opw_merge_tree.sv
 rtl/csr/opw_csr.sv
 rtl/top/opw_top.sv
