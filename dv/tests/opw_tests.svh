@@ -706,6 +706,18 @@
     drain();
   endtask
 
+  // Only the build side has nulls, so both sides carry the null byte
+  task test_join_nullable_key();
+    job_t job[2];
+    int   index;
+    setup_queues(1, 4);
+    prepare_join(0, "join_build", "join_probe", JoinInner, 1 << 20, job[0]);
+    prepare_join(0, "join_build", "join_probe", JoinAnti, 1 << 20, job[1]);
+    for (int i = 0; i < 2; i++) submit(0, job_packet(PktJoin, 0, job[i]), 1, index);
+    for (int i = 0; i < 2; i++) expect_signal(0, job[i], 0);
+    drain();
+  endtask
+
   // 300 equal build keys fill a bucket and its chain
   task test_join_build_same_bucket();
     job_t job;
@@ -795,7 +807,7 @@
       "test_partition_modes":                  test_partition_modes();
       "test_partition_region_small":           test_partition_region_small();
       "test_join_types":                       test_join_types();
-      "test_join_nullable_key":                test_join_types();
+      "test_join_nullable_key":                test_join_nullable_key();
       "test_join_build_same_bucket":           test_join_build_same_bucket();
       "test_join_probe_suspend":               test_join_probe_suspend();
       "test_join_large_build":                 test_join_large_build();
