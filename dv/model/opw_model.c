@@ -428,7 +428,7 @@ static int width_valid(int kind, int width) {
   }
 }
 
-/* Checks 4 and 5 of a used column */
+/* Width, stride, alignment and null bitmap of a used column */
 static int column_valid(table_t *t, int column, int kind, int width) {
   int align = kind == OPW_KEY_STRING ? 1 : width;
   if (column >= t->columns) return 0;
@@ -506,7 +506,7 @@ static int load_filter(uint32_t pasid, desc_t *d) {
   return 1;
 }
 
-/* Descriptor checks of the specification, in order; 1 when valid */
+/* Descriptor checks in order; 1 when valid */
 static int desc_valid(desc_t *d, int packet_kind, opw_key_t *keys0, int *kb0, opw_key_t *keys1,
                       int *kb1) {
   int k;

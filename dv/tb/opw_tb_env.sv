@@ -388,7 +388,7 @@ package opw_tb_env_pkg;
       return total;
     endfunction
 
-    // Scratch needed by a SORT, from the run rule of the specification
+    // Scratch needed by a SORT from its run count
     function longint sort_scratch(input longint rows, input int kb);
       int     slot = (((kb + 7) / 8 * 8 + 8) + 15) / 16 * 16;
       longint blocks = 524288 / (1024 * slot);
