@@ -397,6 +397,7 @@ module tb_opw_rd;
   // ===========================================================================
 
   col_beat_t scan_exp[$];
+  bit scan_check = 1'b1;
   scan_cmd_t scan_now;
   int scan_beats_seen = 0;
   int scan_done_seen = 0;
@@ -504,7 +505,9 @@ module tb_opw_rd;
     if (!rst_n) begin
       col_ready <= 1'b0;
     end else begin
-      if (col_valid && col_ready) begin
+      if (col_valid && col_ready && !scan_check) begin
+        if (job_kill[col.job]) fail("column beat of a killed job");
+      end else if (col_valid && col_ready) begin
         scan_beats_seen++;
         if (scan_exp.size() == 0) begin
           fail("column beat without expectation");
@@ -832,6 +835,60 @@ module tb_opw_rd;
     finish_test();
   endtask
 
+  // A scan whose job is killed or hits an error ends with that status and drops its data
+  task automatic test_scan_abort();
+    scan_cmd_t s;
+    int prior;
+    current = "test_rd_scan_abort";
+    do_reset();
+    for (int round = 0; round < 2; round++) begin
+      s = random_scan(ScanColumns, 1);
+      s.job = 4'd11;
+      s.row_count = 64'd30000;
+      s.num_columns = 4'd3;
+      if (round == 1) begin
+        err_lo = s.col[1].base + 64'd20000 * s.col[1].stride;
+        err_lo[5:0] = 6'd0;
+        err_hi = err_lo + 64'd64;
+      end
+      prior = scan_done_seen;
+      scan_check = 1'b0;
+      @(negedge clk);
+      scan_cmd = s;
+      scan_cmd_valid = 1'b1;
+      do @(posedge clk); while (!scan_cmd_ready);
+      @(negedge clk);
+      scan_cmd_valid = 1'b0;
+      if (round == 0) begin
+        wait_cycles(3000);
+        job_kill[11] = 1'b1;
+      end
+      while (scan_done_seen == prior) @(posedge clk);
+      if (scan_done.job != 4'd11) fail("scan done job");
+      if (round == 0 && scan_done.status != StatusAborted) fail("killed scan status");
+      if (round == 1 && scan_done.status != StatusMemoryError) fail("failed scan status");
+      if (round == 1) begin
+        automatic int seen = 0;
+        foreach (err_seen[i]) if (err_seen[i].job == 4'd11) seen++;
+        if (seen != 1) fail($sformatf("%0d error reports for the scan", seen));
+        job_kill[11] = 1'b1;
+      end
+      wait_cycles(10);
+      job_kill[11] = 1'b0;
+      err_lo = 0;
+      err_hi = 0;
+      scan_exp.delete();
+      scan_check = 1'b1;
+      wait_cycles(10);
+
+      // The same job scans again once its kill has ended
+      s = random_scan(ScanColumns, 200);
+      s.job = 4'd11;
+      run_scan(s);
+    end
+    finish_test();
+  endtask
+
   // Cycles from a fetch request to its ARVALID on an idle port, against a budget of 4
   task automatic test_fetch_dispatch();
     longint unsigned t0;
@@ -915,6 +972,7 @@ module tb_opw_rd;
     test_stalled_consumer();
     test_error_and_kill();
     test_reset_mid_traffic();
+    test_scan_abort();
     test_fetch_dispatch();
     test_scan_rate();
 
