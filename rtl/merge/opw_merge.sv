@@ -346,42 +346,44 @@ module opw_merge
   // Datapath
   // ===========================================================================
 
-  logic        [Leaves-1:0]      pool_avail;
-  spm_line_t   [Leaves-1:0]      pool_line;
-  logic                          pool_pop;
-  leaf_t                         pool_pop_leaf;
-  logic                          store_we;
-  leaf_t                         store_leaf;
-  store_line_t                   store_line;
-  beat_t                         store_data;
-  logic        [Leaves-1:0][1:0] release_lines;
-  elem_t       [Leaves-1:0]      leaf_elem;
-  logic        [Leaves-1:0]      leaf_elem_valid;
-  logic        [Leaves-1:0]      leaf_elem_ready;
-  elem_t                         root_elem;
-  logic                          root_valid;
-  logic                          root_ready;
-  tie_req_t                      tie_req;
-  logic                          tie_req_valid;
-  logic                          tie_req_ready;
-  logic                          tie_done;
-  logic                          tie_a_first;
-  pack_item_t                    item;
-  logic                          item_valid;
-  logic                          item_ready;
-  set_info_t                     set_info;
-  logic                          set_info_valid;
-  logic                          set_info_pop;
-  out_beat_t                     beat;
-  logic                          beat_valid;
-  logic                          beat_ready;
-  spm_req_t                      pool_wr_req;
-  logic                          pool_wr_valid;
-  logic                          pool_wr_ready;
-  spm_req_t                      out_wr_req;
-  logic                          out_wr_valid;
-  logic                          out_wr_ready;
-  logic                          refill_rsp_ready;
+  logic        [   Leaves-1:0]      pool_avail;
+  spm_line_t   [   Leaves-1:0]      pool_line;
+  logic                             pool_pop;
+  leaf_t                            pool_pop_leaf;
+  logic                             store_we;
+  leaf_t                            store_leaf;
+  store_line_t                      store_line;
+  beat_t                            store_data;
+  logic        [   Leaves-1:0][1:0] release_lines;
+  elem_t       [   Leaves-1:0]      leaf_elem;
+  logic        [   Leaves-1:0]      leaf_elem_valid;
+  logic        [   Leaves-1:0]      leaf_elem_ready;
+  elem_t       [RootWidth-1:0]      root_elem;
+  logic        [RootWidth-1:0]      root_mask;
+  logic                             root_end;
+  logic                             root_valid;
+  logic                             root_ready;
+  tie_req_t                         tie_req;
+  logic                             tie_req_valid;
+  logic                             tie_req_ready;
+  logic                             tie_done;
+  logic                             tie_a_first;
+  pack_item_t                       item;
+  logic                             item_valid;
+  logic                             item_ready;
+  set_info_t                        set_info;
+  logic                             set_info_valid;
+  logic                             set_info_pop;
+  out_beat_t                        beat;
+  logic                             beat_valid;
+  logic                             beat_ready;
+  spm_req_t                         pool_wr_req;
+  logic                             pool_wr_valid;
+  logic                             pool_wr_ready;
+  spm_req_t                         out_wr_req;
+  logic                             out_wr_valid;
+  logic                             out_wr_ready;
+  logic                             refill_rsp_ready;
 
   opw_merge_refill #(
       .Cfg(Cfg)
@@ -461,6 +463,8 @@ module opw_merge
       .leaf_valid_i   (leaf_elem_valid),
       .leaf_ready_o   (leaf_elem_ready),
       .root_o         (root_elem),
+      .root_mask_o    (root_mask),
+      .root_end_o     (root_end),
       .root_valid_o   (root_valid),
       .root_ready_i   (root_ready),
       .tie_req_o      (tie_req),
@@ -482,7 +486,10 @@ module opw_merge
       .store_line_i   (store_line),
       .store_data_i   (store_data),
       .release_o      (release_lines),
+      .narrow_i       (long_keys),
       .elem_i         (root_elem),
+      .mask_i         (root_mask),
+      .end_i          (root_end),
       .elem_valid_i   (root_valid),
       .elem_ready_o   (root_ready),
       .tie_req_i      (tie_req),

@@ -12,7 +12,7 @@ package opw_merge_pkg;
 
   localparam int unsigned Leaves = MaxMergeWays;
   localparam int unsigned LeafWidth = $clog2(Leaves);
-  localparam int unsigned StoreLines = 16;  // lines held per leaf
+  localparam int unsigned StoreLines = 8;  // lines held per leaf
   localparam int unsigned StoreLineWidth = $clog2(StoreLines);
   localparam int unsigned StoreLaneWidth = StoreLineWidth + 2;
   localparam int unsigned StoreRows = Leaves * StoreLines / 2;  // even and odd RAMs
@@ -21,6 +21,7 @@ package opw_merge_pkg;
   localparam int unsigned LaneWidth = LaneBytes * 8;
   localparam int unsigned SlotLanes = MaxSlotBytes / LaneBytes;
   localparam int unsigned RunWidth = 40;  // lanes and lines of one leaf run
+  localparam int unsigned RootWidth = 4;  // codes a round at the root
   localparam int unsigned PackLanes = 5;  // lanes into the packer a cycle
 
   typedef logic [CodeWidth-1:0] code_t;

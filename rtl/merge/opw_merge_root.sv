@@ -11,31 +11,34 @@ module opw_merge_root
     parameter opw_cfg_t Cfg = OpwDefaultCfg
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          flush_i,
-    input  slot_lanes_t                   slot_lanes_i,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             flush_i,
+    input  slot_lanes_t                      slot_lanes_i,
     // storage writes from the fetch
-    input  logic                          store_we_i,
-    input  leaf_t                         store_leaf_i,
-    input  store_line_t                   store_line_i,
-    input  beat_t                         store_data_i,
-    output logic        [Leaves-1:0][1:0] release_o,
-    // winners from the tree
-    input  elem_t                         elem_i,
-    input  logic                          elem_valid_i,
-    output logic                          elem_ready_o,
+    input  logic                             store_we_i,
+    input  leaf_t                            store_leaf_i,
+    input  store_line_t                      store_line_i,
+    input  beat_t                            store_data_i,
+    output logic        [   Leaves-1:0][1:0] release_o,
+    // winners from the tree, up to four codes a round
+    input  logic                             narrow_i,
+    input  elem_t       [RootWidth-1:0]      elem_i,
+    input  logic        [RootWidth-1:0]      mask_i,
+    input  logic                             end_i,
+    input  logic                             elem_valid_i,
+    output logic                             elem_ready_o,
     // full-key compare
-    input  tie_req_t                      tie_req_i,
-    input  logic                          tie_req_valid_i,
-    output logic                          tie_req_ready_o,
-    output logic                          tie_done_o,
-    output logic                          tie_a_first_o,
+    input  tie_req_t                         tie_req_i,
+    input  logic                             tie_req_valid_i,
+    output logic                             tie_req_ready_o,
+    output logic                             tie_done_o,
+    output logic                             tie_a_first_o,
     // records to the packer
-    output pack_item_t                    item_o,
-    output logic                          item_valid_o,
-    input  logic                          item_ready_i,
-    output logic                          busy_o
+    output pack_item_t                       item_o,
+    output logic                             item_valid_o,
+    input  logic                             item_ready_i,
+    output logic                             busy_o
 );
 
   localparam int unsigned ItemDepth = 4;
@@ -44,9 +47,8 @@ module opw_merge_root
 
   typedef enum logic [2:0] {
     TieIdle,
-    TieReadA,
-    TieReadB,
-    TieCaptureB,
+    TieRead,
+    TieCapture,
     TieCompare,
     TieDone
   } tie_state_e;
@@ -57,40 +59,45 @@ module opw_merge_root
   // Storage
   // ===========================================================================
 
-  logic  [StoreRowWidth-1:0] write_row;
-  logic                      read_enable;
-  logic  [StoreRowWidth-1:0] read_row_even;
-  logic  [StoreRowWidth-1:0] read_row_odd;
-  beat_t                     rdata_even;
-  beat_t                     rdata_odd;
+  // Every code of a round reads its own copy, so four records from four leaves
+  // are joined in one cycle. The full-key compare reads copies 1 and 2, which a
+  // narrow round never uses.
+  logic  [StoreRowWidth-1:0]                    write_row;
+  logic  [    RootWidth-1:0]                    read_enable;
+  logic  [    RootWidth-1:0][StoreRowWidth-1:0] read_row_even;
+  logic  [    RootWidth-1:0][StoreRowWidth-1:0] read_row_odd;
+  beat_t [    RootWidth-1:0]                    rdata_even;
+  beat_t [    RootWidth-1:0]                    rdata_odd;
 
   assign write_row = {store_leaf_i, store_line_i[StoreLineWidth-1:1]};
 
-  opw_ram_1r1w #(
-      .Depth(StoreRows),
-      .Width(AxiDataWidth)
-  ) u_even (
-      .clk_i  (clk_i),
-      .we_i   (store_we_i && !store_line_i[0]),
-      .waddr_i(write_row),
-      .wdata_i(store_data_i),
-      .re_i   (read_enable),
-      .raddr_i(read_row_even),
-      .rdata_o(rdata_even)
-  );
+  for (genvar c = 0; c < RootWidth; c++) begin : g_copy
+    opw_ram_1r1w #(
+        .Depth(StoreRows),
+        .Width(AxiDataWidth)
+    ) u_even (
+        .clk_i  (clk_i),
+        .we_i   (store_we_i && !store_line_i[0]),
+        .waddr_i(write_row),
+        .wdata_i(store_data_i),
+        .re_i   (read_enable[c]),
+        .raddr_i(read_row_even[c]),
+        .rdata_o(rdata_even[c])
+    );
 
-  opw_ram_1r1w #(
-      .Depth(StoreRows),
-      .Width(AxiDataWidth)
-  ) u_odd (
-      .clk_i  (clk_i),
-      .we_i   (store_we_i && store_line_i[0]),
-      .waddr_i(write_row),
-      .wdata_i(store_data_i),
-      .re_i   (read_enable),
-      .raddr_i(read_row_odd),
-      .rdata_o(rdata_odd)
-  );
+    opw_ram_1r1w #(
+        .Depth(StoreRows),
+        .Width(AxiDataWidth)
+    ) u_odd (
+        .clk_i  (clk_i),
+        .we_i   (store_we_i && store_line_i[0]),
+        .waddr_i(write_row),
+        .wdata_i(store_data_i),
+        .re_i   (read_enable[c]),
+        .raddr_i(read_row_odd[c]),
+        .rdata_o(rdata_odd[c])
+    );
+  end
 
   // Rows of the line holding a record start and of the line after it
   function automatic logic [2*StoreRowWidth-1:0] rows_of(leaf_t leaf, store_line_t line);
@@ -110,35 +117,38 @@ module opw_merge_root
   // Record join
   // ===========================================================================
 
-  tie_state_e                            tie_state_q;
-  tie_req_t                              tie_q;
-  logic                                  s1_valid_q;
-  logic                                  s1_end_q;
-  logic                                  s1_odd_first_q;
-  logic        [                    1:0] s1_lane_q;
-  logic                                  root_take;
-  logic        [$clog2(ItemDepth+1)-1:0] item_count;
-  logic                                  item_ready;
-  pack_item_t                            item_in;
-  store_line_t [             Leaves-1:0] release_line_q;
+  tie_state_e                                 tie_state_q;
+  tie_req_t                                   tie_q;
+  logic                                       s1_valid_q;
+  logic                                       s1_end_q;
+  logic        [          RootWidth-1:0]      s1_mask_q;
+  logic        [          RootWidth-1:0]      s1_odd_first_q;
+  logic        [          RootWidth-1:0][1:0] s1_lane_q;
+  logic                                       root_take;
+  logic        [$clog2(ItemDepth+1)-1:0]      item_count;
+  logic                                       item_ready;
+  pack_item_t                                 item_in;
+  store_line_t [             Leaves-1:0]      release_line_q;
 
-  assign elem_ready_o = (32'(item_count) + 32'(s1_valid_q) < ItemDepth - 1) &&
-      (tie_state_q != TieReadA) && (tie_state_q != TieReadB) && !flush_i;
-  assign root_take = elem_valid_i && elem_ready_o;
+  assign elem_ready_o = (32'(item_count) + 32'(s1_valid_q) < ItemDepth - 1) && !flush_i;
+  assign root_take    = elem_valid_i && elem_ready_o;
 
   always_comb begin
-    read_enable   = 1'b0;
+    read_enable   = '0;
     read_row_even = '0;
     read_row_odd  = '0;
-    if (tie_state_q == TieReadA) begin
-      read_enable = 1'b1;
-      {read_row_even, read_row_odd} = rows_of(tie_q.leaf_a, tie_q.lane_a[StoreLaneWidth-1:2]);
-    end else if (tie_state_q == TieReadB) begin
-      read_enable = 1'b1;
-      {read_row_even, read_row_odd} = rows_of(tie_q.leaf_b, tie_q.lane_b[StoreLaneWidth-1:2]);
-    end else if (root_take && !elem_i.end_mark) begin
-      read_enable = 1'b1;
-      {read_row_even, read_row_odd} = rows_of(elem_i.leaf, elem_i.lane[StoreLaneWidth-1:2]);
+    for (int c = 0; c < int'(RootWidth); c++) begin
+      if (root_take && !end_i && mask_i[c]) begin
+        read_enable[c] = 1'b1;
+        {read_row_even[c], read_row_odd[c]} =
+            rows_of(elem_i[c].leaf, elem_i[c].lane[StoreLaneWidth-1:2]);
+      end
+    end
+    if (tie_state_q == TieRead) begin
+      read_enable[1] = 1'b1;
+      read_enable[2] = 1'b1;
+      {read_row_even[1], read_row_odd[1]} = rows_of(tie_q.leaf_a, tie_q.lane_a[StoreLaneWidth-1:2]);
+      {read_row_even[2], read_row_odd[2]} = rows_of(tie_q.leaf_b, tie_q.lane_b[StoreLaneWidth-1:2]);
     end
   end
 
@@ -154,22 +164,39 @@ module opw_merge_root
 
   always_ff @(posedge clk_i) begin
     if (root_take) begin
-      s1_end_q       <= elem_i.end_mark;
-      s1_odd_first_q <= elem_i.lane[2];
-      s1_lane_q      <= elem_i.lane[1:0];
+      s1_end_q  <= end_i;
+      s1_mask_q <= mask_i;
+      for (int c = 0; c < int'(RootWidth); c++) begin
+        s1_odd_first_q[c] <= elem_i[c].lane[2];
+        s1_lane_q[c]      <= elem_i[c].lane[1:0];
+      end
     end
   end
 
+  // A wide round only happens with one-lane records
   always_comb begin
+    record_t record;
     item_in          = '0;
     item_in.end_mark = s1_end_q;
+    record           = record_of(rdata_even[0], rdata_odd[0], s1_odd_first_q[0], s1_lane_q[0]);
     if (!s1_end_q) begin
-      item_in.count   = slot_lanes_i;
-      item_in.records = 3'd1;
-      item_in.data    = record_of(rdata_even, rdata_odd, s1_odd_first_q, s1_lane_q);
+      if (narrow_i) begin
+        item_in.count   = slot_lanes_i;
+        item_in.records = 3'd1;
+        item_in.data    = record;
+      end else begin
+        item_in.count   = 3'($countones(s1_mask_q));
+        item_in.records = 3'($countones(s1_mask_q));
+        for (int c = 0; c < int'(RootWidth); c++) begin
+          record = record_of(rdata_even[c], rdata_odd[c], s1_odd_first_q[c], s1_lane_q[c]);
+          item_in.data[c*LaneWidth+:LaneWidth] = record[LaneWidth-1:0];
+        end
+      end
     end
   end
 
+  // The item credit leaves room for a round in flight, so the push always fits
+  /* verilator lint_off PINCONNECTEMPTY */
   opw_fifo #(
       .T    (pack_item_t),
       .Depth(ItemDepth)
@@ -185,24 +212,30 @@ module opw_merge_root
       .out_ready_i(item_ready_i),
       .count_o    (item_count)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  // Storage lines are released once the root has read past them
-  store_lane_t next_lane;
-  store_line_t release_target;
+  // Storage lines are released once the root has read past them. Codes of one
+  // leaf in a round are in storage order, so the last one decides.
+  store_line_t [RootWidth-1:0] release_target;
 
   always_comb begin
-    next_lane      = elem_i.lane + StoreLaneWidth'(slot_lanes_i);
-    release_target = next_lane[StoreLaneWidth-1:2];
-    if (elem_i.last && next_lane[1:0] != 2'd0) release_target = release_target + store_line_t'(1);
+    for (int c = 0; c < int'(RootWidth); c++) begin
+      store_lane_t next_lane;
+      next_lane         = elem_i[c].lane + StoreLaneWidth'(slot_lanes_i);
+      release_target[c] = next_lane[StoreLaneWidth-1:2];
+      if (elem_i[c].last && next_lane[1:0] != 2'd0) begin
+        release_target[c] = release_target[c] + store_line_t'(1);
+      end
+    end
     release_o = '0;
-    if (root_take && !elem_i.end_mark) begin
-      release_o[elem_i.leaf] = 2'(release_target - release_line_q[elem_i.leaf]);
+    if (root_take && !end_i) begin
+      for (int c = 0; c < int'(RootWidth); c++) begin
+        if (mask_i[c]) begin
+          release_o[elem_i[c].leaf] = 2'(release_target[c] - release_line_q[elem_i[c].leaf]);
+        end
+      end
     end
   end
-
-  // Codes have done their work once a record reaches the root
-  logic unused_code;
-  assign unused_code = ^elem_i.code;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -214,6 +247,13 @@ module opw_merge_root
         release_line_q[l] <= release_line_q[l] + store_line_t'(release_o[l]);
       end
     end
+  end
+
+  // Codes have done their work once a record reaches the root
+  logic unused_code;
+  always_comb begin
+    unused_code = 1'b0;
+    for (int c = 0; c < int'(RootWidth); c++) unused_code = unused_code ^ (^elem_i[c].code);
   end
 
   assign busy_o = s1_valid_q || item_valid_o || (tie_state_q != TieIdle);
@@ -248,13 +288,12 @@ module opw_merge_root
       tie_state_q <= TieIdle;
     end else begin
       unique case (tie_state_q)
-        TieIdle:     if (tie_req_valid_i) tie_state_q <= TieReadA;
-        TieReadA:    tie_state_q <= TieReadB;
-        TieReadB:    tie_state_q <= TieCaptureB;
-        TieCaptureB: tie_state_q <= TieCompare;
-        TieCompare:  tie_state_q <= TieDone;
-        TieDone:     tie_state_q <= TieIdle;
-        default:     tie_state_q <= TieIdle;
+        TieIdle:    if (tie_req_valid_i) tie_state_q <= TieRead;
+        TieRead:    tie_state_q <= TieCapture;
+        TieCapture: tie_state_q <= TieCompare;
+        TieCompare: tie_state_q <= TieDone;
+        TieDone:    tie_state_q <= TieIdle;
+        default:    tie_state_q <= TieIdle;
       endcase
     end
   end
@@ -263,11 +302,9 @@ module opw_merge_root
     logic [KeyChunks*64-1:0] key_a;
     logic [KeyChunks*64-1:0] key_b;
     if (tie_req_valid_i && tie_req_ready_o) tie_q <= tie_req_i;
-    if (tie_state_q == TieReadB) begin
-      tie_record_a_q <= record_of(rdata_even, rdata_odd, tie_q.lane_a[2], tie_q.lane_a[1:0]);
-    end
-    if (tie_state_q == TieCaptureB) begin
-      tie_record_b_q <= record_of(rdata_even, rdata_odd, tie_q.lane_b[2], tie_q.lane_b[1:0]);
+    if (tie_state_q == TieCapture) begin
+      tie_record_a_q <= record_of(rdata_even[1], rdata_odd[1], tie_q.lane_a[2], tie_q.lane_a[1:0]);
+      tie_record_b_q <= record_of(rdata_even[2], rdata_odd[2], tie_q.lane_b[2], tie_q.lane_b[1:0]);
     end
     key_a = key_tail(tie_record_a_q, slot_lanes_i);
     key_b = key_tail(tie_record_b_q, slot_lanes_i);

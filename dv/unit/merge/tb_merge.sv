@@ -442,9 +442,13 @@ module tb_merge;
   always @(posedge clk) begin
     if (debug && rst_n) begin
       if (dut.root_valid && dut.root_ready) begin
-        $display("%0d root leaf %0d lane %0d end %0d last %0d code %h", cycle, dut.root_elem.leaf,
-                 dut.root_elem.lane, dut.root_elem.end_mark, dut.root_elem.last,
-                 dut.root_elem.code);
+        for (int c = 0; c < 4; c++) begin
+          if (dut.root_mask[c] || (c == 0 && dut.root_end)) begin
+            $display("%0d root leaf %0d lane %0d end %0d last %0d code %h", cycle,
+                     dut.root_elem[c].leaf, dut.root_elem[c].lane, dut.root_end,
+                     dut.root_elem[c].last, dut.root_elem[c].code);
+          end
+        end
       end
       if (dut.fetch_run_valid && dut.fetch_run_ready) begin
         $display("%0d run leaf %0d line %0d first %0d lanes %0d", cycle, dut.fetch_leaf,
