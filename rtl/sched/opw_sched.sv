@@ -34,8 +34,7 @@ module opw_sched
     input  logic                            scan_cmd_ready_i,
     input  engine_done_t                    scan_done_i,
     input  logic                            scan_done_valid_i,
-    // job errors, whose address is logged by the reporting unit
-    /* verilator lint_off UNUSEDSIGNAL */
+    // job errors
     input  job_err_t                        rd_err_i,
     input  logic                            rd_err_valid_i,
     output logic                            rd_err_ready_o,
@@ -43,7 +42,6 @@ module opw_sched
     input  logic                            wr_err_valid_i,
     output logic                            wr_err_ready_o,
     input  job_err_t                        spm_err_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            spm_err_valid_i,
     output logic                            spm_err_ready_o,
     // opw_norm
@@ -85,26 +83,9 @@ module opw_sched
     input  job_mask_t                       wr_busy_i
 );
 
-  localparam int unsigned NumJobs = (Cfg.NumJobs < MaxJobs) ? Cfg.NumJobs : MaxJobs;
   localparam int unsigned ContWrites = DescBeats;
   localparam int unsigned DescAddrWidth = $clog2(MaxJobs * DescBeats);
 
-  typedef enum logic [3:0] {
-    PhFree,
-    PhFetch,
-    PhContDone,
-    PhDescDone,
-    PhReady,
-    PhRunning,
-    PhPassDone,
-    PhSuspend,
-    PhSuspendWait,
-    PhDrain,
-    PhComplete,
-    PhCmplWait,
-    PhRetire,
-    PhRetireWait
-  } phase_e;
 
   typedef enum logic [3:0] {
     SeqIdle,
@@ -123,53 +104,24 @@ module opw_sched
   } seq_e;
 
   // ===========================================================================
-  // Job table state
+  // Job table
   // ===========================================================================
 
-  phase_e phase_q[MaxJobs];
-  pkt_type_e kind_q[MaxJobs];
-  status_e status_q[MaxJobs];
-  queue_id_t queue_q[MaxJobs];
-  logic [MaxJobs-1:0] resume_q;
-  logic [MaxJobs-1:0] cont_ok_q;  // the continuation of a RESUME passed its check
-  logic [MaxJobs-1:0] killed_q;
-  logic [MaxJobs-1:0] merge_next_q;  // next or current pass is a merge
-  logic [MaxJobs-1:0] out_pass_q;  // current pass writes the output region
-  logic [MaxJobs-1:0] wide_q;
-  logic [MaxJobs-1:0] cont_error_q;
-  logic [3:0] cont_count_q[MaxJobs];
-  logic [MaxJobs-1:0][MaxJobs-1:0] older_q;  // [i][j]: job i is older than job j
-
-  logic [MaxJobs-1:0] valid;
-  logic [MaxJobs-1:0] finishing;
-  logic [MaxJobs-1:0] running;
-
-  always_comb begin
-    for (int j = 0; j < MaxJobs; j++) begin
-      running[j]   = (phase_q[j] == PhRunning);
-      valid[j]     = (phase_q[j] != PhFree);
-      finishing[j] = (phase_q[j] inside {PhComplete, PhCmplWait, PhRetire, PhRetireWait});
-    end
-  end
-
-  // Ready outputs stay low while in reset
-  logic ready_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) ready_q <= 1'b0;
-    else ready_q <= 1'b1;
-  end
-
-  assign abort_ready_o   = ready_q;
-  assign rd_err_ready_o  = ready_q;
-  assign wr_err_ready_o  = ready_q;
-  assign spm_err_ready_o = ready_q;
-  assign wr_rsp_ready_o  = ready_q;
-
-  // ===========================================================================
-  // Service requests
-  // ===========================================================================
-
+  phase_e    [ MaxJobs-1:0] phase;
+  pkt_type_e [ MaxJobs-1:0] kind;
+  status_e   [ MaxJobs-1:0] status;
+  job_mask_t                resume;
+  job_mask_t                cont_ok;
+  job_mask_t                killed;
+  job_mask_t                merge_next;
+  job_mask_t                out_pass;
+  job_mask_t                wide;
+  job_mask_t                tree;
+  job_mask_t                running;
+  job_mask_t                service;
+  job_mask_t                pick;
+  job_mask_t                free_onehot;
+  logic                     ready;
   logic                     front_mbox;
   logic      [NumTrees-1:0] merge_mbox;
   logic                     wr_mbox;
@@ -182,76 +134,14 @@ module opw_sched
   logic                     wide_fit;
   spm_line_t                rungen_line;
   spm_line_t                pool_line;
-  logic      [ MaxJobs-1:0] pass_complete;
-  logic      [ MaxJobs-1:0] wants_rungen;
-  logic      [ MaxJobs-1:0] service;
-  logic      [ MaxJobs-1:0] service_q;
-  logic      [ MaxJobs-1:0] tree_q;
+  job_mask_t                pass_complete;
 
-  always_comb begin
-    for (int j = 0; j < MaxJobs; j++) begin
-      wants_rungen[j] = (phase_q[j] == PhReady) && !killed_q[j] && !merge_next_q[j];
-    end
-
-    // An older job waiting for run generation holds back every younger pass,
-    // so that merge passes of later jobs cannot starve it
-    for (int j = 0; j < MaxJobs; j++) begin
-      logic blocked;
-      logic startable;
-      blocked = |(wants_rungen & older_q_column(job_id_t'(j)));
-      if (merge_next_q[j]) begin
-        startable = (|tree_free) && pool_fit && !wr_busy_i[j];
-      end else begin
-        startable = front_free && (&tree_free) && (wide_q[j] ? wide_fit : narrow_fit);
-      end
-      unique case (phase_q[j])
-        PhContDone, PhDescDone, PhPassDone: service[j] = 1'b1;
-        PhReady:    service[j] = killed_q[j] || (startable && !blocked);
-        PhSuspend:  service[j] = !wr_mbox;
-        PhComplete: service[j] = !cmpl_mbox;
-        PhRetire:   service[j] = !retire_mbox;
-        default:    service[j] = 1'b0;
-      endcase
-    end
-  end
-
-  function automatic logic [MaxJobs-1:0] older_q_column(job_id_t j);
-    logic [MaxJobs-1:0] column;
-    for (int i = 0; i < MaxJobs; i++) column[i] = older_q[i][j];
-    return column;
-  endfunction
-
-  // Oldest job of a request mask
-  function automatic logic [MaxJobs-1:0] oldest(logic [MaxJobs-1:0] request);
-    logic [MaxJobs-1:0] pick;
-    for (int j = 0; j < MaxJobs; j++) begin
-      pick[j] = request[j] && !(|(request & older_q_column(job_id_t'(j))));
-    end
-    return pick;
-  endfunction
-
-  function automatic job_id_t encode(logic [MaxJobs-1:0] onehot);
-    job_id_t index;
-    index = '0;
-    for (int j = 0; j < MaxJobs; j++) begin
-      if (onehot[j]) index = job_id_t'(j);
-    end
-    return index;
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) service_q <= '0;
-    else service_q <= service;
-  end
-
-  logic [MaxJobs-1:0] free_onehot;
-
-  always_comb begin
-    free_onehot = '0;
-    for (int j = NumJobs - 1; j >= 0; j--) begin
-      if (!valid[j]) free_onehot = MaxJobs'(1) << j;
-    end
-  end
+  // Ready outputs stay low while in reset
+  assign abort_ready_o   = ready;
+  assign rd_err_ready_o  = ready;
+  assign wr_err_ready_o  = ready;
+  assign spm_err_ready_o = ready;
+  assign wr_rsp_ready_o  = ready;
 
   // ===========================================================================
   // Sequencer
@@ -307,11 +197,11 @@ module opw_sched
 
   assign rungen_issue = (seq_q == SeqRunGen);
   assign merge_issue = (seq_q == SeqMergeIssue);
-  assign cont_push     = (seq_q == SeqSuspend) && !killed_q[sel_q] &&
+  assign cont_push     = (seq_q == SeqSuspend) && !killed[sel_q] &&
       (ctx_q.continuation_addr != '0) && (!wr_mbox || wr_req_ready_i);
-  assign cont_response = wr_rsp_valid_i && ready_q;
+  assign cont_response = wr_rsp_valid_i && ready;
 
-  assign launch_job = encode(free_onehot);
+  assign launch_job = encode_job(free_onehot);
   assign launch_bad   = (launch_i.packet.descriptor_addr[5:0] != '0) ||
       (launch_i.packet.continuation_addr[5:0] != '0) ||
       (launch_i.packet.output_base[5:0] != '0) ||
@@ -319,7 +209,7 @@ module opw_sched
       ((launch_i.header.kind == PktResume) && (launch_i.packet.continuation_addr == '0));
   assign launch_fetch = !launch_bad;
 
-  assign launch_ready_o = ready_q && (seq_q == SeqIdle) && (service_q == '0) &&
+  assign launch_ready_o = ready && (seq_q == SeqIdle) && (service == '0) &&
       (|free_onehot) && fetch_cmd_ready;
   assign launch_take = launch_valid_i && launch_ready_o;
 
@@ -353,7 +243,7 @@ module opw_sched
       fetch_cmd.cont  = 1'b0;
       fetch_cmd.addr  = ctx_q.descriptor_addr;
       fetch_cmd.pasid = ctx_q.pasid;
-      fetch_cmd_valid = !killed_q[sel_q] && cont_good;
+      fetch_cmd_valid = !killed[sel_q] && cont_good;
     end
   end
 
@@ -362,11 +252,9 @@ module opw_sched
       (stage_q[0][95:64] <= ContPassMerge) && (stage_q[0][127:96] < 32'd32);
 
   // Context and descriptor reads
-  logic [MaxJobs-1:0] pick;
-  assign pick = oldest(service_q);
 
   always_comb begin
-    ctx_re     = (seq_q == SeqIdle) && (service_q != '0);
+    ctx_re     = (seq_q == SeqIdle) && (service != '0);
     desc_re    = (seq_q == SeqLoad) && (load_q < 3'd4);
     desc_raddr = {sel_q, (routine_q == PhContDone) ? ContBeat : load_q};
   end
@@ -416,10 +304,10 @@ module opw_sched
       plan_start    <= 1'b0;
       unique case (seq_q)
         SeqIdle: begin
-          if (service_q != '0) begin
-            sel_q      <= encode(pick);
-            tree_sel_q <= tree_q[encode(pick)];
-            routine_q  <= phase_q[encode(pick)];
+          if (service != '0) begin
+            sel_q      <= encode_job(pick);
+            tree_sel_q <= tree[encode_job(pick)];
+            routine_q  <= phase[encode_job(pick)];
             load_q     <= '0;
             seq_q      <= SeqLoad;
           end else if (launch_take) begin
@@ -434,11 +322,11 @@ module opw_sched
           if (load_q == 3'd1 && routine_q == PhContDone) begin
             seq_q <= SeqCont;
           end else if (load_q == 3'd4 || routine_q != PhContDone &&
-                       !(routine_q == PhDescDone || routine_q == PhReady && !merge_next_q[sel_q])) begin
+                       !(routine_q == PhDescDone || routine_q == PhReady && !merge_next[sel_q])) begin
             seq_q <= SeqSettle;
             unique case (routine_q)
               PhDescDone: begin
-                if (killed_q[sel_q]) begin
+                if (killed[sel_q]) begin
                   seq_phase    <= PhComplete;
                   seq_phase_we <= 1'b1;
                 end else begin
@@ -447,10 +335,10 @@ module opw_sched
                 end
               end
               PhReady: begin
-                if (killed_q[sel_q]) begin
+                if (killed[sel_q]) begin
                   seq_phase    <= PhDrain;
                   seq_phase_we <= 1'b1;
-                end else if (merge_next_q[sel_q]) begin
+                end else if (merge_next[sel_q]) begin
                   seq_q <= SeqMergeCalc;
                 end else begin
                   seq_q <= SeqRunGen;
@@ -470,7 +358,7 @@ module opw_sched
 
         // RESUME: check the continuation, then fetch the descriptor
         SeqCont: begin
-          if (killed_q[sel_q]) begin
+          if (killed[sel_q]) begin
             seq_phase    <= PhComplete;
             seq_phase_we <= 1'b1;
             seq_q        <= SeqSettle;
@@ -507,7 +395,7 @@ module opw_sched
               ctx_q.runs         <= plan.runs;
               ctx_q.area_bytes   <= plan.area_bytes;
               ctx_q.scratch_base <= job_of(stage_q[0]).scratch_base;
-              if (!resume_q[sel_q]) begin
+              if (!resume[sel_q]) begin
                 ctx_q.level <= '0;
                 ctx_q.skip  <= '0;
               end
@@ -536,9 +424,9 @@ module opw_sched
         SeqPassDone: begin
           seq_phase_we <= 1'b1;
           seq_q        <= SeqWrite;
-          if (killed_q[sel_q]) begin
+          if (killed[sel_q]) begin
             seq_phase <= PhDrain;
-          end else if (out_pass_q[sel_q]) begin
+          end else if (out_pass[sel_q]) begin
             ctx_q.rows_written  <= stream_status_i[tree_sel_q].rows;
             ctx_q.bytes_written <= stream_status_i[tree_sel_q].bytes;
             if (stream_status_i[tree_sel_q].full) begin
@@ -548,14 +436,14 @@ module opw_sched
               seq_phase <= PhComplete;
             end
           end else begin
-            ctx_q.level <= merge_next_q[sel_q] ? ctx_q.level + RunLevelWidth'(1) : '0;
+            ctx_q.level <= merge_next[sel_q] ? ctx_q.level + RunLevelWidth'(1) : '0;
             seq_phase   <= PhReady;
           end
         end
 
         // Continuation beats, only when an address was given
         SeqSuspend: begin
-          if (killed_q[sel_q]) begin
+          if (killed[sel_q]) begin
             seq_phase    <= PhDrain;
             seq_phase_we <= 1'b1;
             seq_q        <= SeqSettle;
@@ -638,204 +526,93 @@ module opw_sched
       .waddr_i(launch_take ? launch_job : sel_q),
       .wdata_i(launch_take ? launch_ctx : ctx_q),
       .re_i   (ctx_re),
-      .raddr_i(encode(pick)),
+      .raddr_i(encode_job(pick)),
       .rdata_o(ctx_rdata)
   );
 
   // ===========================================================================
-  // Job table updates
-  // ===========================================================================
-
-  // Job errors end the job, first error wins
-  function automatic logic kill_hit(job_id_t job, logic hit_valid, job_id_t j);
-    return hit_valid && (job == j);
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int j = 0; j < MaxJobs; j++) begin
-        phase_q[j]      <= PhFree;
-        kind_q[j]       <= PktInvalid;
-        status_q[j]     <= StatusOk;
-        queue_q[j]      <= '0;
-        cont_count_q[j] <= '0;
-      end
-      resume_q     <= '0;
-      cont_ok_q    <= '0;
-      killed_q     <= '0;
-      merge_next_q <= '0;
-      out_pass_q   <= '0;
-      wide_q       <= '0;
-      tree_q       <= '0;
-      cont_error_q <= '0;
-      older_q      <= '0;
-    end else begin
-      for (int j = 0; j < MaxJobs; j++) begin
-        logic    kill;
-        status_e kill_status;
-        phase_e  phase_now;
-
-        // Sequencer writes land a cycle late, so the events below act on
-        // the phase that is being written
-        phase_now = (seq_phase_we && sel_q == job_id_t'(j)) ? seq_phase : phase_q[j];
-        phase_q[j] <= phase_now;
-        if (seq_status_we && sel_q == job_id_t'(j) && !killed_q[j]) status_q[j] <= seq_status;
-
-        kill        = 1'b0;
-        kill_status = StatusMemoryError;
-
-        // Error sources
-        if (abort_valid_i && abort_ready_o && queue_q[j] == abort_queue_i) begin
-          kill        = 1'b1;
-          kill_status = StatusQueueError;
-        end
-        if (kill_hit(spm_err_i.job, spm_err_valid_i && ready_q, job_id_t'(j))) begin
-          kill        = 1'b1;
-          kill_status = spm_err_i.code;
-        end
-        if (kill_hit(wr_err_i.job, wr_err_valid_i && ready_q, job_id_t'(j))) begin
-          kill        = 1'b1;
-          kill_status = wr_err_i.code;
-        end
-        if (kill_hit(rd_err_i.job, rd_err_valid_i && ready_q, job_id_t'(j))) begin
-          kill        = 1'b1;
-          kill_status = rd_err_i.code;
-        end
-        if (fetch_done_valid && fetch_done.error && fetch_done.job == job_id_t'(j)) begin
-          kill        = 1'b1;
-          kill_status = StatusMemoryError;
-        end
-        for (int t = 0; t < NumTrees; t++) begin
-          if (merge_done_valid_i[t] && merge_done_i[t].status != StatusOk &&
-              merge_done_i[t].job == job_id_t'(j)) begin
-            kill        = 1'b1;
-            kill_status = merge_done_i[t].status;
-          end
-        end
-        if (scan_done_valid_i && scan_done_i.status != StatusOk &&
-            scan_done_i.job == job_id_t'(j)) begin
-          kill        = 1'b1;
-          kill_status = scan_done_i.status;
-        end
-        if (norm_done_valid_i && norm_done_i.status != StatusOk &&
-            norm_done_i.job == job_id_t'(j)) begin
-          kill        = 1'b1;
-          kill_status = norm_done_i.status;
-        end
-        if (bsort_done_valid_i && bsort_done_i.status != StatusOk &&
-            bsort_done_i.job == job_id_t'(j)) begin
-          kill        = 1'b1;
-          kill_status = bsort_done_i.status;
-        end
-        // A job waiting for its completion record still takes the error,
-        // unless the record is being built in this cycle
-        if (kill && valid[j] && !killed_q[j] && (!finishing[j] || phase_q[j] == PhComplete &&
-            !(seq_q == SeqComplete && sel_q == job_id_t'(j)))) begin
-          killed_q[j] <= 1'b1;
-          status_q[j] <= kill_status;
-        end
-
-        // Continuation writes in flight
-        if (cont_push && sel_q == job_id_t'(j)) begin
-          if (!(cont_response && wr_rsp_i.tag == QueueIdWidth'(j))) begin
-            cont_count_q[j] <= cont_count_q[j] + 4'd1;
-          end
-        end else if (cont_response && wr_rsp_i.tag == QueueIdWidth'(j)) begin
-          cont_count_q[j] <= cont_count_q[j] - 4'd1;
-        end
-        if (cont_response && wr_rsp_i.tag == QueueIdWidth'(j) && wr_rsp_i.error) begin
-          cont_error_q[j] <= 1'b1;
-        end
-
-        // Progress without the sequencer
-        unique case (phase_now)
-          PhFetch: begin
-            if (fetch_done_valid && fetch_done.job == job_id_t'(j)) begin
-              phase_q[j] <= fetch_done.cont ? PhContDone : PhDescDone;
-            end
-          end
-          PhRunning: begin
-            if (pass_complete[j]) phase_q[j] <= PhPassDone;
-          end
-          PhSuspendWait: begin
-            if (cont_count_q[j] == '0) begin
-              phase_q[j] <= PhComplete;
-              if (!killed_q[j] && !kill) begin
-                status_q[j] <= cont_error_q[j] ? StatusMemoryError : StatusSuspended;
-              end
-            end
-          end
-          PhDrain: begin
-            if (!wr_busy_i[j]) phase_q[j] <= PhComplete;
-          end
-          PhCmplWait: begin
-            if (cmpl_rsp_valid_i && cmpl_rsp_i.job == job_id_t'(j)) begin
-              phase_q[j] <= PhRetire;
-              if (cmpl_rsp_i.error) status_q[j] <= StatusMemoryError;
-            end
-          end
-          PhRetireWait: begin
-            if (retire_valid_o && retire_ready_i && retire_o.job == job_id_t'(j)) begin
-              phase_q[j] <= PhFree;
-            end
-          end
-          default: ;
-        endcase
-
-
-        // Age: every job already in the table is older than a new one
-        if (launch_take && launch_job == job_id_t'(j)) begin
-          phase_q[j]      <= launch_bad ? PhComplete : PhFetch;
-          kind_q[j]       <= launch_i.header.kind;
-          status_q[j]     <= launch_bad ? StatusInvalidDescriptor : StatusOk;
-          queue_q[j]      <= launch_i.queue_id;
-          resume_q[j]     <= (launch_i.header.kind == PktResume);
-          cont_ok_q[j]    <= 1'b0;
-          killed_q[j]     <= 1'b0;
-          merge_next_q[j] <= 1'b0;
-          out_pass_q[j]   <= 1'b0;
-          cont_error_q[j] <= 1'b0;
-          for (int i = 0; i < MaxJobs; i++) begin
-            older_q[i][j] <= valid[i];
-            older_q[j][i] <= 1'b0;
-          end
-        end
-      end
-
-      // Flags set by the sequencer
-      if (seq_q == SeqCont && cont_good) cont_ok_q[sel_q] <= 1'b1;
-      if (seq_q == SeqCont && fetch_cmd_valid && fetch_cmd_ready) begin
-        merge_next_q[sel_q] <= (stage_q[0][95:64] == ContPassMerge);
-      end
-      if (seq_q == SeqPlan && plan_done) begin
-        wide_q[sel_q] <= plan.wide_rungen;
-        if (!resume_q[sel_q]) merge_next_q[sel_q] <= 1'b0;
-      end
-      if (rungen_issue) begin
-        out_pass_q[sel_q] <= (ctx_q.runs <= 64'd1);
-        tree_q[sel_q]     <= 1'b1;
-      end
-      if (merge_issue) begin
-        out_pass_q[sel_q] <= merge_to_output;
-        tree_q[sel_q]     <= tree_sel_q;
-      end
-      if (seq_q == SeqPassDone) begin
-        if (!killed_q[sel_q] && !out_pass_q[sel_q]) merge_next_q[sel_q] <= 1'b1;
-      end
-    end
-  end
-
-  // Kill is held while the job still has engines or writes in flight, and
-  // dropped before its completion record so that opw_wr does not discard it
-  always_comb begin
-    for (int j = 0; j < MaxJobs; j++) begin
-      job_kill_o[j] = killed_q[j] && (phase_q[j] inside {PhRunning, PhPassDone, PhDrain});
-    end
-  end
-
-  // ===========================================================================
   // Submodules
   // ===========================================================================
+
+  opw_sched_table #(
+      .Cfg(Cfg)
+  ) u_table (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ready_o           (ready),
+      .launch_take_i     (launch_take),
+      .launch_job_i      (launch_job),
+      .launch_bad_i      (launch_bad),
+      .launch_kind_i     (launch_i.header.kind),
+      .launch_queue_i    (launch_i.queue_id),
+      .sel_i             (sel_q),
+      .seq_phase_we_i    (seq_phase_we),
+      .seq_phase_i       (seq_phase),
+      .seq_status_we_i   (seq_status_we),
+      .seq_status_i      (seq_status),
+      .cont_checked_i    (seq_q == SeqCont && cont_good),
+      .cont_accept_i     (seq_q == SeqCont && fetch_cmd_valid && fetch_cmd_ready),
+      .cont_merge_i      (stage_q[0][95:64] == ContPassMerge),
+      .plan_write_i      (seq_q == SeqPlan && plan_done),
+      .plan_wide_i       (plan.wide_rungen),
+      .rungen_issue_i    (rungen_issue),
+      .rungen_output_i   (ctx_q.runs <= 64'd1),
+      .merge_issue_i     (merge_issue),
+      .merge_output_i    (merge_to_output),
+      .tree_i            (tree_sel_q),
+      .pass_release_i    (seq_q == SeqPassDone),
+      .cont_push_i       (cont_push),
+      .record_build_i    (seq_q == SeqComplete),
+      .front_free_i      (front_free),
+      .tree_free_i       (tree_free),
+      .pool_fit_i        (pool_fit),
+      .narrow_fit_i      (narrow_fit),
+      .wide_fit_i        (wide_fit),
+      .pass_complete_i   (pass_complete),
+      .wr_mbox_i         (wr_mbox),
+      .cmpl_mbox_i       (cmpl_mbox),
+      .retire_mbox_i     (retire_mbox),
+      .wr_busy_i         (wr_busy_i),
+      .abort_queue_i     (abort_queue_i),
+      .abort_valid_i     (abort_valid_i),
+      .rd_err_i          (rd_err_i),
+      .rd_err_valid_i    (rd_err_valid_i),
+      .wr_err_i          (wr_err_i),
+      .wr_err_valid_i    (wr_err_valid_i),
+      .spm_err_i         (spm_err_i),
+      .spm_err_valid_i   (spm_err_valid_i),
+      .fetch_done_i      (fetch_done),
+      .fetch_done_valid_i(fetch_done_valid),
+      .scan_done_i       (scan_done_i),
+      .scan_done_valid_i (scan_done_valid_i),
+      .norm_done_i       (norm_done_i),
+      .norm_done_valid_i (norm_done_valid_i),
+      .bsort_done_i      (bsort_done_i),
+      .bsort_done_valid_i(bsort_done_valid_i),
+      .merge_done_i      (merge_done_i),
+      .merge_done_valid_i(merge_done_valid_i),
+      .cont_response_i   (cont_response),
+      .wr_rsp_i          (wr_rsp_i),
+      .cmpl_rsp_i        (cmpl_rsp_i),
+      .cmpl_rsp_valid_i  (cmpl_rsp_valid_i),
+      .retire_take_i     (retire_valid_o && retire_ready_i),
+      .retire_job_i      (retire_o.job),
+      .phase_o           (phase),
+      .kind_o            (kind),
+      .status_o          (status),
+      .resume_o          (resume),
+      .cont_ok_o         (cont_ok),
+      .killed_o          (killed),
+      .merge_next_o      (merge_next),
+      .out_pass_o        (out_pass),
+      .wide_o            (wide),
+      .tree_o            (tree),
+      .running_o         (running),
+      .service_o         (service),
+      .pick_o            (pick),
+      .free_o            (free_onehot),
+      .job_kill_o        (job_kill_o)
+  );
 
   opw_sched_fetch u_fetch (
       .clk_i         (clk_i),
@@ -863,12 +640,12 @@ module opw_sched
       .rst_ni            (rst_ni),
       .sel_i             (sel_q),
       .tree_i            (tree_sel_q),
-      .wide_i            (wide_q[sel_q]),
+      .wide_i            (wide[sel_q]),
       .rungen_issue_i    (rungen_issue),
       .merge_issue_i     (merge_issue),
       .release_i         (seq_q == SeqPassDone),
       .leaf_plan_i       (leaves_plan),
-      .killed_i          (killed_q),
+      .killed_i          (killed),
       .running_i         (running),
       .front_mbox_i      (front_mbox),
       .merge_mbox_i      (merge_mbox),
@@ -909,9 +686,9 @@ module opw_sched
       .merge_to_output_i (merge_to_output),
       .merge_out_base_i  (merge_out_base),
       .cont_beat_i       (beat_q),
-      .merge_pass_i      (merge_next_q[sel_q]),
-      .status_i          (status_q[sel_q]),
-      .resume_i          (resume_q[sel_q] && cont_ok_q[sel_q]),
+      .merge_pass_i      (merge_next[sel_q]),
+      .status_i          (status[sel_q]),
+      .resume_i          (resume[sel_q] && cont_ok[sel_q]),
       .front_mbox_o      (front_mbox),
       .merge_mbox_o      (merge_mbox),
       .wr_mbox_o         (wr_mbox),
@@ -948,9 +725,9 @@ module opw_sched
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(plan_start),
-      .kind_i(kind_q[sel_q]),
-      .resume_i(resume_q[sel_q]),
-      .cont_pass_i(merge_next_q[sel_q] ? ContPassMerge : ContPassRunGen),
+      .kind_i(kind[sel_q]),
+      .resume_i(resume[sel_q]),
+      .cont_pass_i(merge_next[sel_q] ? ContPassMerge : ContPassRunGen),
       .cont_level_i(ctx_q.level),
       .job_i(job_of(stage_q[0])),
       .table_i(table_of(stage_q[1])),
@@ -972,18 +749,11 @@ module opw_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmpl_req_valid_o |-> !job_kill_o[cmpl_req_o.job]);
 
-  launch_into_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) launch_take |-> !valid[launch_job]);
 
-  pick_in_service :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seq_q == SeqIdle && service_q != '0 |-> $onehot(
-      pick
-  ));
 
   retire_of_finishing_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      retire_valid_o |-> phase_q[retire_o.job] inside {PhRetire, PhRetireWait});
+      retire_valid_o |-> phase[retire_o.job] inside {PhRetire, PhRetireWait});
 `endif
 
 endmodule

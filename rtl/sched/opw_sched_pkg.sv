@@ -15,6 +15,24 @@ package opw_sched_pkg;
   localparam logic [31:0] ContPassRunGen = 32'd0;
   localparam logic [31:0] ContPassMerge = 32'd1;
 
+  // Life of a job-table entry
+  typedef enum logic [3:0] {
+    PhFree,
+    PhFetch,
+    PhContDone,
+    PhDescDone,
+    PhReady,
+    PhRunning,
+    PhPassDone,
+    PhSuspend,
+    PhSuspendWait,
+    PhDrain,
+    PhComplete,
+    PhCmplWait,
+    PhRetire,
+    PhRetireWait
+  } phase_e;
+
   // ===========================================================================
   // Job context, one word a job in the context RAM
   // ===========================================================================
@@ -89,6 +107,15 @@ package opw_sched_pkg;
     logic [5:0]  ways;
     logic [15:0] sets;
   } leaf_plan_t;
+
+  function automatic job_id_t encode_job(job_mask_t onehot);
+    job_id_t index;
+    index = '0;
+    for (int j = 0; j < MaxJobs; j++) begin
+      if (onehot[j]) index = job_id_t'(j);
+    end
+    return index;
+  endfunction
 
   // ===========================================================================
   // Command builders
