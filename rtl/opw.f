@@ -20,6 +20,7 @@ rtl/sched/opw_sched_fetch.sv
 rtl/sched/opw_sched_leaves.sv
 rtl/sched/opw_sched_plan.sv
 rtl/sched/opw_sched_res.sv
+rtl/sched/opw_sched_table.sv
 rtl/rd/opw_rd.sv
 rtl/rd/opw_rd_extract.sv
 rtl/rd/opw_rd_scan.sv
@@ -47,5 +48,6 @@ rtl/merge/opw_merge_pack.sv
 rtl/merge/opw_merge_refill.sv
 rtl/merge/opw_merge_root.sv
 rtl/merge/opw_merge_tree.sv
+rtl/merge/opw_merge_wide.sv
 rtl/csr/opw_csr.sv
 rtl/top/opw_top.sv
