@@ -223,7 +223,8 @@ module opw_rd_scan
   assign last_column = whole_q || (col_q == cmd_q.num_columns - 4'd1);
   assign rows_after  = rows_left_q - 64'(n_q);
   assign last_row    = n_q[5:0] - 6'd1;
-  assign n_after     = (rows_after >= 64'(TileRows)) ? 7'(TileRows) : 7'(rows_after);
+  // Only read while the current tile is full, so the next holds rows_left - 64 rows
+  assign n_after     = (rows_left_q[63:7] != '0) ? 7'(TileRows) : rows_left_q[6:0] - 7'(TileRows);
   assign rowid       = rowid_q[rem_q[5:3]][64*rem_q[2:0]+:64];
 
   // ===========================================================================
@@ -237,6 +238,8 @@ module opw_rd_scan
   logic   [         6:0] chunk_index;
   logic                  chunk_emit;
   logic   [        63:0] next_start;
+  logic   [        15:0] step;
+  logic   [PopWidth-1:0] step_beats;
   logic                  seg_end;
   logic   [PopWidth-1:0] chunk_pop;
   chunk_t                walk_chunk;
@@ -248,11 +251,15 @@ module opw_rd_scan
     chunk_len = ctx_dense_q ? (tile_end ? tail_bytes : ctx_full_q) : ctx_width_q[6:0];
     chunk_index = ctx_dense_q ? (n_q - rem_q) : 7'(ob_first_q);
     chunk_emit = ctx_dense_q || tile_end || (7'(j_q) + 7'd1 == ctx_vpb_q);
-    next_start  = tile_end ? tile_next_q :
-        start_q + (ctx_dense_q ? 64'(ctx_full_q) : 64'(ctx_stride_q));
+    step = ctx_dense_q ? 16'(ctx_full_q) : ctx_stride_q;
+    next_start = tile_end ? tile_next_q : start_q + 64'(step);
     seg_end = tile_end && (!whole_q || last_tile);
-    chunk_pop   = seg_end ? PopWidth'(seg_last_q[23:0] + 24'd1 - start_q[29:6]) :
-        PopWidth'(next_start[29:6] - start_q[29:6]);
+
+    // Each pop comes from its own short subtraction, in parallel with the address add
+    step_beats = 17'((23'(start_q[5:0]) + 23'(step)) >> 6);
+    if (seg_end) chunk_pop = PopWidth'(seg_last_q[23:0] + 24'd1 - start_q[29:6]);
+    else if (tile_end) chunk_pop = PopWidth'(tile_next_q[29:6] - start_q[29:6]);
+    else chunk_pop = step_beats;
 
     walk_chunk = '0;
     walk_chunk.kind = KindValue;
