@@ -37,6 +37,7 @@ module opw_cmdq_fetch
     output logic      done_owned_o,
     output logic      done_invalid_o,
     output logic      done_barrier_bit_o,
+    output logic      done_barrier_packet_o,
     output queue_id_t backoff_queue_o,
     output logic      backoff_valid_o,
     output queue_id_t fail_queue_o,
@@ -234,6 +235,7 @@ module opw_cmdq_fetch
   assign done_owned_o = active && !fetch_rsp_i.error && header.kind != PktInvalid && !malformed;
   assign done_invalid_o = active && !fetch_rsp_i.error && header.kind == PktInvalid;
   assign done_barrier_bit_o = header.barrier;
+  assign done_barrier_packet_o = header.kind == PktBarrierAnd || header.kind == PktBarrierOr;
 
   assign fail_valid_o = response_taken && active && (fetch_rsp_i.error || malformed);
   assign fail_queue_o = flight_head.queue_id;

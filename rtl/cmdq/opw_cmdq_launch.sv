@@ -12,6 +12,7 @@ module opw_cmdq_launch
     input logic rst_ni,
 
     input logic   [NumQueues-1:0] launchable_i,
+    input logic   [NumQueues-1:0] barrier_i,
     input index_t [NumQueues-1:0] fetch_index_i,
     input pasid_t [NumQueues-1:0] pasid_i,
     input logic                   release_room_i,
@@ -48,7 +49,10 @@ module opw_cmdq_launch
   queue_id_t                       stage_queue_q;
   logic                            output_valid_q;
   launch_t                         output_q;
+  logic                            done_pending_q;
+  logic                            output_free;
   logic                            can_pick;
+  logic        [    NumQueues-1:0] pick_mask;
   logic                            arb_valid;
   logic        [QueueSelWidth-1:0] arb_index;
   logic        [    NumQueues-1:0] arb_ready_unused;
@@ -62,7 +66,12 @@ module opw_cmdq_launch
   // ===========================================================================
 
   assign launch_taken = output_valid_q && launch_ready_i;
-  assign can_pick = !stage_valid_q && (!output_valid_q || launch_ready_i) && release_room_i;
+  assign output_free  = !output_valid_q || launch_ready_i;
+  assign can_pick     = !stage_valid_q && release_room_i;
+
+  // A command packet waiting on opw_sched must not hold up the barrier
+  // packets of other queues, which never enter the launch register.
+  assign pick_mask    = launchable_i & (output_free ? {NumQueues{1'b1}} : barrier_i);
 
   opw_rr_arb #(
       .T(logic),
@@ -71,7 +80,7 @@ module opw_cmdq_launch
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_data_i ('0),
-      .req_valid_i(launchable_i & {NumQueues{can_pick}}),
+      .req_valid_i(pick_mask & {NumQueues{can_pick}}),
       .req_ready_o(arb_ready_unused),
       .out_data_o (arb_data_unused),
       .out_valid_o(arb_valid),
@@ -96,11 +105,13 @@ module opw_cmdq_launch
       stage_valid_q  <= 1'b0;
       stage_queue_q  <= '0;
       output_valid_q <= 1'b0;
+      done_pending_q <= 1'b0;
     end else begin
       if (launch_taken) begin
         output_valid_q <= 1'b0;
       end
-      stage_valid_q <= pick_valid_o;
+      done_pending_q <= launch_taken && stage_valid_q && is_barrier;
+      stage_valid_q  <= pick_valid_o;
       if (pick_valid_o) begin
         stage_queue_q <= pick_queue_o;
       end
@@ -125,7 +136,9 @@ module opw_cmdq_launch
   assign launch_valid_o = output_valid_q;
 
   // A barrier packet launches as it leaves the data stage, a command packet
-  // when opw_sched takes it. The two never fall in one cycle.
+  // when opw_sched takes it. When both fall in one cycle the command packet
+  // reports its launch one cycle later, from the launch register, which is
+  // not reloaded in that cycle because the data stage is then empty.
   always_comb begin
     done_valid_o   = 1'b0;
     done_queue_o   = output_q.queue_id;
@@ -136,7 +149,7 @@ module opw_cmdq_launch
       done_queue_o   = stage_queue_q;
       done_barrier_o = 1'b1;
       done_index_o   = fetch_index_i[stage_queue_q];
-    end else if (launch_taken) begin
+    end else if (launch_taken || done_pending_q) begin
       done_valid_o = 1'b1;
     end
   end
@@ -144,8 +157,8 @@ module opw_cmdq_launch
   assign barrier_start_o = stage_valid_q && is_barrier;
   assign barrier_packet_o = barrier_packet_t'(buffer_data_i);
 
-  assign busy_valid_o = stage_valid_q || output_valid_q;
-  assign busy_queue_o = stage_valid_q ? stage_queue_q : output_q.queue_id;
+  assign busy_valid_o = stage_valid_q || output_valid_q || done_pending_q;
+  assign busy_queue_o = (output_valid_q || done_pending_q) ? output_q.queue_id : stage_queue_q;
 
   // ===========================================================================
   // Assertions
@@ -158,9 +171,13 @@ module opw_cmdq_launch
       launch_o
   ));
 
-  one_done_a_cycle :
+  pending_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(stage_valid_q && is_barrier && launch_taken));
+    done_pending_q |-> !stage_valid_q && !output_valid_q);
+
+  command_in_free_register :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage_valid_q && !is_barrier |-> !output_valid_q);
 `endif
 
 endmodule

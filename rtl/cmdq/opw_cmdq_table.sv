@@ -44,6 +44,7 @@ module opw_cmdq_table
     output logic         [NumQueues-1:0]      backoff_o,
     output logic         [NumQueues-1:0]      read_dirty_o,
     output logic         [NumQueues-1:0]      hold_ok_o,
+    output logic         [NumQueues-1:0]      held_barrier_o,
     output logic         [NumQueues-1:0]      disable_pending_o,
     output status_e      [NumQueues-1:0]      error_code_o,
     output logic         [NumQueues-1:0]      busy_o,
@@ -56,6 +57,7 @@ module opw_cmdq_table
     input logic      fetch_done_owned_i,
     input logic      fetch_done_invalid_i,
     input logic      fetch_done_barrier_bit_i,
+    input logic      fetch_done_barrier_packet_i,
     input queue_id_t backoff_done_queue_i,
     input logic      backoff_done_valid_i,
 
@@ -140,6 +142,7 @@ module opw_cmdq_table
   logic          [NumQueues-1:0]                 in_flight_q;
   buffer_state_e [NumQueues-1:0]                 buffer_q;
   logic          [NumQueues-1:0]                 barrier_bit_q;
+  logic          [NumQueues-1:0]                 barrier_kind_q;
   logic          [NumQueues-1:0]                 backoff_q;
   logic          [NumQueues-1:0][CountWidth-1:0] jobs_q;
   logic          [NumQueues-1:0][CountWidth-1:0] held_q;
@@ -481,27 +484,28 @@ module opw_cmdq_table
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= '{default: QueueDisabled};
-      code_q        <= '{default: StatusOk};
-      write_q       <= '0;
-      fetch_q       <= '0;
-      read_q        <= '0;
-      base_lo_q     <= '0;
-      base_hi_q     <= '0;
-      read_lo_q     <= '0;
-      read_hi_q     <= '0;
-      size_q        <= '0;
-      pasid_q       <= '0;
-      in_flight_q   <= '0;
-      buffer_q      <= '{default: BufferEmpty};
-      barrier_bit_q <= '0;
-      backoff_q     <= '0;
-      jobs_q        <= '0;
-      held_q        <= '0;
-      releases_q    <= '0;
-      read_dirty_q  <= '0;
-      read_writes_q <= '0;
-      abort_note_q  <= '0;
+      state_q        <= '{default: QueueDisabled};
+      code_q         <= '{default: StatusOk};
+      write_q        <= '0;
+      fetch_q        <= '0;
+      read_q         <= '0;
+      base_lo_q      <= '0;
+      base_hi_q      <= '0;
+      read_lo_q      <= '0;
+      read_hi_q      <= '0;
+      size_q         <= '0;
+      pasid_q        <= '0;
+      in_flight_q    <= '0;
+      buffer_q       <= '{default: BufferEmpty};
+      barrier_bit_q  <= '0;
+      barrier_kind_q <= '0;
+      backoff_q      <= '0;
+      jobs_q         <= '0;
+      held_q         <= '0;
+      releases_q     <= '0;
+      read_dirty_q   <= '0;
+      read_writes_q  <= '0;
+      abort_note_q   <= '0;
     end else begin
       // doorbell
       if (door_check_write) begin
@@ -516,8 +520,9 @@ module opw_cmdq_table
         in_flight_q[fetch_done_queue_i] <= 1'b0;
         if (state_q[fetch_done_queue_i] == QueueActive) begin
           if (fetch_done_owned_i) begin
-            buffer_q[fetch_done_queue_i]      <= BufferHeld;
-            barrier_bit_q[fetch_done_queue_i] <= fetch_done_barrier_bit_i;
+            buffer_q[fetch_done_queue_i]       <= BufferHeld;
+            barrier_bit_q[fetch_done_queue_i]  <= fetch_done_barrier_bit_i;
+            barrier_kind_q[fetch_done_queue_i] <= fetch_done_barrier_packet_i;
           end
           if (fetch_done_invalid_i) begin
             backoff_q[fetch_done_queue_i] <= 1'b1;
@@ -653,16 +658,17 @@ module opw_cmdq_table
     end
   end
 
-  assign state_o       = state_q;
-  assign write_index_o = write_q;
-  assign fetch_index_o = fetch_q;
-  assign read_index_o  = read_q;
-  assign size_log2_o   = size_q;
-  assign pasid_o       = pasid_q;
-  assign in_flight_o   = in_flight_q;
-  assign backoff_o     = backoff_q;
-  assign read_dirty_o  = read_dirty_q;
-  assign error_code_o  = code_q;
+  assign state_o        = state_q;
+  assign write_index_o  = write_q;
+  assign fetch_index_o  = fetch_q;
+  assign held_barrier_o = barrier_kind_q;
+  assign read_index_o   = read_q;
+  assign size_log2_o    = size_q;
+  assign pasid_o        = pasid_q;
+  assign in_flight_o    = in_flight_q;
+  assign backoff_o      = backoff_q;
+  assign read_dirty_o   = read_dirty_q;
+  assign error_code_o   = code_q;
 
   // ===========================================================================
   // Assertions
