@@ -55,19 +55,16 @@ lint-unit:
 # multiply driven net. Loops are searched after flattening so that paths
 # through several modules are seen. read_slang ties an undriven variable to X
 # without a message, so slang checks for undriven ports and variables first.
+ELAB_SCRIPT := read_slang -f $(RTL_LIST) --top opw_top;
+ELAB_SCRIPT += hierarchy -check -top opw_top; proc;
+ELAB_SCRIPT += select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr;
+ELAB_SCRIPT += flatten; opt_clean; check -assert;
+ELAB_SCRIPT += scc -select; select -assert-none %
+
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(SLANG) -q -Wnone -Wundriven-port -Wunassigned-variable -Werror -f $(RTL_LIST) --top opw_top
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p ' \
-	  read_slang -f $(RTL_LIST) --top opw_top; \
-	  hierarchy -check -top opw_top; \
-	  proc; \
-	  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; \
-	  flatten; \
-	  opt_clean; \
-	  check -assert; \
-	  scc -select; \
-	  select -assert-none %'
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p '$(ELAB_SCRIPT)'
 
 # =============================================================================
 # Other flows
