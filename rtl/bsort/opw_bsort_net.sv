@@ -69,8 +69,10 @@ module opw_bsort_net
     end
   end
 
+  // Data registers load every cycle, because the valid bits travel beside
+  // them and an enable would cost a multiplexer on every bit
   always_ff @(posedge clk_i) begin
-    if (in_valid_i) in_data_q <= in_data_i;
+    in_data_q <= in_data_i;
   end
 
   assign level[0]       = in_data_q;
@@ -110,7 +112,7 @@ module opw_bsort_net
     end
 
     always_ff @(posedge clk_i) begin
-      if (level_valid[s]) data_q <= exchanged;
+      data_q <= exchanged;
     end
 
     assign level[s+1]       = data_q;

@@ -26,6 +26,12 @@ module opw_spm
   localparam int unsigned LineByteShift = 6;
   localparam int unsigned SumWidth = PendingWidth + 1;
 
+  // Engine ports either write or read. Read ports carry no write data and
+  // write ports get no responses, which removes most of the crossbar.
+  localparam logic [NumSpmPorts-1:0] WritePorts = NumSpmPorts'(
+      (1 << SpmBsortW) | (1 << SpmMerge0W) | (1 << SpmMerge1W) | (1 << SpmPartW) |
+      (1 << SpmHjoinW));
+
   // ===========================================================================
   // Crossbar and banks
   // ===========================================================================
@@ -35,16 +41,29 @@ module opw_spm
   // cycles after acceptance. There is no response ready, so a port must issue
   // a read only when it can take the data then.
 
-  logic      [SpmBanks-1:0][NumSpmPorts-1:0] bank_valid;
-  logic      [SpmBanks-1:0][NumSpmPorts-1:0] bank_ready;
-  spm_rsp_t  [SpmBanks-1:0]                  bank_rsp;
-  logic      [SpmBanks-1:0]                  bank_rsp_valid;
-  logic      [SpmBanks-1:0][  PortWidth-1:0] bank_rsp_port;
-  job_id_t   [SpmBanks-1:0]                  bank_rsp_job;
-  spm_line_t [SpmBanks-1:0]                  bank_rsp_line;
+  logic      [   SpmBanks-1:0][NumSpmPorts-1:0] bank_valid;
+  logic      [   SpmBanks-1:0][NumSpmPorts-1:0] bank_ready;
+  spm_rsp_t  [   SpmBanks-1:0]                  bank_rsp;
+  logic      [   SpmBanks-1:0]                  bank_rsp_valid;
+  logic      [   SpmBanks-1:0][  PortWidth-1:0] bank_rsp_port;
+  job_id_t   [   SpmBanks-1:0]                  bank_rsp_job;
+  spm_line_t [   SpmBanks-1:0]                  bank_rsp_line;
+
+  spm_req_t  [NumSpmPorts-1:0]                  port_req;
+
+  always_comb begin
+    for (int p = 0; p < NumSpmPorts; p++) begin
+      port_req[p] = req_i[p];
+      if (!WritePorts[p]) begin
+        port_req[p].write = 1'b0;
+        port_req[p].wdata = '0;
+      end
+    end
+  end
 
   opw_spm_xbar #(
-      .Cfg(Cfg)
+      .Cfg       (Cfg),
+      .WritePorts(WritePorts)
   ) u_xbar (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -66,7 +85,7 @@ module opw_spm
     ) u_bank (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .req_i      (req_i),
+        .req_i      (port_req),
         .req_valid_i(bank_valid[b]),
         .req_ready_o(bank_ready[b]),
         .rsp_o      (bank_rsp[b]),
@@ -205,6 +224,12 @@ module opw_spm
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  for (genvar p = 0; p < NumSpmPorts; p++) begin : g_port_role
+    port_role :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_valid_i[p] |-> req_i[p].write == WritePorts[p]);
+  end
+
   err_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       err_valid_o && !err_ready_i |=> err_valid_o && $stable(

@@ -6,6 +6,7 @@ module opw_spm_xbar
   import opw_pkg::*;
 #(
     parameter opw_cfg_t Cfg = OpwDefaultCfg,
+    parameter logic [NumSpmPorts-1:0] WritePorts = '0,
     localparam int unsigned PortWidth = $clog2(NumSpmPorts)
 ) (
     input  logic                                        clk_i,
@@ -54,7 +55,7 @@ module opw_spm_xbar
     for (int p = 0; p < NumSpmPorts; p++) begin
       rsp_d[p] = '0;
       for (int b = 0; b < SpmBanks; b++) begin
-        hit[p][b] = bank_rsp_valid_i[b] && (bank_rsp_port_i[b] == PortWidth'(p));
+        hit[p][b] = bank_rsp_valid_i[b] && (bank_rsp_port_i[b] == PortWidth'(p)) && !WritePorts[p];
         if (hit[p][b]) rsp_d[p] = rsp_d[p] | bank_rsp_i[b];
       end
     end

@@ -11,6 +11,9 @@ module tb_opw_spm;
   localparam int unsigned ReadLatency = 5;
   localparam int unsigned PoolLines = 96;
   localparam int unsigned WatchdogCycles = 400000;
+  localparam logic [NumSpmPorts-1:0] WritePorts = NumSpmPorts'(
+      (1 << SpmBsortW) | (1 << SpmMerge0W) | (1 << SpmMerge1W) | (1 << SpmPartW) |
+      (1 << SpmHjoinW));
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -176,7 +179,6 @@ module tb_opw_spm;
 
   int unsigned pool              [PoolLines];
   int unsigned issue_chance = 60;
-  int unsigned write_chance = 40;
   logic        traffic = 1'b0;
   logic        err_random = 1'b1;
 
@@ -186,9 +188,15 @@ module tb_opw_spm;
     return value;
   endfunction
 
-  function automatic spm_req_t random_req();
+  function automatic int unsigned random_port(logic write);
+    int unsigned port;
+    do port = $urandom_range(Ports - 1); while (WritePorts[port] != write);
+    return port;
+  endfunction
+
+  function automatic spm_req_t random_req(int unsigned port);
     spm_req_t r;
-    r.write = ($urandom_range(99) < write_chance);
+    r.write = WritePorts[port];
     r.line  = spm_line_t'(pool[$urandom_range(PoolLines-1)]);
     r.wdata = random_beat();
     r.job   = job_id_t'($urandom);
@@ -204,7 +212,7 @@ module tb_opw_spm;
       for (int p = 0; p < Ports; p++) begin
         if (!req_valid[p] || fired[p]) begin
           req_valid[p] <= ($urandom_range(99) < issue_chance);
-          req[p]       <= random_req();
+          req[p]       <= random_req(p);
         end
       end
     end
@@ -245,7 +253,7 @@ module tb_opw_spm;
 
   task automatic fill_pool();
     for (int i = 0; i < PoolLines; i++) begin
-      single_access($urandom_range(Ports - 1), 1'b1, pool[i], random_beat(), '0);
+      single_access(random_port(1'b1), 1'b1, pool[i], random_beat(), '0);
     end
     idle(ReadLatency + 2);
   endtask
@@ -287,7 +295,6 @@ module tb_opw_spm;
     int unsigned start = accepted;
     fill_pool();
     issue_chance = 70;
-    write_chance = 40;
     traffic = 1'b1;
     idle(20000);
     stop_traffic();
@@ -303,8 +310,8 @@ module tb_opw_spm;
 
     // Write then read of one line by two ports in consecutive cycles
     for (int i = 0; i < 200; i++) begin
-      int unsigned writer = $urandom_range(Ports - 1);
-      int unsigned reader = (writer + 1 + $urandom_range(Ports - 2)) % Ports;
+      int unsigned writer = random_port(1'b1);
+      int unsigned reader = random_port(1'b0);
       line  = pool[$urandom_range(PoolLines-1)];
       value = random_beat();
       fork
@@ -325,7 +332,7 @@ module tb_opw_spm;
       for (int p = 0; p < Ports; p++) begin
         if (!req_valid[p] || fired[p]) begin
           req_valid[p] = ($urandom_range(1) == 1);
-          req[p].write = ($urandom_range(1) == 1);
+          req[p].write = WritePorts[p];
           req[p].line  = spm_line_t'(line);
           req[p].wdata = random_beat();
           req[p].job   = '0;
@@ -337,18 +344,18 @@ module tb_opw_spm;
     // One port reads two banks while fifteen ports load the first one
     for (int i = 0; i < 400; i++) begin
       @(negedge clk);
-      for (int p = 1; p < Ports; p++) begin
-        if (!req_valid[p] || fired[p]) begin
+      for (int p = 0; p < Ports; p++) begin
+        if (p != SpmMerge0R && (!req_valid[p] || fired[p])) begin
           req_valid[p] = 1'b1;
-          req[p].write = 1'b1;
+          req[p].write = WritePorts[p];
           req[p].line  = spm_line_t'(pool[0]);
           req[p].wdata = random_beat();
         end
       end
-      if (!req_valid[0] || fired[0]) begin
-        req_valid[0] = 1'b1;
-        req[0].write = 1'b0;
-        req[0].line  = spm_line_t'((i % 2 == 0) ? pool[0] : pool[1]);
+      if (!req_valid[SpmMerge0R] || fired[SpmMerge0R]) begin
+        req_valid[SpmMerge0R] = 1'b1;
+        req[SpmMerge0R].write = 1'b0;
+        req[SpmMerge0R].line  = spm_line_t'((i % 2 == 0) ? pool[0] : pool[1]);
       end
     end
     stop_traffic();
@@ -367,7 +374,7 @@ module tb_opw_spm;
 
     for (int i = 0; i < 32; i++) begin
       int unsigned line = pool[i];
-      single_access($urandom_range(Ports - 1), 1'b1, line, random_beat(), '0);
+      single_access(random_port(1'b1), 1'b1, line, random_beat(), '0);
       lines.push_back(line);
     end
     idle(4);
@@ -397,26 +404,30 @@ module tb_opw_spm;
 
     for (int round = 0; round < 3; round++) begin
       foreach (lines[i]) begin
-        single_access($urandom_range(Ports - 1), 1'b0, lines[i], '0, job_id_t'(i % MaxJobs));
+        single_access(random_port(1'b0), 1'b0, lines[i], '0, job_id_t'(i % MaxJobs));
         reads++;
       end
     end
-    // Sixteen ports read faulty lines of sixteen banks in the same cycle
+    // Every read port reads a faulty line of its own bank in the same cycle
     for (int round = 0; round < 2; round++) begin
+      int unsigned count = 0;
       @(negedge clk);
       for (int p = 0; p < Ports; p++) begin
-        req_valid[p] = 1'b1;
-        req[p].write = 1'b0;
-        req[p].line  = spm_line_t'(lines[p]);
-        req[p].job   = job_id_t'(p);
+        if (!WritePorts[p]) begin
+          req_valid[p] = 1'b1;
+          req[p].write = 1'b0;
+          req[p].line  = spm_line_t'(lines[count]);
+          req[p].job   = job_id_t'(p);
+          count++;
+        end
       end
       @(negedge clk);
-      while (fired != '1) begin
+      while ((fired | WritePorts) != '1) begin
         for (int p = 0; p < Ports; p++) if (fired[p]) req_valid[p] = 1'b0;
         @(negedge clk);
       end
       req_valid = '0;
-      reads += Ports;
+      reads += count;
     end
 
     idle(ReadLatency + 40);
@@ -437,8 +448,8 @@ module tb_opw_spm;
     end
 
     // Rewrite clears the faults
-    foreach (lines[i]) single_access($urandom_range(Ports - 1), 1'b1, lines[i], random_beat(), '0);
-    foreach (lines[i]) single_access($urandom_range(Ports - 1), 1'b0, lines[i], '0, '0);
+    foreach (lines[i]) single_access(random_port(1'b1), 1'b1, lines[i], random_beat(), '0);
+    foreach (lines[i]) single_access(random_port(1'b0), 1'b0, lines[i], '0, '0);
     drain();
     report(name, errors_at_start);
   endtask
@@ -458,10 +469,10 @@ module tb_opw_spm;
 
       // First cycle after reset: a write and a read of the same line
       fork
-        single_access(0, 1'b1, pool[0], random_beat(), '0);
-        single_access(1, 1'b0, pool[1], '0, '0);
+        single_access(SpmBsortW, 1'b1, pool[0], random_beat(), '0);
+        single_access(SpmMerge0R, 1'b0, pool[1], '0, '0);
       join
-      single_access(2, 1'b0, pool[0], '0, '0);
+      single_access(SpmMerge1R, 1'b0, pool[0], '0, '0);
       drain();
     end
     fill_pool();
@@ -478,13 +489,16 @@ module tb_opw_spm;
     int unsigned cycles = 512;
     @(negedge clk);
     for (int i = 0; i < cycles; i++) begin
-      req_valid[3] = 1'b1;
-      req[3].write = (i < cycles / 2);
-      req[3].line  = spm_line_t'(i % (cycles / 2));
-      req[3].wdata = random_beat();
+      logic write = (i < cycles / 2);
+      int unsigned port = write ? SpmMerge1W : SpmMerge1R;
+      req_valid[SpmMerge1W] = 1'b0;
+      req_valid[port]       = 1'b1;
+      req[port].write       = write;
+      req[port].line        = spm_line_t'(i % (cycles / 2));
+      req[port].wdata       = random_beat();
       @(negedge clk);
     end
-    req_valid[3] = 1'b0;
+    req_valid[SpmMerge1R] = 1'b0;
     drain();
     if (accepted - start != cycles)
       fail($sformatf("%0d of %0d accepted", accepted - start, cycles));
