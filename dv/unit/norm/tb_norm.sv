@@ -550,6 +550,39 @@ module tb_norm;
     end
     run_pass("after_kill", random_pass(300, 1'b1));
 
+    // Reset in mid-pass, then a command in the first cycle after reset
+    begin
+      int start_errors;
+      start_errors = errors;
+      p = integer_pass(3000, 4, KeySint);
+      make_data(p);
+      make_beats(p);
+      send_cmd(p);
+      fork
+        drive_beats();
+        begin
+          repeat (150) @(posedge clk);
+          stop_input <= 1'b1;
+          rst_n      <= 1'b0;
+          repeat (3) @(posedge clk);
+          if (rec_valid || cmd_ready || col_ready) begin
+            $display("ERROR: reset: a port is active while in reset");
+            errors++;
+          end
+        end
+      join
+      stop_input <= 1'b0;
+      rst_n      <= 1'b1;
+      if (errors == start_errors) begin
+        tests_passed++;
+        $display("PASS reset_mid_pass");
+      end else begin
+        tests_failed++;
+        $display("FAIL reset_mid_pass");
+      end
+    end
+    run_pass("first_cycle_after_reset", random_pass(200, 1'b1));
+
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) $fatal(1, "tb_norm failed");
     $finish;

@@ -191,6 +191,7 @@ module tb_sched;
     if (!rst_n) begin
       rd_rsp_valid <= 1'b0;
       rd_beat      <= 0;
+      rd_queue.delete();
     end else begin
       if (rd_rsp_valid && rd_rsp_ready) rd_rsp_valid <= 1'b0;
       if (rd_queue.size() != 0 && (!rd_rsp_valid || rd_rsp_ready)) begin

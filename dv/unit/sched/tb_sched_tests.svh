@@ -459,6 +459,83 @@ task automatic test_concurrent();
   finish_test("test_concurrent", start_errors);
 endtask
 
+
+// ---------------------------------------------------------------------------
+// The last merge level suspends, and its RESUME reruns that level
+// ---------------------------------------------------------------------------
+task automatic test_resume_merge_level();
+  int    start_errors;
+  sort_t s;
+  beat_t cont;
+  start_errors = errors;
+  clear_logs();
+  s              = plain_sort(3 * 32768 + 11);
+  s.scratch_size = s.rows * 16;
+  put_descriptor(64'h90000, s);
+  for (int j = 0; j < 16; j++) total_rows[j] = s.rows;
+  send_launch(PktSort, 6'd20, 7, 64'h90000, 64'hA000_0000, 1000 * 16, 64'h7800, 64'hB000);
+  wait_retires(1);
+  cont = mem_read(64'h7800);
+  check(cont[31:0] == 32'h4F50574E && cont[63:32] == 20, "merge continuation header");
+  check(cont[191:128] == 1000, "merge continuation emitted");
+  check_completion(StatusSuspended, 1000, 16000, 6'd20, 7, 64'hB000);
+
+  // Resume through another queue: no run generation, the merge of the four
+  // runs again
+  clear_logs();
+  send_launch(PktResume, 6'd21, 3, 64'h90000, 64'hA100_0000, 64'h1000_0000, 64'h7800, 64'hB040);
+  wait_retires(1);
+  check(scan_log.size() == 0, "resume of a merge level skips run generation");
+  check(leaf_all.size() == 4, "resume merges the four runs again");
+  if (leaf_all.size() == 4) begin
+    check(leaf_all[0].addr == s.scratch_base && leaf_all[3].records == 11, "resume leaves");
+  end
+  for (int t = 0; t < 2; t++) begin
+    foreach (stream_log[t][i]) begin
+      check(
+          stream_log[t][i].compact && stream_log[t][i].skip_records == 1000 &&
+            stream_log[t][i].base == 64'hA100_0000,
+          "resumed merge stream skips emitted records");
+    end
+  end
+  check_completion(StatusOk, s.rows - 1000, (s.rows - 1000) * 16, 6'd21, 3, 64'hB040);
+  check(retire_log.size() != 0 && retire_log[$].resume && retire_log[$].origin_queue == 20,
+        "merge resume retire");
+  finish_test("test_resume_merge_level", start_errors);
+endtask
+
+// ---------------------------------------------------------------------------
+// Reset in the middle of a job, then a launch right after it
+// ---------------------------------------------------------------------------
+task automatic test_reset_mid_job();
+  int    start_errors;
+  sort_t s;
+  start_errors = errors;
+  clear_logs();
+  s              = plain_sort(2 * 32768 + 3);
+  s.scratch_size = s.rows * 16;
+  put_descriptor(64'hA0000, s);
+  for (int j = 0; j < 16; j++) total_rows[j] = s.rows;
+  send_launch(PktSort, 6'd30, 1, 64'hA0000, 64'hC000_0000, 64'h1000_0000, 0, 64'hB080);
+  repeat (150) @(posedge clk);
+  rst_n <= 1'b0;
+  repeat (2) @(posedge clk);
+  check(
+      !launch_ready && !retire_valid && !cmpl_req_valid && !rd_req_valid &&
+        !abort_ready && !rd_rsp_ready && job_kill == '0,
+      "nothing is offered in reset");
+  rst_n <= 1'b1;
+  clear_logs();
+  s = plain_sort(50);
+  put_descriptor(64'hA0400, s);
+  for (int j = 0; j < 16; j++) total_rows[j] = 50;
+  send_launch(PktSort, 6'd31, 2, 64'hA0400, 64'hC100_0000, 64'h100000, 0, 64'hB0C0);
+  wait_retires(1);
+  check(retire_log.size() == 1, "only the job after reset retires");
+  check_completion(StatusOk, 50, 800, 6'd31, 2, 64'hB0C0);
+  finish_test("test_reset_mid_job", start_errors);
+endtask
+
 task automatic run_tests();
   test_single_run();
   test_two_runs_fence();
@@ -470,4 +547,6 @@ task automatic run_tests();
   test_descriptor_read_error();
   test_abort_queue();
   test_concurrent();
+  test_resume_merge_level();
+  test_reset_mid_job();
 endtask
