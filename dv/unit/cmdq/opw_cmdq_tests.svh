@@ -2,502 +2,596 @@
 // opw_cmdq_tests.svh : Directed and random tests of opw_cmdq
 // =============================================================================
 
-// ===========================================================================
-// Helpers
-// ===========================================================================
+class opw_cmdq_tests extends opw_cmdq_host;
 
-function automatic logic [31:0] state_of(logic [31:0] status);
-  return status & 32'h3;
-endfunction
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
 
-task automatic expect_status(int queue, int state, status_e code);
-  logic [31:0] status;
-  qreg_read(queue, 7, status);
-  check(status[1:0] == 2'(state) && status[31:16] == 16'(code),
-        $sformatf("queue %0d status 0x%08h, expected state %0d code %0d", queue, status,
-                  state, code));
-endtask
+  static task automatic expect_status(int queue, int state, status_e code);
+    logic [31:0] status;
+    qreg_read(queue, 7, status);
+    check(status[1:0] == 2'(state) && status[31:16] == 16'(code), $sformatf(
+          "queue %0d status 0x%08h, expected state %0d code %0d", queue, status, state, code));
+  endtask
 
-function automatic bit logged_code(int queue, status_e code);
-  foreach (logged[n]) begin
-    if (logged[n].queue_id == queue_id_t'(queue) && logged[n].code == code) return 1'b1;
-  end
-  return 1'b0;
-endfunction
-
-function automatic bit aborted(int queue);
-  foreach (abort_seen[n]) if (abort_seen[n] == queue) return 1'b1;
-  return 1'b0;
-endfunction
-
-function automatic beat_t barrier_beat(pkt_type_e kind, addr_t s0, addr_t s1, addr_t s2,
-                                       addr_t completion);
-  barrier_packet_t packet = '0;
-  packet.header.kind = kind;
-  packet.signal_addr[0] = s0;
-  packet.signal_addr[1] = s1;
-  packet.signal_addr[2] = s2;
-  packet.completion_addr = completion;
-  return beat_t'(packet);
-endfunction
-
-task automatic set_signal(addr_t addr, logic [63:0] value);
-  write_beat(addr, beat_t'(value), strb_t'(8'hFF));
-endtask
-
-// ===========================================================================
-// Tests
-// ===========================================================================
-
-task automatic test_launch_order_and_release();
-  beat_t packets[8];
-  logic [31:0] value;
-  begin_test("launch_order_and_release");
-  setup_queue(0, 2);
-  for (int i = 0; i < 4; i++) begin
-    packets[i] = command_beat(0, i, PktSort, 0);
-    submit(0, i, packets[i]);
-  end
-  ring(0, 4);
-  wait_launches(4);
-  wait_idle();
-  check(read_word32(read_addr(0)) == 4, "read index in memory after the first lap");
-  for (int i = 4; i < 8; i++) begin
-    packets[i] = command_beat(0, i, PktJoin, 0);
-    submit(0, i, packets[i]);
-  end
-  ring(0, 8);
-  wait_launches(8);
-  wait_idle();
-  for (int i = 0; i < 8; i++) check_launch(i, 0, i, packets[i]);
-  for (int i = 0; i < 4; i++) begin
-    check(read_word32(slot_addr(0, i)) [15:0] == 16'h0, $sformatf("slot %0d not released", i));
-    check(read_beat(slot_addr(0, i)) == {packets[4+i][511:16], 16'h0}, "body overwritten");
-  end
-  check(read_word32(read_addr(0)) == 8, "read index in memory");
-  qreg_read(0, 9, value);
-  check(value == 8, "RD_INDEX");
-  qreg_read(0, 10, value);
-  check(value == 8, "FETCH_INDEX");
-  end_test();
-endtask
-
-task automatic test_dispatch_latency();
-  int rung_at;
-  int seen_at;
-  begin_test("dispatch_latency");
-  setup_queue(1, 4);
-  submit(1, 0, command_beat(1, 0, PktSort, 0));
-  tick(5);
-  fork
-    begin
-      ring(1, 1);
-      rung_at = cycle - 1;
+  static function automatic bit logged_code(int queue, status_e code);
+    foreach (logged[n]) begin
+      if (logged[n].queue_id == queue_id_t'(queue) && logged[n].code == code) return 1'b1;
     end
-    begin
-      seen_at = -1;
-      while (seen_at < 0) begin
-        @(posedge clk);
-        if (fetch_req_valid) seen_at = cycle;
+    return 1'b0;
+  endfunction
+
+  static function automatic bit aborted(int queue);
+    foreach (abort_seen[n]) if (abort_seen[n] == queue) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  static function automatic beat_t barrier_beat(pkt_type_e kind, addr_t s0, addr_t s1, addr_t s2,
+                                                addr_t completion);
+    barrier_packet_t packet = '0;
+    packet.header.kind = kind;
+    packet.signal_addr[0] = s0;
+    packet.signal_addr[1] = s1;
+    packet.signal_addr[2] = s2;
+    packet.completion_addr = completion;
+    return beat_t'(packet);
+  endfunction
+
+  static task automatic set_signal(addr_t addr, logic [63:0] value);
+    write_beat(addr, beat_t'(value), strb_t'(8'hFF));
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  static task automatic test_launch_order_and_release();
+    beat_t packets[8];
+    logic [31:0] value;
+    begin_test("launch_order_and_release");
+    setup_queue(0, 2);
+    for (int i = 0; i < 4; i++) begin
+      packets[i] = command_beat(0, i, PktSort, 0);
+      submit(0, i, packets[i]);
+    end
+    ring(0, 4);
+    wait_launches(4);
+    wait_idle();
+    check(read_word32(read_addr(0)) == 4, "read index in memory after the first lap");
+    for (int i = 4; i < 8; i++) begin
+      packets[i] = command_beat(0, i, PktJoin, 0);
+      submit(0, i, packets[i]);
+    end
+    ring(0, 8);
+    wait_launches(8);
+    wait_idle();
+    for (int i = 0; i < 8; i++) check_launch(i, 0, i, packets[i]);
+    for (int i = 0; i < 4; i++) begin
+      check(read_word32(slot_addr(0, i)) [15:0] == 16'h0, $sformatf("slot %0d not released", i));
+      check(read_beat(slot_addr(0, i)) == {packets[4+i][511:16], 16'h0}, "body overwritten");
+    end
+    check(read_word32(read_addr(0)) == 8, "read index in memory");
+    qreg_read(0, 9, value);
+    check(value == 8, "RD_INDEX");
+    qreg_read(0, 10, value);
+    check(value == 8, "FETCH_INDEX");
+    end_test();
+  endtask
+
+  static task automatic test_dispatch_latency();
+    int rung_at;
+    int seen_at;
+    begin_test("dispatch_latency");
+    setup_queue(1, 4);
+    submit(1, 0, command_beat(1, 0, PktSort, 0));
+    tick(5);
+    fork
+      begin
+        ring(1, 1);
+        rung_at = cycle - 1;
+      end
+      begin
+        seen_at = -1;
+        while (seen_at < 0) begin
+          @(posedge clk);
+          if (fetch_req_valid) seen_at = cycle;
+        end
+      end
+    join
+    $display("  doorbell to fetch_req_valid_o: %0d cycles", seen_at - rung_at);
+    check(seen_at - rung_at <= 6, $sformatf("dispatch took %0d cycles", seen_at - rung_at));
+    wait_launches(1);
+    end_test();
+  endtask
+
+  static task automatic test_invalid_backoff();
+    beat_t packet;
+    int fetches;
+    begin_test("invalid_backoff");
+    backoff = 100;
+    setup_queue(0, 2);
+    packet = command_beat(0, 0, PktSort, 0);
+    write_body(0, 0, packet);
+    ring(0, 1);
+    tick(300);
+    check(launched.size() == 0, "launched before the header was written");
+    fetches = fetch_accept_cycle.size();
+    check(fetches >= 2 && fetches <= 4, $sformatf("%0d fetches in 300 cycles", fetches));
+    for (int n = 1; n < fetches; n++) begin
+      check(fetch_accept_cycle[n] - fetch_accept_cycle[n-1] >= 100, "re-fetch before back-off");
+    end
+    write_header(0, 0, packet);
+    wait_launches(1);
+    check_launch(0, 0, 0, packet);
+    end_test();
+  endtask
+
+  // Two doorbells of one queue in consecutive cycles, the later one stale
+  static task automatic test_stale_doorbell_back_to_back();
+    logic [31:0] value;
+    begin_test("stale_doorbell_back_to_back");
+    launch_hold = 1'b1;
+    setup_queue(2, 3);
+    submit(2, 0, command_beat(2, 0, PktSort, 0));
+    submit(2, 1, command_beat(2, 1, PktSort, 0));
+    ring(2, 2);
+    ring(2, 1);
+    tick(4);
+    qreg_read(2, 8, value);
+    check(value == 2, $sformatf("WR_INDEX %0d after a stale doorbell", value));
+    launch_hold = 1'b0;
+    wait_launches(2);
+    wait_idle();
+    check(logged.size() == 0, "stale doorbell logged");
+    expect_status(2, 1, StatusOk);
+    end_test();
+  endtask
+
+  static task automatic test_bad_doorbell();
+    begin_test("bad_doorbell");
+    setup_queue(3, 2);
+    ring(3, 5);
+    ring(6, 1);
+    tick(20);
+    expect_status(3, 2, StatusBadDoorbell);
+    expect_status(6, 0, StatusOk);
+    check(logged_code(3, StatusBadDoorbell), "over-range doorbell not logged");
+    check(logged_code(6, StatusBadDoorbell), "doorbell to a disabled queue not logged");
+    check(aborted(3) && !aborted(6), "abort_queue");
+    end_test();
+  endtask
+
+  static task automatic test_malformed_and_fetch_error();
+    beat_t bad;
+    begin_test("malformed_and_fetch_error");
+    setup_queue(0, 3);
+    setup_queue(1, 3);
+    submit(0, 0, command_beat(0, 0, PktSort, 0));
+    bad = command_beat(0, 1, PktSort, 0);
+    bad[7:0] = 8'd9;
+    submit(0, 1, bad);
+    submit(0, 2, command_beat(0, 2, PktSort, 0));
+    submit(1, 0, command_beat(1, 0, PktSort, 0));
+    error_beats[slot_addr(1, 0)>>6] = 1'b1;
+    ring(0, 3);
+    ring(1, 1);
+    wait_launches(1);
+    wait_idle();
+    check(launched.size() == 1, $sformatf("%0d launches", launched.size()));
+    expect_status(0, 2, StatusMalformedPacket);
+    expect_status(1, 2, StatusMemoryError);
+    check(logged_code(0, StatusMalformedPacket) && logged_code(1, StatusMemoryError), "log");
+    foreach (logged[n]) begin
+      if (logged[n].code == StatusMalformedPacket) begin
+        check(logged[n].addr == slot_addr(0, 1) && logged[n].packet_index == 1, "malformed entry");
       end
     end
-  join
-  $display("  doorbell to fetch_req_valid_o: %0d cycles", seen_at - rung_at);
-  check(seen_at - rung_at <= 6, $sformatf("dispatch took %0d cycles", seen_at - rung_at));
-  wait_launches(1);
-  end_test();
-endtask
+    check(read_word32(slot_addr(0, 2)) [7:0] == 8'd1, "packet after the malformed one released");
+    end_test();
+  endtask
 
-task automatic test_invalid_backoff();
-  beat_t packet;
-  int fetches;
-  begin_test("invalid_backoff");
-  backoff = 100;
-  setup_queue(0, 2);
-  packet = command_beat(0, 0, PktSort, 0);
-  write_body(0, 0, packet);
-  ring(0, 1);
-  tick(300);
-  check(launched.size() == 0, "launched before the header was written");
-  fetches = fetch_accept_cycle.size();
-  check(fetches >= 2 && fetches <= 4, $sformatf("%0d fetches in 300 cycles", fetches));
-  for (int n = 1; n < fetches; n++) begin
-    check(fetch_accept_cycle[n] - fetch_accept_cycle[n-1] >= 100, "re-fetch before back-off");
-  end
-  write_header(0, 0, packet);
-  wait_launches(1);
-  check_launch(0, 0, 0, packet);
-  end_test();
-endtask
-
-// Two doorbells of one queue in consecutive cycles, the later one stale
-task automatic test_stale_doorbell_back_to_back();
-  logic [31:0] value;
-  begin_test("stale_doorbell_back_to_back");
-  launch_hold = 1'b1;
-  setup_queue(2, 3);
-  submit(2, 0, command_beat(2, 0, PktSort, 0));
-  submit(2, 1, command_beat(2, 1, PktSort, 0));
-  ring(2, 2);
-  ring(2, 1);
-  tick(4);
-  qreg_read(2, 8, value);
-  check(value == 2, $sformatf("WR_INDEX %0d after a stale doorbell", value));
-  launch_hold = 1'b0;
-  wait_launches(2);
-  wait_idle();
-  check(logged.size() == 0, "stale doorbell logged");
-  expect_status(2, 1, StatusOk);
-  end_test();
-endtask
-
-task automatic test_bad_doorbell();
-  begin_test("bad_doorbell");
-  setup_queue(3, 2);
-  ring(3, 5);
-  ring(6, 1);
-  tick(20);
-  expect_status(3, 2, StatusBadDoorbell);
-  expect_status(6, 0, StatusOk);
-  check(logged_code(3, StatusBadDoorbell), "over-range doorbell not logged");
-  check(logged_code(6, StatusBadDoorbell), "doorbell to a disabled queue not logged");
-  check(aborted(3) && !aborted(6), "abort_queue");
-  end_test();
-endtask
-
-task automatic test_malformed_and_fetch_error();
-  beat_t bad;
-  begin_test("malformed_and_fetch_error");
-  setup_queue(0, 3);
-  setup_queue(1, 3);
-  submit(0, 0, command_beat(0, 0, PktSort, 0));
-  bad = command_beat(0, 1, PktSort, 0);
-  bad[7:0] = 8'd9;
-  submit(0, 1, bad);
-  submit(0, 2, command_beat(0, 2, PktSort, 0));
-  submit(1, 0, command_beat(1, 0, PktSort, 0));
-  error_beats[slot_addr(1, 0) >> 6] = 1'b1;
-  ring(0, 3);
-  ring(1, 1);
-  wait_launches(1);
-  wait_idle();
-  check(launched.size() == 1, $sformatf("%0d launches", launched.size()));
-  expect_status(0, 2, StatusMalformedPacket);
-  expect_status(1, 2, StatusMemoryError);
-  check(logged_code(0, StatusMalformedPacket) && logged_code(1, StatusMemoryError), "log");
-  foreach (logged[n]) begin
-    if (logged[n].code == StatusMalformedPacket) begin
-      check(logged[n].addr == slot_addr(0, 1) && logged[n].packet_index == 1, "malformed entry");
-    end
-  end
-  check(read_word32(slot_addr(0, 2)) [7:0] == 8'd1, "packet after the malformed one released");
-  end_test();
-endtask
-
-task automatic test_barrier_bit();
-  begin_test("barrier_bit");
-  sched_auto_retire = 1'b0;
-  setup_queue(0, 3);
-  submit(0, 0, command_beat(0, 0, PktSort, 0));
-  submit(0, 1, command_beat(0, 1, PktSort, 1));
-  ring(0, 2);
-  wait_launches(1);
-  tick(100);
-  check(launched.size() == 1, "barrier-bit packet launched with a job in flight");
-  retire_queue.push_back('{queue_id: 0, origin_queue: 0, resume: 0, packet_index: 0, job: 0,
+  static task automatic test_barrier_bit();
+    begin_test("barrier_bit");
+    sched_auto_retire = 1'b0;
+    setup_queue(0, 3);
+    submit(0, 0, command_beat(0, 0, PktSort, 0));
+    submit(0, 1, command_beat(0, 1, PktSort, 1));
+    ring(0, 2);
+    wait_launches(1);
+    tick(100);
+    check(launched.size() == 1, "barrier-bit packet launched with a job in flight");
+    retire_queue.push_back('{queue_id: 0, origin_queue: 0, resume: 0, packet_index: 0, job: 0,
                            status: StatusOk});
-  wait_launches(2);
-  check_launch(1, 0, 1, command_beat(0, 1, PktSort, 1));
-  end_test();
-endtask
+    wait_launches(2);
+    check_launch(1, 0, 1, command_beat(0, 1, PktSort, 1));
+    end_test();
+  endtask
 
-// Model counterexample: a RESUME retires before the suspended job it resumes
-task automatic test_resume_retires_first();
-  logic [31:0] held;
-  begin_test("resume_retires_first");
-  sched_auto_retire = 1'b0;
-  setup_queue(0, 3);
-  setup_queue(1, 3);
-  submit(0, 0, command_beat(0, 0, PktSort, 0));
-  submit(0, 1, command_beat(0, 1, PktSort, 1));
-  submit(1, 0, command_beat(1, 0, PktResume, 0));
-  ring(0, 2);
-  wait_launches(1);
-  ring(1, 1);
-  wait_launches(2);
-  retire_queue.push_back('{queue_id: 1, origin_queue: 0, resume: 1, packet_index: 0, job: 1,
+  // Model counterexample: a RESUME retires before the suspended job it resumes
+  static task automatic test_resume_retires_first();
+    logic [31:0] held;
+    begin_test("resume_retires_first");
+    sched_auto_retire = 1'b0;
+    setup_queue(0, 3);
+    setup_queue(1, 3);
+    submit(0, 0, command_beat(0, 0, PktSort, 0));
+    submit(0, 1, command_beat(0, 1, PktSort, 1));
+    submit(1, 0, command_beat(1, 0, PktResume, 0));
+    ring(0, 2);
+    wait_launches(1);
+    ring(1, 1);
+    wait_launches(2);
+    retire_queue.push_back('{queue_id: 1, origin_queue: 0, resume: 1, packet_index: 0, job: 1,
                            status: StatusOk});
-  tick(10);
-  qreg_read(0, 11, held);
-  check(held == 32'hFFFF_FFFF, $sformatf("HELD %0d while the suspended retire is pending",
-                                         $signed(held)));
-  check(launched.size() == 2, "barrier-bit packet launched with a job in flight");
-  retire_queue.push_back('{queue_id: 0, origin_queue: 0, resume: 0, packet_index: 0, job: 0,
+    tick(10);
+    qreg_read(0, 11, held);
+    check(held == 32'hFFFF_FFFF, $sformatf(
+          "HELD %0d while the suspended retire is pending", $signed(held)));
+    check(launched.size() == 2, "barrier-bit packet launched with a job in flight");
+    retire_queue.push_back('{queue_id: 0, origin_queue: 0, resume: 0, packet_index: 0, job: 0,
                            status: StatusSuspended});
-  wait_launches(3);
-  qreg_read(0, 11, held);
-  check(held == 0, "HELD after both retires");
-  check_launch(2, 0, 1, command_beat(0, 1, PktSort, 1));
-  end_test();
-endtask
+    wait_launches(3);
+    qreg_read(0, 11, held);
+    check(held == 0, "HELD after both retires");
+    check_launch(2, 0, 1, command_beat(0, 1, PktSort, 1));
+    end_test();
+  endtask
 
-task automatic test_held_blocks_barrier_bit();
-  logic [31:0] held;
-  begin_test("held_blocks_barrier_bit");
-  sched_auto_retire = 1'b0;
-  setup_queue(0, 3);
-  setup_queue(1, 3);
-  submit(0, 0, command_beat(0, 0, PktSort, 0));
-  submit(0, 1, command_beat(0, 1, PktSort, 1));
-  ring(0, 2);
-  wait_launches(1);
-  retire_queue.push_back('{queue_id: 0, origin_queue: 0, resume: 0, packet_index: 0, job: 0,
+  static task automatic test_held_blocks_barrier_bit();
+    logic [31:0] held;
+    begin_test("held_blocks_barrier_bit");
+    sched_auto_retire = 1'b0;
+    setup_queue(0, 3);
+    setup_queue(1, 3);
+    submit(0, 0, command_beat(0, 0, PktSort, 0));
+    submit(0, 1, command_beat(0, 1, PktSort, 1));
+    ring(0, 2);
+    wait_launches(1);
+    retire_queue.push_back('{queue_id: 0, origin_queue: 0, resume: 0, packet_index: 0, job: 0,
                            status: StatusSuspended});
-  tick(100);
-  qreg_read(0, 11, held);
-  check(held == 1, "HELD after a suspension");
-  check(launched.size() == 1, "barrier-bit packet passed a held packet");
-  submit(1, 0, command_beat(1, 0, PktResume, 0));
-  ring(1, 1);
-  wait_launches(2);
-  retire_queue.push_back('{queue_id: 1, origin_queue: 0, resume: 1, packet_index: 0, job: 1,
+    tick(100);
+    qreg_read(0, 11, held);
+    check(held == 1, "HELD after a suspension");
+    check(launched.size() == 1, "barrier-bit packet passed a held packet");
+    submit(1, 0, command_beat(1, 0, PktResume, 0));
+    ring(1, 1);
+    wait_launches(2);
+    retire_queue.push_back('{queue_id: 1, origin_queue: 0, resume: 1, packet_index: 0, job: 1,
                            status: StatusOk});
-  wait_launches(3);
-  check_launch(2, 0, 1, command_beat(0, 1, PktSort, 1));
-  end_test();
-endtask
+    wait_launches(3);
+    check_launch(2, 0, 1, command_beat(0, 1, PktSort, 1));
+    end_test();
+  endtask
 
-task automatic check_record(addr_t addr, status_e status, int queue, int index);
-  completion_t record = completion_t'(read_beat(addr));
-  check(record.signal == signal_value(status) && record.status == status
-        && record.queue_id == 16'(queue) && record.packet_index == index_t'(index),
-        $sformatf("record at %0h: signal %0d status %0d queue %0d index %0d", addr,
-                  $signed(record.signal), record.status, record.queue_id, record.packet_index));
-endtask
+  static task automatic check_record(addr_t addr, status_e status, int queue, int index);
+    completion_t record = completion_t'(read_beat(addr));
+    check(record.signal == expected_signal(status
+          ) && record.status == status && record.queue_id == 16'(queue) &&
+              record.packet_index == index_t'(index),
+          $sformatf(
+          "record at %0h: signal %0d status %0d queue %0d index %0d",
+          addr,
+          $signed(
+              record.signal
+          ),
+          record.status,
+          record.queue_id,
+          record.packet_index
+          ));
+  endtask
 
-task automatic test_barriers();
-  addr_t s0 = addr_t'(SignalBase);
-  addr_t s1 = addr_t'(SignalBase + 64);
-  addr_t s2 = addr_t'(SignalBase + 128);
-  addr_t r0 = addr_t'(RecordBase + 32'h1_0000);
-  addr_t r1 = addr_t'(RecordBase + 32'h1_0040);
-  addr_t r2 = addr_t'(RecordBase + 32'h1_0080);
-  addr_t r3 = addr_t'(RecordBase + 32'h1_00C0);
-  begin_test("barrier_and_or_fail");
-  poll_interval = 20;
-  setup_queue(2, 3);
-  setup_queue(3, 3);
-  setup_queue(4, 3);
-  set_signal(s0, 1);
-  set_signal(s1, 1);
-  set_signal(s2, 1);
-  submit(2, 0, barrier_beat(PktBarrierAnd, s0, 0, s1, r0));
-  submit(2, 1, command_beat(2, 1, PktSort, 0));
-  submit(3, 0, barrier_beat(PktBarrierOr, s1, s2, 0, r1));
-  submit(4, 0, barrier_beat(PktBarrierAnd, 0, 0, 0, r2));
-  ring(2, 2);
-  ring(3, 1);
-  ring(4, 1);
-  tick(200);
-  check(launched.size() == 0, "packet behind a waiting barrier launched");
-  check_record(r2, StatusOk, 4, 0);
-  set_signal(s0, 0);
-  tick(200);
-  check(read_beat(r0) == '0, "AND completed with one signal left");
-  set_signal(s2, 0);
-  tick(200);
-  check_record(r1, StatusOk, 3, 0);
-  check(read_beat(r0) == '0, "AND completed with one signal left");
-  set_signal(s1, 0);
-  wait_launches(1);
-  check_record(r0, StatusOk, 2, 0);
-  check_launch(0, 2, 1, command_beat(2, 1, PktSort, 0));
+  static task automatic test_barriers();
+    addr_t s0 = addr_t'(SignalBase);
+    addr_t s1 = addr_t'(SignalBase + 64);
+    addr_t s2 = addr_t'(SignalBase + 128);
+    addr_t r0 = addr_t'(RecordBase + 32'h1_0000);
+    addr_t r1 = addr_t'(RecordBase + 32'h1_0040);
+    addr_t r2 = addr_t'(RecordBase + 32'h1_0080);
+    addr_t r3 = addr_t'(RecordBase + 32'h1_00C0);
+    begin_test("barrier_and_or_fail");
+    poll_interval = 20;
+    setup_queue(2, 3);
+    setup_queue(3, 3);
+    setup_queue(4, 3);
+    set_signal(s0, 1);
+    set_signal(s1, 1);
+    set_signal(s2, 1);
+    submit(2, 0, barrier_beat(PktBarrierAnd, s0, 0, s1, r0));
+    submit(2, 1, command_beat(2, 1, PktSort, 0));
+    submit(3, 0, barrier_beat(PktBarrierOr, s1, s2, 0, r1));
+    submit(4, 0, barrier_beat(PktBarrierAnd, 0, 0, 0, r2));
+    ring(2, 2);
+    ring(3, 1);
+    ring(4, 1);
+    tick(200);
+    check(launched.size() == 0, "packet behind a waiting barrier launched");
+    check_record(r2, StatusOk, 4, 0);
+    set_signal(s0, 0);
+    tick(200);
+    check(read_beat(r0) == '0, "AND completed with one signal left");
+    set_signal(s2, 0);
+    tick(200);
+    check_record(r1, StatusOk, 3, 0);
+    check(read_beat(r0) == '0, "AND completed with one signal left");
+    set_signal(s1, 0);
+    wait_launches(1);
+    check_record(r0, StatusOk, 2, 0);
+    check_launch(0, 2, 1, command_beat(2, 1, PktSort, 0));
 
-  // negative signal fails the barrier and the queue
-  set_signal(s0, 64'hFFFF_FFFF_FFFF_FFF7);
-  submit(4, 1, barrier_beat(PktBarrierAnd, s1, s0, 0, r3));
-  ring(4, 2);
-  tick(300);
-  check_record(r3, StatusBarrierFailed, 4, 1);
-  expect_status(4, 2, StatusBarrierFailed);
-  check(logged_code(4, StatusBarrierFailed), "failed barrier not logged");
-  wait_idle();
-  end_test();
-endtask
+    // negative signal fails the barrier and the queue
+    set_signal(s0, 64'hFFFF_FFFF_FFFF_FFF7);
+    submit(4, 1, barrier_beat(PktBarrierAnd, s1, s0, 0, r3));
+    ring(4, 2);
+    tick(300);
+    check_record(r3, StatusBarrierFailed, 4, 1);
+    expect_status(4, 2, StatusBarrierFailed);
+    check(logged_code(4, StatusBarrierFailed), "failed barrier not logged");
+    wait_idle();
+    end_test();
+  endtask
 
-task automatic test_abort();
-  logic [31:0] value;
-  begin_test("abort_with_barrier_waiting");
-  launch_hold = 1'b1;
-  poll_interval = 30;
-  setup_queue(0, 3);
-  setup_queue(1, 3);
-  set_signal(addr_t'(SignalBase), 1);
-  for (int i = 0; i < 3; i++) submit(0, i, command_beat(0, i, PktSort, 0));
-  submit(1, 0, barrier_beat(PktBarrierAnd, addr_t'(SignalBase), 0, 0,
-                            addr_t'(RecordBase + 32'h2_0000)));
-  ring(0, 3);
-  ring(1, 1);
-  tick(60);
-  qreg_write(1, 6, 2);
-  qreg_write(0, 6, 2);
-  launch_hold = 1'b0;
-  wait_idle();
-  expect_status(0, 2, StatusAborted);
-  expect_status(1, 2, StatusAborted);
-  check(aborted(0) && aborted(1), "abort_queue");
-  check_record(addr_t'(RecordBase + 32'h2_0000), StatusAborted, 1, 0);
-  check(logged_code(0, StatusAborted), "abort not logged");
-  // the packet sitting in the launch register may go before the abort
-  check(launched.size() <= 1, "launch after the abort");
-  qreg_read(0, 9, value);
-  check(value == launched.size(), "RD_INDEX after abort");
-  for (int i = int'(value); i < 3; i++) begin
-    check(read_word32(slot_addr(0, i)) [7:0] == 8'd1, "unlaunched packet left the ring");
-  end
-  end_test();
-endtask
+  static function automatic addr_t completion_addr(int queue, int index);
+    cmd_packet_t packet = cmd_packet_t'(command_beat(queue, index, PktSort, 0));
+    return packet.completion_addr;
+  endfunction
 
-// Abort and restart while a fetch is still in flight
-task automatic test_restart_during_fetch();
-  logic [31:0] value;
-  bit error;
-  begin_test("restart_during_fetch");
-  read_latency_min = 150;
-  read_latency_max = 150;
-  setup_queue(0, 2);
-  submit(0, 0, command_beat(0, 0, PktSort, 0));
-  ring(0, 1);
-  tick(20);
-  qreg_write(0, 6, 2);
-  qreg_access(1, 0, 6, 0, value, error);
-  check(!error, "disable refused with no job in flight");
-  check(launched.size() == 0, "aborted fetch launched");
-  expect_status(0, 0, StatusOk);
-  read_latency_min = 2;
-  read_latency_max = 6;
-  qreg_write(0, 6, 1);
-  ring(0, 1);
-  wait_launches(1);
-  wait_idle();
-  check(launched.size() == 1, "packet launched twice");
-  check_launch(0, 0, 0, command_beat(0, 0, PktSort, 0));
-  end_test();
-endtask
+  static task automatic wait_read_index(int queue, int value, int limit = 2000);
+    int start = cycle;
+    while (read_word32(read_addr(queue)) != value && cycle - start < limit) @(posedge clk);
+    check(read_word32(read_addr(queue)) == value, $sformatf(
+          "queue %0d read index %0d, expected %0d", queue, read_word32(read_addr(queue)), value));
+  endtask
 
-task automatic test_register_rules();
-  begin_test("register_rules");
-  sched_auto_retire = 1'b0;
-  qreg_write(5, 2, 17);
-  qreg_write(5, 6, 1, 1);
-  setup_queue(5, 2);
-  qreg_write(5, 0, 32'h1000, 1);
-  qreg_write(5, 12, 0, 1);
-  submit(5, 0, command_beat(5, 0, PktSort, 0));
-  ring(5, 1);
-  wait_launches(1);
-  qreg_write(5, 6, 0, 1);
-  retire_queue.push_back('{queue_id: 5, origin_queue: 5, resume: 0, packet_index: 0, job: 0,
-                           status: StatusOk});
-  wait_idle();
-  qreg_write(5, 6, 0);
-  expect_status(5, 0, StatusOk);
-  end_test();
-endtask
+  static task automatic wait_record(addr_t addr, int limit = 4000);
+    int start = cycle;
+    while (read_beat(addr) == '0 && cycle - start < limit) @(posedge clk);
+  endtask
 
-// Random traffic: producers claim slots ahead of their doorbells
-task automatic random_traffic(int seed, int queues, int packets, int stall);
-  beat_t expected[int][int];
-  int next_launch[int];
-  int written;
-  int submitted[int];
-  begin_test($sformatf("random_traffic_seed%0d", seed));
-  void'($urandom(seed));
-  stall_percent = stall;
-  for (int q = 0; q < queues; q++) begin
-    setup_queue(q, 1 + q % 3);
-    submitted[q] = 0;
-    next_launch[q] = 0;
-  end
-  written = 0;
-  while (written < queues * packets) begin
-    int q = $urandom_range(queues - 1);
-    int free = (1 << ring_log2[q]) - (submitted[q] - int'(read_word32(read_addr(q))));
-    if (submitted[q] < packets && free >= 2) begin
-      int first = submitted[q];
-      int count = (packets - first >= 2) ? 2 : 1;
-      for (int i = first; i < first + count; i++) begin
-        expected[q][i] = command_beat(q, i, pkt_type_e'($urandom_range(3, 1)), $urandom_range(3) == 0);
-        write_body(q, i, expected[q][i]);
+  static task automatic expect_jobs(int queue, int jobs);
+    logic [31:0] status;
+    qreg_read(queue, 7, status);
+    check(status[15:8] == 8'(jobs), $sformatf(
+          "queue %0d has %0d jobs in flight, expected %0d", queue, status[15:8], jobs));
+  endtask
+
+  // Queue 0 holds a command packet in the launch register while the barriers of
+  // queues 1 and 2 launch. Queue 2 is then aborted under its own barrier, and
+  // queue 0 is aborted while the barrier of queue 1 waits on its first job.
+  static task automatic test_abort();
+    addr_t job_signal = completion_addr(0, 0);
+    addr_t other_signal = addr_t'(SignalBase);
+    addr_t record1 = addr_t'(RecordBase + 32'h2_0000);
+    addr_t record2 = addr_t'(RecordBase + 32'h2_0040);
+    logic [31:0] value;
+    bit found;
+    begin_test("abort_with_barrier_waiting");
+    launch_hold = 1'b1;
+    sched_auto_retire = 1'b0;
+    poll_interval = 30;
+    setup_queue(0, 3);
+    setup_queue(1, 3);
+    setup_queue(2, 3);
+    set_signal(job_signal, 1);
+    set_signal(other_signal, 1);
+    for (int i = 0; i < 3; i++) submit(0, i, command_beat(0, i, PktSort, 0));
+    submit(1, 0, barrier_beat(PktBarrierAnd, job_signal, 0, 0, record1));
+    submit(2, 0, barrier_beat(PktBarrierOr, other_signal, 0, 0, record2));
+    ring(0, 3);
+    ring(1, 1);
+    ring(2, 1);
+
+    // barriers launch past the held command packet
+    wait_read_index(1, 1);
+    wait_read_index(2, 1);
+    check(launch_valid && launched.size() == 0,
+          "command packet not waiting in the launch register");
+    expect_jobs(1, 1);
+    expect_jobs(2, 1);
+
+    // abort under a waiting barrier of the same queue
+    qreg_write(2, 6, 2);
+    wait_record(record2);
+    check_record(record2, StatusAborted, 2, 0);
+    expect_status(2, 2, StatusAborted);
+
+    // abort while another queue waits on a job of this queue
+    launch_hold = 1'b0;
+    wait_launches(1);
+    launch_hold = 1'b1;
+    tick(20);
+    qreg_write(0, 6, 2);
+    launch_hold = 1'b0;
+    wait_record(record1);
+    wait_idle();
+    check_record(record1, StatusBarrierFailed, 1, 0);
+    expect_status(1, 2, StatusBarrierFailed);
+    found = 1'b0;
+    foreach (logged[n]) begin
+      if (logged[n].queue_id == 1 && logged[n].code == StatusBarrierFailed) begin
+        found = 1'b1;
+        check(logged[n].addr == job_signal && logged[n].packet_index == 0, "barrier log entry");
       end
-      // second producer finishes first and rings first
-      for (int i = first + count - 1; i >= first; i--) begin
-        write_header(q, i, expected[q][i]);
-        ring(q, i + 1);
-      end
-      submitted[q] += count;
-      written += count;
-    end else begin
-      tick($urandom_range(20, 1));
     end
-  end
-  wait_launches(queues * packets, 40000);
-  wait_idle(40000);
-  foreach (launched[n]) begin
-    int q = int'(launched[n].queue_id);
-    int i = int'(launched[n].packet_index);
-    check(i == next_launch[q], $sformatf("queue %0d launched %0d, expected %0d", q, i,
-                                         next_launch[q]));
-    check(expected[q].exists(i) && launched[n].packet == cmd_packet_t'(expected[q][i]),
-          "launched packet content");
-    next_launch[q] = i + 1;
-  end
-  for (int q = 0; q < queues; q++) begin
-    check(read_word32(read_addr(q)) == packets, $sformatf("queue %0d read index", q));
-  end
-  check(logged.size() == 0, "error logged in clean traffic");
-  end_test();
-endtask
+    check(found, "failed barrier not logged");
+    expect_status(0, 2, StatusAborted);
+    check(logged_code(0, StatusAborted) && logged_code(2, StatusAborted), "abort not logged");
+    check(aborted(0) && aborted(1) && aborted(2), "abort_queue");
+    for (int q = 0; q < 3; q++) expect_jobs(q, 0);
 
-task automatic test_reset_mid_traffic();
-  logic [31:0] value;
-  bit error;
-  begin_test("reset_mid_traffic");
-  stall_percent = 20;
-  setup_queue(0, 3);
-  for (int i = 0; i < 6; i++) submit(0, i, command_beat(0, i, PktSort, 0));
-  ring(0, 6);
-  tick(25);
-  rst_n <= 1'b0;
-  tick(2);
-  launched.delete();
-  rst_n <= 1'b1;
-  // request in the first cycle after the reset ends
-  qreg_access(0, 0, 8, 0, value, error);
-  check(value == 0 && !error, "WR_INDEX after reset");
-  expect_status(0, 0, StatusOk);
-  tick(50);
-  check(launched.size() == 0, "launch after reset of a disabled queue");
-  check(!busy, "busy after reset");
-  end_test();
-endtask
+    // a packet in the launch register at the abort may still launch
+    qreg_read(0, 9, value);
+    check(value == launched.size(), "RD_INDEX after abort");
+    for (int i = int'(value); i < 3; i++) begin
+      check(read_word32(slot_addr(0, i)) [7:0] == 8'd1, "unlaunched packet left the ring");
+    end
+    end_test();
+  endtask
 
-task automatic run_tests();
-  test_launch_order_and_release();
-  test_dispatch_latency();
-  test_invalid_backoff();
-  test_stale_doorbell_back_to_back();
-  test_bad_doorbell();
-  test_malformed_and_fetch_error();
-  test_barrier_bit();
-  test_resume_retires_first();
-  test_held_blocks_barrier_bit();
-  test_barriers();
-  test_abort();
-  test_restart_during_fetch();
-  test_register_rules();
-  test_reset_mid_traffic();
-  random_traffic(1, 4, 24, 0);
-  random_traffic(2, 6, 20, 25);
-  random_traffic(3, 8, 16, 40);
-endtask
+  // Abort and restart while a fetch is still in flight
+  static task automatic test_restart_during_fetch();
+    logic [31:0] value;
+    bit error;
+    begin_test("restart_during_fetch");
+    read_latency_min = 150;
+    read_latency_max = 150;
+    setup_queue(0, 2);
+    submit(0, 0, command_beat(0, 0, PktSort, 0));
+    ring(0, 1);
+    tick(20);
+    qreg_write(0, 6, 2);
+    qreg_access(1, 0, 6, 0, value, error);
+    check(!error, "disable refused with no job in flight");
+    check(launched.size() == 0, "aborted fetch launched");
+    expect_status(0, 0, StatusOk);
+    read_latency_min = 2;
+    read_latency_max = 6;
+    qreg_write(0, 6, 1);
+    ring(0, 1);
+    wait_launches(1);
+    wait_idle();
+    check(launched.size() == 1, "packet launched twice");
+    check_launch(0, 0, 0, command_beat(0, 0, PktSort, 0));
+    end_test();
+  endtask
+
+  static task automatic test_register_rules();
+    begin_test("register_rules");
+    sched_auto_retire = 1'b0;
+    qreg_write(5, 2, 17);
+    qreg_write(5, 6, 1, 1);
+    setup_queue(5, 2);
+    qreg_write(5, 0, 32'h1000, 1);
+    qreg_write(5, 12, 0, 1);
+    submit(5, 0, command_beat(5, 0, PktSort, 0));
+    ring(5, 1);
+    wait_launches(1);
+    qreg_write(5, 6, 0, 1);
+    retire_queue.push_back('{queue_id: 5, origin_queue: 5, resume: 0, packet_index: 0, job: 0,
+                           status: StatusOk});
+    wait_idle();
+    qreg_write(5, 6, 0);
+    expect_status(5, 0, StatusOk);
+    end_test();
+  endtask
+
+  // Random traffic: producers claim slots ahead of their doorbells
+  static task automatic random_traffic(int seed, int queues, int packets, int stall);
+    beat_t expected[int][int];
+    int next_launch[int];
+    int written;
+    int submitted[int];
+    begin_test($sformatf("random_traffic_seed%0d", seed));
+    void'($urandom(seed));
+    stall_percent = stall;
+    for (int q = 0; q < queues; q++) begin
+      setup_queue(q, 1 + q % 3);
+      submitted[q]   = 0;
+      next_launch[q] = 0;
+    end
+    written = 0;
+    while (written < queues * packets) begin
+      int q = $urandom_range(queues - 1);
+      int free = (1 << ring_log2[q]) - (submitted[q] - int'(read_word32(read_addr(q))));
+      if (submitted[q] < packets && free >= 2) begin
+        int first = submitted[q];
+        int count = (packets - first >= 2) ? 2 : 1;
+        for (int i = first; i < first + count; i++) begin
+          expected[q][i] =
+              command_beat(q, i, pkt_type_e'($urandom_range(3, 1)), $urandom_range(3) == 0);
+          write_body(q, i, expected[q][i]);
+        end
+        // second producer finishes first and rings first
+        for (int i = first + count - 1; i >= first; i--) begin
+          write_header(q, i, expected[q][i]);
+          ring(q, i + 1);
+        end
+        submitted[q] += count;
+        written += count;
+      end else begin
+        tick($urandom_range(20, 1));
+      end
+    end
+    wait_launches(queues * packets, 40000);
+    wait_idle(40000);
+    foreach (launched[n]) begin
+      int q = int'(launched[n].queue_id);
+      int i = int'(launched[n].packet_index);
+      check(i == next_launch[q], $sformatf(
+            "queue %0d launched %0d, expected %0d", q, i, next_launch[q]));
+      check(expected[q].exists(i) && launched[n].packet == cmd_packet_t'(expected[q][i]),
+            "launched packet content");
+      next_launch[q] = i + 1;
+    end
+    for (int q = 0; q < queues; q++) begin
+      check(read_word32(read_addr(q)) == packets, $sformatf("queue %0d read index", q));
+    end
+    check(logged.size() == 0, "error logged in clean traffic");
+    end_test();
+  endtask
+
+  static task automatic test_reset_mid_traffic();
+    logic [31:0] value;
+    bit error;
+    begin_test("reset_mid_traffic");
+    stall_percent = 20;
+    setup_queue(0, 3);
+    for (int i = 0; i < 6; i++) submit(0, i, command_beat(0, i, PktSort, 0));
+    ring(0, 6);
+    tick(25);
+    rst_n <= 1'b0;
+    tick(2);
+    launched.delete();
+    rst_n <= 1'b1;
+    // request in the first cycle after the reset ends
+    qreg_access(0, 0, 8, 0, value, error);
+    check(value == 0 && !error, "WR_INDEX after reset");
+    expect_status(0, 0, StatusOk);
+    tick(50);
+    check(launched.size() == 0, "launch after reset of a disabled queue");
+    check(!busy, "busy after reset");
+    end_test();
+  endtask
+
+  static task automatic run_test(int test);
+    case (test)
+      0: test_launch_order_and_release();
+      1: test_dispatch_latency();
+      2: test_invalid_backoff();
+      3: test_stale_doorbell_back_to_back();
+      4: test_bad_doorbell();
+      5: test_malformed_and_fetch_error();
+      6: test_barrier_bit();
+      7: test_resume_retires_first();
+      8: test_held_blocks_barrier_bit();
+      9: test_barriers();
+      10: test_abort();
+      11: test_restart_during_fetch();
+      12: test_register_rules();
+      13: test_reset_mid_traffic();
+      14: random_traffic(1, 4, 24, 0);
+      15: random_traffic(2, 6, 20, 25);
+      16: random_traffic(3, 8, 16, 40);
+      default: ;
+    endcase
+  endtask
+
+  // Each test runs beside a watchdog that counts the cycles since the test
+  // began. A hung test fails, and the next test starts from reset.
+  static task automatic run_guarded(int test);
+    timed_out = 1'b0;
+    fork
+      run_test(test);
+      begin
+        while (cycle - test_start < TestWatchdog) @(posedge clk);
+        timed_out = 1'b1;
+      end
+    join_any
+    disable fork;
+    if (timed_out) begin
+      check(0, $sformatf("watchdog after %0d cycles", TestWatchdog));
+      end_test();
+    end
+  endtask
+
+endclass
