@@ -41,25 +41,13 @@ module opw_spm
   // cycles after acceptance. There is no response ready, so a port must issue
   // a read only when it can take the data then.
 
-  logic      [   SpmBanks-1:0][NumSpmPorts-1:0] bank_valid;
-  logic      [   SpmBanks-1:0][NumSpmPorts-1:0] bank_ready;
-  spm_rsp_t  [   SpmBanks-1:0]                  bank_rsp;
-  logic      [   SpmBanks-1:0]                  bank_rsp_valid;
-  logic      [   SpmBanks-1:0][  PortWidth-1:0] bank_rsp_port;
-  job_id_t   [   SpmBanks-1:0]                  bank_rsp_job;
-  spm_line_t [   SpmBanks-1:0]                  bank_rsp_line;
-
-  spm_req_t  [NumSpmPorts-1:0]                  port_req;
-
-  always_comb begin
-    for (int p = 0; p < NumSpmPorts; p++) begin
-      port_req[p] = req_i[p];
-      if (!WritePorts[p]) begin
-        port_req[p].write = 1'b0;
-        port_req[p].wdata = '0;
-      end
-    end
-  end
+  logic      [SpmBanks-1:0][NumSpmPorts-1:0] bank_valid;
+  logic      [SpmBanks-1:0][NumSpmPorts-1:0] bank_ready;
+  spm_rsp_t  [SpmBanks-1:0]                  bank_rsp;
+  logic      [SpmBanks-1:0]                  bank_rsp_valid;
+  logic      [SpmBanks-1:0][  PortWidth-1:0] bank_rsp_port;
+  job_id_t   [SpmBanks-1:0]                  bank_rsp_job;
+  spm_line_t [SpmBanks-1:0]                  bank_rsp_line;
 
   opw_spm_xbar #(
       .Cfg       (Cfg),
@@ -81,11 +69,12 @@ module opw_spm
 
   for (genvar b = 0; b < SpmBanks; b++) begin : g_bank
     opw_spm_bank #(
-        .Cfg(Cfg)
+        .Cfg       (Cfg),
+        .WritePorts(WritePorts)
     ) u_bank (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .req_i      (port_req),
+        .req_i      (req_i),
         .req_valid_i(bank_valid[b]),
         .req_ready_o(bank_ready[b]),
         .rsp_o      (bank_rsp[b]),

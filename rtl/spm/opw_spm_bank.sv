@@ -6,6 +6,7 @@ module opw_spm_bank
   import opw_pkg::*;
 #(
     parameter opw_cfg_t Cfg = OpwDefaultCfg,
+    parameter logic [NumSpmPorts-1:0] WritePorts = '1,
     localparam int unsigned RowWidth = $clog2(Cfg.SpmBankLines),
     localparam int unsigned PortWidth = $clog2(NumSpmPorts)
 ) (
@@ -49,13 +50,27 @@ module opw_spm_bank
 
   assign grant_taken = grant_valid && active_q;
 
+  // Read ports carry no write data, which removes most of the request
+  // multiplexer
+  spm_req_t [NumSpmPorts-1:0] port_req;
+
+  always_comb begin
+    for (int p = 0; p < NumSpmPorts; p++) begin
+      port_req[p] = req_i[p];
+      if (!WritePorts[p]) begin
+        port_req[p].write = 1'b0;
+        port_req[p].wdata = '0;
+      end
+    end
+  end
+
   opw_rr_arb #(
       .T(spm_req_t),
       .N(NumSpmPorts)
   ) u_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_data_i (req_i),
+      .req_data_i (port_req),
       .req_valid_i(req_valid_i),
       .req_ready_o(req_ready_o),
       .out_data_o (grant_req),
