@@ -441,6 +441,14 @@ module opw_cmdq_tb;
       repeat (n) @(posedge clk);
     endtask
 
+    // Ready is sampled in the low phase, where it holds the value of the
+    // coming edge. A sample just after the edge may already show the next
+    // cycle, and a doorbell was then dropped without a handshake.
+    static task automatic wait_ready(ref logic ready);
+      do @(negedge clk); while (!ready);
+      @(posedge clk);
+    endtask
+
     static task automatic qreg_access(bit write, int queue, int word, logic [31:0] wdata,
                                       output logic [31:0] rdata, output bit error);
       if (write && word == 6 && wdata[1]) software_abort[queue] = 1'b1;
@@ -449,11 +457,12 @@ module opw_cmdq_tb;
       qreg_req.queue_id <= queue_id_t'(queue);
       qreg_req.word <= 4'(word);
       qreg_req.wdata <= wdata;
-      do @(posedge clk); while (!qreg_req_ready);
+      wait_ready(qreg_req_ready);
       qreg_req_valid <= 1'b0;
-      do @(posedge clk); while (!qreg_rsp_valid);
+      do @(negedge clk); while (!qreg_rsp_valid);
       rdata = qreg_rsp.rdata;
       error = qreg_rsp.error;
+      @(posedge clk);
     endtask
 
     static task automatic qreg_write(int queue, int word, logic [31:0] wdata, bit expect_error = 0);
@@ -473,7 +482,7 @@ module opw_cmdq_tb;
       doorbell_valid <= 1'b1;
       doorbell.queue_id <= queue_id_t'(queue);
       doorbell.index <= index_t'(value);
-      do @(posedge clk); while (!doorbell_ready);
+      wait_ready(doorbell_ready);
       doorbell_valid <= 1'b0;
     endtask
 
