@@ -477,7 +477,8 @@ module opw_bsort
   // Odd-even merge of the two sorted halves: the even and odd ranks are
   // sorted by the network, then one compare-exchange layer finishes
   group_row_t merged;
-  group_row_t result_q;
+  logic       merge_fire;
+  perm_t      result_q;
   logic       result_valid_q;
 
   always_comb begin
@@ -502,7 +503,9 @@ module opw_bsort
           for (int i = 0; i < HalfWays; i++) high_odd_hold_q[i] <= net_out_data[2*i+1];
         end
         PassEven: even_hold_q <= net_out_data;
-        default:  result_q <= merged;
+        default: begin
+          for (int i = 0; i < GroupRecords; i++) result_q[i] <= merged[i].pos;
+        end
       endcase
     end
   end
@@ -511,9 +514,13 @@ module opw_bsort
     if (!rst_ni) begin
       result_valid_q <= 1'b0;
     end else begin
-      result_valid_q <= net_out_valid && (net_out_tag == PassOdd) && !flush;
+      result_valid_q <= merge_fire && !long_q;
     end
   end
+
+  // Short keys need only the order of the merged group, while the tie-break
+  // rounds take the whole group straight from the merge layer
+  assign merge_fire = net_out_valid && (net_out_tag == PassOdd) && !flush;
 
   // ===========================================================================
   // Tie-break rounds
@@ -534,8 +541,8 @@ module opw_bsort
       .lanes_per_record_i(lanes_q),
       .key_words_i       (key_words_q),
       .first_row_i       (sort_first_row_q),
-      .result_i          (result_q),
-      .result_valid_i    (result_valid_q && long_q),
+      .result_i          (merged),
+      .result_valid_i    (merge_fire && long_q),
       .busy_o            (refine_busy),
       .writer_read_i     (writer_read),
       .store_read_o      (refine_read),
@@ -559,7 +566,7 @@ module opw_bsort
 
   always_comb begin
     for (int i = 0; i < GroupRecords; i++) begin
-      perm_in[i] = long_q ? refine_perm[i] : result_q[i].pos;
+      perm_in[i] = long_q ? refine_perm[i] : result_q[i];
     end
   end
 
@@ -645,8 +652,7 @@ module opw_bsort
       rec_fire && group_close |-> part[Replicas] == '0);
 
   refine_not_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      result_valid_q && long_q |-> !refine_busy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_fire && long_q |-> !refine_busy);
 
   // Every sorted group holds its credit until the writer takes its order
   credit_bound :
