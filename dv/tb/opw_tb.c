@@ -83,6 +83,7 @@ static int           sb_completions;
 static uint64_t      beats_read;
 static uint64_t      beats_written;
 static int           tb_ready_flag;
+static int           trace;
 static range_t       watch[8];
 static int64_t       watch_first[8][2];
 static int64_t       watch_last[8][2];
@@ -198,6 +199,8 @@ void tb_init(int seed, int rd_latency, int wr_latency, int stall, int interleave
   tb_axi_reset();
   tb_ready_flag = 1;
 }
+
+void tb_trace(int on) { trace = on; }
 
 void tb_set_latency(int rd_latency, int wr_latency, int stall) {
   read_latency = rd_latency;
@@ -779,6 +782,9 @@ static int beat_error(uint32_t pasid, uint64_t va, uint64_t *pa) {
 void tb_ar(int id, int64_t addr, int len, int size, int burst, int user, int64_t cycle) {
   burst_t b;
   burst_legal(addr, len, size, burst, "AR");
+  if (trace)
+    printf("[%lld] AR id %d addr %llx len %d pasid %d\n", (long long)cycle, id,
+           (unsigned long long)addr, len, user);
   memset(&b, 0, sizeof(b));
   b.id = id;
   b.pasid = (uint32_t)user;
@@ -852,6 +858,9 @@ void tb_aw(int id, int64_t addr, int len, int size, int burst, int user, int64_t
   burst_t b;
   uint64_t pa = 0;
   burst_legal(addr, len, size, burst, "AW");
+  if (trace)
+    printf("[%lld] AW id %d addr %llx len %d pasid %d\n", (long long)cycle, id,
+           (unsigned long long)addr, len, user);
   memset(&b, 0, sizeof(b));
   b.id = id;
   b.pasid = (uint32_t)user;
@@ -892,6 +901,10 @@ static void apply_writes(int64_t cycle) {
       note_beat(pa, 1, cycle);
     }
     beats_written++;
+    if (trace)
+      printf("[%lld] W  addr %llx strb %016llx last %d%s\n", (long long)cycle,
+             (unsigned long long)(b->addr + 64ull * (uint64_t)b->beat), (unsigned long long)w->strb,
+             w->last, b->error ? " error" : "");
     if ((b->beat == b->len) != (w->last != 0))
       SB_ERROR("W beat %d of the burst at %llx has WLAST %d", b->beat, (unsigned long long)b->addr,
                w->last);

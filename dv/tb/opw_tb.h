@@ -13,6 +13,7 @@ extern "C" {
 
 /* Setup and host access */
 void    tb_init(int seed, int rd_latency, int wr_latency, int stall, int interleave_reads);
+void    tb_trace(int on);
 void    tb_set_latency(int rd_latency, int wr_latency, int stall);
 int64_t tb_alloc(int pasid, int64_t bytes);
 int64_t tb_pa(int pasid, int64_t va);

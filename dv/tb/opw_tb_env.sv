@@ -35,6 +35,7 @@ package opw_tb_env_pkg;
     task fail(input string message);
       failures++;
       $display("FAIL [%0d]: %s", vif.cycle, message);
+      $fflush();
     endtask
 
     task expect_equal(input string what, input longint seen, input longint expected);
@@ -454,6 +455,33 @@ package opw_tb_env_pkg;
       $finish;
     endtask
 
+    // State of every used queue when the run hangs, then the verdict
+    task watchdog();
+      logic [31:0] value;
+      logic [31:0] rd_index;
+      logic [31:0] fetch_index;
+      logic [31:0] wr_index;
+      while (vif.cycle < timeout_cycles) wait_cycles(1024);
+      fail($sformatf(
+           "watchdog expired: %0d packets in flight in the model, %0d bursts on the port",
+           tb_model_pending(),
+           tb_outstanding()
+           ));
+      reg_read(RegStatus, value);
+      $display("  block STATUS 0x%08h, completions checked %0d", value, tb_completions());
+      for (int q = 0; q < queues_used; q++) begin
+        reg_read(queue_reg(q, QwStatus), value);
+        reg_read(queue_reg(q, QwWrIndex), wr_index);
+        reg_read(queue_reg(q, QwFetchIndex), fetch_index);
+        reg_read(queue_reg(q, QwRdIndex), rd_index);
+        $display("  queue %0d STATUS 0x%08h WR %0d FETCH %0d RD %0d, model RD %0d", q, value,
+                 wr_index, fetch_index, rd_index, tb_model_queue(q, 3));
+      end
+      $display("RESULT %s FAIL", test_name);
+      $fflush();
+      $finish;
+    endtask
+
     task main();
       int rd_latency;
       int wr_latency;
@@ -471,8 +499,12 @@ package opw_tb_env_pkg;
       if (!$value$plusargs("wr_latency=%d", wr_latency)) wr_latency = 300;
       if (!$value$plusargs("stall=%d", stall)) stall = 5;
       tb_init(seed, rd_latency, wr_latency, stall, 0);
+      if ($test$plusargs("trace_axi")) tb_trace(1);
       $display("test %s seed %0d latency %0d/%0d stall %0d%%", test_name, seed, rd_latency,
                wr_latency, stall);
+      fork
+        watchdog();
+      join_none
       wait_cycles(4);
       vif.rst_n = 1'b1;
       wait_cycles(8);

@@ -17,6 +17,7 @@ package opw_tb_pkg;
     input int stall,
     input int interleave_reads
   );
+  import "DPI-C" function void tb_trace(input int on);
   import "DPI-C" function void tb_set_latency(
     input int rd_latency,
     input int wr_latency,

@@ -24,7 +24,7 @@ The other test targets are listed below.
 |-------------------------------------------|--------------------------------------------------------|
 | `make -f dv/test.mk perf`                 | Performance runs and long tests of dv/tests/perf.list  |
 | `make -f dv/test.mk sim`                  | Builds the simulator only (build/verif/obj)            |
-| `build/verif/obj/Vopw_tb_top +test=NAME`  | One test; `+seed=`, `+stall=`, `+rd_latency=` and `+timeout=` change the run |
+| `build/verif/obj/Vopw_tb_top +test=NAME`  | One test; `+seed=`, `+stall=`, `+rd_latency=`, `+timeout=` and `+trace_axi` change the run |
 
 The testbench (dv/tb) drives opw_top through an AXI4-Lite host model and an
 AXI4 memory model with 300 cycles of latency, 5 percent random stalls on every
