@@ -141,17 +141,26 @@ packets, error responses, enable while a RESUME of the queue is outstanding,
 and the back-off interval, which expires at an arbitrary later cycle.
 Arbitration is round-robin as in the RTL, over two queues.
 
+Because barrier packets are left out, the model does not cover the launch
+arbiter picking a barrier packet while a command packet waits for opw_sched in
+the launch register. In the cycle where that barrier packet starts and
+opw_sched takes the command packet, the launch event of the command packet is
+reported one cycle later. The unit test abort_with_barrier_waiting covers this
+path.
+
 4. Results
 ==========
 
 The results below were measured with ``make model`` on a shared machine with
-two verifier threads.
+two verifier threads, at a load average of about 18 on eight cores. The times
+are those reported by the verifiers. The whole target, with rumur and the C
+compiles, took 5 minutes 47 seconds.
 
 ======================  ==========  =============  ========  =======
 Model                   States      Rules fired    Time      Result
 ======================  ==========  =============  ========  =======
-queue_protocol          2,402,267   13,402,856     129 s     Passed
-cmdq_pipeline           6,758,276   22,293,325     287 s     Passed
+queue_protocol          2,402,267   13,402,856     107 s     Passed
+cmdq_pipeline           6,758,276   22,293,325     240 s     Passed
 ======================  ==========  =============  ========  =======
 
 Note that cmdq_pipeline runs close to the 5-minute limit on a loaded machine.
