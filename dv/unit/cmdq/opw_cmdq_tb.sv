@@ -23,7 +23,7 @@ module opw_cmdq_tb;
   localparam int TbQueues = 8;
   localparam int TestWatchdog = 100000;
   localparam int Never = 32'h7FFF_FFFF;
-  localparam int NumTests = 17;
+  localparam int NumTests = 19;
   localparam int RingBase = 32'h0010_0000;
   localparam int ReadBase = 32'h0080_0000;
   localparam int SignalBase = 32'h0090_0000;
@@ -416,6 +416,15 @@ module opw_cmdq_tb;
           retire.status       <= job.status;
         end
       end
+    end
+  end
+
+  // Barrier starts in the cycle where opw_sched takes a command packet
+  int launch_collisions = 0;
+  always @(posedge clk) begin
+    if (rst_n && dut.u_launch.stage_valid_q && dut.u_launch.is_barrier && launch_valid
+        && launch_ready) begin
+      launch_collisions++;
     end
   end
 

@@ -530,6 +530,95 @@ class opw_cmdq_tests extends opw_cmdq_host;
     end_test();
   endtask
 
+  // Random traffic with barrier packets among the commands. The barriers name
+  // null signals or signals that read 0, so each completes on its first poll.
+  static task automatic random_mixed(int seed, int queues, int packets, int stall);
+    beat_t expected[int][int];
+    bit    barrier[int][int];
+    int    next_launch[int];
+    int    submitted[int];
+    int    written;
+    int    collisions;
+    addr_t zero_signal[2];
+    begin_test($sformatf("random_mixed_seed%0d", seed));
+    void'($urandom(seed));
+    stall_percent  = stall;
+    poll_interval  = 16;
+    zero_signal[0] = addr_t'(SignalBase + 32'h1000);
+    zero_signal[1] = addr_t'(SignalBase + 32'h1040);
+    set_signal(zero_signal[0], 0);
+    set_signal(zero_signal[1], 0);
+    for (int q = 0; q < queues; q++) begin
+      setup_queue(q, 1 + q % 3);
+      submitted[q]   = 0;
+      next_launch[q] = 0;
+    end
+    collisions = launch_collisions;
+
+    written = 0;
+    while (written < queues * packets) begin
+      int q = $urandom_range(queues - 1);
+      int free = (1 << ring_log2[q]) - (submitted[q] - int'(read_word32(read_addr(q))));
+      if (submitted[q] < packets && free >= 1) begin
+        int i = submitted[q];
+        barrier[q][i] = $urandom_range(2) == 0;
+        if (barrier[q][i]) begin
+          expected[q][i] = barrier_beat(
+              $urandom_range(
+                  1
+              ) ? PktBarrierAnd : PktBarrierOr,
+              $urandom_range(
+                  1
+              ) ? zero_signal[0] : 0,
+              $urandom_range(
+                  1
+              ) ? zero_signal[1] : 0,
+              0,
+              mixed_record(
+                  q, i)
+          );
+        end else begin
+          expected[q][i] =
+              command_beat(q, i, pkt_type_e'($urandom_range(3, 1)), $urandom_range(3) == 0);
+        end
+        submit(q, i, expected[q][i]);
+        ring(q, i + 1);
+        submitted[q]++;
+        written++;
+      end else begin
+        tick($urandom_range(8, 1));
+      end
+    end
+    wait_idle(40000);
+
+    // commands in order per queue, barriers complete with OK
+    foreach (launched[n]) begin
+      int q = int'(launched[n].queue_id);
+      int i = int'(launched[n].packet_index);
+      while (next_launch[q] < packets && barrier[q][next_launch[q]]) next_launch[q]++;
+      check(i == next_launch[q], $sformatf(
+            "queue %0d launched %0d, expected %0d", q, i, next_launch[q]));
+      check(expected[q].exists(i) && launched[n].packet == cmd_packet_t'(expected[q][i]),
+            "launched packet content");
+      next_launch[q] = i + 1;
+    end
+    for (int q = 0; q < queues; q++) begin
+      while (next_launch[q] < packets && barrier[q][next_launch[q]]) next_launch[q]++;
+      check(next_launch[q] == packets, $sformatf("queue %0d stopped at %0d", q, next_launch[q]));
+      for (int i = 0; i < packets; i++) begin
+        if (barrier[q][i]) check_record(mixed_record(q, i), StatusOk, q, i);
+      end
+      check(read_word32(read_addr(q)) == packets, $sformatf("queue %0d read index", q));
+    end
+    check(logged.size() == 0, "error logged in clean traffic");
+    $display("  barrier starts beside a command launch: %0d", launch_collisions - collisions);
+    end_test();
+  endtask
+
+  static function automatic addr_t mixed_record(int queue, int index);
+    return addr_t'(RecordBase + 32'h3_0000 + (queue * 256 + index) * 64);
+  endfunction
+
   static task automatic test_reset_mid_traffic();
     logic [31:0] value;
     bit error;
@@ -572,6 +661,8 @@ class opw_cmdq_tests extends opw_cmdq_host;
       14: random_traffic(1, 4, 24, 0);
       15: random_traffic(2, 6, 20, 25);
       16: random_traffic(3, 8, 16, 40);
+      17: random_mixed(4, 8, 24, 30);
+      18: random_mixed(5, 8, 24, 60);
       default: ;
     endcase
   endtask
