@@ -138,7 +138,9 @@ module opw_cmdq_launch
   // A barrier packet launches as it leaves the data stage, a command packet
   // when opw_sched takes it. When both fall in one cycle the command packet
   // reports its launch one cycle later, from the launch register, which is
-  // not reloaded in that cycle because the data stage is then empty.
+  // not reloaded in that cycle because the data stage is then empty. Its
+  // retire cannot come earlier, as opw_sched first writes the job's
+  // completion record.
   always_comb begin
     done_valid_o   = 1'b0;
     done_queue_o   = output_q.queue_id;
