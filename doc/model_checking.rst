@@ -145,8 +145,8 @@ Because barrier packets are left out, the model does not cover the launch
 arbiter picking a barrier packet while a command packet waits for opw_sched in
 the launch register. In the cycle where that barrier packet starts and
 opw_sched takes the command packet, the launch event of the command packet is
-reported one cycle later. The unit test abort_with_barrier_waiting covers this
-path.
+reported one cycle later. The unit tests abort_with_barrier_waiting,
+random_mixed_seed4 and random_mixed_seed5 cover this path.
 
 4. Results
 ==========
