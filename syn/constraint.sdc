@@ -12,14 +12,8 @@
 create_clock -name core_clock -period 1876 [get_ports clk_i]
 set clock_period [get_property [get_clocks core_clock] period]
 
-# Ports are timed against a virtual clock that arrives 100 ps late, standing for
-# the clock tree of the neighbouring unit. Against the ideal port clock every
-# input into a flop or macro would fail hold by the whole tree delay.
-create_clock -name io_clock -period $clock_period
-set_clock_latency 100 [get_clocks io_clock]
-
-set_clock_uncertainty -setup 50 [get_clocks {core_clock io_clock}]
-set_clock_uncertainty -hold  10 [get_clocks {core_clock io_clock}]
+set_clock_uncertainty -setup 50 [get_clocks core_clock]
+set_clock_uncertainty -hold  10 [get_clocks core_clock]
 
 # =============================================================================
 # Port delays
@@ -35,10 +29,17 @@ set output_delay_min  0
 set data_inputs  [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
-set_input_delay  -max $input_delay_max  -clock io_clock $data_inputs
-set_input_delay  -min $input_delay_min  -clock io_clock $data_inputs
-set_output_delay -max $output_delay_max -clock io_clock $data_outputs
-set_output_delay -min $output_delay_min -clock io_clock $data_outputs
+# Port delays are taken from the clock pin of one flop, so that after clock tree
+# synthesis they include the tree delay that a flop of the neighbouring unit
+# sees. Taken from the clock port, every input into a flop or macro fails hold
+# by the whole tree delay.
+set reference_flop [lindex [get_cells -hierarchical -filter "ref_name =~ DFF*"] 0]
+set reference_pin  [get_pins [get_full_name $reference_flop]/CLK]
+
+set_input_delay  -max $input_delay_max  -clock core_clock -reference_pin $reference_pin $data_inputs
+set_input_delay  -min $input_delay_min  -clock core_clock -reference_pin $reference_pin $data_inputs
+set_output_delay -max $output_delay_max -clock core_clock -reference_pin $reference_pin $data_outputs
+set_output_delay -min $output_delay_min -clock core_clock -reference_pin $reference_pin $data_outputs
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 $data_outputs

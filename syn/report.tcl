@@ -45,6 +45,24 @@ foreach inst [$block getInsts] {
 puts $out [format "cells   %d standard cells, %.1f um2" $cells $cell_area]
 puts $out [format "macros  %d macros, %.1f um2" $macros $macro_area]
 
+# Router DRC count from the detailed router's own report
+if {$::env(OPW_STAGE) eq "final"} {
+  set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+  if {[file exists $drc_file]} {
+    set violations 0
+    set drc [open $drc_file]
+    foreach line [split [read $drc] "\n"] {
+      if {[string match "*violation type*" $line]} {
+        incr violations
+      }
+    }
+    close $drc
+    puts $out [format "drc     %d router violations" $violations]
+  } else {
+    puts $out "drc     no router report"
+  }
+}
+
 # =============================================================================
 # Timing per corner
 # =============================================================================
@@ -64,21 +82,25 @@ proc path_depth {path_end} {
   return [expr {$depth - 1}]
 }
 
-foreach name $::env(CORNERS) {
-  foreach {kind delay} {setup max hold min} {
-    set ends [find_timing_paths -path_delay $delay -corner $name -group_path_count 1 \
-                -sort_by_slack]
-    if {[llength $ends] == 0} {
-      puts $out [format "%-3s %-5s no constrained path" $name $kind]
-      continue
+proc report_corners {out label} {
+  foreach name $::env(CORNERS) {
+    foreach {kind delay} {setup max hold min} {
+      set ends [find_timing_paths -path_delay $delay -corner $name -group_path_count 1 \
+                  -sort_by_slack]
+      if {[llength $ends] == 0} {
+        puts $out [format "%-6s %-3s %-5s no constrained path" $label $name $kind]
+        continue
+      }
+      set worst [lindex $ends 0]
+      puts $out [format "%-6s %-3s %-5s slack %8.1f ps  depth %3d  from %s  to %s" $label \
+                   $name $kind [get_property $worst slack] [path_depth $worst] \
+                   [get_full_name [get_property $worst startpoint]] \
+                   [get_full_name [get_property $worst endpoint]]]
     }
-    set worst [lindex $ends 0]
-    puts $out [format "%-3s %-5s slack %8.1f ps  depth %3d  from %s  to %s" $name $kind \
-                 [get_property $worst slack] [path_depth $worst] \
-                 [get_full_name [get_property $worst startpoint]] \
-                 [get_full_name [get_property $worst endpoint]]]
   }
 }
+
+report_corners $out $::env(OPW_STAGE)
 
 # Full worst setup path at the slow corner
 close $out
