@@ -91,6 +91,8 @@ module opw_rd
 
   // Bulk issue sources
   localparam int unsigned BulkScan = 0;
+  localparam int unsigned ScanStreams = MaxColumns + 1;
+  localparam int unsigned ScanHeldWidth = $clog2(Cfg.RdScanCap + 1);
   localparam int unsigned BulkRefill0 = 1;
   localparam int unsigned NumBulk = 3;
 
@@ -288,40 +290,56 @@ module opw_rd
   // Scan engine
   // ===========================================================================
 
-  addr_t         scan_addr;
-  logic    [4:0] scan_beats;
-  pasid_t        scan_pasid;
-  job_id_t       scan_job;
-  logic          scan_valid;
-  logic          scan_take;
-  beat_t         scan_src;
-  logic          scan_src_valid;
-  logic          scan_src_ready;
-  logic          scan_drained;
+  addr_t          scan_addr;
+  logic    [ 4:0] scan_beats;
+  pasid_t         scan_pasid;
+  job_id_t        scan_job;
+  logic           scan_valid;
+  logic           scan_take;
+  beat_t          scan_src;
+  logic           scan_src_valid;
+  logic           scan_src_ready;
+  logic           scan_drained;
+  logic    [ 3:0] scan_stream;
+  logic           scan_striped;
+  logic           scan_flush;
+  logic    [ 3:0] plan_stream;
+  logic    [16:0] plan_beats;
+  logic           plan_keep;
+  logic           plan_valid;
+  logic           plan_take;
 
   opw_rd_scan u_scan (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cmd_i        (scan_cmd_i),
-      .cmd_valid_i  (scan_cmd_valid_i),
-      .cmd_ready_o  (scan_cmd_ready_o),
-      .col_o        (col_o),
-      .col_valid_o  (col_valid_o),
-      .col_ready_i  (col_ready_i),
-      .done_o       (scan_done_o),
-      .done_valid_o (scan_done_valid_o),
-      .burst_addr_o (scan_addr),
-      .burst_beats_o(scan_beats),
-      .burst_pasid_o(scan_pasid),
-      .burst_job_o  (scan_job),
-      .burst_valid_o(scan_valid),
-      .burst_ready_i(scan_take),
-      .src_data_i   (scan_src),
-      .src_valid_i  (scan_src_valid),
-      .src_ready_o  (scan_src_ready),
-      .drained_i    (scan_drained),
-      .job_kill_i   (job_kill_i),
-      .job_error_i  (errored_q)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cmd_i         (scan_cmd_i),
+      .cmd_valid_i   (scan_cmd_valid_i),
+      .cmd_ready_o   (scan_cmd_ready_o),
+      .col_o         (col_o),
+      .col_valid_o   (col_valid_o),
+      .col_ready_i   (col_ready_i),
+      .done_o        (scan_done_o),
+      .done_valid_o  (scan_done_valid_o),
+      .burst_addr_o  (scan_addr),
+      .burst_beats_o (scan_beats),
+      .burst_pasid_o (scan_pasid),
+      .burst_job_o   (scan_job),
+      .burst_stream_o(scan_stream),
+      .burst_valid_o (scan_valid),
+      .burst_ready_i (scan_take),
+      .striped_o     (scan_striped),
+      .flush_o       (scan_flush),
+      .plan_stream_o (plan_stream),
+      .plan_beats_o  (plan_beats),
+      .plan_keep_o   (plan_keep),
+      .plan_valid_o  (plan_valid),
+      .plan_ready_i  (plan_take),
+      .src_data_i    (scan_src),
+      .src_valid_i   (scan_src_valid),
+      .src_ready_o   (scan_src_ready),
+      .drained_i     (scan_drained),
+      .job_kill_i    (job_kill_i),
+      .job_error_i   (errored_q)
   );
 
   // ===========================================================================
@@ -520,34 +538,109 @@ module opw_rd
     );
   end
 
-  for (genvar k = 0; k < NumBulk; k++) begin : g_bulk_order
-    localparam int unsigned Cap = (k == BulkScan) ? Cfg.RdScanCap : Cfg.RdRefillCap;
+  bulk_order_t       order_entry;
+  logic              rob_re;
+  logic        [2:0] rc_pick;
 
+  assign order_entry = '{
+          id: free_id,
+          beat_addr: grant_req.addr[AxiAddrWidth-1:6],
+          beats: grant_req.beats,
+          job: grant_req.job,
+          last: grant_req.last
+      };
+
+  for (genvar k = 0; k < NumBulk; k++) begin : g_bulk_push
     assign order_push[k] = grant_bulk && (bulk_pick == 3'(k));
+  end
+
+  for (genvar k = BulkRefill0; k < NumBulk; k++) begin : g_refill_order
+    opw_fifo #(
+        .T    (bulk_order_t),
+        .Depth(Cfg.RdRefillCap)
+    ) u_order (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_data_i  (order_entry),
+        .in_valid_i (order_push[k]),
+        .in_ready_o (order_ready[k]),
+        .out_data_o (order_head[k]),
+        .out_valid_o(order_valid[k]),
+        .out_ready_i(order_pop[k]),
+        .count_o    ()
+    );
+  end
+
+  // The scan keeps one ID queue a column stream and one for everything else.
+  // A multi-column scan reads them in the order of its delivery plan.
+  bulk_order_t [  ScanStreams-1:0] stream_head;
+  logic        [  ScanStreams-1:0] stream_valid;
+  logic        [  ScanStreams-1:0] stream_ready;
+  logic        [  ScanStreams-1:0] stream_push;
+  logic        [  ScanStreams-1:0] stream_pop;
+  logic        [              3:0] stream_sel;
+  logic        [ScanHeldWidth-1:0] scan_held_q;
+  logic        [             16:0] plan_index_q;
+  logic                            plan_last;
+  logic                            keep_beat;
+  logic                            scan_read;
+
+  for (genvar s = 0; s < ScanStreams; s++) begin : g_scan_order
+    assign stream_push[s] = order_push[BulkScan] && (scan_stream == 4'(s));
+    assign stream_pop[s]  = order_pop[BulkScan] && (stream_sel == 4'(s));
 
     opw_fifo #(
         .T    (bulk_order_t),
-        .Depth(Cap)
+        .Depth(Cfg.RdScanCap)
     ) u_order (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .flush_i(1'b0),
-        .in_data_i(
-        '{
-            id: free_id,
-            beat_addr: grant_req.addr[AxiAddrWidth-1:6],
-            beats: grant_req.beats,
-            job: grant_req.job,
-            last: grant_req.last
-        }
-        ),
-        .in_valid_i(order_push[k]),
-        .in_ready_o(order_ready[k]),
-        .out_data_o(order_head[k]),
-        .out_valid_o(order_valid[k]),
-        .out_ready_i(order_pop[k]),
-        .count_o()
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_data_i  (order_entry),
+        .in_valid_i (stream_push[s]),
+        .in_ready_o (stream_ready[s]),
+        .out_data_o (stream_head[s]),
+        .out_valid_o(stream_valid[s]),
+        .out_ready_i(stream_pop[s]),
+        .count_o    ()
     );
+  end
+
+  // After an abort every queue drains in turn, lowest first
+  always_comb begin
+    stream_sel = 4'(ScanStreams - 1);
+    if (scan_flush) begin
+      for (int s = ScanStreams - 1; s >= 0; s--) begin
+        if (stream_valid[s]) stream_sel = 4'(s);
+      end
+    end else if (scan_striped) begin
+      stream_sel = plan_stream;
+    end
+  end
+
+  assign order_ready[BulkScan] = (32'(scan_held_q) < Cfg.RdScanCap) && stream_ready[scan_stream];
+  assign order_head[BulkScan] = stream_head[stream_sel];
+  assign order_valid[BulkScan] = stream_valid[stream_sel] &&
+      (scan_flush || !scan_striped || plan_valid);
+
+  // The last beat of a plan step that the next tile also uses stays in its slot
+  assign plan_last = (plan_index_q == plan_beats - 17'd1);
+  assign keep_beat = scan_striped && !scan_flush && plan_last && plan_keep;
+  assign scan_read = rob_re && (rc_pick == 3'(RcScan));
+  assign plan_take = scan_read && scan_striped && !scan_flush && plan_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_held_q  <= '0;
+      plan_index_q <= '0;
+    end else begin
+      scan_held_q <= scan_held_q + ScanHeldWidth'(order_push[BulkScan]) -
+          ScanHeldWidth'(order_pop[BulkScan]);
+      if (scan_flush) plan_index_q <= '0;
+      else if (plan_take) plan_index_q <= '0;
+      else if (scan_read && scan_striped) plan_index_q <= plan_index_q + 17'd1;
+    end
   end
 
   // ===========================================================================
@@ -588,8 +681,6 @@ module opw_rd
   logic    [       NumRc-1:0]                    rc_pending_q;
   logic    [       NumRc-1:0][RspCountWidth-1:0] rc_count;
   logic    [             2:0]                    rc_last_q;
-  logic    [             2:0]                    rc_pick;
-  logic                                          rob_re;
   axi_id_t                                       rd_slot;
   logic    [             3:0]                    rd_beat;
   logic    [             4:0]                    rd_beats;
@@ -652,7 +743,7 @@ module opw_rd
         if ((k == BulkScan && rc_pick == 3'(RcScan)) ||
             (k != BulkScan && rc_pick == 3'(RcRefill0 + k - BulkRefill0))) begin
           rd_beats           = order_head[k].beats;
-          rd_burst_end       = (5'(rd_beat) == rd_beats - 5'd1);
+          rd_burst_end       = (5'(rd_beat) == rd_beats - 5'd1) && !(k == BulkScan && keep_beat);
           rd1_meta.job       = order_head[k].job;
           rd1_meta.beat_addr = order_head[k].beat_addr;
           rd1_meta.last      = rd_burst_end && order_head[k].last;
@@ -738,7 +829,7 @@ module opw_rd
       bulk_out_q <= bulk_out_q + BulkCountWidth'(grant_bulk) - BulkCountWidth'(bulk_done_now);
 
       if (rob_we) wcount_q[r_q.id] <= wcount_q[r_q.id] + 5'd1;
-      if (rob_re) rcount_q[rd_slot] <= rcount_q[rd_slot] + 5'd1;
+      if (rob_re && !(scan_read && keep_beat)) rcount_q[rd_slot] <= rcount_q[rd_slot] + 5'd1;
 
       // Bulk slot returns to the pool after its last beat is read
       if (rob_re && rd_burst_end && (rc_pick >= 3'(NumCtrl))) id_free_q[rd_slot] <= 1'b1;
@@ -834,6 +925,18 @@ module opw_rd
       .count_o    (rc_count[IdSched])
   );
 
+  // Beats of a job killed after they were queued are dropped at the output
+  logic       chain_head_valid;
+  logic       chain_head_dead;
+  logic [1:0] refill_head_valid;
+  logic [1:0] refill_head_dead;
+
+  assign chain_head_dead     = chain_head_valid && job_kill_i[chain_rsp_o.job];
+  assign chain_rsp_valid_o   = chain_head_valid && !chain_head_dead;
+  assign refill_head_dead[0] = refill_head_valid[0] && job_kill_i[refill_rsp_o[0].job];
+  assign refill_head_dead[1] = refill_head_valid[1] && job_kill_i[refill_rsp_o[1].job];
+  assign refill_rsp_valid_o  = refill_head_valid & ~refill_head_dead;
+
   opw_fifo #(
       .T    (rd_bulk_rsp_t),
       .Depth(RspDepth)
@@ -845,8 +948,8 @@ module opw_rd
       .in_valid_i (rc_push[RcChain]),
       .in_ready_o (),
       .out_data_o (chain_rsp_o),
-      .out_valid_o(chain_rsp_valid_o),
-      .out_ready_i(chain_rsp_ready_i),
+      .out_valid_o(chain_head_valid),
+      .out_ready_i(chain_rsp_ready_i || chain_head_dead),
       .count_o    (rc_count[RcChain])
   );
 
@@ -862,8 +965,8 @@ module opw_rd
         .in_valid_i (rc_push[RcRefill0+k]),
         .in_ready_o (),
         .out_data_o (refill_rsp_o[k]),
-        .out_valid_o(refill_rsp_valid_o[k]),
-        .out_ready_i(refill_rsp_ready_i[k]),
+        .out_valid_o(refill_head_valid[k]),
+        .out_ready_i(refill_rsp_ready_i[k] || refill_head_dead[k]),
         .count_o    (rc_count[RcRefill0+k])
     );
   end
@@ -884,10 +987,10 @@ module opw_rd
       .count_o    (rc_count[RcScan])
   );
 
-  assign scan_drained = !order_valid[BulkScan] && (rc_count[RcScan] == '0) &&
+  assign scan_drained = (stream_valid == '0) && (rc_count[RcScan] == '0) &&
       !rc_pending_q[RcScan] && !(grant_bulk && bulk_pick == 3'(BulkScan));
 
-  // Errors are reported once a job; the bit clears when the job's kill ends
+  // Errors are reported once a job, and the bit clears when the job kill ends
   job_mask_t                     err_pending_q;
   job_mask_t                     kill_q;
   logic      [BeatAddrWidth-1:0] err_addr_q    [MaxJobs];

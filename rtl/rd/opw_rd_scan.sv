@@ -5,38 +5,48 @@
 module opw_rd_scan
   import opw_pkg::*;
 (
-    input  logic               clk_i,
-    input  logic               rst_ni,
+    input  logic                clk_i,
+    input  logic                rst_ni,
     // command from opw_sched
-    input  scan_cmd_t          cmd_i,
-    input  logic               cmd_valid_i,
-    output logic               cmd_ready_o,
+    input  scan_cmd_t           cmd_i,
+    input  logic                cmd_valid_i,
+    output logic                cmd_ready_o,
     // column beats
-    output col_beat_t          col_o,
-    output logic               col_valid_o,
-    input  logic               col_ready_i,
-    output engine_done_t       done_o,
-    output logic               done_valid_o,
+    output col_beat_t           col_o,
+    output logic                col_valid_o,
+    input  logic                col_ready_i,
+    output engine_done_t        done_o,
+    output logic                done_valid_o,
     // bursts to the AR arbiter
-    output addr_t              burst_addr_o,
-    output logic         [4:0] burst_beats_o,
-    output pasid_t             burst_pasid_o,
-    output job_id_t            burst_job_o,
-    output logic               burst_valid_o,
-    input  logic               burst_ready_i,
-    // read data in burst order
-    input  beat_t              src_data_i,
-    input  logic               src_valid_i,
-    output logic               src_ready_o,
-    input  logic               drained_i,
-    input  job_mask_t          job_kill_i,
-    input  job_mask_t          job_error_i
+    output addr_t               burst_addr_o,
+    output logic         [ 4:0] burst_beats_o,
+    output pasid_t              burst_pasid_o,
+    output job_id_t             burst_job_o,
+    output logic         [ 3:0] burst_stream_o,
+    output logic                burst_valid_o,
+    input  logic                burst_ready_i,
+    // delivery plan of a multi-column scan
+    output logic                striped_o,
+    output logic                flush_o,
+    output logic         [ 3:0] plan_stream_o,
+    output logic         [16:0] plan_beats_o,
+    output logic                plan_keep_o,
+    output logic                plan_valid_o,
+    input  logic                plan_ready_i,
+    // read data in plan order
+    input  beat_t               src_data_i,
+    input  logic                src_valid_i,
+    output logic                src_ready_o,
+    input  logic                drained_i,
+    input  job_mask_t           job_kill_i,
+    input  job_mask_t           job_error_i
 );
 
   localparam int unsigned PopWidth = 17;
   localparam int unsigned SegCountWidth = 48;
   localparam int unsigned TileRows = 64;
   localparam int unsigned ChunkDepth = 512;
+  localparam int unsigned PlanDepth = 64;
   localparam logic [ColIdWidth-1:0] RowIdColumn = ColIdWidth'(MaxColumns);
 
   localparam logic [1:0] KindValue = 2'd0;
@@ -86,16 +96,49 @@ module opw_rd_scan
     logic [SegCountWidth-1:0] beats;
   } segment_t;
 
+  // Read item: a range of beats, or the beat a column stream must be read through
+  typedef struct packed {
+    logic                     column_item;
+    logic [2:0]               column;
+    logic [57:0]              beat;
+    logic [SegCountWidth-1:0] count;
+  } item_t;
+
+  typedef struct packed {
+    logic [3:0]          stream;
+    logic [PopWidth-1:0] beats;
+    logic                keep;
+  } plan_t;
+
+  typedef struct packed {
+    logic [2:0]  column;
+    logic [63:0] start;
+    logic [6:0]  n;
+    logic [63:0] tile_row;
+    logic [57:0] seg_last;
+    logic [63:0] tile_next;
+    logic        nulls;
+    logic [5:0]  nb_offset;
+    logic        mask_span2;
+    logic        last_tile;
+    logic        last_col;
+    logic [7:0]  width;
+    logic [15:0] stride;
+    logic        dense;
+    logic [6:0]  vpb;
+    logic [6:0]  full;
+  } desc_t;
+
   typedef enum logic [4:0] {
     SIdle,
     SSetupIssue,
     SSetupWait,
+    SSetupEnd,
     SSegCalc,
     SWholeSeg,
     STile,
-    SColStart,
-    SNullSeg,
-    SValSeg,
+    SStripeLoad,
+    SStripeMask,
     SChunk,
     SListSeg,
     SGatherWait,
@@ -121,6 +164,7 @@ module opw_rd_scan
   scan_cmd_t cmd_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic      whole_q;
+  logic      striped_q;
   logic      accept;
 
   assign cmd_ready_o = (state_q == SIdle);
@@ -132,10 +176,13 @@ module opw_rd_scan
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      whole_q <= 1'b0;
+      whole_q   <= 1'b0;
+      striped_q <= 1'b0;
     end else if (accept) begin
       whole_q <= (cmd_i.mode == ScanRecords) ||
           (cmd_i.mode == ScanColumns && cmd_i.num_columns == 4'd1 && cmd_i.col[0].null_bitmap == '0);
+      striped_q <= (cmd_i.mode == ScanColumns) &&
+          !(cmd_i.num_columns == 4'd1 && cmd_i.col[0].null_bitmap == '0);
     end
   end
 
@@ -186,13 +233,19 @@ module opw_rd_scan
   logic      [          63:0]       start_q;
   logic      [          63:0]       tile_next_q;
   logic      [          63:0]       seg_last_q;
-  logic      [          23:0]       end_off_q;
-  logic      [          63:0]       nb_first_q;
+  logic      [           5:0]       nb_offset_q;
   logic      [          63:0]       list_q;
   logic      [           5:0]       j_q;
   logic      [           5:0]       pos_q;
   logic      [           5:0]       ob_first_q;
   logic                             list_phase_q;
+
+  // Column streams of a multi-column scan
+  logic      [MaxColumns-1:0][57:0] col_end_q;
+  logic      [MaxColumns-1:0][57:0] cursor_q;
+  logic                             stripe_last_tile_q;
+  logic                             stripe_last_col_q;
+  logic                             stripe_span2_q;
 
   // Current column context
   logic      [           7:0]       ctx_width_q;
@@ -216,16 +269,15 @@ module opw_rd_scan
   logic                             last_column;
   logic      [          63:0]       rows_after;
   logic      [           6:0]       n_after;
-  logic      [           5:0]       last_row;
 
-  assign col_cfg     = cmd_q.col[col_q[2:0]];
-  assign last_tile   = (rows_left_q == 64'(n_q));
-  assign last_column = whole_q || (col_q == cmd_q.num_columns - 4'd1);
-  assign rows_after  = rows_left_q - 64'(n_q);
-  assign last_row    = n_q[5:0] - 6'd1;
+  assign col_cfg = cmd_q.col[col_q[2:0]];
+  assign last_tile = striped_q ? stripe_last_tile_q : (rows_left_q == 64'(n_q));
+  assign last_column = striped_q ? stripe_last_col_q :
+      (whole_q || (col_q == cmd_q.num_columns - 4'd1));
+  assign rows_after = rows_left_q - 64'(n_q);
   // Only read while the current tile is full, so the next holds rows_left - 64 rows
-  assign n_after     = (rows_left_q[63:7] != '0) ? 7'(TileRows) : rows_left_q[6:0] - 7'(TileRows);
-  assign rowid       = rowid_q[rem_q[5:3]][64*rem_q[2:0]+:64];
+  assign n_after = (rows_left_q[63:7] != '0) ? 7'(TileRows) : rows_left_q[6:0] - 7'(TileRows);
+  assign rowid = rowid_q[rem_q[5:3]][64*rem_q[2:0]+:64];
 
   // ===========================================================================
   // Chunk in the value walk
@@ -290,14 +342,10 @@ module opw_rd_scan
   chunk_t        gather_chunk;
   chunk_t        mask_chunk;
   chunk_t        empty_chunk;
-  logic   [ 6:0] mask_tail;
-  logic   [57:0] mask_last_beat;
 
   assign null_byte       = ctx_bitmap_q + (rowid >> 3);
   assign gather_last_row = (rem_q == n_q - 7'd1);
   assign gather_span2    = (7'(gather_addr_q[5:0]) + ctx_width_q[6:0]) > 7'd64;
-  assign mask_tail       = (7'(tile_row_q[2:0]) + n_q - 7'd1) >> 3;
-  assign mask_last_beat  = 58'((nb_first_q + 64'(mask_tail)) >> 6);
 
   always_comb begin
     null_chunk             = '0;
@@ -327,8 +375,8 @@ module opw_rd_scan
 
     mask_chunk             = '0;
     mask_chunk.kind        = KindNullMask;
-    mask_chunk.offset      = nb_first_q[5:0];
-    mask_chunk.span2       = (mask_last_beat != nb_first_q[63:6]);
+    mask_chunk.offset      = nb_offset_q;
+    mask_chunk.span2       = stripe_span2_q;
     mask_chunk.pop         = mask_chunk.span2 ? PopWidth'(2) : PopWidth'(1);
     mask_chunk.bitsel      = tile_row_q[2:0];
     mask_chunk.count       = n_q;
@@ -348,9 +396,6 @@ module opw_rd_scan
   segment_t seg;
   logic     seg_push;
   logic     seg_ready;
-  segment_t seg_head;
-  logic     seg_head_valid;
-  logic     seg_head_take;
   chunk_t   chunk;
   logic     chunk_push;
   logic     chunk_ready;
@@ -362,41 +407,164 @@ module opw_rd_scan
   assign flush      = (state_q == SAbort);
   assign both_ready = seg_ready && chunk_ready;
 
+  item_t item;
+  logic  item_push;
+  item_t item_head;
+  logic  item_head_valid;
+  logic  item_pop;
+  item_t stripe_item;
+  logic  stripe_item_valid;
+  plan_t stripe_plan;
+  logic  stripe_plan_valid;
+  logic  plan_ready;
+  plan_t plan_head;
+  desc_t desc;
+  logic  desc_valid;
+  logic  desc_take;
+  logic  setup_done;
+  logic  col_head_valid;
+  logic  dead;
+  logic  setup_col_end;
+
+  assign item = striped_q ? stripe_item : '{
+          column_item: 1'b0,
+          column: 3'd0,
+          beat: seg.addr[63:6],
+          count: seg.beats
+      };
+  assign item_push = striped_q ? stripe_item_valid : seg_push;
+
   opw_fifo #(
-      .T    (segment_t),
+      .T    (item_t),
       .Depth(4)
-  ) u_segments (
+  ) u_items (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush),
-      .in_data_i  (seg),
-      .in_valid_i (seg_push),
+      .in_data_i  (item),
+      .in_valid_i (item_push),
       .in_ready_o (seg_ready),
-      .out_data_o (seg_head),
-      .out_valid_o(seg_head_valid),
-      .out_ready_i(seg_head_take),
+      .out_data_o (item_head),
+      .out_valid_o(item_head_valid),
+      .out_ready_i(item_pop),
       .count_o    ()
   );
 
-  opw_rd_split #(
-      .CountWidth(SegCountWidth),
-      .meta_t    (logic)
-  ) u_split (
+  opw_rd_stripe #(
+      .PopWidth(PopWidth),
+      .item_t  (item_t),
+      .plan_t  (plan_t),
+      .desc_t  (desc_t)
+  ) u_stripe (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .drop_i       (flush),
-      .req_addr_i   (seg_head.addr),
-      .req_beats_i  (seg_head.beats),
-      .req_meta_i   (1'b0),
-      .req_valid_i  (seg_head_valid),
-      .req_ready_o  (seg_head_take),
-      .burst_addr_o (burst_addr_o),
-      .burst_beats_o(burst_beats_o),
-      .burst_last_o (),
-      .burst_meta_o (),
-      .burst_valid_o(burst_valid_o),
-      .burst_ready_i(burst_ready_i)
+      .flush_i      (flush),
+      .start_i      (setup_done && striped_q),
+      .num_columns_i(cmd_q.num_columns),
+      .row_start_i  (cmd_q.row_start),
+      .row_count_i  (cmd_q.row_count),
+      .col_i        (cmd_q.col),
+      .col_addr_i   (col_addr_q),
+      .item_o       (stripe_item),
+      .item_valid_o (stripe_item_valid),
+      .item_ready_i (seg_ready),
+      .plan_o       (stripe_plan),
+      .plan_valid_o (stripe_plan_valid),
+      .plan_ready_i (plan_ready),
+      .desc_o       (desc),
+      .desc_valid_o (desc_valid),
+      .desc_ready_i (desc_take)
   );
+
+  opw_fifo #(
+      .T    (plan_t),
+      .Depth(PlanDepth)
+  ) u_plan (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush),
+      .in_data_i  (stripe_plan),
+      .in_valid_i (stripe_plan_valid),
+      .in_ready_o (plan_ready),
+      .out_data_o (plan_head),
+      .out_valid_o(plan_valid_o),
+      .out_ready_i(plan_ready_i),
+      .count_o    ()
+  );
+
+  assign plan_stream_o = plan_head.stream;
+  assign plan_beats_o  = plan_head.beats;
+  assign plan_keep_o   = plan_head.keep;
+  assign striped_o     = striped_q;
+  assign flush_o       = flush;
+
+  // ===========================================================================
+  // Burst issue: ranges in order, column streams read ahead up to their end
+  // ===========================================================================
+
+  logic                     range_active_q;
+  logic [             57:0] range_beat_q;
+  logic [SegCountWidth-1:0] range_left_q;
+  logic [              2:0] issue_column;
+  logic [             57:0] cursor;
+  logic [             57:0] column_left;
+  logic                     column_due;
+  logic [              6:0] to_page;
+  logic [              4:0] beats;
+  logic                     take;
+
+  assign issue_column = item_head.column;
+  assign cursor       = cursor_q[issue_column];
+  assign column_left  = col_end_q[issue_column] - cursor;
+  assign column_due   = item_head_valid && item_head.column_item && (cursor <= item_head.beat);
+  assign to_page      = 7'd64 - 7'(item_head.column_item ? cursor[5:0] : range_beat_q[5:0]);
+
+  always_comb begin
+    beats = 5'(MaxBurstBeats);
+    if (item_head.column_item) begin
+      if (column_left < 58'(MaxBurstBeats - 1)) beats = 5'(column_left) + 5'd1;
+    end else if (range_left_q < SegCountWidth'(MaxBurstBeats)) begin
+      beats = 5'(range_left_q);
+    end
+    if (7'(beats) > to_page) beats = 5'(to_page);
+  end
+
+  assign burst_valid_o = !flush && (item_head.column_item ? column_due : range_active_q);
+  assign burst_addr_o = {item_head.column_item ? cursor : range_beat_q, 6'd0};
+  assign burst_beats_o = beats;
+  assign burst_stream_o = item_head.column_item ? {1'b0, issue_column} : 4'(MaxColumns);
+  assign take = burst_valid_o && burst_ready_i;
+
+  // A column item leaves once its stream is read through its beat
+  assign item_pop = item_head_valid && !flush &&
+      (item_head.column_item ? !column_due :
+                               (take && range_left_q == SegCountWidth'(beats)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      range_active_q <= 1'b0;
+    end else if (flush || item_pop) begin
+      range_active_q <= 1'b0;
+    end else if (item_head_valid && !item_head.column_item && !range_active_q) begin
+      range_active_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (item_head_valid && !item_head.column_item && !range_active_q) begin
+      range_beat_q <= item_head.beat;
+      range_left_q <= item_head.count;
+    end else if (take && !item_head.column_item) begin
+      range_beat_q <= range_beat_q + 58'(beats);
+      range_left_q <= range_left_q - SegCountWidth'(beats);
+    end
+    if (setup_col_end) begin
+      col_end_q[col_q[2:0]] <= 58'((col_addr_q[col_q[2:0]] + seg_last_q) >> 6);
+      cursor_q[col_q[2:0]]  <= col_addr_q[col_q[2:0]][63:6];
+    end else if (take && item_head.column_item) begin
+      cursor_q[issue_column] <= cursor + 58'(beats);
+    end
+  end
 
   assign burst_pasid_o = cmd_q.pasid;
   assign burst_job_o   = cmd_q.job;
@@ -446,8 +614,8 @@ module opw_rd_scan
       .src_valid_i    (src_valid_i),
       .src_ready_o    (src_ready_o),
       .col_o          (col_o),
-      .col_valid_o    (col_valid_o),
-      .col_ready_i    (col_ready_i)
+      .col_valid_o    (col_head_valid),
+      .col_ready_i    (col_ready_i && !dead)
   );
 
   // ===========================================================================
@@ -455,13 +623,13 @@ module opw_rd_scan
   // ===========================================================================
 
   logic        col_taken;
-  logic        dead;
-  logic [63:0] seg_last_beat;
   logic [57:0] list_end_beat;
 
   assign col_taken     = col_valid_o && col_ready_i;
+
+  // Beats of a killed or failed scan are held back until the flush one cycle later
+  assign col_valid_o   = col_head_valid && !dead;
   assign dead          = job_kill_i[cmd_q.job] || job_error_i[cmd_q.job];
-  assign seg_last_beat = (start_q + 64'(end_off_q)) >> 6;
   assign list_end_beat = 58'((list_q + 64'({n_q, 3'd0}) - 64'd1) >> 6);
 
   always_comb begin
@@ -490,24 +658,19 @@ module opw_rd_scan
           mul_b = (setup_step_q == 2'd0) ? 16'(cmd_q.slot_bytes) : 16'(cmd_q.slot_bytes[7:4]);
         end else if (setup_step_q == 2'd1) begin
           mul_a = cmd_q.row_count - 64'd1;
-          mul_b = cmd_q.col[0].stride;
         end
         state_d = SSetupWait;
       end
 
       SSetupWait: begin
         if (mul_wait_q == 2'd0) begin
-          if (cmd_q.mode == ScanRecords) begin
-            state_d = (setup_step_q == 2'd0) ? SSetupIssue : SSegCalc;
-          end else if (setup_step_q == 2'd1) begin
-            state_d = SSegCalc;
-          end else if (col_q != cmd_q.num_columns - 4'd1) begin
-            state_d = SSetupIssue;
-          end else begin
-            state_d = whole_q ? SSetupIssue : STile;
-          end
+          if (setup_step_q == 2'd0) state_d = SSetupIssue;
+          else if (striped_q) state_d = SSetupEnd;
+          else state_d = SSegCalc;
         end
       end
+
+      SSetupEnd: state_d = (col_q != cmd_q.num_columns - 4'd1) ? SSetupIssue : SStripeLoad;
 
       SSegCalc: state_d = SWholeSeg;
 
@@ -518,24 +681,14 @@ module opw_rd_scan
         if (seg_ready) state_d = SChunk;
       end
 
-      STile: state_d = (cmd_q.mode == ScanGather) ? SListSeg : SColStart;
+      STile: state_d = SListSeg;
 
-      SColStart: state_d = (col_cfg.null_bitmap != '0) ? SNullSeg : SValSeg;
+      SStripeLoad: if (desc_valid) state_d = desc.nulls ? SStripeMask : SChunk;
 
-      SNullSeg: begin
-        seg.addr   = {nb_first_q[63:6], 6'd0};
-        seg.beats  = mask_chunk.span2 ? SegCountWidth'(2) : SegCountWidth'(1);
+      SStripeMask: begin
         chunk      = mask_chunk;
-        seg_push   = both_ready;
-        chunk_push = both_ready;
-        if (both_ready) state_d = SValSeg;
-      end
-
-      SValSeg: begin
-        seg.addr  = {start_q[63:6], 6'd0};
-        seg.beats = SegCountWidth'(seg_last_beat[57:0] - start_q[63:6] + 58'd1);
-        seg_push  = seg_ready;
-        if (seg_ready) state_d = SChunk;
+        chunk_push = chunk_ready;
+        if (chunk_ready) state_d = SChunk;
       end
 
       SChunk: begin
@@ -545,10 +698,12 @@ module opw_rd_scan
             state_d = SGatherWait;
           end else if (whole_q) begin
             if (last_tile) state_d = SDrain;
-          end else if (last_column) begin
-            state_d = last_tile ? SDrain : STile;
+          end else if (last_column && last_tile) begin
+            state_d = SDrain;
+          end else if (desc_valid) begin
+            state_d = desc.nulls ? SStripeMask : SChunk;
           end else begin
-            state_d = SColStart;
+            state_d = SStripeLoad;
           end
         end
       end
@@ -616,6 +771,12 @@ module opw_rd_scan
     end
   end
 
+  assign desc_take = desc_valid && !dead &&
+      ((state_q == SStripeLoad) ||
+       (state_q == SChunk && striped_q && chunk_ready && tile_end && !(last_column && last_tile)));
+  assign setup_done = (state_q == SSetupEnd) && (col_q == cmd_q.num_columns - 4'd1);
+  assign setup_col_end = (state_q == SSetupEnd);
+
   // ===========================================================================
   // Sequencer registers
   // ===========================================================================
@@ -664,13 +825,10 @@ module opw_rd_scan
         setup_step_q <= '0;
         list_phase_q <= 1'b0;
       end
-      if (state_q == SSetupWait && mul_wait_q == 2'd0) begin
-        if (cmd_q.mode == ScanRecords || whole_q && col_q == cmd_q.num_columns - 4'd1) begin
-          setup_step_q <= setup_step_q + 2'd1;
-        end else if (col_q != cmd_q.num_columns - 4'd1) begin
-          col_q <= col_q + 4'd1;
-        end
-        if (state_d == STile) col_q <= '0;
+      if (state_q == SSetupWait && mul_wait_q == 2'd0) setup_step_q <= setup_step_q + 2'd1;
+      if (state_q == SSetupEnd) begin
+        setup_step_q <= '0;
+        if (col_q != cmd_q.num_columns - 4'd1) col_q <= col_q + 4'd1;
       end
 
       // Tile and column starts
@@ -684,7 +842,7 @@ module opw_rd_scan
       if (state_q == SSegCalc && cmd_q.mode == ScanRecords) begin
         n_q <= (rows_left_q >= 64'(TileRows)) ? 7'(TileRows) : 7'(rows_left_q);
       end
-      if (state_q == SColStart || state_q == SWholeSeg || state_q == SListSeg) begin
+      if (state_q == SWholeSeg || state_q == SListSeg) begin
         rem_q      <= n_q;
         j_q        <= '0;
         pos_q      <= '0;
@@ -714,12 +872,9 @@ module opw_rd_scan
       // Value walk
       if (chunk_done) begin
         rem_q <= rem_q - nv;
-        if (tile_end) begin
-          if (!whole_q && !list_phase_q && !last_column) col_q <= col_q + 4'd1;
-          if ((whole_q || last_column) && !list_phase_q && !last_tile) begin
-            n_q   <= n_after;
-            rem_q <= n_after;
-          end
+        if (tile_end && whole_q && !last_tile) begin
+          n_q   <= n_after;
+          rem_q <= n_after;
         end
       end
       if (strided_step) begin
@@ -738,6 +893,19 @@ module opw_rd_scan
         ob_first_q <= '0;
       end
 
+      // Next column tile of a multi-column scan
+      if (desc_take) begin
+        col_q              <= {1'b0, desc.column};
+        n_q                <= desc.n;
+        rem_q              <= desc.n;
+        stripe_last_tile_q <= desc.last_tile;
+        stripe_last_col_q  <= desc.last_col;
+        stripe_span2_q     <= desc.mask_span2;
+        j_q                <= '0;
+        pos_q              <= '0;
+        ob_first_q         <= '0;
+      end
+
       // Gather row index
       if (state_q == SGNull && both_ready) begin
         rem_q <= (rem_q == n_q - 7'd1) ? 7'd0 : rem_q + 7'd1;
@@ -752,7 +920,7 @@ module opw_rd_scan
     end
   end
 
-  // Datapath registers; every one is written before its state reads it
+  // Datapath registers, each written before its state reads it
   always_ff @(posedge clk_i) begin
     if (accept) begin
       rows_left_q <= cmd_i.row_count;
@@ -771,8 +939,7 @@ module opw_rd_scan
           rows_left_q <= mul_q;
         end
       end else if (setup_step_q == 2'd1) begin
-        end_off_q  <= '0;
-        seg_last_q <= mul_q + 64'(cmd_q.col[0].width) - 64'd1;
+        seg_last_q <= mul_q + 64'(col_cfg.width) - 64'd1;
       end else begin
         col_addr_q[col_q[2:0]] <= col_cfg.base + mul_q;
       end
@@ -810,8 +977,8 @@ module opw_rd_scan
     end
     if (state_q == SWholeSeg && seg_ready) seg_last_q <= {6'd0, seg_last_q[63:6]};
 
-    // Context for one column of a tile
-    if (state_q == SColStart || state_q == SGColStart) begin
+    // Context for one column of a gather tile
+    if (state_q == SGColStart) begin
       ctx_width_q  <= col_cfg.width;
       ctx_stride_q <= col_cfg.stride;
       ctx_dense_q  <= (16'(col_cfg.width) == col_cfg.stride);
@@ -821,12 +988,8 @@ module opw_rd_scan
       ctx_nulls_q  <= (col_cfg.null_bitmap != '0);
       ctx_bitmap_q <= col_cfg.null_bitmap;
       ctx_base_q   <= col_cfg.base;
-      start_q      <= col_addr_q[col_q[2:0]];
-      tile_next_q  <= col_addr_q[col_q[2:0]] + 64'({col_cfg.stride, 6'd0});
-      end_off_q    <= 24'(22'(last_row) * 22'(col_cfg.stride)) + 24'(col_cfg.width) - 24'd1;
-      nb_first_q   <= col_cfg.null_bitmap + {3'd0, tile_row_q[63:3]};
     end
-    if (state_q == SValSeg) seg_last_q <= seg_last_beat;
+
 
     // Row-ID list context
     if (state_q == SListSeg) begin
@@ -844,18 +1007,30 @@ module opw_rd_scan
     // Walk
     if (chunk_done) begin
       start_q <= next_start;
-      if (tile_end) begin
-        col_addr_q[col_q[2:0]] <= tile_next_q;
-        if (whole_q && !last_tile) begin
-          tile_next_q <= tile_next_q + (cmd_q.mode == ScanRecords ?
-              64'(LaneBytes * TileRows) : 64'({ctx_stride_q, 6'd0}));
-        end
-        if ((whole_q || last_column) && !list_phase_q && !last_tile) begin
-          rows_left_q <= rows_after;
-          tile_row_q  <= tile_row_q + 64'(TileRows);
-        end
+      if (tile_end && whole_q && !last_tile) begin
+        tile_next_q <= tile_next_q + (cmd_q.mode == ScanRecords ?
+            64'(LaneBytes * TileRows) : 64'({ctx_stride_q, 6'd0}));
+        rows_left_q <= rows_after;
+        tile_row_q <= tile_row_q + 64'(TileRows);
       end
     end
+
+    // Context for one column tile of a multi-column scan
+    if (desc_take) begin
+      ctx_width_q  <= desc.width;
+      ctx_stride_q <= desc.stride;
+      ctx_dense_q  <= desc.dense;
+      ctx_vpb_q    <= desc.vpb;
+      ctx_full_q   <= desc.full;
+      ctx_column_q <= ColIdWidth'(desc.column);
+      ctx_nulls_q  <= desc.nulls;
+      start_q      <= desc.start;
+      tile_next_q  <= desc.tile_next;
+      tile_row_q   <= desc.tile_row;
+      seg_last_q   <= {6'd0, desc.seg_last};
+      nb_offset_q  <= desc.nb_offset;
+    end
+
     if (state_q == SGValPush && both_ready && gather_last_row && last_column && !last_tile) begin
       rows_left_q <= rows_after;
       tile_row_q  <= tile_row_q + 64'(TileRows);

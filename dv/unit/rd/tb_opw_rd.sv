@@ -7,7 +7,9 @@ module tb_opw_rd;
   import opw_pkg::*;
 
   localparam int unsigned Seed = 32'h0dba_0001;
-  localparam longint unsigned Watchdog = 64'd3_000_000;
+  localparam longint unsigned Watchdog = 64'd6_000_000;
+
+  int unsigned seed;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -775,6 +777,7 @@ module tb_opw_rd;
       if (err_seen[i].job == 4'd7 && err_seen[i].code == StatusMemoryError) seen++;
     if (seen != 1) fail($sformatf("%0d error reports for job 7", seen));
     if (bulk_beat[0] > 64 + 1) fail($sformatf("%0d beats delivered past the error", bulk_beat[0]));
+    @(negedge clk);
     job_kill[7] = 1'b1;
     wait_cycles(5);
     job_kill[7] = 1'b0;
@@ -793,6 +796,7 @@ module tb_opw_rd;
     bulk_beat[2] = 0;
     bulk_todo[2].push_back('{addr: 64'h30_0000_0000, beats: 16'd2000, pasid: '0, job: 4'd9});
     wait_cycles(400);
+    @(negedge clk);
     job_kill[9] = 1'b1;
     wait_cycles(1500);
     job_kill[9] = 1'b0;
@@ -861,6 +865,7 @@ module tb_opw_rd;
       scan_cmd_valid = 1'b0;
       if (round == 0) begin
         wait_cycles(3000);
+        @(negedge clk);
         job_kill[11] = 1'b1;
       end
       while (scan_done_seen == prior) @(posedge clk);
@@ -917,7 +922,7 @@ module tb_opw_rd;
     int beats0;
     s = random_scan(ScanColumns, 1);
     s.row_start = 0;
-    s.row_count = (columns == 1) ? 64'd32768 * 64 / width : 64'd8192;
+    s.row_count = 64'd32768 * 64 / (width * columns);
     s.num_columns = 4'(columns);
     for (int c = 0; c < 8; c++) begin
       s.col[c].width = 8'(width);
@@ -944,6 +949,7 @@ module tb_opw_rd;
     measure_scan_rate(8, 1, "one 8-byte column");
     measure_scan_rate(64, 1, "one 64-byte column");
     measure_scan_rate(8, 4, "four 8-byte columns");
+    measure_scan_rate(2, 8, "eight 2-byte columns");
     latency = 20;
     jitter = 30;
     stall_pct = 10;
@@ -955,7 +961,8 @@ module tb_opw_rd;
   // ===========================================================================
 
   initial begin
-    void'($urandom(Seed));
+    if (!$value$plusargs("seed=%d", seed)) seed = Seed;
+    void'($urandom(seed));
     job_kill = '0;
     scan_cmd = '0;
     scan_cmd_valid = 1'b0;
@@ -965,6 +972,7 @@ module tb_opw_rd;
     test_ctrl_random();
     test_bulk_random();
     test_scan(ScanColumns, "test_rd_scan_columns", 40, 300);
+    test_scan(ScanColumns, "test_rd_scan_columns_long", 8, 3000);
     test_scan(ScanColumns, "test_rd_scan_columns_empty", 3, 0);
     test_scan(ScanGather, "test_rd_scan_gather", 12, 150);
     test_scan(ScanRecords, "test_rd_scan_records", 20, 300);
