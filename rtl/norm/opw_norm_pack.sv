@@ -97,9 +97,10 @@ module opw_norm_pack
   no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= 4'(BufferLanes));
 
+  // A kill drops the beat on offer, which the killed consumer drops as well
   rec_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
+      rec_valid_o && !rec_ready_i && !flush_i |=> flush_i || rec_valid_o && $stable(
       rec_o
   ));
 
