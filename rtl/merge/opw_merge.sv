@@ -224,16 +224,17 @@ module opw_merge
       fetch_sent_q  <= 1'b0;
       refill_sent_q <= 1'b0;
     end else if (cmd_valid_i && cmd_ready_o) begin
-      build_leaf_q  <= '0;
-      lane_base_q   <= '0;
-      set_half_q    <= 1'b0;
-      set_count_q   <= '0;
-      fetch_sent_q  <= 1'b0;
+      build_leaf_q <= '0;
+      lane_base_q <= '0;
+      set_half_q <= 1'b0;
+      set_count_q <= '0;
+      fetch_sent_q <= 1'b0;
       refill_sent_q <= 1'b0;
-      run_last_q    <= 1'b1;
-      pass_last_q   <= 1'b1;
-      // A merge pass of no sets still closes one empty set for the eop beat
-      build_q <= (cmd_i.src == MergeFromMemory && cmd_i.sets == '0) ? BuildFill : BuildWait;
+      run_last_q <= 1'b1;
+      pass_last_q <= 1'b1;
+      // A merge pass of no sets or no ways still closes one empty set for the eop beat
+      build_q <= (cmd_i.src == MergeFromMemory && (cmd_i.sets == '0 || cmd_i.ways == '0)) ?
+          BuildFill : BuildWait;
     end else if (running) begin
       unique case (build_q)
         BuildWait: begin

@@ -49,6 +49,7 @@ module opw_merge_refill
   localparam int unsigned SharedChunks = Chunks - OwnChunks * Leaves;
   localparam int unsigned HeldWidth = ChunkWidth + 1;
   localparam int unsigned InflightDepth = 64;
+  localparam int unsigned BeatDepth = 4;
 
   typedef logic [ChunkWidth-1:0] chunk_t;
 
@@ -271,20 +272,45 @@ module opw_merge_refill
       .count_o    (inflight_count)
   );
 
-  // Data of another job is left over from a killed pass and is dropped
-  assign rsp_ours           = inflight_valid && (refill_rsp_i.job == job_i) && !flush_i;
-  assign rsp_write          = refill_rsp_valid_i && rsp_ours;
+  // Data of another job is left over from a killed pass and is dropped. Beats
+  // wait in a short buffer, so a stalled pool write does not stall opw_rd.
+  beat_t beat_head;
+  logic  beat_valid;
+  logic  beat_ready;
+
+  assign rsp_ours = inflight_valid && (refill_rsp_i.job == job_i) && !flush_i;
+
+  // The inflight list bounds the beats, so the buffer count is not needed
+  /* verilator lint_off PINCONNECTEMPTY */
+  opw_fifo #(
+      .T    (beat_t),
+      .Depth(BeatDepth)
+  ) u_beats (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_data_i  (refill_rsp_i.data),
+      .in_valid_i (refill_rsp_valid_i && rsp_ours),
+      .in_ready_o (beat_ready),
+      .out_data_o (beat_head),
+      .out_valid_o(beat_valid),
+      .out_ready_i(spm_req_ready_i),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign rsp_write          = beat_valid;
   assign rsp_last_beat      = (5'(beat_q) == inflight_head.beats - 5'd1);
   assign inflight_pop       = rsp_write && spm_req_ready_i && rsp_last_beat;
 
-  assign refill_rsp_ready_o = rsp_ours ? spm_req_ready_i : 1'b1;
+  assign refill_rsp_ready_o = rsp_ours ? beat_ready : 1'b1;
   assign spm_req_valid_o    = rsp_write;
 
   always_comb begin
     spm_req_o       = '0;
     spm_req_o.write = 1'b1;
     spm_req_o.line  = pool_base_i + spm_line_t'({inflight_head.chunk, beat_q});
-    spm_req_o.wdata = refill_rsp_i.data;
+    spm_req_o.wdata = beat_head;
     spm_req_o.job   = job_i;
   end
 
@@ -431,7 +457,7 @@ module opw_merge_refill
         rsp_phase_q[inflight_head.leaf] <= next_phase;
         if (beat_has_start) begin
           last_key_q[inflight_head.leaf] <=
-              lane_code(refill_rsp_i.data[32'(beat_last_start)*LaneWidth+:LaneWidth]);
+              lane_code(beat_head[32'(beat_last_start)*LaneWidth+:LaneWidth]);
         end
         if (rsp_last_beat) chunk_landed_q[inflight_head.chunk] <= 1'b1;
       end

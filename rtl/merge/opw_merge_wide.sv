@@ -47,7 +47,7 @@ module opw_merge_wide
 
   localparam int unsigned BankDepth = 3;
   localparam int unsigned Stages = $clog2(Width);
-  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutDepth = Stages + 4;  // rounds in the sort pipeline and two spare
   localparam int unsigned BankWidth = (Width > 1) ? $clog2(Width) : 1;
 
   typedef struct packed {

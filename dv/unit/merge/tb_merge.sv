@@ -110,6 +110,7 @@ module tb_merge;
   int unsigned slot_bytes = 16;
   int unsigned lanes_per_rec = 1;
   int unsigned seed = 1;
+  int unsigned refill_cap = OpwDefaultCfg.RdRefillCap;  // bursts the read DMA lets one refill hold
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -185,7 +186,12 @@ module tb_merge;
       mreq_due_q.delete();
       mbeat_q = 0;
     end else begin
-      if (refill_req_valid && refill_req_ready) begin
+      if (job_kill[cmd.job]) begin
+        mreq_addr_q.delete();
+        mreq_beats_q.delete();
+        mreq_due_q.delete();
+        mbeat_q = 0;
+      end else if (refill_req_valid && refill_req_ready) begin
         mreq_addr_q.push_back(refill_req.addr);
         mreq_beats_q.push_back(32'(refill_req.beats));
         mreq_due_q.push_back(cycle + mem_latency);
@@ -198,7 +204,7 @@ module tb_merge;
           errors++;
         end
       end
-      if (refill_rsp_valid && refill_rsp_ready) begin
+      if (refill_rsp_valid && refill_rsp_ready && !job_kill[cmd.job]) begin
         mbeat_q++;
         if (mbeat_q == mreq_beats_q[0]) begin
           mbeat_q = 0;
@@ -207,9 +213,10 @@ module tb_merge;
           void'(mreq_due_q.pop_front());
         end
       end
-      if (!refill_rsp_valid || refill_rsp_ready) begin
+      if (!refill_rsp_valid || refill_rsp_ready || job_kill[cmd.job]) begin
         refill_rsp_valid <= 1'b0;
-        if (mreq_due_q.size() != 0 && mreq_due_q[0] <= cycle + 1 && !stall()) begin
+        if (mreq_due_q.size() != 0 && mreq_due_q[0] <= cycle + 1 && !stall() &&
+            !job_kill[cmd.job]) begin
           refill_rsp_valid <= 1'b1;
           refill_rsp.data  <= mem_line((mreq_addr_q[0] >> 6) + longint'(mbeat_q));
           refill_rsp.job   <= cmd.job;
@@ -217,7 +224,7 @@ module tb_merge;
           refill_rsp.error <= 1'b0;
         end
       end
-      refill_req_ready <= !stall() && (mreq_addr_q.size() < OpwDefaultCfg.RdRefillCap);
+      refill_req_ready <= !stall() && (mreq_addr_q.size() < refill_cap);
     end
   end
 
@@ -285,7 +292,8 @@ module tb_merge;
     KeysRandom,
     KeysEqual,
     KeysSkewed,
-    KeysLongTies
+    KeysLongTies,
+    KeysSparse
   } keys_e;
 
   function automatic void make_run(int unsigned set, int unsigned l, int unsigned count,
@@ -305,6 +313,7 @@ module tb_merge;
         KeysRandom: walk = walk + 64'($urandom_range(64));
         KeysEqual:  walk = 64'h1234_5678_9abc_def0;
         KeysSkewed: walk = walk + 64'($urandom_range(3));
+        KeysSparse: walk = walk + {32'($urandom_range(255)), 32'($urandom())};
         default: begin
           if ($urandom_range(3) == 0) begin
             walk = walk + 1;
@@ -438,6 +447,43 @@ module tb_merge;
     end
   end
 
+  // Activity counts for the rate figures
+  int unsigned spm_reads;
+  int unsigned refill_beats;
+  int unsigned no_pick_cycles;
+
+  int unsigned stat[16];
+
+  always @(posedge clk) begin
+    if (stream_beats != 0 && !pass_end_seen) begin
+      stat[0]++;
+      if (dut.u_tree.g_node[1].g_wide.u_node.fire) stat[1]++;
+      if (!dut.u_tree.g_node[1].g_wide.u_node.all_valid) stat[2]++;
+      if (!dut.u_tree.g_node[1].g_wide.u_node.room) stat[3]++;
+      if (dut.u_tree.g_node[2].g_wide.u_node.fire) stat[4]++;
+      if (!dut.u_tree.g_node[2].g_wide.u_node.all_valid) stat[5]++;
+      if (!dut.u_tree.g_node[2].g_wide.u_node.room) stat[6]++;
+      if (dut.u_tree.g_node[4].g_wide.u_node.fire) stat[7]++;
+      if (!dut.u_tree.g_node[4].g_wide.u_node.all_valid) stat[8]++;
+      if (!dut.u_tree.g_node[4].g_wide.u_node.room) stat[9]++;
+      if (dut.root_valid && !dut.root_ready) stat[10]++;
+      if (dut.beat_valid && !dut.beat_ready) stat[11]++;
+      if (dut.item_valid && !dut.item_ready) stat[12]++;
+      if (dut.u_fetch.eligible == '0) stat[13]++;
+      if (dut.root_valid && dut.root_ready && !dut.root_end) begin
+        stat[14] += $countones(dut.root_mask);
+      end
+      if (dut.u_tree.g_node[1].g_wide.u_node.need_tie) stat[15]++;
+      if (dut.tie_req_valid && dut.tie_req_ready) stat[9]++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (spm_rd_req_valid && spm_rd_req_ready) spm_reads++;
+    if (refill_rsp_valid && refill_rsp_ready) refill_beats++;
+    if (stream_beats != 0 && !dut.u_fetch.req_valid_q) no_pick_cycles++;
+  end
+
   // Trace of the root and the leaf runs, with +debug
   always @(posedge clk) begin
     if (debug && rst_n) begin
@@ -502,11 +548,14 @@ module tb_merge;
     cmd_valid = 1'b0;
   endtask
 
+  bit stop_sending = 1'b0;
+
   task automatic send_leaf(merge_leaf_t d);
+    if (stop_sending) return;
     @(negedge clk);
     leaf       = d;
     leaf_valid = 1'b1;
-    while (!leaf_ready) @(negedge clk);
+    while (!leaf_ready && !stop_sending) @(negedge clk);
     @(negedge clk);
     leaf_valid = 1'b0;
     while (stall()) @(negedge clk);
@@ -573,7 +622,12 @@ module tb_merge;
     set_ids.delete();
     mem.delete();
     spm_mem.delete();
-    errors        = 0;
+    errors         = 0;
+    spm_reads      = 0;
+    refill_beats   = 0;
+    no_pick_cycles = 0;
+    stream_beats   = 0;
+    for (int i = 0; i < 16; i++) stat[i] = 0;
     out_set       = 0;
     out_half      = 0;
     out_block     = 0;
@@ -635,6 +689,11 @@ module tb_merge;
 
   task automatic finish_test(string name, int unsigned start_cycle, int unsigned records);
     int unsigned cycles;
+    test_start_cycle = cycle;
+    if (stop_sending) begin
+      $display("     %s interrupted after %0d cycles", name, cycle - start_cycle);
+      return;
+    end
     check_sets(name);
     if (done_count != 1 || last_done.status != StatusOk || !pass_end_seen) begin
       $display("  %s: done %0d status %0d pass end %0d", name, done_count, last_done.status,
@@ -642,10 +701,33 @@ module tb_merge;
       errors++;
     end
     cycles = cycle - start_cycle;
+    if (debug || records > 8000) begin
+      $display(
+          "  cycles %0d root fire %0d no heads %0d no room %0d, n2 fire %0d no heads %0d no room %0d, n4 fire %0d no heads %0d no room %0d",
+          stat[0], stat[1], stat[2], stat[3], stat[4], stat[5], stat[6], stat[7], stat[8], stat[9]);
+      $display(
+          "  root stall %0d beat stall %0d item stall %0d no eligible leaf %0d root records %0d root ties %0d",
+          stat[10], stat[11], stat[12], stat[13], stat[14], stat[15]);
+      $display(
+          "  beats %0d from cycle %0d to %0d, spm reads %0d, refill beats %0d, pool stalls %0d",
+          stream_beats, first_beat_cycle, last_beat_cycle, spm_reads, refill_beats, no_pick_cycles);
+    end
+    // Sustained rate: from the first to the last output beat
+    if (stream_beats > 1 && records > 8000) begin
+      real   target;
+      real   rate;
+      string verdict;
+      target  = (key_bytes <= 8) ? 3.4 : 0.75 * 64.0 / real'(key_bytes + 8);
+      rate    = real'(records) / real'(last_beat_cycle - first_beat_cycle + 1);
+      verdict = (rate >= target) ? "met" : "missed";
+      $display("  %s: sustained %0.2f records/cycle, target %0.2f %s", name, rate, target, verdict);
+    end
     if (errors == 0) begin
       passed++;
-      $display("PASS %s (%0d records, %0d cycles, %0.2f records/cycle)", name, records, cycles,
-               real'(records) / real'(cycles));
+      $display(
+          "PASS %s (%0d records, %0d cycles, %0.2f records/cycle, %0.2f from first to last beat)",
+          name, records, cycles, real'(records) / real'(cycles),
+          (stream_beats > 1) ? real'(records) / real'(last_beat_cycle - first_beat_cycle + 1) : 0.0);
     end else begin
       failed++;
       $display("FAIL %s (%0d errors)", name, errors);
@@ -655,8 +737,8 @@ module tb_merge;
   task automatic wait_done(string name, int unsigned limit);
     int unsigned start;
     start = cycle;
-    while (done_count == 0 && cycle - start < limit) @(posedge clk);
-    if (done_count == 0) begin
+    while (done_count == 0 && cycle - start < (stop_sending ? 3000 : limit)) @(posedge clk);
+    if (done_count == 0 && !stop_sending) begin
       $display("  %s: no done within %0d cycles", name, limit);
       errors++;
     end
@@ -789,6 +871,50 @@ module tb_merge;
     finish_test(name, start, total);
   endtask
 
+  // A pass killed or reset in mid-traffic, then a clean pass that must be exact.
+  // With reset, the command of the clean pass is offered in the first cycle
+  // after reset ends.
+  task automatic run_interrupted(string name, bit use_reset);
+    int unsigned interrupt_cycle;
+    bit          ok;
+    ok = 1'b1;
+    stall_pct = 10;
+    mem_latency = 40;
+    refill_cap = OpwDefaultCfg.RdRefillCap;
+    interrupt_cycle = cycle + 900;
+    stop_sending = 1'b0;
+    fork
+      run_memory_pass({name, "_victim"}, KeysRandom, 8, 2, 200, 32, 1'b0);
+      begin
+        while (cycle < interrupt_cycle) @(posedge clk);
+        if (use_reset) begin
+          @(negedge clk);
+          rst_n = 1'b0;
+          stop_sending = 1'b1;
+          wait_cycles(3);
+          @(negedge clk);
+          rst_n = 1'b1;
+        end else begin
+          @(negedge clk);
+          job_kill[5]  = 1'b1;
+          stop_sending = 1'b1;
+          while (done_count == 0) @(posedge clk);
+          if (last_done.status != StatusAborted) ok = 1'b0;
+          @(negedge clk);
+          job_kill[5] = 1'b0;
+        end
+      end
+    join
+    stop_sending = 1'b0;
+    if (!ok) $display("  %s: kill did not end the pass with an aborted status", name);
+    wait_cycles(20);
+    run_memory_pass(name, KeysRandom, 8, 2, 60, 32, 1'b1);
+    if (!ok) begin
+      passed--;
+      failed++;
+    end
+  endtask
+
   // ===========================================================================
   // Test list
   // ===========================================================================
@@ -804,24 +930,28 @@ module tb_merge;
     int unsigned ways;
     bit          ragged;
     bit          perf;
+    int unsigned refill_cap;
   } test_t;
 
-  localparam int NumTests = 13;
+  localparam int NumTests = 16;
 
   test_t tests[NumTests] = '{
-      '{"memory_random_8b", 1, MergeToStream, KeysRandom, 8, 2, 40, 32, 1, 0},
-      '{"memory_all_equal", 1, MergeToStream, KeysEqual, 8, 1, 30, 32, 0, 0},
-      '{"memory_skewed", 1, MergeToStream, KeysSkewed, 8, 1, 200, 32, 0, 0},
-      '{"memory_few_ways", 1, MergeToStream, KeysRandom, 4, 3, 50, 5, 1, 0},
-      '{"memory_key_24b", 1, MergeToStream, KeysRandom, 24, 2, 30, 32, 1, 0},
-      '{"memory_long_ties", 1, MergeToStream, KeysLongTies, 64, 1, 25, 32, 0, 0},
-      '{"memory_empty", 1, MergeToStream, KeysRandom, 8, 1, 0, 32, 0, 0},
-      '{"memory_no_sets", 1, MergeToStream, KeysRandom, 8, 0, 0, 32, 0, 0},
-      '{"spm_blocks_8b", 0, MergeToSpm, KeysRandom, 8, 4, 32, 32, 0, 0},
-      '{"spm_blocks_equal", 0, MergeToSpm, KeysEqual, 8, 2, 32, 32, 0, 0},
-      '{"spm_runs_stream", 0, MergeToStream, KeysRandom, 8, 3, 64, 6, 0, 0},
-      '{"spm_runs_long", 0, MergeToStream, KeysLongTies, 40, 2, 16, 4, 0, 0},
-      '{"perf_merge_16b", 1, MergeToStream, KeysRandom, 8, 1, 2048, 32, 0, 1}
+      '{"memory_random_8b", 1, MergeToStream, KeysRandom, 8, 2, 40, 32, 1, 0, 0},
+      '{"memory_all_equal", 1, MergeToStream, KeysEqual, 8, 1, 30, 32, 0, 0, 0},
+      '{"memory_skewed", 1, MergeToStream, KeysSkewed, 8, 1, 200, 32, 0, 0, 0},
+      '{"memory_few_ways", 1, MergeToStream, KeysRandom, 4, 3, 50, 5, 1, 0, 0},
+      '{"memory_key_24b", 1, MergeToStream, KeysRandom, 24, 2, 30, 32, 1, 0, 0},
+      '{"memory_long_ties", 1, MergeToStream, KeysLongTies, 64, 1, 25, 32, 0, 0, 0},
+      '{"memory_empty", 1, MergeToStream, KeysRandom, 8, 1, 0, 32, 0, 0, 0},
+      '{"memory_no_sets", 1, MergeToStream, KeysRandom, 8, 0, 0, 32, 0, 0, 0},
+      '{"spm_blocks_8b", 0, MergeToSpm, KeysRandom, 8, 4, 32, 32, 0, 0, 0},
+      '{"spm_blocks_equal", 0, MergeToSpm, KeysEqual, 8, 2, 32, 32, 0, 0, 0},
+      '{"spm_runs_stream", 0, MergeToStream, KeysRandom, 8, 3, 64, 6, 0, 0, 0},
+      '{"spm_runs_long", 0, MergeToStream, KeysLongTies, 40, 2, 16, 4, 0, 0, 0},
+      '{"perf_merge_16b", 1, MergeToStream, KeysRandom, 8, 1, 2048, 32, 0, 1, 0},
+      '{"perf_merge_16b_cap24", 1, MergeToStream, KeysRandom, 8, 1, 2048, 32, 0, 1, 24},
+      '{"perf_merge_64b_keys", 1, MergeToStream, KeysSparse, 64, 1, 512, 32, 0, 1, 0},
+      '{"perf_merge_64b_keys_cap24", 1, MergeToStream, KeysSparse, 64, 1, 512, 32, 0, 1, 24}
   };
 
   string only_test = "";
@@ -852,6 +982,7 @@ module tb_merge;
       if (debug) $display("start %s", tests[t].name);
       stall_pct   = tests[t].perf ? 5 : 10;
       mem_latency = tests[t].perf ? 300 : 40;
+      refill_cap  = (tests[t].refill_cap != 0) ? tests[t].refill_cap : OpwDefaultCfg.RdRefillCap;
       if (tests[t].from_memory) begin
         run_memory_pass(tests[t].name, tests[t].kind, tests[t].key_bytes, tests[t].sets,
                         tests[t].records, tests[t].ways, tests[t].ragged);
@@ -861,14 +992,19 @@ module tb_merge;
       end
     end
 
+    if (only_test == "" || only_test == "kill_mid_pass") run_interrupted("kill_mid_pass", 1'b0);
+    if (only_test == "" || only_test == "reset_mid_pass") run_interrupted("reset_mid_pass", 1'b1);
+
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "merge unit test failed");
     $finish;
   end
 
+  int unsigned test_start_cycle = 0;
+
   initial begin
     #1;
-    #(2 * watchdog_cycles);
+    while (cycle - test_start_cycle < watchdog_cycles) #2;
     $display("watchdog expired");
     $display("%0d passed, %0d failed", passed, failed + 1);
     $fatal(1, "watchdog");
