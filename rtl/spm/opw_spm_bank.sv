@@ -111,8 +111,10 @@ module opw_spm_bank
     end
   end
 
+  // Data registers load every cycle, because their valid bits travel beside
+  // them and an enable would cost a multiplexer on every bit
   always_ff @(posedge clk_i) begin
-    if (grant_taken && grant_req.write) access_wdata_q <= grant_req.wdata;
+    access_wdata_q <= grant_req.wdata;
   end
 
   // ===========================================================================
@@ -191,7 +193,7 @@ module opw_spm_bank
   end
 
   always_ff @(posedge clk_i) begin
-    if (macro_valid_q) decode_code_q <= read_code;
+    decode_code_q <= read_code;
   end
 
   // ===========================================================================
@@ -240,7 +242,7 @@ module opw_spm_bank
   end
 
   always_ff @(posedge clk_i) begin
-    if (decode_valid_q) rsp_data_q <= decoded_data;
+    rsp_data_q <= decoded_data;
   end
 
   assign rsp_valid_o         = rsp_valid_q;

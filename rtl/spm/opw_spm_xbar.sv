@@ -75,9 +75,7 @@ module opw_spm_xbar
   end
 
   always_ff @(posedge clk_i) begin
-    for (int p = 0; p < NumSpmPorts; p++) begin
-      if (hit[p] != '0) rsp_q[p] <= rsp_d[p];
-    end
+    rsp_q <= rsp_d;
   end
 
   assign rsp_o       = rsp_q;
