@@ -14,6 +14,9 @@ SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/opw_lib.f)) \
            $(ROOT)/rtl/bsort/opw_bsort.sv \
            $(ROOT)/dv/unit/bsort/tb_opw_bsort.sv
 
+# Tasks drive the same ports from several processes, hence MULTIDRIVEN.
+# Testbench arithmetic is done on int and narrowed into port fields, hence
+# the width waivers. Remaining testbench warnings are printed but not fatal.
 VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-MULTIDRIVEN -Wno-WIDTHTRUNC \
           -Wno-WIDTHEXPAND --x-assign unique --x-initial unique --top-module tb_opw_bsort
 

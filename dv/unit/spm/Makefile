@@ -12,7 +12,10 @@ SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/opw_lib.f)) \
            $(ROOT)/rtl/spm/opw_spm.sv \
            $(ROOT)/dv/unit/spm/tb_opw_spm.sv
 
-# Hierarchical writes into the RAM model are how faults are injected
+# Faults are injected by hierarchical writes into the RAM model, and tasks
+# drive the same ports from several processes, hence MULTIDRIVEN. Testbench
+# arithmetic is done on int and narrowed into port fields, hence the width waivers.
+# Remaining testbench warnings are printed but not fatal.
 VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-MULTIDRIVEN -Wno-WIDTHTRUNC \
           -Wno-WIDTHEXPAND --x-assign unique --x-initial unique --top-module tb_opw_spm
 
