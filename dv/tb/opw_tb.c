@@ -302,6 +302,13 @@ void tb_queue_config(int q, int64_t base, int size_log2, int pasid, int64_t rdid
   ring->slots = 1u << size_log2;
   free(ring->owner);
   ring->owner = (uint32_t *)calloc(ring->slots, sizeof(uint32_t));
+
+  /* A reprogrammed queue starts its packet count again */
+  free(ring->valid_reads);
+  free(ring->completions);
+  ring->valid_reads = NULL;
+  ring->completions = NULL;
+  ring->tracked = 0;
 }
 
 void tb_queue_enable(int q, int enable) { opw_model_queue_enable(q, enable); }

@@ -382,10 +382,14 @@
     reg_write(queue_reg(1, QwCtrl), 0);
     tb_queue_enable(1, 0);
     ring_doorbell(1, 1);
+
+    // The log entry may land after the doorbell's B response
+    wait_cycles(32);
     expect_log(1, StatusBadDoorbell, 1, 0);
     reg_read(queue_reg(1, QwStatus), value);
     expect_equal("disabled queue after a doorbell", value, 0);
     ring_doorbell(0, 5);
+    wait_cycles(32);
     expect_log(0, StatusBadDoorbell, 5, 0);
     reg_read(queue_reg(0, QwStatus), value);
     expect_equal("queue state after an over-range doorbell", value[1:0], QueueError);
