@@ -2,12 +2,6 @@
 // opw_merge_wide.sv : Merge node emitting several codes a cycle
 // =============================================================================
 
-// Each side's input is striped over Width banks and selector i merges bank i
-// of the left side with bank Width-1-i of the right side, so every selector
-// loop is one code compare. The selected codes of a round are the smallest
-// Width of both sides and form a bitonic sequence, which a small network then
-// sorts. With long keys the node runs one code a round through bank 0 and
-// sends equal codes to the full-key compare.
 module opw_merge_wide
   import opw_pkg::*;
   import opw_merge_pkg::*;
@@ -121,7 +115,7 @@ module opw_merge_wide
       end
     end
 
-    // Pushes wait for room in every bank, so a bank's own ready is enough
+    // Bank occupancy is not needed, the side's ready covers it
     for (genvar k = 0; k < Width; k++) begin : g_bank
       /* verilator lint_off PINCONNECTEMPTY */
       opw_fifo #(
@@ -152,6 +146,11 @@ module opw_merge_wide
   // ===========================================================================
   // Selectors
   // ===========================================================================
+
+  // Selector i merges bank i of the left side with bank Width-1-i of the right
+  // side. The codes it picks in one round are the smallest Width of both sides
+  // and form a bitonic sequence, sorted below. Long keys run one code a round
+  // through bank 0 and send equal codes to the full-key compare.
 
   logic   [$clog2(OutDepth+1)-1:0] out_count;
   logic   [              Stages:0] stage_valid_q;

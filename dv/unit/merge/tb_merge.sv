@@ -747,7 +747,7 @@ module tb_merge;
 
   // Merge pass from memory to the stream
   task automatic run_memory_pass(string name, keys_e kind, int unsigned kb, int unsigned sets,
-                                 int unsigned records, int unsigned ways, bit ragged);
+                                 int unsigned records, int unsigned ways, bit ragged, bit skip);
     int unsigned start;
     int unsigned total;
     longint unsigned base;
@@ -762,9 +762,11 @@ module tb_merge;
         int unsigned count;
         count = (l < int'(ways)) ? (ragged ? $urandom_range(records) : records) : 0;
         make_run(s, l, count, kind);
-        total += count;
+        // A resumed pass starts some leaves part way into their runs
+        if (skip && count != 0 && $urandom_range(1) == 1) run_skip[s][l] = $urandom_range(count);
+        total += count - run_skip[s][l];
       end
-      if (run_count[s].sum() != 0 || s == int'(sets) - 1) set_ids.push_back(s);
+      if (run_count[s].sum() != run_skip[s].sum() || s == int'(sets) - 1) set_ids.push_back(s);
     end
     if (sets == 0) set_ids.push_back(0);
     load_memory(base);
@@ -884,7 +886,7 @@ module tb_merge;
     interrupt_cycle = cycle + 900;
     stop_sending = 1'b0;
     fork
-      run_memory_pass({name, "_victim"}, KeysRandom, 8, 2, 200, 32, 1'b0);
+      run_memory_pass({name, "_victim"}, KeysRandom, 8, 2, 200, 32, 1'b0, 1'b0);
       begin
         while (cycle < interrupt_cycle) @(posedge clk);
         if (use_reset) begin
@@ -908,7 +910,7 @@ module tb_merge;
     stop_sending = 1'b0;
     if (!ok) $display("  %s: kill did not end the pass with an aborted status", name);
     wait_cycles(20);
-    run_memory_pass(name, KeysRandom, 8, 2, 60, 32, 1'b1);
+    run_memory_pass(name, KeysRandom, 8, 2, 60, 32, 1'b1, 1'b0);
     if (!ok) begin
       passed--;
       failed++;
@@ -931,27 +933,33 @@ module tb_merge;
     bit          ragged;
     bit          perf;
     int unsigned refill_cap;
+    bit          skip;
+    int unsigned stall;
   } test_t;
 
-  localparam int NumTests = 16;
+  localparam int NumTests = 20;
 
   test_t tests[NumTests] = '{
-      '{"memory_random_8b", 1, MergeToStream, KeysRandom, 8, 2, 40, 32, 1, 0, 0},
-      '{"memory_all_equal", 1, MergeToStream, KeysEqual, 8, 1, 30, 32, 0, 0, 0},
-      '{"memory_skewed", 1, MergeToStream, KeysSkewed, 8, 1, 200, 32, 0, 0, 0},
-      '{"memory_few_ways", 1, MergeToStream, KeysRandom, 4, 3, 50, 5, 1, 0, 0},
-      '{"memory_key_24b", 1, MergeToStream, KeysRandom, 24, 2, 30, 32, 1, 0, 0},
-      '{"memory_long_ties", 1, MergeToStream, KeysLongTies, 64, 1, 25, 32, 0, 0, 0},
-      '{"memory_empty", 1, MergeToStream, KeysRandom, 8, 1, 0, 32, 0, 0, 0},
-      '{"memory_no_sets", 1, MergeToStream, KeysRandom, 8, 0, 0, 32, 0, 0, 0},
-      '{"spm_blocks_8b", 0, MergeToSpm, KeysRandom, 8, 4, 32, 32, 0, 0, 0},
-      '{"spm_blocks_equal", 0, MergeToSpm, KeysEqual, 8, 2, 32, 32, 0, 0, 0},
-      '{"spm_runs_stream", 0, MergeToStream, KeysRandom, 8, 3, 64, 6, 0, 0, 0},
-      '{"spm_runs_long", 0, MergeToStream, KeysLongTies, 40, 2, 16, 4, 0, 0, 0},
-      '{"perf_merge_16b", 1, MergeToStream, KeysRandom, 8, 1, 2048, 32, 0, 1, 0},
-      '{"perf_merge_16b_cap24", 1, MergeToStream, KeysRandom, 8, 1, 2048, 32, 0, 1, 24},
-      '{"perf_merge_64b_keys", 1, MergeToStream, KeysSparse, 64, 1, 512, 32, 0, 1, 0},
-      '{"perf_merge_64b_keys_cap24", 1, MergeToStream, KeysSparse, 64, 1, 512, 32, 0, 1, 24}
+      '{"memory_random_8b", 1, MergeToStream, KeysRandom, 8, 2, 40, 32, 1, 0, 0, 0, 0},
+      '{"memory_all_equal", 1, MergeToStream, KeysEqual, 8, 1, 30, 32, 0, 0, 0, 0, 0},
+      '{"memory_skewed", 1, MergeToStream, KeysSkewed, 8, 1, 200, 32, 0, 0, 0, 0, 0},
+      '{"memory_few_ways", 1, MergeToStream, KeysRandom, 4, 3, 50, 5, 1, 0, 0, 0, 0},
+      '{"memory_key_24b", 1, MergeToStream, KeysRandom, 24, 2, 30, 32, 1, 0, 0, 0, 0},
+      '{"memory_long_ties", 1, MergeToStream, KeysLongTies, 64, 1, 25, 32, 0, 0, 0, 0, 0},
+      '{"memory_resume_skip", 1, MergeToStream, KeysRandom, 8, 2, 60, 32, 1, 0, 0, 1, 0},
+      '{"memory_heavy_stalls", 1, MergeToStream, KeysRandom, 8, 2, 60, 32, 1, 0, 0, 0, 50},
+      '{"memory_long_stalls", 1, MergeToStream, KeysLongTies, 40, 1, 30, 32, 1, 0, 0, 0, 40},
+      '{"spm_blocks_stalls", 0, MergeToSpm, KeysRandom, 8, 3, 32, 32, 0, 0, 0, 0, 50},
+      '{"memory_empty", 1, MergeToStream, KeysRandom, 8, 1, 0, 32, 0, 0, 0, 0, 0},
+      '{"memory_no_sets", 1, MergeToStream, KeysRandom, 8, 0, 0, 32, 0, 0, 0, 0, 0},
+      '{"spm_blocks_8b", 0, MergeToSpm, KeysRandom, 8, 4, 32, 32, 0, 0, 0, 0, 0},
+      '{"spm_blocks_equal", 0, MergeToSpm, KeysEqual, 8, 2, 32, 32, 0, 0, 0, 0, 0},
+      '{"spm_runs_stream", 0, MergeToStream, KeysRandom, 8, 3, 64, 6, 0, 0, 0, 0, 0},
+      '{"spm_runs_long", 0, MergeToStream, KeysLongTies, 40, 2, 16, 4, 0, 0, 0, 0, 0},
+      '{"perf_merge_16b", 1, MergeToStream, KeysRandom, 8, 1, 2048, 32, 0, 1, 0, 0, 0},
+      '{"perf_merge_16b_cap24", 1, MergeToStream, KeysRandom, 8, 1, 2048, 32, 0, 1, 24, 0, 0},
+      '{"perf_merge_64b_keys", 1, MergeToStream, KeysSparse, 64, 1, 512, 32, 0, 1, 0, 0, 0},
+      '{"perf_merge_64b_keys_cap24", 1, MergeToStream, KeysSparse, 64, 1, 512, 32, 0, 1, 24, 0, 0}
   };
 
   string only_test = "";
@@ -980,12 +988,13 @@ module tb_merge;
     for (int t = 0; t < NumTests; t++) begin
       if (only_test != "" && only_test != tests[t].name) continue;
       if (debug) $display("start %s", tests[t].name);
-      stall_pct   = tests[t].perf ? 5 : 10;
+      stall_pct = tests[t].perf ? 5 : 10;
+      if (tests[t].stall != 0) stall_pct = tests[t].stall;
       mem_latency = tests[t].perf ? 300 : 40;
       refill_cap  = (tests[t].refill_cap != 0) ? tests[t].refill_cap : OpwDefaultCfg.RdRefillCap;
       if (tests[t].from_memory) begin
         run_memory_pass(tests[t].name, tests[t].kind, tests[t].key_bytes, tests[t].sets,
-                        tests[t].records, tests[t].ways, tests[t].ragged);
+                        tests[t].records, tests[t].ways, tests[t].ragged, tests[t].skip);
       end else begin
         run_spm_pass(tests[t].name, tests[t].kind, tests[t].key_bytes, tests[t].sets,
                      tests[t].records, tests[t].dst, tests[t].ways);
