@@ -167,7 +167,15 @@ module opw_rd_scan
   logic      striped_q;
   logic      accept;
 
-  assign cmd_ready_o = (state_q == SIdle);
+  // Ready stays low until the first cycle after reset
+  logic      alive_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) alive_q <= 1'b0;
+    else alive_q <= 1'b1;
+  end
+
+  assign cmd_ready_o = (state_q == SIdle) && alive_q;
   assign accept      = cmd_valid_i && cmd_ready_o;
 
   always_ff @(posedge clk_i) begin

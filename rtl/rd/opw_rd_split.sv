@@ -57,8 +57,16 @@ module opw_rd_split
   assign take = burst_valid_o && burst_ready_i;
   assign finish = drop_i || (take && burst_last_o);
 
-  // A request of zero beats is taken and produces nothing
-  assign req_ready_o = !active_q || finish;
+  // A request of zero beats is taken and produces nothing. Ready stays low
+  // until the first cycle after reset.
+  logic alive_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) alive_q <= 1'b0;
+    else alive_q <= 1'b1;
+  end
+
+  assign req_ready_o = alive_q && (!active_q || finish);
 
   // ===========================================================================
   // Request state

@@ -563,6 +563,28 @@ module tb_opw_rd;
     end
   end
 
+  // No port takes or offers a transfer while reset is asserted. Sampling at the
+  // falling clock edge keeps the check clear of the reset edge itself.
+  always @(negedge clk) begin
+    if (!rst_n && cycle > 0 && (ar_valid || r_ready || ctrl_req_ready != 0 || ctrl_rsp_valid != 0 ||
+                   scan_cmd_ready || col_valid || scan_done_valid || bulk_req_ready != 0 ||
+                   bulk_rsp_valid != 0 || err_valid)) begin
+      fail($sformatf(
+           "ready or valid output high in reset: %b %b %b %b %b %b %b %b %b %b",
+           ar_valid,
+           r_ready,
+           ctrl_req_ready,
+           ctrl_rsp_valid,
+           scan_cmd_ready,
+           col_valid,
+           scan_done_valid,
+           bulk_req_ready,
+           bulk_rsp_valid,
+           err_valid
+           ));
+    end
+  end
+
   // ===========================================================================
   // Sequences
   // ===========================================================================

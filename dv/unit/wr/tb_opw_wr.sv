@@ -8,6 +8,8 @@ module tb_opw_wr;
   localparam int unsigned Seed = 32'h0dba_0002;
   localparam longint unsigned Watchdog = 64'd2_000_000;
 
+  int unsigned seed;
+
   // ===========================================================================
   // Clock, reset and DUT
   // ===========================================================================
@@ -597,6 +599,16 @@ module tb_opw_wr;
     end
   endtask
 
+  // No port takes or offers a transfer while reset is asserted. Sampling at the
+  // falling clock edge keeps the check clear of the reset edge itself.
+  always @(negedge clk) begin
+    if (!rst_n && cycle > 0 && (aw_valid || w_valid || b_ready || sbeat_ready != 0 || creq_ready != 0 ||
+                   crsp_valid != 0 || cmpl_req_ready || cmpl_rsp_valid || note_valid ||
+                   err_valid)) begin
+      fail("ready or valid output high in reset");
+    end
+  end
+
   // ===========================================================================
   // Sequences
   // ===========================================================================
@@ -795,7 +807,8 @@ module tb_opw_wr;
   // ===========================================================================
 
   initial begin
-    void'($urandom(Seed));
+    if (!$value$plusargs("seed=%d", seed)) seed = Seed;
+    void'($urandom(seed));
     scfg = '0;
     scfg_valid = '0;
     sbeat = '0;
