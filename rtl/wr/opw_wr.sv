@@ -547,7 +547,7 @@ module opw_wr
       .count_o    ()
   );
 
-  // Completion response and note: both on the B of the record
+  // Completion response and signal note, both on the B of the record
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmpl_rsp_valid_o    <= 1'b0;
