@@ -177,7 +177,7 @@ module opw_merge
 
   always_comb begin
     fetch_run        = '0;
-    fetch_leaf       = leaf_t'(build_leaf_q);
+    fetch_leaf       = rank_of(leaf_t'(build_leaf_q));
     fetch_run_valid  = 1'b0;
     refill_run       = '0;
     refill_run_valid = 1'b0;
@@ -191,7 +191,7 @@ module opw_merge
           fetch_run_valid = 1'b1;
         end
         BuildSend: begin
-          fetch_leaf            = leaf_q.leaf;
+          fetch_leaf            = rank_of(leaf_q.leaf);
           fetch_run.first_lane  = mem_start_q[5:4];
           fetch_run.lanes       = mem_lanes_q;
           fetch_run_valid       = !fetch_sent_q;
@@ -397,7 +397,7 @@ module opw_merge
       .pool_base_i       (cmd_q.pool_base),
       .slot_lanes_i      (slot_lanes),
       .run_i             (refill_run),
-      .run_leaf_i        (leaf_q.leaf),
+      .run_leaf_i        (rank_of(leaf_q.leaf)),
       .run_valid_i       (refill_run_valid),
       .run_ready_o       (refill_run_ready),
       .refill_req_o      (refill_req_o),

@@ -46,6 +46,7 @@ module opw_merge_node
   logic  tie_a_first_q;
   logic  code_less;
   logic  code_equal;
+  logic  rank_first;
 
   // ===========================================================================
   // Input buffers
@@ -91,6 +92,7 @@ module opw_merge_node
   // ===========================================================================
 
   assign code_less  = a_head.code < b_head.code;
+  assign rank_first = rank_of(a_head.leaf) < rank_of(b_head.leaf);
   assign code_equal = a_head.code == b_head.code;
 
   always_comb begin
@@ -105,9 +107,9 @@ module opw_merge_node
         take_b = 1'b1;
       end else if (b_head.end_mark) begin
         take_a = 1'b1;
-      end else if (code_less || (code_equal && !long_keys_i)) begin
+      end else if (code_less || (code_equal && !long_keys_i && rank_first)) begin
         take_a = 1'b1;
-      end else if (!code_equal) begin
+      end else if (!code_equal || !long_keys_i) begin
         take_b = 1'b1;
       end else if (tie_known_q) begin
         take_a = tie_a_first_q;

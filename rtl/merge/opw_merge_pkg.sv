@@ -100,6 +100,15 @@ package opw_merge_pkg;
   // Helpers
   // ===========================================================================
 
+  // Tree position of a set's leaf. Bit reversal spreads a set of few ways over
+  // every subtree, and it is its own inverse, so it also gives the leaf's rank
+  // in the set from its position. Equal keys go out in rank order.
+  function automatic leaf_t rank_of(leaf_t leaf);
+    leaf_t rank;
+    for (int b = 0; b < LeafWidth; b++) rank[b] = leaf[LeafWidth-1-b];
+    return rank;
+  endfunction
+
   // Key code: the first eight slot bytes, byte 0 most significant
   function automatic code_t lane_code(lane_t lane);
     code_t code;

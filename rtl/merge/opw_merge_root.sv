@@ -314,9 +314,9 @@ module opw_merge_root
     end
   end
 
-  // The left head goes first unless its key is greater, which keeps leaf order on equal keys
+  // Equal keys go out in rank order
   always_comb begin
-    tie_a_first = 1'b1;
+    tie_a_first = rank_of(tie_q.leaf_a) < rank_of(tie_q.leaf_b);
     for (int c = KeyChunks - 1; c >= 0; c--) begin
       if (chunk_greater_q[c]) tie_a_first = 1'b0;
       if (chunk_less_q[c]) tie_a_first = 1'b1;

@@ -188,10 +188,14 @@ module opw_merge_wide
       code_t b_code;
       logic  a_end;
       logic  b_end;
+      leaf_t a_rank;
+      leaf_t b_rank;
       a_code = head[0][i].code;
       a_end  = head[0][i].end_mark;
       b_code = narrow_i ? head[1][0].code : head[1][Width-1-i].code;
       b_end  = narrow_i ? head[1][0].end_mark : head[1][Width-1-i].end_mark;
+      a_rank = rank_of(head[0][i].leaf);
+      b_rank = rank_of(narrow_i ? head[1][0].leaf : head[1][Width-1-i].leaf);
       if (!narrow_i || i == 0) begin
         if (a_end && b_end) begin
           take_a[i] = 1'b0;
@@ -199,9 +203,9 @@ module opw_merge_wide
           take_a[i] = 1'b1;
         end else if (a_end) begin
           take_b[i] = 1'b1;
-        end else if (a_code < b_code || (a_code == b_code && !narrow_i)) begin
+        end else if (a_code < b_code || (a_code == b_code && !narrow_i && a_rank < b_rank)) begin
           take_a[i] = 1'b1;
-        end else if (a_code != b_code) begin
+        end else if (a_code != b_code || !narrow_i) begin
           take_b[i] = 1'b1;
         end else if (tie_known_q) begin
           take_a[i] = tie_a_first_q;
@@ -284,7 +288,7 @@ module opw_merge_wide
     if (!x_valid) return y_valid;
     if (!y_valid) return 1'b0;
     if (x.code != y.code) return x.code > y.code;
-    if (x.leaf != y.leaf) return x.leaf > y.leaf;
+    if (x.leaf != y.leaf) return rank_of(x.leaf) > rank_of(y.leaf);
     distance = x.lane - y.lane;
     return !distance[StoreLaneWidth-1];
   endfunction

@@ -26,7 +26,7 @@ SOURCES := \
 .PHONY: test build
 
 test: build
-	$(BUILD)/Vtb_merge +seed=$(SEED)
+	$(BUILD)/Vtb_merge +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 build: $(BUILD)/Vtb_merge
 

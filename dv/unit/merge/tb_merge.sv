@@ -713,12 +713,14 @@ module tb_merge;
           stream_beats, first_beat_cycle, last_beat_cycle, spm_reads, refill_beats, no_pick_cycles);
     end
     // Sustained rate: from the first to the last output beat
-    if (stream_beats > 1 && records > 8000) begin
+    if (records > 8000) begin
       real   target;
       real   rate;
       string verdict;
-      target  = (key_bytes <= 8) ? 3.4 : 0.75 * 64.0 / real'(key_bytes + 8);
-      rate    = real'(records) / real'(last_beat_cycle - first_beat_cycle + 1);
+      target = (key_bytes <= 8) ? 3.4 : 0.75 * 64.0 / real'(key_bytes + 8);
+      // Blocks into the scratchpad have no stream beats, so the whole pass is timed
+      rate = (stream_beats > 1) ? real'(records) / real'(last_beat_cycle - first_beat_cycle + 1) :
+          real'(records) / real'(cycles);
       verdict = (rate >= target) ? "met" : "missed";
       $display("  %s: sustained %0.2f records/cycle, target %0.2f %s", name, rate, target, verdict);
     end
@@ -937,7 +939,7 @@ module tb_merge;
     int unsigned stall;
   } test_t;
 
-  localparam int NumTests = 20;
+  localparam int NumTests = 22;
 
   test_t tests[NumTests] = '{
       '{"memory_random_8b", 1, MergeToStream, KeysRandom, 8, 2, 40, 32, 1, 0, 0, 0, 0},
@@ -956,6 +958,8 @@ module tb_merge;
       '{"spm_blocks_equal", 0, MergeToSpm, KeysEqual, 8, 2, 32, 32, 0, 0, 0, 0, 0},
       '{"spm_runs_stream", 0, MergeToStream, KeysRandom, 8, 3, 64, 6, 0, 0, 0, 0, 0},
       '{"spm_runs_long", 0, MergeToStream, KeysLongTies, 40, 2, 16, 4, 0, 0, 0, 0, 0},
+      '{"perf_rungen_blocks", 0, MergeToSpm, KeysRandom, 8, 8, 32, 32, 0, 1, 0, 0, 0},
+      '{"perf_rungen_runs", 0, MergeToStream, KeysRandom, 8, 2, 1024, 8, 0, 1, 0, 0, 0},
       '{"perf_merge_16b", 1, MergeToStream, KeysRandom, 8, 1, 2048, 32, 0, 1, 0, 0, 0},
       '{"perf_merge_16b_cap24", 1, MergeToStream, KeysRandom, 8, 1, 2048, 32, 0, 1, 24, 0, 0},
       '{"perf_merge_64b_keys", 1, MergeToStream, KeysSparse, 64, 1, 512, 32, 0, 1, 0, 0, 0},
