@@ -228,7 +228,7 @@ module opw_norm
       if ((|col_hit) && !row0_set_q) half_row0_q[write_half_q] <= col_i.row;
     end
     if (tile_end) begin
-      half_rows_q[write_half_q] <= (|col_hit[0]) ? col_rows_q[0] + col_i.count : col_rows_q[0];
+      half_rows_q[write_half_q] <= col_hit[0] ? col_rows_q[0] + col_i.count : col_rows_q[0];
     end
   end
 
