@@ -8,7 +8,7 @@ module opw_sched_leaves
 (
     input  logic        clk_i,
     input  logic        rst_ni,
-    // The job field is for the trace only
+    // The leaves carry no job, so the job field is not read
     /* verilator lint_off UNUSEDSIGNAL */
     input  leaf_plan_t  plan_i,
     /* verilator lint_on UNUSEDSIGNAL */

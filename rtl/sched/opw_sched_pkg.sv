@@ -88,7 +88,7 @@ package opw_sched_pkg;
 
   typedef struct packed {
     status_e     status;
-    logic        is_sort;      // a SORT, other valid commands are not built
+    logic        is_sort;      // a SORT without a filter, other jobs are not built
     rec_shape_t  shape;
     logic [7:0]  out_bytes;
     logic [5:0]  blocks;
