@@ -131,11 +131,10 @@ module opw_rd
   } ctrl_meta_t;
 
   typedef struct packed {
-    axi_id_t                  id;
-    logic [BeatAddrWidth-1:0] beat_addr;
-    logic [4:0]               beats;
-    job_id_t                  job;
-    logic                     last;
+    axi_id_t    id;
+    logic [4:0] beats;
+    job_id_t    job;
+    logic       last;
   } bulk_order_t;
 
   typedef struct packed {
@@ -538,13 +537,19 @@ module opw_rd
     );
   end
 
+  // Burst address of each bulk slot, kept for error reports only
+  logic [BeatAddrWidth-1:0] slot_addr_q[NumSlots];
+
+  always_ff @(posedge clk_i) begin
+    if (grant_bulk) slot_addr_q[free_id] <= grant_req.addr[AxiAddrWidth-1:6];
+  end
+
   bulk_order_t       order_entry;
   logic              rob_re;
   logic        [2:0] rc_pick;
 
   assign order_entry = '{
           id: free_id,
-          beat_addr: grant_req.addr[AxiAddrWidth-1:6],
           beats: grant_req.beats,
           job: grant_req.job,
           last: grant_req.last
@@ -694,6 +699,7 @@ module opw_rd
     logic [QueueIdWidth-1:0]  tag;
     job_id_t                  job;
     logic                     last;
+    axi_id_t                  slot;
     logic [BeatAddrWidth-1:0] beat_addr;
   } rd_meta_t;
 
@@ -726,6 +732,7 @@ module opw_rd
   always_comb begin
     rd1_meta        = '0;
     rd1_meta.client = rc_pick;
+    rd1_meta.slot   = rd_slot;
     ctrl_meta_pop   = '0;
     order_pop       = '0;
     rd_beats        = 5'd0;
@@ -742,12 +749,11 @@ module opw_rd
       for (int k = 0; k < NumBulk; k++) begin
         if ((k == BulkScan && rc_pick == 3'(RcScan)) ||
             (k != BulkScan && rc_pick == 3'(RcRefill0 + k - BulkRefill0))) begin
-          rd_beats           = order_head[k].beats;
-          rd_burst_end       = (5'(rd_beat) == rd_beats - 5'd1) && !(k == BulkScan && keep_beat);
-          rd1_meta.job       = order_head[k].job;
-          rd1_meta.beat_addr = order_head[k].beat_addr;
-          rd1_meta.last      = rd_burst_end && order_head[k].last;
-          order_pop[k]       = rob_re && rd_burst_end;
+          rd_beats      = order_head[k].beats;
+          rd_burst_end  = (5'(rd_beat) == rd_beats - 5'd1) && !(k == BulkScan && keep_beat);
+          rd1_meta.job  = order_head[k].job;
+          rd1_meta.last = rd_burst_end && order_head[k].last;
+          order_pop[k]  = rob_re && rd_burst_end;
         end
       end
     end
@@ -1031,7 +1037,10 @@ module opw_rd
   end
 
   always_ff @(posedge clk_i) begin
-    if (rd2_report) err_addr_q[rd2_q.job] <= rd2_q.beat_addr;
+    if (rd2_report) begin
+      err_addr_q[rd2_q.job] <= (rd2_q.client == 3'(RcChain)) ? rd2_q.beat_addr :
+          slot_addr_q[rd2_q.slot];
+    end
     if (err_load && (err_pending_q != '0)) begin
       err_q <= '{job: err_pick, code: StatusMemoryError, addr: {err_addr_q[err_pick], 6'd0}};
     end

@@ -795,8 +795,13 @@ module tb_opw_rd;
     bulk_todo[0].push_back(q);
     wait_cycles(3000);
     seen = 0;
-    foreach (err_seen[i])
-      if (err_seen[i].job == 4'd7 && err_seen[i].code == StatusMemoryError) seen++;
+    foreach (err_seen[i]) begin
+      if (err_seen[i].job == 4'd7 && err_seen[i].code == StatusMemoryError) begin
+        seen++;
+        if (err_seen[i].addr != 64'h8_0000_4000)
+          fail($sformatf("error address %h", err_seen[i].addr));
+      end
+    end
     if (seen != 1) fail($sformatf("%0d error reports for job 7", seen));
     if (bulk_beat[0] > 64 + 1) fail($sformatf("%0d beats delivered past the error", bulk_beat[0]));
     @(negedge clk);
