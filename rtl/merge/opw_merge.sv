@@ -368,6 +368,8 @@ module opw_merge
   logic                             tie_req_valid;
   logic                             tie_req_ready;
   logic                             tie_done;
+  leaf_t                            tie_node;
+  leaf_t                            tie_done_node;
   logic                             tie_a_first;
   pack_item_t                       item;
   logic                             item_valid;
@@ -471,7 +473,9 @@ module opw_merge
       .tie_req_o      (tie_req),
       .tie_req_valid_o(tie_req_valid),
       .tie_req_ready_i(tie_req_ready),
+      .tie_node_o     (tie_node),
       .tie_done_i     (tie_done),
+      .tie_done_node_i(tie_done_node),
       .tie_a_first_i  (tie_a_first)
   );
 
@@ -495,8 +499,10 @@ module opw_merge
       .elem_ready_o   (root_ready),
       .tie_req_i      (tie_req),
       .tie_req_valid_i(tie_req_valid),
+      .tie_node_i     (tie_node),
       .tie_req_ready_o(tie_req_ready),
       .tie_done_o     (tie_done),
+      .tie_done_node_o(tie_done_node),
       .tie_a_first_o  (tie_a_first),
       .item_o         (item),
       .item_valid_o   (item_valid),

@@ -30,9 +30,11 @@ module opw_merge_root
     output logic                             elem_ready_o,
     // full-key compare
     input  tie_req_t                         tie_req_i,
+    input  leaf_t                            tie_node_i,
     input  logic                             tie_req_valid_i,
     output logic                             tie_req_ready_o,
     output logic                             tie_done_o,
+    output leaf_t                            tie_done_node_o,
     output logic                             tie_a_first_o,
     // records to the packer
     output pack_item_t                       item_o,
@@ -43,15 +45,8 @@ module opw_merge_root
 
   localparam int unsigned ItemDepth = 4;
   localparam int unsigned WindowLanes = 2 * LanesPerBeat;
+  localparam int unsigned TieStages = 4;
   localparam int unsigned KeyChunks = (MaxSlotBytes - 8 - 8) / 8;
-
-  typedef enum logic [2:0] {
-    TieIdle,
-    TieRead,
-    TieCapture,
-    TieCompare,
-    TieDone
-  } tie_state_e;
 
   typedef logic [SlotLanes*LaneWidth-1:0] record_t;
 
@@ -117,8 +112,9 @@ module opw_merge_root
   // Record join
   // ===========================================================================
 
-  tie_state_e                                 tie_state_q;
-  tie_req_t                                   tie_q;
+  tie_req_t    [          TieStages-1:0]      tie_q;
+  leaf_t       [          TieStages-1:0]      tie_node_q;
+  logic        [          TieStages-1:0]      tie_valid_q;
   logic                                       s1_valid_q;
   logic                                       s1_end_q;
   logic        [          RootWidth-1:0]      s1_mask_q;
@@ -144,11 +140,13 @@ module opw_merge_root
             rows_of(elem_i[c].leaf, elem_i[c].lane[StoreLaneWidth-1:2]);
       end
     end
-    if (tie_state_q == TieRead) begin
+    if (tie_valid_q[0]) begin
       read_enable[1] = 1'b1;
       read_enable[2] = 1'b1;
-      {read_row_even[1], read_row_odd[1]} = rows_of(tie_q.leaf_a, tie_q.lane_a[StoreLaneWidth-1:2]);
-      {read_row_even[2], read_row_odd[2]} = rows_of(tie_q.leaf_b, tie_q.lane_b[StoreLaneWidth-1:2]);
+      {read_row_even[1], read_row_odd[1]} =
+          rows_of(tie_q[0].leaf_a, tie_q[0].lane_a[StoreLaneWidth-1:2]);
+      {read_row_even[2], read_row_odd[2]} =
+          rows_of(tie_q[0].leaf_b, tie_q[0].lane_b[StoreLaneWidth-1:2]);
     end
   end
 
@@ -256,7 +254,7 @@ module opw_merge_root
     for (int c = 0; c < int'(RootWidth); c++) unused_code = unused_code ^ (^elem_i[c].code);
   end
 
-  assign busy_o = s1_valid_q || item_valid_o || (tie_state_q != TieIdle);
+  assign busy_o = s1_valid_q || item_valid_o || (tie_valid_q != '0);
 
   // ===========================================================================
   // Full-key compare
@@ -279,33 +277,35 @@ module opw_merge_root
     return key;
   endfunction
 
-  assign tie_req_ready_o = (tie_state_q == TieIdle) && !flush_i;
+  // One compare starts every cycle: request, storage read, record capture, then
+  // the chunk compares, each a pipeline stage that carries its node
+  assign tie_req_ready_o = !flush_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tie_state_q <= TieIdle;
+      tie_valid_q <= '0;
     end else if (flush_i) begin
-      tie_state_q <= TieIdle;
+      tie_valid_q <= '0;
     end else begin
-      unique case (tie_state_q)
-        TieIdle:    if (tie_req_valid_i) tie_state_q <= TieRead;
-        TieRead:    tie_state_q <= TieCapture;
-        TieCapture: tie_state_q <= TieCompare;
-        TieCompare: tie_state_q <= TieDone;
-        TieDone:    tie_state_q <= TieIdle;
-        default:    tie_state_q <= TieIdle;
-      endcase
+      tie_valid_q <= {tie_valid_q[TieStages-2:0], tie_req_valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
     logic [KeyChunks*64-1:0] key_a;
     logic [KeyChunks*64-1:0] key_b;
-    if (tie_req_valid_i && tie_req_ready_o) tie_q <= tie_req_i;
-    if (tie_state_q == TieCapture) begin
-      tie_record_a_q <= record_of(rdata_even[1], rdata_odd[1], tie_q.lane_a[2], tie_q.lane_a[1:0]);
-      tie_record_b_q <= record_of(rdata_even[2], rdata_odd[2], tie_q.lane_b[2], tie_q.lane_b[1:0]);
+    tie_q[0]    <= tie_req_i;
+    tie_node_q[0] <= tie_node_i;
+    for (int st = 1; st < int'(TieStages); st++) begin
+      tie_q[st]      <= tie_q[st-1];
+      tie_node_q[st] <= tie_node_q[st-1];
     end
+    tie_record_a_q <= record_of(
+        rdata_even[1], rdata_odd[1], tie_q[1].lane_a[2], tie_q[1].lane_a[1:0]
+    );
+    tie_record_b_q <= record_of(
+        rdata_even[2], rdata_odd[2], tie_q[1].lane_b[2], tie_q[1].lane_b[1:0]
+    );
     key_a = key_tail(tie_record_a_q, slot_lanes_i);
     key_b = key_tail(tie_record_b_q, slot_lanes_i);
     for (int c = 0; c < KeyChunks; c++) begin
@@ -316,15 +316,16 @@ module opw_merge_root
 
   // Equal keys go out in rank order
   always_comb begin
-    tie_a_first = rank_of(tie_q.leaf_a) < rank_of(tie_q.leaf_b);
+    tie_a_first = rank_of(tie_q[TieStages-1].leaf_a) < rank_of(tie_q[TieStages-1].leaf_b);
     for (int c = KeyChunks - 1; c >= 0; c--) begin
       if (chunk_greater_q[c]) tie_a_first = 1'b0;
       if (chunk_less_q[c]) tie_a_first = 1'b1;
     end
   end
 
-  assign tie_done_o    = (tie_state_q == TieDone);
-  assign tie_a_first_o = tie_a_first;
+  assign tie_done_o      = tie_valid_q[TieStages-1];
+  assign tie_done_node_o = tie_node_q[TieStages-1];
+  assign tie_a_first_o   = tie_a_first;
 
   // ===========================================================================
   // Assertions

@@ -27,7 +27,9 @@ module opw_merge_tree
     output tie_req_t                 tie_req_o,
     output logic                     tie_req_valid_o,
     input  logic                     tie_req_ready_i,
+    output leaf_t                    tie_node_o,
     input  logic                     tie_done_i,
+    input  leaf_t                    tie_done_node_i,
     input  logic                     tie_a_first_i
 );
 
@@ -48,7 +50,6 @@ module opw_merge_tree
   logic     [    Nodes-1:0]                tie_req_valid;
   logic     [    Nodes-1:0]                tie_req_ready;
   logic     [NodeWidth-1:0]                tie_index;
-  logic     [NodeWidth-1:0]                tie_owner_q;
 
   // ===========================================================================
   // Leaves and nodes
@@ -70,7 +71,7 @@ module opw_merge_tree
     localparam int unsigned InWidth = (i < 2) ? 4 : ((i < 4) ? 2 : 1);
     logic tie_done;
 
-    assign tie_done = tie_done_i && (tie_owner_q == NodeWidth'(i - 1));
+    assign tie_done = tie_done_i && (tie_done_node_i == leaf_t'(i - 1));
 
     if (Width == 1) begin : g_single
       elem_t a;
@@ -186,12 +187,6 @@ module opw_merge_tree
       .out_index_o(tie_index)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tie_owner_q <= '0;
-    end else if (tie_req_valid_o && tie_req_ready_i) begin
-      tie_owner_q <= tie_index;
-    end
-  end
+  assign tie_node_o = leaf_t'(tie_index);
 
 endmodule
