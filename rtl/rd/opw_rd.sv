@@ -688,7 +688,6 @@ module opw_rd
   logic    [             2:0]                    rc_last_q;
   axi_id_t                                       rd_slot;
   logic    [             3:0]                    rd_beat;
-  logic    [             4:0]                    rd_beats;
   logic                                          rd_burst_end;
   logic    [     NumCtrl-1:0][              3:0] ctrl_index_q;
   logic    [RobAddrWidth-1:0]                    rob_raddr;
@@ -703,31 +702,50 @@ module opw_rd
     logic [BeatAddrWidth-1:0] beat_addr;
   } rd_meta_t;
 
-  logic     rd2_valid_q;
-  rd_meta_t rd2_q;
-  rd_meta_t rd1_meta;
+  logic                      rd2_valid_q;
+  rd_meta_t                  rd2_q;
+  rd_meta_t                  rd1_meta;
+
+  // Each client's beat index and burst end are found before the pick, so that
+  // the pick is followed by a 7:1 select and not by another slot lookup
+  logic     [NumRc-1:0][3:0] rc_beat;
+  logic     [NumRc-1:0][4:0] rc_beats;
+  logic     [NumRc-1:0]      rc_end;
 
   always_comb begin
     for (int c = 0; c < NumCtrl; c++) begin
-      rc_slot[c] = axi_id_t'(c);
+      rc_slot[c]  = axi_id_t'(c);
+      rc_beats[c] = ctrl_meta[c].beats;
     end
-    rc_slot[RcRefill0]   = order_head[BulkRefill0].id;
-    rc_slot[RcRefill0+1] = order_head[BulkRefill0+1].id;
-    rc_slot[RcScan]      = order_head[BulkScan].id;
+    rc_slot[RcRefill0]    = order_head[BulkRefill0].id;
+    rc_slot[RcRefill0+1]  = order_head[BulkRefill0+1].id;
+    rc_slot[RcScan]       = order_head[BulkScan].id;
+    rc_beats[RcRefill0]   = order_head[BulkRefill0].beats;
+    rc_beats[RcRefill0+1] = order_head[BulkRefill0+1].beats;
+    rc_beats[RcScan]      = order_head[BulkScan].beats;
     for (int c = 0; c < NumRc; c++) begin
-      rc_req[c] = (wcount_q[rc_slot[c]] != rcount_q[rc_slot[c]]) &&
+      rc_beat[c] = rcount_q[rc_slot[c]][3:0];
+      rc_req[c]  = (wcount_q[rc_slot[c]] != rcount_q[rc_slot[c]]) &&
           ((32'(rc_count[c]) + 32'(rc_pending_q[c])) < RspDepth);
     end
+    for (int c = 0; c < NumCtrl; c++) begin
+      rc_end[c] = (5'(ctrl_index_q[c]) == rc_beats[c] - 5'd1);
+    end
+    for (int c = NumCtrl; c < NumRc; c++) begin
+      rc_end[c] = (5'(rc_beat[c]) == rc_beats[c] - 5'd1);
+    end
+    rc_end[RcScan]      = rc_end[RcScan] && !keep_beat;
     rc_req[RcRefill0]   = rc_req[RcRefill0] && order_valid[BulkRefill0];
     rc_req[RcRefill0+1] = rc_req[RcRefill0+1] && order_valid[BulkRefill0+1];
     rc_req[RcScan]      = rc_req[RcScan] && order_valid[BulkScan];
   end
 
-  assign rc_pick   = pick_rr(8'(rc_req), rc_last_q);
-  assign rob_re    = (rc_req != '0);
-  assign rd_slot   = rc_slot[rc_pick];
-  assign rd_beat   = rcount_q[rd_slot][3:0];
-  assign rob_raddr = {rd_slot, rd_beat};
+  assign rc_pick      = pick_rr(8'(rc_req), rc_last_q);
+  assign rob_re       = (rc_req != '0);
+  assign rd_slot      = rc_slot[rc_pick];
+  assign rd_beat      = rc_beat[rc_pick];
+  assign rd_burst_end = rc_end[rc_pick];
+  assign rob_raddr    = {rd_slot, rd_beat};
 
   always_comb begin
     rd1_meta        = '0;
@@ -735,11 +753,7 @@ module opw_rd
     rd1_meta.slot   = rd_slot;
     ctrl_meta_pop   = '0;
     order_pop       = '0;
-    rd_beats        = 5'd0;
-    rd_burst_end    = 1'b0;
     if (rc_pick < 3'(NumCtrl)) begin
-      rd_beats                    = ctrl_meta[rc_pick[1:0]].beats;
-      rd_burst_end                = (5'(ctrl_index_q[rc_pick[1:0]]) == rd_beats - 5'd1);
       rd1_meta.tag                = ctrl_meta[rc_pick[1:0]].tag;
       rd1_meta.job                = ctrl_meta[rc_pick[1:0]].job;
       rd1_meta.beat_addr          = ctrl_meta[rc_pick[1:0]].beat_addr;
@@ -749,8 +763,6 @@ module opw_rd
       for (int k = 0; k < NumBulk; k++) begin
         if ((k == BulkScan && rc_pick == 3'(RcScan)) ||
             (k != BulkScan && rc_pick == 3'(RcRefill0 + k - BulkRefill0))) begin
-          rd_beats      = order_head[k].beats;
-          rd_burst_end  = (5'(rd_beat) == rd_beats - 5'd1) && !(k == BulkScan && keep_beat);
           rd1_meta.job  = order_head[k].job;
           rd1_meta.last = rd_burst_end && order_head[k].last;
           order_pop[k]  = rob_re && rd_burst_end;
