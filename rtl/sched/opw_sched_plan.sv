@@ -185,7 +185,7 @@ module opw_sched_plan
         PlanCheck: begin
           plan_o                  <= '0;
           plan_o.status           <= desc_ok ? StatusOk : StatusInvalidDescriptor;
-          plan_o.is_sort          <= (job_i.op == PktSort);
+          plan_o.is_sort          <= (job_i.op == PktSort) && (job_i.num_predicates == '0);
           plan_o.shape.key_bytes  <= key_bytes[7:0];
           plan_o.shape.slot_bytes <= {1'b0, slot_units, 4'd0};
           plan_o.out_bytes        <= key_bytes[7:0] + 8'd8;
