@@ -189,4 +189,26 @@ module opw_merge_tree
 
   assign tie_node_o = leaf_t'(tie_index);
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  root_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      root_valid_o && !root_ready_i |=> root_valid_o && $stable(
+      root_o
+  ) && $stable(
+      root_mask_o
+  ) && $stable(
+      root_end_o
+  ));
+
+  tie_done_known_node :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tie_done_i |-> 32'(tie_done_node_i) < Nodes);
+
+  tie_only_long :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tie_req_valid_o |-> long_keys_i);
+`endif
+
 endmodule
