@@ -166,6 +166,19 @@ to flop path (``access_row_q`` to ``macro_line_q``, +329.1 ps) owes most of its
 delay to one unbuffered inverter with 33 loads, which placement buffers. No
 negative setup slack was found in any finished run.
 
+The layout runs are listed in the table below. ``opw_lib_layout`` was taken
+through every stage with ``make pnr`` and routed with no router DRC violation.
+Its slacks come from extracted parasitics with propagated clocks, and the hold
+figures include reset removal. The ``opw_csr`` layout had passed global
+routing with no setup or hold violation and was in detailed routing when this
+document was written.
+
+================  ========  ===========  ===========  ===========  ===========  =====
+Unit              Cells     WC setup     WC hold      BC setup     BC hold      DRC
+================  ========  ===========  ===========  ===========  ===========  =====
+opw_lib_layout    2,240     +581.7 ps    +30.0 ps     +848.6 ps    +20.7 ps     0
+================  ========  ===========  ===========  ===========  ===========  =====
+
 ``opw_sched`` and ``opw_rd`` have not been synthesized, and ``opw_wr``,
 ``opw_norm`` and ``opw_merge`` were not yet committed.
 
