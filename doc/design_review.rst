@@ -125,3 +125,28 @@ Case  Failing case                                Severity  Rule                
 The findings of the Murphi models of the queue protocol and of the opw_cmdq
 fetch pipeline are listed in this section, each with the rule it led to and the
 test made from its counterexample.
+
+The table below lists those findings.
+
+====  ==========================================  ========  ==========================================  ==============================
+ID    Failing case                                Severity  Fix                                         Test or run
+====  ==========================================  ========  ==========================================  ==============================
+M1    A job suspends and software submits its     Major     HELD is a signed count and the barrier      resume_retires_first (opw_cmdq
+      RESUME through another queue at once. The             bit waits for HELD of 0 or less (section    unit testbench),
+      RESUME retires before the suspended job's             13.3).                                      test_barrier_after_suspend,
+      retire reaches opw_cmdq, so HELD would be                                                         make model
+      decremented at 0 and stick at 1, and the
+      barrier-bit packet behind it would never
+      launch.
+M2    A queue is disabled while its fetch or a    Major     The write that disables a queue is          restart_during_fetch (opw_cmdq
+      header release is outstanding, and is                 answered only when the queue's fetch,       unit testbench), make model
+      enabled again. The late response lands                header releases and read-index writes
+      in the new ring.                                      have finished (section 4.2).
+M3    An abort reaches opw_sched before the       Minor     abort_queue is not sent while a packet of   abort_with_barrier_waiting
+      launch of a packet of the same queue,                 the queue is in the launch stages, so the   (opw_cmdq unit testbench),
+      so that job is never ended.                           launch arrives first and its job is         make model
+                                                            ended with the others.
+====  ==========================================  ========  ==========================================  ==============================
+
+M2 and M3 were decisions taken while writing the pipeline model rather than
+counterexamples of a run, and the model checks the rule that each one states.
