@@ -29,7 +29,7 @@
   task sort_case(input string name, input int q, input longint out_records,
                            input bit barrier, output job_t job, output int index);
     table_t table_value;
-    key_t   keys                  [4];
+    key_t   keys[4];
     int     num_keys;
     int     pasid = ring_pasid[q];
     load_table(name, pasid, table_value, keys, num_keys);
@@ -117,7 +117,7 @@
 
   task test_sort_nullable();
     table_t table_value;
-    key_t   keys        [4];
+    key_t   keys[4];
     int     num_keys;
     job_t   job         [4];
     int     index;
@@ -185,7 +185,7 @@
 
   task test_sort_filter();
     table_t table_value;
-    key_t   keys           [4];
+    key_t   keys[4];
     int     num_keys;
     job_t   job;
     int     index;
@@ -222,7 +222,7 @@
   // Two producers claim slots 0 and 1 and ring in the opposite order
   task test_doorbell_out_of_order();
     table_t        table_value;
-    key_t          keys        [4];
+    key_t          keys[4];
     int            num_keys;
     job_t          job         [2];
     logic   [31:0] value;
@@ -246,7 +246,7 @@
   // The header lands long after the doorbell, so the first fetches see INVALID
   task test_invalid_header_backoff();
     table_t         table_value;
-    key_t           keys        [4];
+    key_t           keys[4];
     int             num_keys;
     job_t           job;
     bit     [511:0] packet;
@@ -317,7 +317,7 @@
 
   task test_invalid_descriptor();
     table_t table_value;
-    key_t   keys        [4];
+    key_t   keys[4];
     int     num_keys;
     job_t   job         [4];
     int     index;
@@ -337,7 +337,7 @@
 
   task test_memory_error();
     table_t table_value;
-    key_t   keys        [4];
+    key_t   keys[4];
     int     num_keys;
     job_t   job         [2];
     int     index;
@@ -534,7 +534,7 @@
     job_t   job;
     int     index;
     table_t table_value;
-    key_t   keys        [4];
+    key_t   keys[4];
     int     num_keys;
     load_table("sort_single_row", ring_pasid[q], table_value, keys, num_keys);
     prepare_sort(ring_pasid[q], table_value, keys, num_keys, 16, job);
@@ -578,7 +578,7 @@
   // read to the last output write.
   task perf_sort(input string name, input string label, input bit long_keys);
     table_t table_value;
-    key_t   keys                                                                    [4];
+    key_t   keys[4];
     int     num_keys;
     job_t   job;
     int     index;
@@ -626,7 +626,7 @@
                                    input longint out_bytes, output job_t job);
     table_t table_value;
     table_t none = '{default: 0, column: '{default: '{default: 0}}};
-    key_t   keys                                                    [4];
+    key_t   keys[4];
     int     num_keys;
     int     pasid = ring_pasid[q];
     load_table("partition_input", pasid, table_value, keys, num_keys);
@@ -670,8 +670,8 @@
                               input int join_type, input longint out_bytes, output job_t job);
     table_t build;
     table_t probe;
-    key_t   keys                  [4];
-    key_t   probe_keys            [4];
+    key_t   keys[4];
+    key_t   probe_keys[4];
     int     num_keys;
     int     probe_num_keys;
     int     pasid = ring_pasid[q];
