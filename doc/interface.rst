@@ -1155,6 +1155,9 @@ Software abort                          ABORTED             Index = RD_INDEX at 
 Output region full                      SUSPENDED           Not an error, no log entry
 ======================================  ==================  ========================================
 
+The entry of a doorbell error is in the error log at most 4 cycles after the
+B response of the doorbell write.
+
 A job or barrier that ends with an error code still writes its completion record
 with that code, after all of its writes have their B responses. An error
 response to the completion record write itself is logged as MEMORY_ERROR with

@@ -76,7 +76,7 @@ module opw_cmdq
   localparam int unsigned NumQueues = Cfg.NumQueues;
   localparam int unsigned WriteDepth = 8;
   localparam int unsigned WriteCountWidth = $clog2(WriteDepth + 1);
-  localparam int unsigned NumLogSources = 4;
+  localparam int unsigned NumLogSources = 5;
 
   typedef enum logic [1:0] {
     WriteHeader = 2'd0,
@@ -173,6 +173,11 @@ module opw_cmdq
   status_e                                  barrier_fail_code;
   logic                                     barrier_busy;
 
+  logic                                     retire_taken;
+  logic                                     retire_error;
+  logic                                     retire_log_valid_q;
+  err_event_t                               retire_log_q;
+
   err_event_t      [NumLogSources-1:0]      log_event;
   logic            [NumLogSources-1:0]      log_valid;
   logic            [NumLogSources-1:0]      log_ready;
@@ -252,8 +257,7 @@ module opw_cmdq
       .fail_i                     (fail),
       .fail_code_i                (fail_code),
       .retire_i                   (retire_i),
-      .retire_valid_i             (retire_valid_i),
-      .retire_ready_o             (retire_ready_o),
+      .retire_valid_i             (retire_taken),
       .abort_queue_o              (abort_queue_o),
       .abort_valid_o              (abort_valid_o),
       .abort_ready_i              (abort_ready_i),
@@ -547,12 +551,50 @@ module opw_cmdq
   assign log_valid[3] = write_log_valid_q;
 
   // ===========================================================================
+  // Job errors at retire
+  // ===========================================================================
+
+  // A job that ends with its own error code stops its queue and is logged.
+  // Jobs ended by the queue error or by an abort carry QUEUE_ERROR or ABORTED
+  // and are not logged again.
+  assign retire_error = retire_i.status inside {StatusInvalidDescriptor, StatusMemoryError,
+                                                StatusScratchOverflow, StatusEccError};
+  assign retire_ready_o = !retire_log_valid_q || log_ready[4];
+  assign retire_taken = retire_valid_i && retire_ready_o;
+
+  // retire_t carries no error address yet, so the entry is logged with address 0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_log_valid_q <= 1'b0;
+      retire_log_q       <= '0;
+    end else begin
+      if (log_ready[4]) begin
+        retire_log_valid_q <= 1'b0;
+      end
+      if (retire_taken && retire_error) begin
+        retire_log_valid_q        <= 1'b1;
+        retire_log_q.queue_id     <= retire_i.queue_id;
+        retire_log_q.packet_index <= retire_i.packet_index;
+        retire_log_q.code         <= retire_i.status;
+        retire_log_q.addr         <= '0;
+      end
+    end
+  end
+
+  assign log_event[4] = retire_log_q;
+  assign log_valid[4] = retire_log_valid_q;
+
+  // ===========================================================================
   // Errors
   // ===========================================================================
 
   always_comb begin
     fail      = '0;
     fail_code = '{default: StatusOk};
+    if (retire_taken && retire_error) begin
+      fail[retire_i.queue_id]      = 1'b1;
+      fail_code[retire_i.queue_id] = retire_i.status;
+    end
     if (write_rsp_taken && wr_rsp_i.error) begin
       fail[write_head.queue_id]      = 1'b1;
       fail_code[write_head.queue_id] = StatusMemoryError;
@@ -567,29 +609,53 @@ module opw_cmdq
     end
   end
 
-  logic [$clog2(NumLogSources)-1:0] log_index_unused;
+  // Give the table's doorbell and abort entries priority over the round-robin
+  // sources, so a doorbell entry reaches opw_csr 3 cycles after the doorbell
+  // as the error log bound needs. The other sources cannot starve, because
+  // these entries come from one AXI4-Lite write at a time.
+  localparam int unsigned NumOtherSources = NumLogSources - 1;
+
+  err_event_t                               other_event;
+  logic                                     other_valid;
+  logic                                     other_held_q;
+  logic                                     table_first;
+  logic       [$clog2(NumOtherSources)-1:0] other_index_unused;
 
   opw_rr_arb #(
       .T(err_event_t),
-      .N(NumLogSources)
+      .N(NumOtherSources)
   ) u_log_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_data_i (log_event),
-      .req_valid_i(log_valid),
-      .req_ready_o(log_ready),
-      .out_data_o (err_event_o),
-      .out_valid_o(err_event_valid_o),
-      .out_ready_i(err_event_ready_i),
-      .out_index_o(log_index_unused)
+      .req_data_i (log_event[NumLogSources-1:1]),
+      .req_valid_i(log_valid[NumLogSources-1:1]),
+      .req_ready_o(log_ready[NumLogSources-1:1]),
+      .out_data_o (other_event),
+      .out_valid_o(other_valid),
+      .out_ready_i(err_event_ready_i && !table_first),
+      .out_index_o(other_index_unused)
   );
+
+  // A stalled entry of the other sources keeps the port until it is taken
+  assign table_first       = log_valid[0] && !other_held_q;
+  assign log_ready[0]      = table_first && err_event_ready_i;
+  assign err_event_o       = table_first ? log_event[0] : other_event;
+  assign err_event_valid_o = table_first || other_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      other_held_q <= 1'b0;
+    end else begin
+      other_held_q <= other_valid && !table_first && !err_event_ready_i;
+    end
+  end
 
   // ===========================================================================
   // Events and busy
   // ===========================================================================
 
   assign perf_o.launched = launch_done_valid;
-  assign perf_o.retired = retire_valid_i || barrier_end_valid;
+  assign perf_o.retired = retire_taken || barrier_end_valid;
   assign perf_o.rd_beat = 1'b0;
   assign perf_o.wr_beat = 1'b0;
   assign perf_o.doorbell = doorbell_taken;
@@ -614,6 +680,12 @@ module opw_cmdq
 
   write_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_i |-> write_count != '0);
+
+  log_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    err_event_valid_o && !err_event_ready_i |=> err_event_valid_o && $stable(
+      err_event_o
+  ));
 
   buffer_read_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(launch_read && barrier_read));

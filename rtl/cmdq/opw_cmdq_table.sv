@@ -88,7 +88,6 @@ module opw_cmdq_table
     input  retire_t   retire_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic      retire_valid_i,
-    output logic      retire_ready_o,
     output queue_id_t abort_queue_o,
     output logic      abort_valid_o,
     input  logic      abort_ready_i,
@@ -439,9 +438,8 @@ module opw_cmdq_table
     end
   end
 
-  assign abort_valid_o  = abort_valid_q;
-  assign abort_queue_o  = abort_queue_q;
-  assign retire_ready_o = 1'b1;
+  assign abort_valid_o = abort_valid_q;
+  assign abort_queue_o = abort_queue_q;
 
   // ===========================================================================
   // Table update

@@ -23,7 +23,7 @@ module opw_cmdq_tb;
   localparam int TbQueues = 8;
   localparam int TestWatchdog = 100000;
   localparam int Never = 32'h7FFF_FFFF;
-  localparam int NumTests = 19;
+  localparam int NumTests = 21;
   localparam int RingBase = 32'h0010_0000;
   localparam int ReadBase = 32'h0080_0000;
   localparam int SignalBase = 32'h0090_0000;
@@ -323,6 +323,7 @@ module opw_cmdq_tb;
   int      abort_seen    [$];
   retire_t retire_queue  [$];
   bit      software_abort[int];
+  int      retire_stalls;
 
   // Completion signal as software reads it
   function automatic logic [63:0] expected_signal(status_e status);
@@ -390,9 +391,15 @@ module opw_cmdq_tb;
 
       launch_ready      <= go() && !launch_hold;
       abort_ready       <= go();
-      retire_valid      <= 1'b0;
       signal_note_valid <= 1'b0;
-      if (retire_queue.size() > 0) begin
+
+      // A retire is held until opw_cmdq takes it
+      if (retire_valid && retire_ready) begin
+        retire_valid <= 1'b0;
+      end
+      if (retire_valid && !retire_ready) begin
+        retire_stalls++;
+      end else if (retire_queue.size() > 0) begin
         entry = retire_queue.pop_front();
         retire_valid <= 1'b1;
         retire       <= entry;
@@ -429,9 +436,13 @@ module opw_cmdq_tb;
   end
 
   // Error log entries
-  err_event_t logged[$];
+  err_event_t logged      [$];
+  int         logged_cycle[$];
   always @(posedge clk) begin
-    if (rst_n && err_event_valid && err_event_ready) logged.push_back(err_event);
+    if (rst_n && err_event_valid && err_event_ready) begin
+      logged.push_back(err_event);
+      logged_cycle.push_back(cycle);
+    end
     err_event_ready <= go();
   end
 
@@ -595,8 +606,10 @@ module opw_cmdq_tb;
       launched.delete();
       abort_seen.delete();
       logged.delete();
+      logged_cycle.delete();
       retire_queue.delete();
       software_abort.delete();
+      retire_stalls = 0;
       fetch_accept_cycle.delete();
       record_writes = 0;
       stall_percent = 0;

@@ -642,6 +642,133 @@ class opw_cmdq_tests extends opw_cmdq_host;
     end_test();
   endtask
 
+  // ===========================================================================
+  // Job errors and log latency
+  // ===========================================================================
+
+  static function automatic int count_logged(int queue, status_e code);
+    int count = 0;
+    foreach (logged[n]) begin
+      if (logged[n].queue_id == queue_id_t'(queue) && logged[n].code == code) count++;
+    end
+    return count;
+  endfunction
+
+  // Queues 0 to 3 each have their first job end with one of the job error
+  // codes, all four retires back to back under err_event back-pressure, so
+  // the retire port must stall. Queue 4 retires OK and SUSPENDED and stays
+  // active.
+  static task automatic test_job_error_stops_queue();
+    status_e codes[4] = '{
+        StatusInvalidDescriptor,
+        StatusMemoryError,
+        StatusScratchOverflow,
+        StatusEccError
+    };
+    retire_t entry;
+    bit found;
+    begin_test("job_error_stops_queue");
+    sched_auto_retire = 1'b0;
+    for (int q = 0; q < 5; q++) begin
+      setup_queue(q, 3);
+      for (int i = 0; i < 2; i++) submit(q, i, command_beat(q, i, PktSort, 0));
+      ring(q, 2);
+    end
+    wait_launches(10);
+    stall_percent = 70;
+
+    for (int q = 0; q < 5; q++) begin
+      entry              = '0;
+      entry.queue_id     = queue_id_t'(q);
+      entry.origin_queue = queue_id_t'(q);
+      entry.packet_index = 0;
+      entry.status       = q < 4 ? codes[q] : StatusOk;
+      retire_queue.push_back(entry);
+    end
+    entry.packet_index = 1;
+    entry.status       = StatusSuspended;
+    retire_queue.push_back(entry);
+    wait_idle();
+    stall_percent = 0;
+
+    for (int q = 0; q < 4; q++) begin
+      expect_status(q, 2, codes[q]);
+      check(aborted(q), $sformatf("queue %0d not aborted", q));
+      check_record(completion_addr(q, 0), codes[q], q, 0);
+      check_record(completion_addr(q, 1), StatusQueueError, q, 1);
+      found = 1'b0;
+      foreach (logged[n]) begin
+        if (logged[n].queue_id == queue_id_t'(q) && logged[n].code == codes[q]) begin
+          found = 1'b1;
+          check(logged[n].packet_index == 0, $sformatf("queue %0d log packet index", q));
+        end
+      end
+      check(found, $sformatf("queue %0d error code %0d not logged", q, codes[q]));
+      check(count_logged(q, StatusQueueError) == 0, "job ended by the queue error was logged");
+      expect_jobs(q, 0);
+    end
+    expect_status(4, 1, StatusOk);
+    check(!aborted(4) && logged.size() == 4, "OK or SUSPENDED retire raised an error");
+    check(retire_stalls > 0, "retire port never stalled");
+    end_test();
+  endtask
+
+  // Doorbells to disabled queue 7, each just after another one so that the
+  // round-robin pointer sits on the doorbell source, and a job error of queue
+  // n retired n cycles after the doorbell so that its entry meets the
+  // doorbell's entry at one of the offsets. An over-range doorbell to queue 6
+  // ends the test. opw_csr shows an entry one cycle after its handshake,
+  // which leaves 3 cycles here for the bound of the error log section.
+  static task automatic test_doorbell_log_latency();
+    int      rung_at;
+    int      logged_at;
+    int      start;
+    retire_t entry;
+    begin_test("doorbell_log_latency");
+    sched_auto_retire = 1'b0;
+    for (int q = 0; q < 6; q++) begin
+      setup_queue(q, 2);
+      submit(q, 0, command_beat(q, 0, PktSort, 0));
+      ring(q, 1);
+    end
+    setup_queue(6, 2);
+    wait_launches(6);
+
+    for (int n = 0; n < 7; n++) begin
+      ring(7, 2 * n + 1);
+      tick(10);
+      entry              = '0;
+      entry.queue_id     = queue_id_t'(n);
+      entry.origin_queue = queue_id_t'(n);
+      entry.status       = StatusEccError;
+      start              = logged.size();
+      fork
+        begin
+          ring(n < 6 ? 7 : 6, 2 * n + 9);
+          rung_at = cycle;
+        end
+        if (n < 6) begin
+          @(posedge clk iff (doorbell_valid && doorbell_ready));
+          tick(n);
+          retire_queue.push_back(entry);
+        end
+      join
+      while (cycle - rung_at < 40) @(posedge clk);
+      logged_at = -1;
+      for (int m = start; m < logged.size(); m++) begin
+        if (logged[m].code == StatusBadDoorbell) logged_at = logged_cycle[m];
+      end
+      check(logged_at >= 0, $sformatf("doorbell %0d not logged", n));
+      if (n < 6) check(count_logged(n, StatusEccError) == 1, "job error not logged");
+      check(logged_at - rung_at <= 3, $sformatf(
+            "doorbell %0d logged after %0d cycles", n, logged_at - rung_at));
+    end
+    expect_status(7, 0, StatusOk);
+    expect_status(6, 2, StatusBadDoorbell);
+    wait_idle();
+    end_test();
+  endtask
+
   static task automatic run_test(int test);
     case (test)
       0: test_launch_order_and_release();
@@ -663,6 +790,8 @@ class opw_cmdq_tests extends opw_cmdq_host;
       16: random_traffic(3, 8, 16, 40);
       17: random_mixed(4, 8, 24, 30);
       18: random_mixed(5, 8, 24, 60);
+      19: test_job_error_stops_queue();
+      20: test_doorbell_log_latency();
       default: ;
     endcase
   endtask
