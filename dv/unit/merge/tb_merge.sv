@@ -447,6 +447,19 @@ module tb_merge;
     end
   end
 
+  // Nothing is offered or accepted while reset is asserted
+  int unsigned reset_faults = 0;
+
+  // Sampled at the rising edge, half a cycle after reset is applied. The first
+  // edge is skipped, because reset is low from time zero with no edge to apply it.
+  always @(posedge clk) begin
+    if (!rst_n && cycle != 0 && (cmd_ready || leaf_ready || in_token_ready || refill_rsp_ready ||
+                   spm_rd_req_valid || spm_wr_req_valid || refill_req_valid || stream_valid ||
+                   out_token_valid || done_valid || in_free)) begin
+      reset_faults++;
+    end
+  end
+
   // Activity counts for the rate figures
   int unsigned spm_reads;
   int unsigned refill_beats;
@@ -539,10 +552,17 @@ module tb_merge;
   endtask
 
   // Drivers change inputs at the falling edge and see ready before the rising edge
+  // With release_on_cmd the command is offered in the first cycle after reset
+  bit release_on_cmd = 1'b0;
+
   task automatic send_cmd(merge_cmd_t c);
     @(negedge clk);
     cmd       = c;
     cmd_valid = 1'b1;
+    if (release_on_cmd) begin
+      rst_n          = 1'b1;
+      release_on_cmd = 1'b0;
+    end
     while (!cmd_ready) @(negedge clk);
     @(negedge clk);
     cmd_valid = 1'b0;
@@ -895,9 +915,7 @@ module tb_merge;
           @(negedge clk);
           rst_n = 1'b0;
           stop_sending = 1'b1;
-          wait_cycles(3);
-          @(negedge clk);
-          rst_n = 1'b1;
+          release_on_cmd = 1'b1;
         end else begin
           @(negedge clk);
           job_kill[5]  = 1'b1;
@@ -913,6 +931,10 @@ module tb_merge;
     if (!ok) $display("  %s: kill did not end the pass with an aborted status", name);
     wait_cycles(20);
     run_memory_pass(name, KeysRandom, 8, 2, 60, 32, 1'b1, 1'b0);
+    if (reset_faults != 0) begin
+      $display("  %s: a port was active in reset in %0d cycles", name, reset_faults);
+      ok = 1'b0;
+    end
     if (!ok) begin
       passed--;
       failed++;
