@@ -42,6 +42,16 @@ SKIP = re.compile(r"^\s*(//|import|module|endmodule|parameter|localparam|input|o
                   r"assert|assume|cover|`|\$)|property|\$past|\$stable|\$rose|\$fell")
 
 
+def nonblocking(code, position):
+    """True where a '<=' is an assignment: outside parentheses and not in an assign."""
+    if not code.startswith("<=", position):
+        return False
+    if code.lstrip().startswith("assign"):
+        return False
+    before = code[:position]
+    return before.count("(") <= before.count(")")
+
+
 def candidates(unit_dirs):
     rows = []
     for unit in unit_dirs:
@@ -57,7 +67,8 @@ def candidates(unit_dirs):
                     continue
                 code = text.split("//")[0]
                 for pattern, new in OPERATORS:
-                    match = re.search(pattern, code)
+                    match = next((m for m in re.finditer(pattern, code)
+                                  if not nonblocking(code, m.start())), None)
                     if match:
                         mutated = code[:match.start()] + new + code[match.end():]
                         kind = "control" if CONTROL.search(code) else "data"
