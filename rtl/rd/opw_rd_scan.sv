@@ -458,8 +458,38 @@ module opw_rd_scan
       .count_o    ()
   );
 
+  // Two planners walk the same tiles: one issues reads as far ahead as the slot
+  // cap allows, the other paces delivery with the chunk walk
   opw_rd_stripe #(
       .PopWidth(PopWidth),
+      .Delivery(1'b0),
+      .item_t  (item_t),
+      .plan_t  (plan_t),
+      .desc_t  (desc_t)
+  ) u_stripe_issue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush),
+      .start_i      (setup_done && striped_q),
+      .num_columns_i(cmd_q.num_columns),
+      .row_start_i  (cmd_q.row_start),
+      .row_count_i  (cmd_q.row_count),
+      .col_i        (cmd_q.col),
+      .col_addr_i   (col_addr_q),
+      .item_o       (stripe_item),
+      .item_valid_o (stripe_item_valid),
+      .item_ready_i (seg_ready),
+      .plan_o       (),
+      .plan_valid_o (),
+      .plan_ready_i (1'b1),
+      .desc_o       (),
+      .desc_valid_o (),
+      .desc_ready_i (1'b0)
+  );
+
+  opw_rd_stripe #(
+      .PopWidth(PopWidth),
+      .Delivery(1'b1),
       .item_t  (item_t),
       .plan_t  (plan_t),
       .desc_t  (desc_t)
@@ -473,9 +503,9 @@ module opw_rd_scan
       .row_count_i  (cmd_q.row_count),
       .col_i        (cmd_q.col),
       .col_addr_i   (col_addr_q),
-      .item_o       (stripe_item),
-      .item_valid_o (stripe_item_valid),
-      .item_ready_i (seg_ready),
+      .item_o       (),
+      .item_valid_o (),
+      .item_ready_i (1'b1),
       .plan_o       (stripe_plan),
       .plan_valid_o (stripe_plan_valid),
       .plan_ready_i (plan_ready),

@@ -6,6 +6,7 @@ module opw_rd_stripe
   import opw_pkg::*;
 #(
     parameter int unsigned PopWidth = 17,
+    parameter bit          Delivery = 1'b1,
     parameter type         item_t   = logic,
     parameter type         plan_t   = logic,
     parameter type         desc_t   = logic
@@ -27,11 +28,17 @@ module opw_rd_stripe
     input  logic                             plan_ready_i,
     output desc_t                            desc_o,
     output logic                             desc_valid_o,
+    // An issue-only planner has no descriptor queue to pop
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                             desc_ready_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned TileRows = 64;
   localparam int unsigned MiscStream = MaxColumns;
+
+  // The planner runs this many column tiles ahead, so that reads are issued early
+  localparam int unsigned DescDepth = 4;
 
   // The FIFO count is not needed: its ready covers the space check
   /* verilator lint_off PINCONNECTEMPTY */
@@ -65,6 +72,7 @@ module opw_rd_stripe
   logic      [          63:0]       tile_row_q;
   logic      [           6:0]       n_q;
   logic      [          23:0]       end_off_q;
+  logic      [MaxColumns-1:0][23:0] full_off_q;
   logic      [          63:0]       tile_next_q;
   logic      [          63:0]       nb_first_q;
   logic      [          57:0]       last_q;
@@ -118,7 +126,7 @@ module opw_rd_stripe
       plan_o.stream = 4'(MiscStream);
       plan_o.beats  = PopWidth'(nb_last_q - nb_first_q[63:6] + 58'd1);
       item_valid_o  = null_ready;
-      plan_valid_o  = null_ready;
+      plan_valid_o  = null_ready && Delivery;
     end else if (state_q == PPush) begin
       item_o.column_item = 1'b1;
       item_o.column      = col_q;
@@ -127,7 +135,7 @@ module opw_rd_stripe
       plan_o.beats       = PopWidth'(last_eff - first_beat + 58'd1);
       plan_o.keep        = keep;
       item_valid_o       = push_ready;
-      plan_valid_o       = push_ready;
+      plan_valid_o       = push_ready && Delivery;
     end
   end
 
@@ -151,21 +159,27 @@ module opw_rd_stripe
     desc.full       = full_bytes(cfg.width);
   end
 
-  opw_fifo #(
-      .T    (desc_t),
-      .Depth(2)
-  ) u_desc (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .in_data_i  (desc),
-      .in_valid_i (state_q == PPush && push_ready),
-      .in_ready_o (desc_ready),
-      .out_data_o (desc_o),
-      .out_valid_o(desc_valid_o),
-      .out_ready_i(desc_ready_i),
-      .count_o    ()
-  );
+  if (Delivery) begin : g_desc
+    opw_fifo #(
+        .T    (desc_t),
+        .Depth(DescDepth)
+    ) u_desc (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (flush_i),
+        .in_data_i  (desc),
+        .in_valid_i (state_q == PPush && push_ready),
+        .in_ready_o (desc_ready),
+        .out_data_o (desc_o),
+        .out_valid_o(desc_valid_o),
+        .out_ready_i(desc_ready_i),
+        .count_o    ()
+    );
+  end else begin : g_no_desc
+    assign desc_ready   = 1'b1;
+    assign desc_o       = desc;
+    assign desc_valid_o = 1'b0;
+  end
 
   // ===========================================================================
   // Walk over tiles and columns
@@ -187,7 +201,7 @@ module opw_rd_stripe
             n_q     <= (row_count_i >= 64'(TileRows)) ? 7'(TileRows) : 7'(row_count_i);
           end
         end
-        PStart:  state_q <= PCalc;
+        PStart:  state_q <= (n_q == 7'(TileRows) && cfg.null_bitmap == '0) ? PPush : PCalc;
         PCalc:   state_q <= (cfg.null_bitmap != '0) ? PNull : PPush;
         PNull:   if (null_ready) state_q <= PPush;
         PPush: begin
@@ -214,9 +228,20 @@ module opw_rd_stripe
       addr_q      <= col_addr_i;
       rows_left_q <= row_count_i;
       tile_row_q  <= row_start_i;
+      for (int c = 0; c < MaxColumns; c++) begin
+        full_off_q[c] <= 24'({col_i[c].stride, 6'd0}) - 24'(col_i[c].stride) +
+            24'(col_i[c].width) - 24'd1;
+      end
     end
+
+    // A full tile ends at an offset known per column, so its last beat is found at once
     if (state_q == PStart) begin
-      end_off_q   <= 24'(22'(last_row) * 22'(cfg.stride)) + 24'(cfg.width) - 24'd1;
+      if (n_q == 7'(TileRows)) begin
+        end_off_q <= full_off_q[col_q];
+        last_q    <= 58'((start + 64'(full_off_q[col_q])) >> 6);
+      end else begin
+        end_off_q <= 24'(22'(last_row) * 22'(cfg.stride)) + 24'(cfg.width) - 24'd1;
+      end
       tile_next_q <= start + 64'({cfg.stride, 6'd0});
       nb_first_q  <= cfg.null_bitmap + {3'd0, tile_row_q[63:3]};
     end
