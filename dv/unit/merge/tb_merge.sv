@@ -264,26 +264,25 @@ module tb_merge;
 
   // Stable merge of the leaf runs of one set: smallest key first, lower leaf on ties
   function automatic void reference_merge(int unsigned set);
-    int unsigned pos[Ways];
+    int unsigned pos [Ways];
+    key_t        head[Ways];
     expect_q[set].delete();
-    for (int l = 0; l < Ways; l++) pos[l] = run_skip[set][l];
+    for (int l = 0; l < Ways; l++) begin
+      pos[l] = run_skip[set][l];
+      if (pos[l] < run_count[set][l]) head[l] = key_of(recs[run_first[set][l]+pos[l]]);
+    end
     forever begin
-      int   best;
-      key_t best_key;
+      int best;
       best = -1;
       for (int l = 0; l < Ways; l++) begin
-        if (pos[l] < run_count[set][l]) begin
-          key_t k;
-          k = key_of(recs[run_first[set][l]+pos[l]]);
-          if (best < 0 || k < best_key) begin
-            best     = l;
-            best_key = k;
-          end
-        end
+        if (pos[l] < run_count[set][l] && (best < 0 || head[l] < head[best])) best = l;
       end
       if (best < 0) break;
       expect_q[set].push_back(recs[run_first[set][best]+pos[best]]);
       pos[best]++;
+      if (pos[best] < run_count[set][best]) begin
+        head[best] = key_of(recs[run_first[set][best]+pos[best]]);
+      end
     end
   endfunction
 
@@ -961,7 +960,7 @@ module tb_merge;
     int unsigned stall;
   } test_t;
 
-  localparam int NumTests = 22;
+  localparam int NumTests = 24;
 
   test_t tests[NumTests] = '{
       '{"memory_random_8b", 1, MergeToStream, KeysRandom, 8, 2, 40, 32, 1, 0, 0, 0, 0},
@@ -985,7 +984,9 @@ module tb_merge;
       '{"perf_merge_16b", 1, MergeToStream, KeysRandom, 8, 1, 2048, 32, 0, 1, 0, 0, 0},
       '{"perf_merge_16b_cap24", 1, MergeToStream, KeysRandom, 8, 1, 2048, 32, 0, 1, 24, 0, 0},
       '{"perf_merge_64b_keys", 1, MergeToStream, KeysSparse, 64, 1, 512, 32, 0, 1, 0, 0, 0},
-      '{"perf_merge_64b_keys_cap24", 1, MergeToStream, KeysSparse, 64, 1, 512, 32, 0, 1, 24, 0, 0}
+      '{"perf_merge_64b_keys_cap24", 1, MergeToStream, KeysSparse, 64, 1, 512, 32, 0, 1, 24, 0, 0},
+      '{"perf_merge_1m", 1, MergeToStream, KeysRandom, 8, 1, 32768, 32, 0, 1, 0, 0, 0},
+      '{"perf_merge_1m_cap24", 1, MergeToStream, KeysRandom, 8, 1, 32768, 32, 0, 1, 24, 0, 0}
   };
 
   string only_test = "";
@@ -1013,6 +1014,8 @@ module tb_merge;
 
     for (int t = 0; t < NumTests; t++) begin
       if (only_test != "" && only_test != tests[t].name) continue;
+      // The full-size run takes minutes and runs only when named
+      if (only_test == "" && tests[t].records > 16384) continue;
       if (debug) $display("start %s", tests[t].name);
       stall_pct = tests[t].perf ? 5 : 10;
       if (tests[t].stall != 0) stall_pct = tests[t].stall;
