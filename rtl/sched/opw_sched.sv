@@ -298,6 +298,7 @@ module opw_sched
       seq_status    <= StatusOk;
       plan_start    <= 1'b0;
       settle_q      <= 1'b0;
+      ctx_q         <= '0;
     end else begin
       seq_phase_we  <= 1'b0;
       seq_status_we <= 1'b0;

@@ -174,6 +174,7 @@ module opw_sched_plan
       plan_o  <= '0;
       done_o  <= 1'b0;
       step_q  <= '0;
+      runs_q  <= '0;
     end else begin
       done_o <= 1'b0;
       unique case (state_q)

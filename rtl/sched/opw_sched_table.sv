@@ -210,6 +210,64 @@ module opw_sched_table
     return hit_valid && (job == j);
   endfunction
 
+  // Error sources of each job
+  job_mask_t               kill;
+  status_e   [MaxJobs-1:0] kill_status;
+  phase_e    [MaxJobs-1:0] phase_now;
+
+  always_comb begin
+    for (int j = 0; j < MaxJobs; j++) begin
+      // Sequencer writes land a cycle late, so the events below act on
+      // the phase that is being written
+      phase_now[j]   = (seq_phase_we_i && sel_i == job_id_t'(j)) ? seq_phase_i : phase_q[j];
+
+      kill[j]        = 1'b0;
+      kill_status[j] = StatusMemoryError;
+      if (abort_valid_i && ready_q && queue_q[j] == abort_queue_i) begin
+        kill[j]        = 1'b1;
+        kill_status[j] = StatusQueueError;
+      end
+      if (kill_hit(spm_err_i.job, spm_err_valid_i && ready_q, job_id_t'(j))) begin
+        kill[j]        = 1'b1;
+        kill_status[j] = spm_err_i.code;
+      end
+      if (kill_hit(wr_err_i.job, wr_err_valid_i && ready_q, job_id_t'(j))) begin
+        kill[j]        = 1'b1;
+        kill_status[j] = wr_err_i.code;
+      end
+      if (kill_hit(rd_err_i.job, rd_err_valid_i && ready_q, job_id_t'(j))) begin
+        kill[j]        = 1'b1;
+        kill_status[j] = rd_err_i.code;
+      end
+      if (fetch_done_valid_i && fetch_done_i.error && fetch_done_i.job == job_id_t'(j)) begin
+        kill[j]        = 1'b1;
+        kill_status[j] = StatusMemoryError;
+      end
+      for (int t = 0; t < NumTrees; t++) begin
+        if (merge_done_valid_i[t] && merge_done_i[t].status != StatusOk &&
+            merge_done_i[t].job == job_id_t'(j)) begin
+          kill[j]        = 1'b1;
+          kill_status[j] = merge_done_i[t].status;
+        end
+      end
+      if (scan_done_valid_i && scan_done_i.status != StatusOk &&
+          scan_done_i.job == job_id_t'(j)) begin
+        kill[j]        = 1'b1;
+        kill_status[j] = scan_done_i.status;
+      end
+      if (norm_done_valid_i && norm_done_i.status != StatusOk &&
+          norm_done_i.job == job_id_t'(j)) begin
+        kill[j]        = 1'b1;
+        kill_status[j] = norm_done_i.status;
+      end
+      if (bsort_done_valid_i && bsort_done_i.status != StatusOk &&
+          bsort_done_i.job == job_id_t'(j)) begin
+        kill[j]        = 1'b1;
+        kill_status[j] = bsort_done_i.status;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int j = 0; j < MaxJobs; j++) begin
@@ -230,68 +288,15 @@ module opw_sched_table
       older_q      <= '0;
     end else begin
       for (int j = 0; j < MaxJobs; j++) begin
-        logic    kill;
-        status_e kill_status;
-        phase_e  phase_now;
-
-        // Sequencer writes land a cycle late, so the events below act on
-        // the phase that is being written
-        phase_now = (seq_phase_we_i && sel_i == job_id_t'(j)) ? seq_phase_i : phase_q[j];
-        phase_q[j] <= phase_now;
+        phase_q[j] <= phase_now[j];
         if (seq_status_we_i && sel_i == job_id_t'(j) && !killed_q[j]) status_q[j] <= seq_status_i;
 
-        kill        = 1'b0;
-        kill_status = StatusMemoryError;
-
-        // Error sources
-        if (abort_valid_i && ready_q && queue_q[j] == abort_queue_i) begin
-          kill        = 1'b1;
-          kill_status = StatusQueueError;
-        end
-        if (kill_hit(spm_err_i.job, spm_err_valid_i && ready_q, job_id_t'(j))) begin
-          kill        = 1'b1;
-          kill_status = spm_err_i.code;
-        end
-        if (kill_hit(wr_err_i.job, wr_err_valid_i && ready_q, job_id_t'(j))) begin
-          kill        = 1'b1;
-          kill_status = wr_err_i.code;
-        end
-        if (kill_hit(rd_err_i.job, rd_err_valid_i && ready_q, job_id_t'(j))) begin
-          kill        = 1'b1;
-          kill_status = rd_err_i.code;
-        end
-        if (fetch_done_valid_i && fetch_done_i.error && fetch_done_i.job == job_id_t'(j)) begin
-          kill        = 1'b1;
-          kill_status = StatusMemoryError;
-        end
-        for (int t = 0; t < NumTrees; t++) begin
-          if (merge_done_valid_i[t] && merge_done_i[t].status != StatusOk &&
-              merge_done_i[t].job == job_id_t'(j)) begin
-            kill        = 1'b1;
-            kill_status = merge_done_i[t].status;
-          end
-        end
-        if (scan_done_valid_i && scan_done_i.status != StatusOk &&
-            scan_done_i.job == job_id_t'(j)) begin
-          kill        = 1'b1;
-          kill_status = scan_done_i.status;
-        end
-        if (norm_done_valid_i && norm_done_i.status != StatusOk &&
-            norm_done_i.job == job_id_t'(j)) begin
-          kill        = 1'b1;
-          kill_status = norm_done_i.status;
-        end
-        if (bsort_done_valid_i && bsort_done_i.status != StatusOk &&
-            bsort_done_i.job == job_id_t'(j)) begin
-          kill        = 1'b1;
-          kill_status = bsort_done_i.status;
-        end
         // A job waiting for its completion record still takes the error,
         // unless the record is being built in this cycle
-        if (kill && valid[j] && !killed_q[j] && (!finishing[j] || phase_q[j] == PhComplete &&
+        if (kill[j] && valid[j] && !killed_q[j] && (!finishing[j] || phase_q[j] == PhComplete &&
             !(record_build_i && sel_i == job_id_t'(j)))) begin
           killed_q[j] <= 1'b1;
-          status_q[j] <= kill_status;
+          status_q[j] <= kill_status[j];
         end
 
         // Continuation writes in flight
@@ -307,7 +312,7 @@ module opw_sched_table
         end
 
         // Progress without the sequencer
-        unique case (phase_now)
+        unique case (phase_now[j])
           PhFetch: begin
             if (fetch_done_valid_i && fetch_done_i.job == job_id_t'(j)) begin
               phase_q[j] <= fetch_done_i.cont ? PhContDone : PhDescDone;
@@ -319,7 +324,7 @@ module opw_sched_table
           PhSuspendWait: begin
             if (cont_count_q[j] == '0) begin
               phase_q[j] <= PhComplete;
-              if (!killed_q[j] && !kill) begin
+              if (!killed_q[j] && !kill[j]) begin
                 status_q[j] <= cont_error_q[j] ? StatusMemoryError : StatusSuspended;
               end
             end
