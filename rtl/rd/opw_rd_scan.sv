@@ -827,19 +827,22 @@ module opw_rd_scan
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= SIdle;
-      col_q        <= '0;
-      setup_step_q <= '0;
-      list_phase_q <= 1'b0;
-      captured_q   <= 1'b0;
-      capture_q    <= '0;
-      rem_q        <= '0;
-      n_q          <= '0;
-      j_q          <= '0;
-      pos_q        <= '0;
-      ob_first_q   <= '0;
-      done_valid_o <= 1'b0;
-      done_o       <= '0;
+      state_q            <= SIdle;
+      col_q              <= '0;
+      setup_step_q       <= '0;
+      list_phase_q       <= 1'b0;
+      captured_q         <= 1'b0;
+      capture_q          <= '0;
+      rem_q              <= '0;
+      n_q                <= '0;
+      j_q                <= '0;
+      pos_q              <= '0;
+      ob_first_q         <= '0;
+      done_valid_o       <= 1'b0;
+      done_o             <= '0;
+      stripe_last_tile_q <= 1'b0;
+      stripe_last_col_q  <= 1'b0;
+      stripe_span2_q     <= 1'b0;
     end else begin
       state_q      <= state_d;
       done_valid_o <= 1'b0;
