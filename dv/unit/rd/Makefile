@@ -23,6 +23,7 @@ run: $(BUILD)/Vtb_opw_rd
 	$(BUILD)/Vtb_opw_rd +verilator+rand+reset+2 +verilator+seed+7
 
 $(BUILD)/Vtb_opw_rd: $(RTL) tb_opw_rd.sv
+	@mkdir -p $(BUILD)
 	verilator $(VFLAGS) --Mdir $(BUILD) --top-module tb_opw_rd $(RTL) tb_opw_rd.sv
 
 .PHONY: run

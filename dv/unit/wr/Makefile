@@ -20,6 +20,7 @@ run: $(BUILD)/Vtb_opw_wr
 	$(BUILD)/Vtb_opw_wr +verilator+rand+reset+2 +verilator+seed+7
 
 $(BUILD)/Vtb_opw_wr: $(RTL) tb_opw_wr.sv
+	@mkdir -p $(BUILD)
 	verilator $(VFLAGS) --Mdir $(BUILD) --top-module tb_opw_wr $(RTL) tb_opw_wr.sv
 
 .PHONY: run
