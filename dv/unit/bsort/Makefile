@@ -28,6 +28,7 @@ test: build
 build: $(BUILD)/Vtb_opw_bsort
 
 $(BUILD)/Vtb_opw_bsort: $(SOURCES)
+	@mkdir -p $(BUILD)
 	verilator $(VFLAGS) --Mdir $(BUILD) -o Vtb_opw_bsort $(SOURCES)
 
 clean:

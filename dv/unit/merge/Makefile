@@ -31,5 +31,6 @@ test: build
 build: $(BUILD)/Vtb_merge
 
 $(BUILD)/Vtb_merge: $(SOURCES) Makefile
+	@mkdir -p $(BUILD)
 	verilator --binary --timing --assert -j 2 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 \
 		--top-module tb_merge -Mdir $(BUILD) -o Vtb_merge $(SOURCES)

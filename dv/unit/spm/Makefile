@@ -27,6 +27,7 @@ test: build
 build: $(BUILD)/Vtb_opw_spm
 
 $(BUILD)/Vtb_opw_spm: $(SOURCES)
+	@mkdir -p $(BUILD)
 	verilator $(VFLAGS) --Mdir $(BUILD) -o Vtb_opw_spm $(SOURCES)
 
 clean:
