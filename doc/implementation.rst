@@ -179,12 +179,18 @@ Unit              Cells     WC setup     WC hold      BC setup     BC hold      
 opw_lib_layout    2,240     +581.7 ps    +30.0 ps     +848.6 ps    +20.7 ps     0
 ================  ========  ===========  ===========  ===========  ===========  =====
 
-``opw_sched`` and ``opw_rd`` have not been synthesized, and ``opw_wr``,
-``opw_norm`` and ``opw_merge`` were not yet committed.
+``opw_rd`` and ``opw_wr`` were synthesized with ``make synth-unit`` at the
+layout configuration, before placement repair. ``opw_rd`` gave 343,415 cells
+and 80 macros with a worst setup slack of -4.4 ns, on a path from ``rst_ni``
+into a scan flag that lacked a reset value. That flag has since been reset, and
+an earlier run's worst flop to flop path (-2.82 ns, 41 logic levels through
+the reorder-buffer read-out) has been shortened, but neither change has been
+timed again. ``opw_wr`` gave 227,282 cells and 52 macros with +278 ps of setup
+slack. ``opw_sched``, ``opw_norm`` and ``opw_merge`` have not been
+synthesized.
 
-The full-size ``make synth`` has not been run, because ``opw_wr``, ``opw_norm``
-and ``opw_merge`` are not yet in ``rtl/opw.f`` and ``opw_top`` does not
-elaborate without them. No unit over 20,000 cells has been placed.
+The full-size ``make synth`` has not been run. No unit over 20,000 cells has
+been placed.
 
 =====================
 5. Findings
