@@ -89,6 +89,7 @@ module opw_cmdq_table
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic      retire_valid_i,
     output queue_id_t abort_queue_o,
+    output status_e   abort_code_o,
     output logic      abort_valid_o,
     input  logic      abort_ready_i,
     input  queue_id_t launch_busy_queue_i,
@@ -422,11 +423,13 @@ module opw_cmdq_table
 
   logic      abort_valid_q;
   queue_id_t abort_queue_q;
+  status_e   abort_code_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       abort_valid_q <= 1'b0;
       abort_queue_q <= '0;
+      abort_code_q  <= StatusQueueError;
     end else begin
       if (abort_valid_q && abort_ready_i) begin
         abort_valid_q <= 1'b0;
@@ -434,12 +437,14 @@ module opw_cmdq_table
       if ((!abort_valid_q || abort_ready_i) && abort_found) begin
         abort_valid_q <= 1'b1;
         abort_queue_q <= abort_pick;
+        abort_code_q  <= (code_q[abort_pick] == StatusAborted) ? StatusAborted : StatusQueueError;
       end
     end
   end
 
   assign abort_valid_o = abort_valid_q;
   assign abort_queue_o = abort_queue_q;
+  assign abort_code_o  = abort_code_q;
 
   // ===========================================================================
   // Table update

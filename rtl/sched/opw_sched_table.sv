@@ -49,6 +49,7 @@ module opw_sched_table
     input  job_mask_t                   wr_busy_i,
     // events
     input  queue_id_t                   abort_queue_i,
+    input  status_e                     abort_code_i,
     input  logic                        abort_valid_i,
     // Error addresses are logged by the reporting unit
     /* verilator lint_off UNUSEDSIGNAL */
@@ -225,7 +226,7 @@ module opw_sched_table
       kill_status[j] = StatusMemoryError;
       if (abort_valid_i && ready_q && queue_q[j] == abort_queue_i) begin
         kill[j]        = 1'b1;
-        kill_status[j] = StatusQueueError;
+        kill_status[j] = abort_code_i;
       end
       if (kill_hit(spm_err_i.job, spm_err_valid_i && ready_q, job_id_t'(j))) begin
         kill[j]        = 1'b1;

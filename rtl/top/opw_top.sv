@@ -133,6 +133,7 @@ module opw_top
   logic                             retire_valid;
   logic                             retire_ready;
   queue_id_t                        abort_queue;
+  status_e                          abort_code;
   logic                             abort_valid;
   logic                             abort_ready;
   job_mask_t                        job_kill;
@@ -373,6 +374,7 @@ module opw_top
       .retire_valid_i     (retire_valid),
       .retire_ready_o     (retire_ready),
       .abort_queue_o      (abort_queue),
+      .abort_code_o       (abort_code),
       .abort_valid_o      (abort_valid),
       .abort_ready_i      (abort_ready),
       .perf_o             (cmdq_perf),
@@ -391,6 +393,7 @@ module opw_top
       .retire_valid_o    (retire_valid),
       .retire_ready_i    (retire_ready),
       .abort_queue_i     (abort_queue),
+      .abort_code_i      (abort_code),
       .abort_valid_i     (abort_valid),
       .abort_ready_o     (abort_ready),
       .job_kill_o        (job_kill),

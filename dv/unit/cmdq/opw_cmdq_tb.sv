@@ -78,6 +78,7 @@ module opw_cmdq_tb;
   logic                retire_valid;
   logic                retire_ready;
   queue_id_t           abort_queue;
+  status_e             abort_code;
   logic                abort_valid;
   logic                abort_ready;
   perf_event_t         perf;
@@ -129,6 +130,7 @@ module opw_cmdq_tb;
       .retire_valid_i     (retire_valid),
       .retire_ready_o     (retire_ready),
       .abort_queue_o      (abort_queue),
+      .abort_code_o       (abort_code),
       .abort_valid_o      (abort_valid),
       .abort_ready_i      (abort_ready),
       .perf_o             (perf),
@@ -380,6 +382,8 @@ module opw_cmdq_tb;
       // every job of an aborted queue ends, ABORTED for a software abort
       if (abort_valid && abort_ready) begin
         abort_seen.push_back(int'(abort_queue));
+        check(abort_code == (software_abort.exists(int'(abort_queue)) ? StatusAborted :
+                             StatusQueueError), "abort carries its cause");
         foreach (jobs_running[m]) begin
           if (jobs_running[m].info.queue_id == abort_queue) begin
             jobs_running[m].status = software_abort.exists(int'(abort_queue)) ? StatusAborted :

@@ -22,6 +22,7 @@ module tb_sched;
   logic                            retire_valid;
   logic                            retire_ready;
   queue_id_t                       abort_queue;
+  status_e                         abort_code;
   logic                            abort_valid;
   logic                            abort_ready;
   job_mask_t                       job_kill;
@@ -91,6 +92,7 @@ module tb_sched;
       .retire_valid_o    (retire_valid),
       .retire_ready_i    (retire_ready),
       .abort_queue_i     (abort_queue),
+      .abort_code_i      (abort_code),
       .abort_valid_i     (abort_valid),
       .abort_ready_o     (abort_ready),
       .job_kill_o        (job_kill),
@@ -586,6 +588,7 @@ module tb_sched;
     wr_err        = '0;
     spm_err       = '0;
     abort_queue   = '0;
+    abort_code    = StatusQueueError;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     repeat (5) @(posedge clk);
     rst_n = 1'b1;

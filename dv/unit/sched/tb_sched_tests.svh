@@ -406,6 +406,7 @@ task automatic test_abort_queue();
   send_launch(PktSort, 6'd8, 1, 64'h72000, 64'h8900_0000, 64'h100000, 0, 64'h9280);
   repeat (400) @(posedge clk);
   abort_queue <= 6'd7;
+  abort_code  <= StatusAborted;
   abort_valid <= 1'b1;
   @(posedge clk);
   abort_valid <= 1'b0;
@@ -414,14 +415,14 @@ task automatic test_abort_queue();
   wait_retires(3);
   foreach (retire_log[i]) begin
     if (retire_log[i].queue_id == 7) begin
-      check(retire_log[i].status == StatusQueueError, "aborted queue ends with QUEUE_ERROR");
+      check(retire_log[i].status == StatusAborted, "aborted queue ends with the abort's cause");
     end else begin
       check(retire_log[i].status == StatusOk, "other queue completes");
     end
   end
   foreach (cmpl_log[i]) begin
     check(
-        cmpl_log[i].record.status == ((cmpl_log[i].record.queue_id == 7) ? StatusQueueError :
+        cmpl_log[i].record.status == ((cmpl_log[i].record.queue_id == 7) ? StatusAborted :
           StatusOk),
         "completion record status after abort");
   end
