@@ -565,7 +565,7 @@ module tb_norm;
           stop_input <= 1'b1;
           rst_n      <= 1'b0;
           repeat (3) @(posedge clk);
-          if (rec_valid || cmd_ready || col_ready) begin
+          if (rec_valid || cmd_ready || col_ready || done_valid) begin
             $display("ERROR: reset: a port is active while in reset");
             errors++;
           end
