@@ -5,6 +5,7 @@
 VERILATOR ?= verilator
 PYTHON    ?= python3
 CC        ?= gcc
+BUILD_JOBS ?= 2
 
 BUILD     := build/verif
 OBJ       ?= $(BUILD)/obj
@@ -21,7 +22,7 @@ C_HEADERS := dv/model/opw_model.h dv/tb/opw_tb.h
 UNIT_DIRS := $(sort $(wildcard dv/unit/*))
 
 # Random initial state at run time needs X values to be randomized at build time
-VFLAGS := --binary --timing --assert -j 2 --top-module opw_tb_top \
+VFLAGS := --binary --timing --assert -j $(BUILD_JOBS) --top-module opw_tb_top \
           --x-assign unique --x-initial unique --timescale 1ns/100ps \
           -Wno-fatal -Wno-lint -Wno-style \
           +incdir+dv/tests -Mdir $(OBJ) -o Vopw_tb_top \

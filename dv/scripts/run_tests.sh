@@ -82,25 +82,41 @@ for name in "${names[@]}"; do
   fi
 done
 
-# Unit testbenches, each through its own Makefile or run script
-for dir in "${unit_dirs[@]}"; do
-  name="unit_$(basename "$dir")"
-  log="$log_dir/$name.log"
+# Unit testbenches, each through its own Makefile or run script, JOBS at a time
+run_unit() {
+  local dir=$1 log=$2 rc
   if [ -x "$dir/run" ]; then
     "$dir/run" </dev/null >"$log" 2>&1
   elif [ -f "$dir/Makefile" ]; then
     if grep -qE '^test:' "$dir/Makefile"; then
-      make -C "$dir" test >"$log" 2>&1
+      make -C "$dir" test </dev/null >"$log" 2>&1
     else
-      make -C "$dir" >"$log" 2>&1
+      make -C "$dir" </dev/null >"$log" 2>&1
     fi
   else
     echo "no Makefile or run script" >"$log"
     false
   fi
   rc=$?
+  echo "$rc" >"$log.rc"
+}
+
+for dir in "${unit_dirs[@]}"; do
+  log="$log_dir/unit_$(basename "$dir").log"
+  rm -f "$log.rc"
+  while [ "$(jobs -rp | wc -l)" -ge "${JOBS:-2}" ]; do
+    wait -n
+  done
+  run_unit "$dir" "$log" &
+done
+wait
+
+for dir in "${unit_dirs[@]}"; do
+  name="unit_$(basename "$dir")"
+  log="$log_dir/$name.log"
+  rc=$(cat "$log.rc" 2>/dev/null || echo "no exit code")
   summary=$(grep -E '[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
-  if [ $rc -eq 0 ]; then
+  if [ "$rc" = 0 ]; then
     report "$name" PASS "$summary"
   else
     report "$name" FAIL "${summary:-exit code $rc, see $log}"

@@ -569,6 +569,26 @@
     drain();
   endtask
 
+  // A barrier polls its signal on read ID 1 while queue 2 rings its doorbell
+  task test_dispatch_barrier_polling();
+    job_t   job;
+    job_t   after;
+    longint barrier;
+    int     index;
+    setup_queues(3, 4, 1);
+    reg_write(RegSignalPoll, 16);
+    new_completion(1, barrier);
+    sort_case("sort_multirun_fence", 0, -1, 0, job, index);
+    submit(1, barrier_packet(PktBarrierAnd, 0, job.completion, 0, 0, 0, 0, barrier), 1, index);
+    sort_case("sort_all_equal", 1, -1, 1, after, index);
+    wait_cycles(2000);
+    measure_dispatch(2, "with a barrier polling");
+    expect_signal(0, job, 0);
+    expect_signal(1, after, 0);
+    expect_equal("barrier after its job", tb_host_read(1, barrier, 8), 0);
+    drain();
+  endtask
+
   // =============================================================================
   // Performance
   // =============================================================================
@@ -808,6 +828,7 @@
       "test_access_first_cycle_after_reset":   test_access_first_cycle_after_reset();
       "test_dispatch_idle":                    test_dispatch_idle();
       "test_dispatch_under_load":              test_dispatch_under_load();
+      "test_dispatch_barrier_polling":         test_dispatch_barrier_polling();
       "test_partition_modes":                  test_partition_modes();
       "test_partition_region_small":           test_partition_region_small();
       "test_join_types":                       test_join_types();
