@@ -83,7 +83,7 @@ doc/implementation.rst.
 
 Continuous integration runs the command below from the repository root.
 
-    make lint test elab
+    make lint test elab mutants
 
 `make test` builds the top-level Verilator model once, generates the test tables
 with NumPy, runs every test of dv/tests/tests.list and then every unit testbench
@@ -142,5 +142,6 @@ Each line gives the issue and its reason.
 | Timing closed only for opw_csr, opw_spm_bank and the library | opw_rd showed -4.4 ns and -2.82 ns paths, both changed since and not timed again. The other units were not synthesized. `make synth` of the full design and `make pnr` of the large units were not run |
 | Gathers read one row per column at a time, and narrow multi-column scans reach 0.8 beats a cycle | The scan engine issues one small read per gathered row |
 | opw_rd.sv and opw_rd_scan.sv hold about 900 lines of logic each | Not yet split into smaller modules |
+| The mutant rows of opw_merge, opw_sched and opw_wr do not run in CI | Their unit tests let M05 and M07 (staging pool choice), M16 and M20 (key count and retire match) and M25 and M29 (write response routing) survive, so each needs a new test first. The rows of the library, opw_bsort, opw_norm and opw_rd run in CI with every mutant killed except M18, which is waived as equivalent |
 | Coverage and formal targets are not provided | They join CI once every unit runs at the top level |
 | The opw_cmdq pipeline model takes about four minutes of the five allowed | Measured on a loaded machine by `make model` |
