@@ -654,25 +654,6 @@ package opw_pkg;
   // Helpers
   // ===========================================================================
 
-  // Round-robin pick among up to eight requesters, first one after last
-  function automatic logic [2:0] pick_rr(input logic [7:0] req, input logic [2:0] last);
-    logic found;
-    pick_rr = '0;
-    found   = 1'b0;
-    for (int i = 0; i < 8; i++) begin
-      if (!found && req[i] && (3'(i) > last)) begin
-        pick_rr = 3'(i);
-        found   = 1'b1;
-      end
-    end
-    for (int i = 0; i < 8; i++) begin
-      if (!found && req[i]) begin
-        pick_rr = 3'(i);
-        found   = 1'b1;
-      end
-    end
-  endfunction
-
   function automatic logic [63:0] signal_value(status_e status);
     case (status)
       StatusOk:        return 64'd0;

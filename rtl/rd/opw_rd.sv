@@ -146,6 +146,24 @@ module opw_rd
     logic                    last;
   } issue_t;
 
+  function automatic logic [2:0] pick_rr(input logic [7:0] req, input logic [2:0] last);
+    logic found;
+    pick_rr = '0;
+    found   = 1'b0;
+    for (int i = 0; i < 8; i++) begin
+      if (!found && req[i] && (3'(i) > last)) begin
+        pick_rr = 3'(i);
+        found   = 1'b1;
+      end
+    end
+    for (int i = 0; i < 8; i++) begin
+      if (!found && req[i]) begin
+        pick_rr = 3'(i);
+        found   = 1'b1;
+      end
+    end
+  endfunction
+
   // ===========================================================================
   // Control request inputs
   // ===========================================================================
