@@ -523,6 +523,7 @@ package opw_pkg;
     index_t    packet_index;
     job_id_t   job;
     status_e   status;
+    addr_t     err_addr;      // logged address of a job error
   } retire_t;
 
   typedef struct packed {
@@ -599,6 +600,96 @@ package opw_pkg;
     job_id_t job;
     status_e status;
   } engine_done_t;
+
+  // ===========================================================================
+  // Record path behind the normalizer
+  // ===========================================================================
+
+  // Engine that takes the records of a scan-fed pass
+  typedef enum logic [1:0] {
+    RecToBsort = 2'd0,
+    RecToPart  = 2'd1,
+    RecToHjoin = 2'd2
+  } rec_dest_e;
+
+  // Filter: one command per scan-fed pass. With num_predicates of 0 the
+  // filter passes every row and reads no program.
+  typedef struct packed {
+    logic [7:0] width;
+    logic       basic_ok;  // stride >= width, null bitmap present when needed
+    logic       aligned;   // base and stride are multiples of the width
+  } filt_col_t;
+
+  typedef struct packed {
+    job_id_t                         job;
+    pasid_t                          pasid;
+    addr_t                           program_addr;    // filter_addr
+    logic [3:0]                      num_predicates;  // 0 to 8
+    logic [7:0]                      tree;            // filter_tree
+    logic                            is_join;         // table flag 1 allowed
+    logic                            table_sel;       // table scanned by this pass
+    logic                            check_only;      // load and check, no rows
+    logic [1:0][3:0]                 num_columns;
+    filt_col_t [1:0][MaxColumns-1:0] col;
+  } filt_cmd_t;
+
+  // Partitioner: histogram pass, then scatter pass of the same job
+  typedef struct packed {
+    job_id_t               job;
+    pasid_t                pasid;
+    logic                  scatter;     // 0 histogram, 1 scatter and header
+    logic                  hash;        // 1 hash, 0 radix
+    logic [3:0]            bits;        // p, 0 to 10
+    logic [5:0]            hash_skip;   // hash bits used by earlier levels
+    rec_shape_t            shape;
+    addr_t                 out_base;    // region of the header and partitions
+    spm_line_t             area_base;   // staging area
+    logic [SpmLineWidth:0] area_lines;
+  } part_cmd_t;
+
+  typedef struct packed {
+    job_id_t     job;
+    status_e     status;
+    logic [63:0] records;         // records counted or written
+    logic [63:0] required_bytes;  // header and partitions, section 11.2
+  } part_done_t;
+
+  // Hash join: build, probe and the unmatched-build pass of a right outer join
+  typedef enum logic [1:0] {
+    HjoinBuild     = 2'd0,
+    HjoinProbe     = 2'd1,
+    HjoinUnmatched = 2'd2
+  } hjoin_phase_e;
+
+  typedef struct packed {
+    job_id_t               job;
+    pasid_t                pasid;
+    hjoin_phase_e          phase;
+    join_type_e            join_type;
+    rec_shape_t            shape;
+    logic [63:0]           build_rows;   // build rows before filtering
+    spm_line_t             area_base;    // job's scratchpad allocation
+    logic [SpmLineWidth:0] area_lines;
+    addr_t                 chain_base;   // chains in the scratch region
+    logic [63:0]           chain_bytes;
+  } hjoin_cmd_t;
+
+  // ===========================================================================
+  // Burst write client (partition flushes and headers)
+  // ===========================================================================
+
+  typedef struct packed {
+    addr_t      addr;   // 64-byte aligned, burst within one 4 KiB page
+    logic [4:0] beats;  // 1 to 16
+    pasid_t     pasid;
+    job_id_t    job;
+  } wr_burst_t;
+
+  typedef struct packed {
+    beat_t data;
+    strb_t strb;
+    logic  last;
+  } wr_beat_t;
 
   // Set tokens between run-generation engines
   typedef struct packed {

@@ -243,6 +243,7 @@ module opw_sched_cmd
       retire_o.packet_index <= ctx_i.packet_index;
       retire_o.job          <= sel_i;
       retire_o.status       <= status_i;
+      retire_o.err_addr     <= '0;
     end
   end
 
