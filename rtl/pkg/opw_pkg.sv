@@ -662,16 +662,19 @@ package opw_pkg;
   } hjoin_phase_e;
 
   typedef struct packed {
-    job_id_t               job;
-    pasid_t                pasid;
-    hjoin_phase_e          phase;
-    join_type_e            join_type;
-    rec_shape_t            shape;
-    logic [63:0]           build_rows;   // build rows before filtering
-    spm_line_t             area_base;    // job's scratchpad allocation
-    logic [SpmLineWidth:0] area_lines;
-    addr_t                 chain_base;   // chains in the scratch region
-    logic [63:0]           chain_bytes;
+    job_id_t                    job;
+    pasid_t                     pasid;
+    hjoin_phase_e               phase;
+    join_type_e                 join_type;
+    rec_shape_t                 shape;
+    logic [63:0]                build_rows;   // build rows before filtering
+    spm_line_t                  area_base;    // job's scratchpad allocation
+    logic [SpmLineWidth:0]      area_lines;
+    addr_t                      chain_base;   // chains in the scratch region
+    logic [63:0]                chain_bytes;
+    logic [MaxKeyCols-1:0]      null_valid;   // key column i carries a null byte
+    logic [MaxKeyCols-1:0][6:0] null_pos;     // its byte offset in the key
+    logic [MaxKeyCols-1:0]      null_last;    // nulls last, so 0x01 marks a null
   } hjoin_cmd_t;
 
   // ===========================================================================
