@@ -14,7 +14,7 @@ import subprocess
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
-HEADER = "id\tunit\tfile\tline\told\tnew\ttest\n"
+HEADER = "id\tunit\tfile\tline\told\tnew\ttest\tcommit\n"
 
 # Fixed operator list: (pattern, replacement), applied to the first match only
 OPERATORS = [
@@ -100,6 +100,13 @@ def main():
     args = parser.parse_args()
     tests = dict(item.split("=", 1) for item in args.test)
 
+    # Line numbers are recorded against the commit they were drawn from
+    folders = [f"rtl/{unit}" for unit in args.units]
+    if subprocess.run(["git", "diff", "--quiet", "HEAD", "--", *folders], cwd=ROOT).returncode:
+        parser.error("commit the drawn units first, so the rows name their commit")
+    commit = subprocess.run(["git", "rev-parse", "HEAD"], cwd=ROOT, capture_output=True,
+                            text=True, check=True).stdout.strip()
+
     existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
     taken = {(r.split("\t")[2], r.split("\t")[3]) for r in existing}
     next_id = len(existing) + 1
@@ -115,7 +122,8 @@ def main():
         if not existing:
             table.write(HEADER)
         for unit, rel, number, old, new in picked["control"] + picked["data"]:
-            table.write(f"M{next_id:02d}\t{unit}\t{rel}\t{number}\t{old}\t{new}\t{tests[unit]}\n")
+            table.write(f"M{next_id:02d}\t{unit}\t{rel}\t{number}\t{old}\t{new}\t{tests[unit]}"
+                        f"\t{commit}\n")
             next_id += 1
 
 
