@@ -564,7 +564,6 @@ module opw_cmdq
   assign retire_ready_o = !retire_log_valid_q || log_ready[4];
   assign retire_taken = retire_valid_i && retire_ready_o;
 
-  // retire_t carries no error address yet, so the entry is logged with address 0
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retire_log_valid_q <= 1'b0;
@@ -578,7 +577,7 @@ module opw_cmdq
         retire_log_q.queue_id     <= retire_i.queue_id;
         retire_log_q.packet_index <= retire_i.packet_index;
         retire_log_q.code         <= retire_i.status;
-        retire_log_q.addr         <= '0;
+        retire_log_q.addr         <= retire_i.err_addr;
       end
     end
   end

@@ -202,7 +202,7 @@ class opw_cmdq_tests extends opw_cmdq_host;
     tick(100);
     check(launched.size() == 1, "barrier-bit packet launched with a job in flight");
     retire_queue.push_back('{queue_id: 0, origin_queue: 0, resume: 0, packet_index: 0, job: 0,
-                           status: StatusOk});
+                           status: StatusOk, err_addr: '0});
     wait_launches(2);
     check_launch(1, 0, 1, command_beat(0, 1, PktSort, 1));
     end_test();
@@ -223,14 +223,14 @@ class opw_cmdq_tests extends opw_cmdq_host;
     ring(1, 1);
     wait_launches(2);
     retire_queue.push_back('{queue_id: 1, origin_queue: 0, resume: 1, packet_index: 0, job: 1,
-                           status: StatusOk});
+                           status: StatusOk, err_addr: '0});
     tick(10);
     qreg_read(0, 11, held);
     check(held == 32'hFFFF_FFFF, $sformatf(
           "HELD %0d while the suspended retire is pending", $signed(held)));
     check(launched.size() == 2, "barrier-bit packet launched with a job in flight");
     retire_queue.push_back('{queue_id: 0, origin_queue: 0, resume: 0, packet_index: 0, job: 0,
-                           status: StatusSuspended});
+                           status: StatusSuspended, err_addr: '0});
     wait_launches(3);
     qreg_read(0, 11, held);
     check(held == 0, "HELD after both retires");
@@ -249,7 +249,7 @@ class opw_cmdq_tests extends opw_cmdq_host;
     ring(0, 2);
     wait_launches(1);
     retire_queue.push_back('{queue_id: 0, origin_queue: 0, resume: 0, packet_index: 0, job: 0,
-                           status: StatusSuspended});
+                           status: StatusSuspended, err_addr: '0});
     tick(100);
     qreg_read(0, 11, held);
     check(held == 1, "HELD after a suspension");
@@ -258,7 +258,7 @@ class opw_cmdq_tests extends opw_cmdq_host;
     ring(1, 1);
     wait_launches(2);
     retire_queue.push_back('{queue_id: 1, origin_queue: 0, resume: 1, packet_index: 0, job: 1,
-                           status: StatusOk});
+                           status: StatusOk, err_addr: '0});
     wait_launches(3);
     check_launch(2, 0, 1, command_beat(0, 1, PktSort, 1));
     end_test();
@@ -468,7 +468,7 @@ class opw_cmdq_tests extends opw_cmdq_host;
     wait_launches(1);
     qreg_write(5, 6, 0, 1);
     retire_queue.push_back('{queue_id: 5, origin_queue: 5, resume: 0, packet_index: 0, job: 0,
-                           status: StatusOk});
+                           status: StatusOk, err_addr: '0});
     wait_idle();
     qreg_write(5, 6, 0);
     expect_status(5, 0, StatusOk);
@@ -769,6 +769,59 @@ class opw_cmdq_tests extends opw_cmdq_host;
     end_test();
   endtask
 
+  // Each job error is retired with its own address, and the error log entry
+  // must carry exactly that address. A SUSPENDED retire with an address set
+  // must log nothing.
+  static task automatic test_job_error_address();
+    status_e codes[4] = '{
+        StatusInvalidDescriptor,
+        StatusMemoryError,
+        StatusScratchOverflow,
+        StatusEccError
+    };
+    addr_t addrs[4] = '{
+        64'h0000_1234_5678_9AC0,
+        64'hFEDC_BA98_7654_3200,
+        64'h0000_0000_0040_0000,
+        64'h8000_0000_0000_0040
+    };
+    retire_t entry;
+    int found;
+    begin_test("job_error_address");
+    sched_auto_retire = 1'b0;
+    for (int q = 0; q < 5; q++) begin
+      setup_queue(q, 2);
+      submit(q, 0, command_beat(q, 0, PktSort, 0));
+      ring(q, 1);
+    end
+    wait_launches(5);
+
+    for (int q = 0; q < 5; q++) begin
+      entry              = '0;
+      entry.queue_id     = queue_id_t'(q);
+      entry.origin_queue = queue_id_t'(q);
+      entry.status       = q < 4 ? codes[q] : StatusSuspended;
+      entry.err_addr     = q < 4 ? addrs[q] : 64'hDEAD_BEEF_0000_0000;
+      retire_queue.push_back(entry);
+    end
+    wait_idle();
+
+    for (int q = 0; q < 4; q++) begin
+      found = 0;
+      foreach (logged[n]) begin
+        if (logged[n].queue_id == queue_id_t'(q) && logged[n].code == codes[q]) begin
+          found++;
+          check(logged[n].addr == addrs[q], $sformatf(
+                "queue %0d logged address %h, retired %h", q, logged[n].addr, addrs[q]));
+        end
+      end
+      check(found == 1, $sformatf("queue %0d has %0d entries of code %0d", q, found, codes[q]));
+    end
+    check(count_logged(4, StatusSuspended) == 0 && logged.size() == 4,
+          "SUSPENDED retire was logged");
+    end_test();
+  endtask
+
   static task automatic run_test(int test);
     case (test)
       0: test_launch_order_and_release();
@@ -792,6 +845,7 @@ class opw_cmdq_tests extends opw_cmdq_host;
       18: random_mixed(5, 8, 24, 60);
       19: test_job_error_stops_queue();
       20: test_doorbell_log_latency();
+      21: test_job_error_address();
       default: ;
     endcase
   endtask
