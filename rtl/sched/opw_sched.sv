@@ -122,6 +122,8 @@ module opw_sched
   job_mask_t                service;
   job_mask_t                pick;
   job_mask_t                free_onehot;
+  addr_t     [ MaxJobs-1:0] err_addr;
+  err_src_e  [ MaxJobs-1:0] err_src;
   logic                     ready;
   logic                     front_mbox;
   logic      [NumTrees-1:0] merge_mbox;
@@ -382,21 +384,21 @@ module opw_sched
 
         SeqPlan: begin
           if (plan_done) begin
-            seq_phase_we <= 1'b1;
-            seq_q        <= SeqWrite;
+            seq_phase_we       <= 1'b1;
+            seq_q              <= SeqWrite;
+            ctx_q.scratch_base <= job_of(stage_q[0]).scratch_base;
             if (plan.status != StatusOk || !plan.is_sort) begin
               seq_status    <= (plan.status != StatusOk) ? plan.status : StatusInvalidDescriptor;
               seq_status_we <= 1'b1;
               seq_phase     <= PhComplete;
             end else begin
-              seq_phase          <= PhReady;
-              ctx_q.rows         <= table_of(stage_q[1]).row_count;
-              ctx_q.shape        <= plan.shape;
-              ctx_q.out_bytes    <= plan.out_bytes;
-              ctx_q.blocks       <= plan.blocks;
-              ctx_q.runs         <= plan.runs;
-              ctx_q.area_bytes   <= plan.area_bytes;
-              ctx_q.scratch_base <= job_of(stage_q[0]).scratch_base;
+              seq_phase        <= PhReady;
+              ctx_q.rows       <= table_of(stage_q[1]).row_count;
+              ctx_q.shape      <= plan.shape;
+              ctx_q.out_bytes  <= plan.out_bytes;
+              ctx_q.blocks     <= plan.blocks;
+              ctx_q.runs       <= plan.runs;
+              ctx_q.area_bytes <= plan.area_bytes;
               if (!resume[sel_q]) begin
                 ctx_q.level <= '0;
                 ctx_q.skip  <= '0;
@@ -614,6 +616,8 @@ module opw_sched
       .service_o         (service),
       .pick_o            (pick),
       .free_o            (free_onehot),
+      .err_addr_o        (err_addr),
+      .err_src_o         (err_src),
       .job_kill_o        (job_kill_o)
   );
 
@@ -691,6 +695,8 @@ module opw_sched
       .cont_beat_i       (beat_q),
       .merge_pass_i      (merge_next[sel_q]),
       .status_i          (status[sel_q]),
+      .err_addr_i        (err_addr[sel_q]),
+      .err_src_i         (err_src[sel_q]),
       .resume_i          (resume[sel_q] && cont_ok[sel_q]),
       .front_mbox_o      (front_mbox),
       .merge_mbox_o      (merge_mbox),

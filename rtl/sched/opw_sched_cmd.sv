@@ -27,6 +27,8 @@ module opw_sched_cmd
     input  logic         [           2:0] cont_beat_i,
     input  logic                          merge_pass_i,
     input  status_e                       status_i,
+    input  addr_t                         err_addr_i,
+    input  err_src_e                      err_src_i,
     input  logic                          resume_i,
     output logic                          front_mbox_o,
     output logic         [  NumTrees-1:0] merge_mbox_o,
@@ -217,6 +219,29 @@ module opw_sched_cmd
   // Continuation, completion and retire
   // ===========================================================================
 
+  // Reads only the addresses of the context
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic addr_t logged_addr(job_ctx_t ctx, status_e status, err_src_e source,
+                                        addr_t reported);
+    unique case (status)
+      StatusInvalidDescriptor: return ctx.descriptor_addr;
+      StatusScratchOverflow:   return ctx.scratch_base;
+      StatusMemoryError: begin
+        unique case (source)
+          ErrContinuation: return ctx.continuation_addr;
+          ErrCompletion:   return ctx.completion_addr;
+          default:         return reported;
+        endcase
+      end
+      default:                 return '0;
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Record writes and retire
+  // ===========================================================================
+
   always_ff @(posedge clk_i) begin
     if (cont_push_i) begin
       wr_req_o           <= '0;
@@ -243,7 +268,7 @@ module opw_sched_cmd
       retire_o.packet_index <= ctx_i.packet_index;
       retire_o.job          <= sel_i;
       retire_o.status       <= status_i;
-      retire_o.err_addr     <= '0;
+      retire_o.err_addr     <= logged_addr(ctx_i, status_i, err_src_i, err_addr_i);
     end
   end
 

@@ -40,6 +40,7 @@ module opw_sched_fetch
     logic       cont;
     logic [3:0] first_beat;
     logic       final_part;
+    addr_t      addr;
   } track_t;
 
   // ===========================================================================
@@ -108,6 +109,7 @@ module opw_sched_fetch
     track_in.cont       = head.cont;
     track_in.first_beat = part_first_beat;
     track_in.final_part = second_q || !split;
+    track_in.addr       = {part_line, 6'd0};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -128,6 +130,7 @@ module opw_sched_fetch
   logic         part_end;
   logic   [3:0] beat_q;
   logic         error_q;
+  addr_t        error_addr_q;
   logic         rsp_ready_q;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -163,11 +166,13 @@ module opw_sched_fetch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_q  <= '0;
-      error_q <= 1'b0;
+      beat_q       <= '0;
+      error_q      <= 1'b0;
+      error_addr_q <= '0;
     end else if (beat_take) begin
       beat_q  <= rd_rsp_i.last ? '0 : beat_q + 4'd1;
       error_q <= (rd_rsp_i.last && track_head.final_part) ? 1'b0 : (error_q || rd_rsp_i.error);
+      if (rd_rsp_i.error && !error_q) error_addr_q <= track_head.addr;
     end
   end
 
@@ -214,9 +219,10 @@ module opw_sched_fetch
       done_o       <= '0;
     end else begin
       done_valid_o <= part_end && track_head.final_part;
-      done_o.job   <= track_head.job;
-      done_o.cont  <= track_head.cont;
+      done_o.job <= track_head.job;
+      done_o.cont <= track_head.cont;
       done_o.error <= error_q || rd_rsp_i.error;
+      done_o.error_addr <= error_q ? error_addr_q : track_head.addr;
     end
   end
 

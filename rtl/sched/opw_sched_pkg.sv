@@ -33,6 +33,14 @@ package opw_sched_pkg;
     PhRetireWait
   } phase_e;
 
+  // Where the logged address of a failed job comes from
+  typedef enum logic [1:0] {
+    ErrFromStatus,    // descriptor_addr, scratch_base or 0 by status
+    ErrLogged,        // address reported with the job error
+    ErrContinuation,  // continuation write
+    ErrCompletion     // completion record write
+  } err_src_e;
+
   // ===========================================================================
   // Job context, one word a job in the context RAM
   // ===========================================================================
@@ -76,6 +84,7 @@ package opw_sched_pkg;
     job_id_t job;
     logic    cont;
     logic    error;
+    addr_t   error_addr;  // burst of the first error response
   } fetch_done_t;
 
   // Descriptor RAM holds beats 0 to 6 of a descriptor and, in place of the

@@ -51,12 +51,12 @@ module opw_sched_table
     input  queue_id_t                   abort_queue_i,
     input  status_e                     abort_code_i,
     input  logic                        abort_valid_i,
-    // Error addresses are logged by the reporting unit
-    /* verilator lint_off UNUSEDSIGNAL */
     input  job_err_t                    rd_err_i,
     input  logic                        rd_err_valid_i,
     input  job_err_t                    wr_err_i,
     input  logic                        wr_err_valid_i,
+    // The scratchpad error is logged without an address
+    /* verilator lint_off UNUSEDSIGNAL */
     input  job_err_t                    spm_err_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        spm_err_valid_i,
@@ -91,6 +91,8 @@ module opw_sched_table
     output job_mask_t                   service_o,
     output job_mask_t                   pick_o,
     output job_mask_t                   free_o,
+    output addr_t        [ MaxJobs-1:0] err_addr_o,
+    output err_src_e     [ MaxJobs-1:0] err_src_o,
     output job_mask_t                   job_kill_o
 );
 
@@ -112,6 +114,8 @@ module opw_sched_table
   logic [MaxJobs-1:0] wide_q;
   logic [MaxJobs-1:0] cont_error_q;
   logic [3:0] cont_count_q[MaxJobs];
+  addr_t err_addr_q[MaxJobs];
+  err_src_e err_src_q[MaxJobs];
   logic [MaxJobs-1:0][MaxJobs-1:0] older_q;  // [i][j]: job i is older than job j
 
   logic [MaxJobs-1:0] valid;
@@ -214,6 +218,7 @@ module opw_sched_table
   // Error sources of each job
   job_mask_t               kill;
   status_e   [MaxJobs-1:0] kill_status;
+  addr_t     [MaxJobs-1:0] kill_addr;
   phase_e    [MaxJobs-1:0] phase_now;
 
   always_comb begin
@@ -224,6 +229,7 @@ module opw_sched_table
 
       kill[j]        = 1'b0;
       kill_status[j] = StatusMemoryError;
+      kill_addr[j]   = '0;
       if (abort_valid_i && ready_q && queue_q[j] == abort_queue_i) begin
         kill[j]        = 1'b1;
         kill_status[j] = abort_code_i;
@@ -231,40 +237,48 @@ module opw_sched_table
       if (kill_hit(spm_err_i.job, spm_err_valid_i && ready_q, job_id_t'(j))) begin
         kill[j]        = 1'b1;
         kill_status[j] = spm_err_i.code;
+        kill_addr[j]   = '0;
       end
       if (kill_hit(wr_err_i.job, wr_err_valid_i && ready_q, job_id_t'(j))) begin
         kill[j]        = 1'b1;
         kill_status[j] = wr_err_i.code;
+        kill_addr[j]   = wr_err_i.addr;
       end
       if (kill_hit(rd_err_i.job, rd_err_valid_i && ready_q, job_id_t'(j))) begin
         kill[j]        = 1'b1;
         kill_status[j] = rd_err_i.code;
+        kill_addr[j]   = rd_err_i.addr;
       end
       if (fetch_done_valid_i && fetch_done_i.error && fetch_done_i.job == job_id_t'(j)) begin
         kill[j]        = 1'b1;
         kill_status[j] = StatusMemoryError;
+        kill_addr[j]   = fetch_done_i.error_addr;
       end
       for (int t = 0; t < NumTrees; t++) begin
         if (merge_done_valid_i[t] && merge_done_i[t].status != StatusOk &&
             merge_done_i[t].job == job_id_t'(j)) begin
           kill[j]        = 1'b1;
           kill_status[j] = merge_done_i[t].status;
+          kill_addr[j]   = '0;
         end
       end
       if (scan_done_valid_i && scan_done_i.status != StatusOk &&
           scan_done_i.job == job_id_t'(j)) begin
         kill[j]        = 1'b1;
         kill_status[j] = scan_done_i.status;
+        kill_addr[j]   = '0;
       end
       if (norm_done_valid_i && norm_done_i.status != StatusOk &&
           norm_done_i.job == job_id_t'(j)) begin
         kill[j]        = 1'b1;
         kill_status[j] = norm_done_i.status;
+        kill_addr[j]   = '0;
       end
       if (bsort_done_valid_i && bsort_done_i.status != StatusOk &&
           bsort_done_i.job == job_id_t'(j)) begin
         kill[j]        = 1'b1;
         kill_status[j] = bsort_done_i.status;
+        kill_addr[j]   = '0;
       end
     end
   end
@@ -277,6 +291,8 @@ module opw_sched_table
         status_q[j]     <= StatusOk;
         queue_q[j]      <= '0;
         cont_count_q[j] <= '0;
+        err_addr_q[j]   <= '0;
+        err_src_q[j]    <= ErrFromStatus;
       end
       resume_q     <= '0;
       cont_ok_q    <= '0;
@@ -296,8 +312,10 @@ module opw_sched_table
         // unless the record is being built in this cycle
         if (kill[j] && valid[j] && !killed_q[j] && (!finishing[j] || phase_q[j] == PhComplete &&
             !(record_build_i && sel_i == job_id_t'(j)))) begin
-          killed_q[j] <= 1'b1;
-          status_q[j] <= kill_status[j];
+          killed_q[j]   <= 1'b1;
+          status_q[j]   <= kill_status[j];
+          err_addr_q[j] <= kill_addr[j];
+          err_src_q[j]  <= ErrLogged;
         end
 
         // Continuation writes in flight
@@ -326,7 +344,8 @@ module opw_sched_table
             if (cont_count_q[j] == '0) begin
               phase_q[j] <= PhComplete;
               if (!killed_q[j] && !kill[j]) begin
-                status_q[j] <= cont_error_q[j] ? StatusMemoryError : StatusSuspended;
+                status_q[j]  <= cont_error_q[j] ? StatusMemoryError : StatusSuspended;
+                err_src_q[j] <= ErrContinuation;
               end
             end
           end
@@ -336,7 +355,10 @@ module opw_sched_table
           PhCmplWait: begin
             if (cmpl_rsp_valid_i && cmpl_rsp_i.job == job_id_t'(j)) begin
               phase_q[j] <= PhRetire;
-              if (cmpl_rsp_i.error) status_q[j] <= StatusMemoryError;
+              if (cmpl_rsp_i.error) begin
+                status_q[j]  <= StatusMemoryError;
+                err_src_q[j] <= ErrCompletion;
+              end
             end
           end
           PhRetireWait: begin
@@ -360,6 +382,7 @@ module opw_sched_table
           merge_next_q[j] <= 1'b0;
           out_pass_q[j]   <= 1'b0;
           cont_error_q[j] <= 1'b0;
+          err_src_q[j]    <= ErrFromStatus;
           for (int i = 0; i < MaxJobs; i++) begin
             older_q[i][j] <= valid[i];
             older_q[j][i] <= 1'b0;
@@ -403,9 +426,11 @@ module opw_sched_table
 
   always_comb begin
     for (int j = 0; j < MaxJobs; j++) begin
-      phase_o[j]  = phase_q[j];
-      kind_o[j]   = kind_q[j];
-      status_o[j] = status_q[j];
+      phase_o[j]    = phase_q[j];
+      kind_o[j]     = kind_q[j];
+      status_o[j]   = status_q[j];
+      err_addr_o[j] = err_addr_q[j];
+      err_src_o[j]  = err_src_q[j];
     end
   end
 

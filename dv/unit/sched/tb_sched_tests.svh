@@ -49,6 +49,9 @@ task automatic check_completion(status_e status, longint rows, longint bytes, qu
   check(rec.bytes_written == bytes, $sformatf(
         "bytes written %0d, expected %0d", rec.bytes_written, bytes));
   check(retire_log.size() != 0 && retire_log[$].status == status, "retire status");
+  if (status == StatusOk || status == StatusSuspended) begin
+    check(retire_log.size() != 0 && retire_log[$].err_addr == '0, "no error address");
+  end
   check(retire_log.size() != 0 && retire_log[$].queue_id == queue, "retire queue");
   check(retire_log.size() != 0 && retire_log[$].packet_index == index, "retire index");
 endtask
@@ -235,6 +238,8 @@ task automatic test_invalid_descriptor();
   wait_retires(1);
   check(scan_log.size() == 0, "no scan for an invalid descriptor");
   check_completion(StatusInvalidDescriptor, 0, 0, 6'd2, 1, 64'h90C0);
+  check(retire_log.size() != 0 && retire_log[$].err_addr == 64'h40000,
+        "invalid descriptor logs the descriptor address");
 
   // Packet type and descriptor op differ
   clear_logs();
@@ -301,6 +306,8 @@ task automatic test_scratch_overflow();
   wait_retires(1);
   check(scan_log.size() == 0, "no pass start_errors a scratch overflow");
   check_completion(StatusScratchOverflow, 0, 0, 6'd2, 4, 64'h9100);
+  check(retire_log.size() != 0 && retire_log[$].err_addr == s.scratch_base,
+        "scratch overflow logs the scratch base");
   finish_test("test_scratch_overflow", start_errors);
 endtask
 
@@ -371,6 +378,8 @@ task automatic test_memory_error();
   wait_retires(1);
   check(!job_kill[scan_log[0].job], "kill dropped after completion");
   check_completion(StatusMemoryError, 0, 0, 6'd5, 8, 64'h91C0);
+  check(retire_log.size() != 0 && retire_log[$].err_addr == 64'h1234,
+        "memory error logs the burst address");
   finish_test("test_memory_error", start_errors);
 endtask
 
@@ -389,6 +398,8 @@ task automatic test_descriptor_read_error();
   error_addr_hi = '0;
   check(scan_log.size() == 0, "no pass after a failed descriptor read");
   check_completion(StatusMemoryError, 0, 0, 6'd5, 9, 64'h91C0);
+  check(retire_log.size() != 0 && retire_log[$].err_addr == 64'h71000,
+        "descriptor read error logs the burst address");
   finish_test("test_descriptor_read_error", start_errors);
 endtask
 
@@ -537,6 +548,79 @@ task automatic test_reset_mid_job();
   finish_test("test_reset_mid_job", start_errors);
 endtask
 
+// ---------------------------------------------------------------------------
+// Every entry takes a job again once its retire was taken
+// ---------------------------------------------------------------------------
+task automatic test_table_full();
+  int    start_errors;
+  sort_t s;
+  int    guard;
+  start_errors = errors;
+  clear_logs();
+  s = plain_sort(64);
+  put_descriptor(64'hB0000, s);
+  for (int j = 0; j < 16; j++) total_rows[j] = 64;
+  front_hold <= 1'b1;
+  for (int i = 0; i < 16; i++) begin
+    launch                        <= '0;
+    launch.queue_id               <= 6'(40 + i % 4);
+    launch.packet_index           <= 200 + i;
+    launch.pasid                  <= 20'h5;
+    launch.header.kind            <= PktSort;
+    launch.packet.descriptor_addr <= 64'hB0000;
+    launch.packet.output_base     <= 64'hD000_0000 + 64'h10_0000 * i;
+    launch.packet.output_size     <= 64'h10_0000;
+    launch.packet.completion_addr <= 64'hC000 + 64 * i;
+    launch_valid                  <= 1'b1;
+    @(negedge clk);
+    guard = 0;
+    while (!launch_ready && guard < 2000) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(launch_ready, $sformatf("launch %0d of 16 taken while every job is held", i));
+    @(posedge clk);
+    launch_valid <= 1'b0;
+    @(negedge clk);
+  end
+  repeat (50) @(posedge clk);
+  check(retire_log.size() == 0, "held jobs do not retire");
+  front_hold <= 1'b0;
+  wait_retires(16);
+  check(retire_log.size() == 16, "all 16 jobs retire");
+  foreach (retire_log[i]) check(retire_log[i].status == StatusOk, "table-full job status");
+  finish_test("test_table_full", start_errors);
+endtask
+
+// ---------------------------------------------------------------------------
+// Key definitions above num_keys leave the scan command untouched
+// ---------------------------------------------------------------------------
+task automatic test_unused_keys();
+  int        start_errors;
+  sort_t     s;
+  desc_job_t job;
+  start_errors = errors;
+  clear_logs();
+  s = plain_sort(100);
+  put_descriptor(64'hB1000, s);
+  job                 = desc_job_t'(memory[64'hB1000>>6]);
+  job.key[1]          = job.key[0];
+  job.key[2]          = job.key[0];
+  memory[64'hB1000>>6] = beat_t'(job);
+  for (int j = 0; j < 16; j++) total_rows[j] = 100;
+  send_launch(PktSort, 6'd3, 40, 64'hB1000, 64'h8000_0000, 64'h100000, 0, 64'h9000);
+  wait_retires(1);
+  check(scan_log.size() == 1, "one scan command");
+  if (scan_log.size() == 1) begin
+    check(scan_log[0].num_columns == 1, "scan of one key column");
+    for (int c = 1; c < MaxColumns; c++) begin
+      check(scan_log[0].col[c] == '0, $sformatf("scan column %0d is unused and zero", c));
+    end
+  end
+  check_completion(StatusOk, 100, 1600, 6'd3, 40, 64'h9000);
+  finish_test("test_unused_keys", start_errors);
+endtask
+
 task automatic run_tests();
   test_single_run();
   test_two_runs_fence();
@@ -549,5 +633,7 @@ task automatic run_tests();
   test_abort_queue();
   test_concurrent();
   test_resume_merge_level();
+  test_table_full();
+  test_unused_keys();
   test_reset_mid_job();
 endtask
