@@ -76,6 +76,12 @@ ifeq ($(DESIGN_NAME),opw_lib_layout)
 export CORE_UTILIZATION   = 12
 endif
 
+# The bank slice has about 9,100 pins, which need a die perimeter of about
+# 870 um, so its core is set by the pins rather than by the cells
+ifeq ($(DESIGN_NAME),opw_spm_bank)
+export CORE_UTILIZATION   = 25
+endif
+
 # Reset recovery and removal are timed from clock tree synthesis on
 export PRE_CTS_TCL        = $(OPW_ROOT)/syn/reset_timing.tcl
 
