@@ -562,6 +562,15 @@ module opw_top
       .chain_rsp_o        (chain_wr_rsp),
       .chain_rsp_valid_o  (chain_wr_rsp_valid),
       .chain_rsp_ready_i  (1'b1),
+      // Burst write client tied off until opw_part is connected
+      /* verilator lint_off PINCONNECTEMPTY */
+      .part_aw_i          ('0),
+      .part_aw_valid_i    (1'b0),
+      .part_aw_ready_o    (),
+      .part_w_i           ('0),
+      .part_w_valid_i     (1'b0),
+      .part_w_ready_o     (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .cmpl_req_i         (cmpl_req),
       .cmpl_req_valid_i   (cmpl_req_valid),
       .cmpl_req_ready_o   (cmpl_req_ready),

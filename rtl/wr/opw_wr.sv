@@ -45,6 +45,13 @@ module opw_wr
     output wr_ctrl_rsp_t                    chain_rsp_o,
     output logic                            chain_rsp_valid_o,
     input  logic                            chain_rsp_ready_i,
+    // burst client (partitioner)
+    input  wr_burst_t                       part_aw_i,
+    input  logic                            part_aw_valid_i,
+    output logic                            part_aw_ready_o,
+    input  wr_beat_t                        part_w_i,
+    input  logic                            part_w_valid_i,
+    output logic                            part_w_ready_o,
     // completion records (release fence)
     input  cmpl_req_t                       cmpl_req_i,
     input  logic                            cmpl_req_valid_i,
@@ -65,17 +72,24 @@ module opw_wr
   // Parameters
   // ===========================================================================
 
-  // One AXI ID a source: streams 0 to 3, then cmdq, sched, chain, completion
+  // One AXI ID a source: streams 0 to 3, cmdq, sched, chain, completion, burst
   localparam int unsigned NumCtrl = 3;
   localparam int unsigned SrcCtrl0 = NumStreams;
   localparam int unsigned SrcCmpl = NumStreams + NumCtrl;
-  localparam int unsigned NumSrc = SrcCmpl + 1;
+  localparam int unsigned SrcBurst = SrcCmpl + 1;
+  localparam int unsigned NumSrc = SrcBurst + 1;
+  localparam int unsigned SrcWidth = 4;
   localparam int unsigned CtrlOwed = 4;
+  localparam int unsigned BurstQueue = 2;
   localparam int unsigned OwedWidth = $clog2(CtrlOwed + 1);
   localparam int unsigned OutWidth = $clog2(Cfg.WrOutstanding + 1);
-  localparam int unsigned PendWidth = $clog2(NumCtrl * CtrlOwed + 1);
+  localparam int unsigned PendWidth = $clog2(
+      NumCtrl * CtrlOwed + Cfg.WrOutstanding + BurstQueue + 2
+  );
 
-  if (NumSrc > 8) begin : g_bad_sources
+  typedef logic [SrcWidth-1:0] src_t;
+
+  if (NumSrc > 2 ** SrcWidth) begin : g_bad_sources
     $error("opw_wr sources exceed the round-robin pick");
   end
 
@@ -83,7 +97,7 @@ module opw_wr
   /* verilator lint_off PINCONNECTEMPTY */
 
   typedef struct packed {
-    logic [2:0] source;
+    src_t       source;
     logic [4:0] beats;
   } worder_t;
 
@@ -104,19 +118,19 @@ module opw_wr
     addr_t   addr;
   } cmpl_meta_t;
 
-  function automatic logic [2:0] pick_rr(input logic [7:0] req, input logic [2:0] last);
+  function automatic src_t pick_rr(input logic [NumSrc-1:0] req, input src_t last);
     logic found;
     pick_rr = '0;
     found   = 1'b0;
-    for (int i = 0; i < 8; i++) begin
-      if (!found && req[i] && (3'(i) > last)) begin
-        pick_rr = 3'(i);
+    for (int i = 0; i < NumSrc; i++) begin
+      if (!found && req[i] && (src_t'(i) > last)) begin
+        pick_rr = src_t'(i);
         found   = 1'b1;
       end
     end
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < NumSrc; i++) begin
       if (!found && req[i]) begin
-        pick_rr = 3'(i);
+        pick_rr = src_t'(i);
         found   = 1'b1;
       end
     end
@@ -269,6 +283,56 @@ module opw_wr
   end
 
   // ===========================================================================
+  // Burst client
+  // ===========================================================================
+
+  wr_burst_t burst_head;
+  logic      burst_head_valid;
+  logic      burst_pop;
+  logic      burst_aw_ready;
+  logic      burst_accept;
+  wr_beat_t  burst_w_head;
+  logic      burst_w_valid;
+  logic      burst_w_pop;
+  logic      burst_w_ready;
+
+  assign part_aw_ready_o = burst_aw_ready;
+  assign part_w_ready_o  = burst_w_ready;
+  assign burst_accept    = part_aw_valid_i && burst_aw_ready;
+
+  opw_fifo #(
+      .T    (wr_burst_t),
+      .Depth(BurstQueue)
+  ) u_burst_aw (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (part_aw_i),
+      .in_valid_i (part_aw_valid_i),
+      .in_ready_o (burst_aw_ready),
+      .out_data_o (burst_head),
+      .out_valid_o(burst_head_valid),
+      .out_ready_i(burst_pop),
+      .count_o    ()
+  );
+
+  opw_fifo #(
+      .T    (wr_beat_t),
+      .Depth(2)
+  ) u_burst_w (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (part_w_i),
+      .in_valid_i (part_w_valid_i),
+      .in_ready_o (burst_w_ready),
+      .out_data_o (burst_w_head),
+      .out_valid_o(burst_w_valid),
+      .out_ready_i(burst_w_pop),
+      .count_o    ()
+  );
+
+  // ===========================================================================
   // Per-job writes awaiting B
   // ===========================================================================
 
@@ -293,8 +357,8 @@ module opw_wr
   // ===========================================================================
 
   logic    [  NumSrc-1:0] src_ok;
-  logic    [         2:0] src_pick;
-  logic    [         2:0] src_last_q;
+  src_t                   src_pick;
+  src_t                   src_last_q;
   logic                   aw_load;
   logic                   grant;
   logic                   space;
@@ -302,12 +366,16 @@ module opw_wr
   logic                   worder_ready;
   logic                   single_ready;
   logic                   cmeta_ready;
+  logic                   bmeta_ready;
   logic    [ NumCtrl-1:0] cm_ready;
   axi_ax_t                aw_q;
   logic                   aw_valid_q;
   axi_ax_t                grant_ax;
   single_t                grant_single;
+  logic                   grant_is_stream;
+  logic                   grant_is_burst;
   logic                   grant_is_single;
+  logic    [         4:0] grant_beats;
 
   assign space = (32'(out_q) < Cfg.WrOutstanding) && worder_ready;
 
@@ -316,14 +384,18 @@ module opw_wr
     for (int c = 0; c < NumCtrl; c++) begin
       src_ok[SrcCtrl0+c] = ctrl_head_valid[c] && space && single_ready && cm_ready[c];
     end
-    src_ok[SrcCmpl] = cmpl_ok && space && single_ready && cmeta_ready;
+    src_ok[SrcCmpl]  = cmpl_ok && space && single_ready && cmeta_ready;
+    src_ok[SrcBurst] = burst_head_valid && space && bmeta_ready;
   end
 
-  assign src_pick        = pick_rr(8'(src_ok), src_last_q);
+  assign src_pick        = pick_rr(src_ok, src_last_q);
   assign aw_load         = !aw_valid_q || aw_ready_i;
   assign grant           = aw_load && (src_ok != '0);
-  assign grant_is_single = (32'(src_pick) >= NumStreams);
-  assign cmpl_issue      = grant && (src_pick == 3'(SrcCmpl));
+  assign grant_is_stream = (32'(src_pick) < NumStreams);
+  assign grant_is_burst  = (src_pick == src_t'(SrcBurst));
+  assign grant_is_single = !grant_is_stream && !grant_is_burst;
+  assign cmpl_issue      = grant && (src_pick == src_t'(SrcCmpl));
+  assign burst_pop       = grant && grant_is_burst;
 
   always_comb begin
     grant_ax       = '0;
@@ -331,20 +403,27 @@ module opw_wr
     grant_ax.size  = AxiSize64B;
     grant_ax.burst = AxiBurstIncr;
     grant_single   = '0;
-    if (32'(src_pick) < NumStreams) begin
+    grant_beats    = 5'd1;
+    if (grant_is_stream) begin
       grant_ax.addr = stream_addr[src_pick[1:0]];
       grant_ax.len  = 8'(stream_beats[src_pick[1:0]] - 5'd1);
       grant_ax.user = stream_pasid[src_pick[1:0]];
-    end else if (src_pick == 3'(SrcCmpl)) begin
+      grant_beats   = stream_beats[src_pick[1:0]];
+    end else if (grant_is_burst) begin
+      grant_ax.addr = burst_head.addr;
+      grant_ax.len  = 8'(burst_head.beats - 5'd1);
+      grant_ax.user = burst_head.pasid;
+      grant_beats   = burst_head.beats;
+    end else if (src_pick == src_t'(SrcCmpl)) begin
       grant_ax.addr = cmpl_q.addr;
       grant_ax.user = cmpl_q.pasid;
       grant_single  = '{data: beat_t'(cmpl_q.record), strb: '1};
     end else begin
-      grant_ax.addr = ctrl_head[src_pick-3'(SrcCtrl0)].addr;
-      grant_ax.user = ctrl_head[src_pick-3'(SrcCtrl0)].pasid;
+      grant_ax.addr = ctrl_head[src_pick-src_t'(SrcCtrl0)].addr;
+      grant_ax.user = ctrl_head[src_pick-src_t'(SrcCtrl0)].pasid;
       grant_single = '{
-          data: ctrl_head[src_pick-3'(SrcCtrl0)].data,
-          strb: ctrl_head[src_pick-3'(SrcCtrl0)].strb
+          data: ctrl_head[src_pick-src_t'(SrcCtrl0)].data,
+          strb: ctrl_head[src_pick-src_t'(SrcCtrl0)].strb
       };
     end
   end
@@ -353,17 +432,17 @@ module opw_wr
     stream_burst_take = '0;
     ctrl_pop          = '0;
     for (int k = 0; k < NumStreams; k++) begin
-      stream_burst_take[k] = grant && (src_pick == 3'(k));
+      stream_burst_take[k] = grant && (src_pick == src_t'(k));
     end
     for (int c = 0; c < NumCtrl; c++) begin
-      ctrl_pop[c] = grant && (src_pick == 3'(SrcCtrl0 + c));
+      ctrl_pop[c] = grant && (src_pick == src_t'(SrcCtrl0 + c));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
-      src_last_q <= 3'(NumSrc - 1);
+      src_last_q <= src_t'(NumSrc - 1);
     end else begin
       if (aw_load) aw_valid_q <= grant;
       if (grant) src_last_q <= src_pick;
@@ -391,6 +470,8 @@ module opw_wr
   logic          w_load;
   logic          w_have;
   logic          w_last;
+  logic          w_from_stream;
+  logic          w_from_burst;
   axi_w_t        w_q;
   logic          w_valid_q;
   logic    [1:0] w_stream;
@@ -399,18 +480,16 @@ module opw_wr
       .T    (worder_t),
       .Depth(Cfg.WrOutstanding)
   ) u_worder (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .flush_i(1'b0),
-      .in_data_i(
-      '{source: src_pick, beats: grant_is_single ? 5'd1 : stream_beats[src_pick[1:0]]}
-      ),
-      .in_valid_i(grant),
-      .in_ready_o(worder_ready),
-      .out_data_o(worder_head),
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  ('{source: src_pick, beats: grant_beats}),
+      .in_valid_i (grant),
+      .in_ready_o (worder_ready),
+      .out_data_o (worder_head),
       .out_valid_o(worder_valid),
       .out_ready_i(worder_pop),
-      .count_o()
+      .count_o    ()
   );
 
   opw_fifo #(
@@ -429,17 +508,26 @@ module opw_wr
       .count_o    ()
   );
 
-  assign w_stream = worder_head.source[1:0];
-  assign w_load = !w_valid_q || w_ready_i;
-  assign w_have   = worder_valid && ((32'(worder_head.source) < NumStreams) ?
-      stream_wvalid[w_stream] : single_valid);
-  assign w_last = (w_index_q == worder_head.beats - 5'd1);
-  assign worder_pop = w_load && w_have && w_last;
-  assign single_pop = w_load && w_have && (32'(worder_head.source) >= NumStreams);
+  assign w_stream      = worder_head.source[1:0];
+  assign w_from_stream = (32'(worder_head.source) < NumStreams);
+  assign w_from_burst  = (worder_head.source == src_t'(SrcBurst));
+  assign w_load        = !w_valid_q || w_ready_i;
+  assign w_last        = (w_index_q == worder_head.beats - 5'd1);
+
+  always_comb begin
+    w_have = single_valid;
+    if (w_from_stream) w_have = stream_wvalid[w_stream];
+    else if (w_from_burst) w_have = burst_w_valid;
+    w_have = w_have && worder_valid;
+  end
+
+  assign worder_pop  = w_load && w_have && w_last;
+  assign single_pop  = w_load && w_have && !w_from_stream && !w_from_burst;
+  assign burst_w_pop = w_load && w_have && w_from_burst;
 
   always_comb begin
     stream_wtake = '0;
-    if (w_load && w_have && (32'(worder_head.source) < NumStreams)) stream_wtake[w_stream] = 1'b1;
+    if (w_load && w_have && w_from_stream) stream_wtake[w_stream] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -454,8 +542,10 @@ module opw_wr
 
   always_ff @(posedge clk_i) begin
     if (w_load && w_have) begin
-      if (32'(worder_head.source) < NumStreams) begin
+      if (w_from_stream) begin
         w_q <= '{data: stream_wdata[w_stream], strb: stream_wstrb[w_stream], last: w_last};
+      end else if (w_from_burst) begin
+        w_q <= '{data: burst_w_head.data, strb: burst_w_head.strb, last: w_last};
       end else begin
         w_q <= '{data: single_head.data, strb: single_head.strb, last: 1'b1};
       end
@@ -471,23 +561,26 @@ module opw_wr
   // ===========================================================================
 
   logic                     b_take;
-  logic       [        2:0] b_source;
+  src_t                     b_source;
   ctrl_meta_t [NumCtrl-1:0] cm_head;
   logic       [NumCtrl-1:0] cm_pop;
   cmpl_meta_t               cmeta_head;
   logic                     cmeta_pop;
+  cmpl_meta_t               bmeta_head;
+  logic                     bmeta_pop;
 
   assign b_ready_o = alive_q;
   assign b_take    = b_valid_i && b_ready_o;
-  assign b_source  = b_i.id[2:0];
+  assign b_source  = b_i.id[SrcWidth-1:0];
   assign b_error   = b_i.resp[1];
-  assign cmeta_pop = b_take && (b_source == 3'(SrcCmpl));
+  assign cmeta_pop = b_take && (b_source == src_t'(SrcCmpl));
+  assign bmeta_pop = b_take && (b_source == src_t'(SrcBurst));
 
   always_comb begin
     stream_b_done = '0;
     cm_pop        = '0;
-    for (int k = 0; k < NumStreams; k++) stream_b_done[k] = b_take && (b_source == 3'(k));
-    for (int c = 0; c < NumCtrl; c++) cm_pop[c] = b_take && (b_source == 3'(SrcCtrl0 + c));
+    for (int k = 0; k < NumStreams; k++) stream_b_done[k] = b_take && (b_source == src_t'(k));
+    for (int c = 0; c < NumCtrl; c++) cm_pop[c] = b_take && (b_source == src_t'(SrcCtrl0 + c));
   end
 
   for (genvar c = 0; c < NumCtrl; c++) begin : g_ctrl_b
@@ -547,6 +640,23 @@ module opw_wr
       .count_o    ()
   );
 
+  // Job and address of each burst client write on the port
+  opw_fifo #(
+      .T    (cmpl_meta_t),
+      .Depth(Cfg.WrOutstanding)
+  ) u_burst_meta (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  ('{job: burst_head.job, addr: burst_head.addr}),
+      .in_valid_i (burst_pop),
+      .in_ready_o (bmeta_ready),
+      .out_data_o (bmeta_head),
+      .out_valid_o(),
+      .out_ready_i(bmeta_pop),
+      .count_o    ()
+  );
+
   // Completion response and signal note, both on the B of the record
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -573,6 +683,7 @@ module opw_wr
     for (int c = 0; c < NumCtrl; c++) begin
       if (cm_pop[c] && cm_head[c].job_write) job_dec[cm_head[c].job] = 1'b1;
     end
+    if (bmeta_pop) job_dec[bmeta_head.job] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -589,6 +700,7 @@ module opw_wr
             add = add + PendWidth'(1);
           end
         end
+        if (burst_accept && part_aw_i.job == job_id_t'(j)) add = add + PendWidth'(1);
         job_pending_q[j] <= job_pending_q[j] + add - PendWidth'(job_dec[j]);
       end
     end
@@ -619,10 +731,14 @@ module opw_wr
         b_report = 1'b1;
         b_job    = stream_job[b_source[1:0]];
         b_addr   = stream_cfg_i[b_source[1:0]].base;
-      end else if (b_source != 3'(SrcCmpl)) begin
-        b_report = cm_head[b_source-3'(SrcCtrl0)].job_write;
-        b_job    = cm_head[b_source-3'(SrcCtrl0)].job;
-        b_addr   = cm_head[b_source-3'(SrcCtrl0)].addr;
+      end else if (b_source == src_t'(SrcBurst)) begin
+        b_report = 1'b1;
+        b_job    = bmeta_head.job;
+        b_addr   = bmeta_head.addr;
+      end else if (b_source != src_t'(SrcCmpl)) begin
+        b_report = cm_head[b_source-src_t'(SrcCtrl0)].job_write;
+        b_job    = cm_head[b_source-src_t'(SrcCtrl0)].job;
+        b_addr   = cm_head[b_source-src_t'(SrcCtrl0)].addr;
       end
     end
   end
@@ -701,6 +817,21 @@ module opw_wr
   cmpl_fenced :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmpl_issue |-> job_pending_q[cmpl_q.job] == '0);
+
+  burst_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      part_aw_valid_i |-> part_aw_i.beats inside {[5'd1 : 5'd16]} && part_aw_i.addr[5:0] == '0 &&
+      32'(part_aw_i.addr[11:6]) + 32'(part_aw_i.beats) <= PageBytes / BeatBytes);
+
+  burst_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      burst_w_pop |-> burst_w_head.last == w_last);
+
+  burst_aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      part_aw_valid_i && !part_aw_ready_o |=> part_aw_valid_i && $stable(
+      part_aw_i
+  ));
 `endif
 
 endmodule

@@ -55,6 +55,12 @@ module tb_opw_wr;
   logic                            err_ready;
   job_mask_t                       job_kill;
   logic                            beat;
+  wr_burst_t                       part_aw;
+  logic                            part_aw_valid;
+  logic                            part_aw_ready;
+  wr_beat_t                        part_w;
+  logic                            part_w_valid;
+  logic                            part_w_ready;
 
   opw_wr #(
       .Cfg(OpwDefaultCfg)
@@ -94,6 +100,12 @@ module tb_opw_wr;
       .chain_rsp_o        (crsp[2]),
       .chain_rsp_valid_o  (crsp_valid[2]),
       .chain_rsp_ready_i  (crsp_ready[2]),
+      .part_aw_i          (part_aw),
+      .part_aw_valid_i    (part_aw_valid),
+      .part_aw_ready_o    (part_aw_ready),
+      .part_w_i           (part_w),
+      .part_w_valid_i     (part_w_valid),
+      .part_w_ready_o     (part_w_ready),
       .cmpl_req_i         (cmpl_req),
       .cmpl_req_valid_i   (cmpl_req_valid),
       .cmpl_req_ready_o   (cmpl_req_ready),
@@ -218,6 +230,11 @@ module tb_opw_wr;
           open_by_job[n.job]++;
         end else if (aw.id < 7) begin
           n.job = ctrl_job_q[aw.id-4].pop_front();
+        end else if (aw.id == 8) begin
+          n.job = burst_job_q.pop_front();
+          if (aw.addr != burst_addr_q.pop_front()) fail("burst client AW out of order");
+        end else if (aw.id != 7) begin
+          fail($sformatf("unknown AWID %0d", aw.id));
         end
         b_job_by_id[aw.id].push_back(n.job);
         if (aw.id == 7) begin
@@ -294,7 +311,7 @@ module tb_opw_wr;
   end
 
   // B responses return per ID in order; the job of each is kept the same way
-  int b_job_by_id[8][$];
+  int b_job_by_id[16][$];
   int cmpl_job_now = 0;
   bit cmpl_pending = 0;
 
@@ -544,6 +561,120 @@ module tb_opw_wr;
     return q;
   endfunction
 
+  // ===========================================================================
+  // Burst client
+  // ===========================================================================
+
+  wr_burst_t burst_todo[$];
+  wr_beat_t burst_beat_todo[$];
+  int burst_job_q[$];
+  addr_t burst_addr_q[$];
+  byte unsigned burst_exp[longint unsigned];
+  int burst_aw_pct = 70;
+  int burst_w_pct = 80;
+  bit burst_full_strb = 1'b0;
+  bit check_busy = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_aw_valid <= 1'b0;
+      part_w_valid  <= 1'b0;
+    end else begin
+      if (part_aw_valid && part_aw_ready) begin
+        wr_burst_t q;
+        q = burst_todo.pop_front();
+        burst_job_q.push_back(int'(q.job));
+        burst_addr_q.push_back(q.addr);
+        open_by_job[q.job]++;
+        if (cmpl_pending && int'(q.job) == cmpl_job_now) late_by_job[q.job]++;
+      end
+      if (part_w_valid && part_w_ready) void'(burst_beat_todo.pop_front());
+
+      if (part_aw_valid && !part_aw_ready) begin
+        part_aw_valid <= 1'b1;
+      end else if (burst_todo.size() != 0 && chance(burst_aw_pct)) begin
+        part_aw <= burst_todo[0];
+        part_aw_valid <= 1'b1;
+      end else begin
+        part_aw_valid <= 1'b0;
+      end
+
+      if (part_w_valid && !part_w_ready) begin
+        part_w_valid <= 1'b1;
+      end else if (burst_beat_todo.size() != 0 && chance(burst_w_pct)) begin
+        part_w <= burst_beat_todo[0];
+        part_w_valid <= 1'b1;
+      end else begin
+        part_w_valid <= 1'b0;
+      end
+    end
+  end
+
+  function automatic void queue_burst(int job, addr_t a, int beats);
+    wr_burst_t q;
+    q = '0;
+    q.addr = a;
+    q.beats = 5'(beats);
+    q.pasid = a[59:40];
+    q.job = job_id_t'(job);
+    burst_todo.push_back(q);
+    for (int i = 0; i < beats; i++) begin
+      wr_beat_t d;
+      for (int x = 0; x < 16; x++) d.data[32*x+:32] = $urandom;
+      d.strb = burst_full_strb ? '1 : {$urandom, $urandom};
+      d.last = (i == beats - 1);
+      for (int x = 0; x < 64; x++) begin
+        if (d.strb[x]) burst_exp[a+longint'(i*64+x)] = d.data[8*x+:8];
+      end
+      burst_beat_todo.push_back(d);
+    end
+  endfunction
+
+  // A burst of 1 to 16 beats that stays inside its 4 KiB page
+  function automatic void random_burst(int job);
+    addr_t a;
+    int first;
+    int beats;
+    first = $urandom_range(63);
+    beats = $urandom_range((64 - first < 16) ? 64 - first : 16, 1);
+    a = 64'h90_0000_0000 + (longint'(job) << 24) + (longint'($urandom_range(255)) << 12) +
+        longint'(first * 64);
+    queue_burst(job, a, beats);
+  endfunction
+
+  task automatic wait_bursts_done(int limit);
+    automatic int n = 0;
+    while ((burst_todo.size() != 0 || burst_beat_todo.size() != 0 || burst_job_q.size() != 0 ||
+            b_pending.size() != 0 || outstanding != 0) && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    if (n == limit) fail("burst client writes not finished");
+  endtask
+
+  task automatic check_bursts();
+    int bad;
+    bad = 0;
+    foreach (burst_exp[a]) begin
+      if (mem_byte(a) != burst_exp[a]) begin
+        if (bad == 0) $display("  first bad burst byte at %h", a);
+        bad++;
+      end
+    end
+    if (bad != 0) fail($sformatf("%0d burst client bytes differ", bad));
+  endtask
+
+  // A job with a write the testbench saw accepted must show busy
+  always @(negedge clk) begin
+    if (rst_n && check_busy) begin
+      for (int j = 0; j < 16; j++) begin
+        if (open_by_job[j] > 0 && !job_busy[j]) begin
+          fail($sformatf("job %0d not busy with %0d writes open", j, open_by_job[j]));
+        end
+      end
+    end
+  end
+
   int cmpl_rsp_seen = 0;
   int note_seen = 0;
   cmpl_rsp_t last_cmpl_rsp;
@@ -603,6 +734,7 @@ module tb_opw_wr;
   // falling clock edge keeps the check clear of the reset edge itself.
   always @(negedge clk) begin
     if (!rst_n && cycle > 0 && (aw_valid || w_valid || b_ready || sbeat_ready != 0 || creq_ready != 0 ||
+                   part_aw_ready || part_w_ready ||
                    crsp_valid != 0 || cmpl_req_ready || cmpl_rsp_valid || note_valid ||
                    err_valid)) begin
       fail("ready or valid output high in reset");
@@ -631,6 +763,11 @@ module tb_opw_wr;
       ctrl_done[c] = 0;
     end
     foreach (b_job_by_id[i]) b_job_by_id[i].delete();
+    ctrl_exp.delete();
+    burst_todo.delete();
+    burst_beat_todo.delete();
+    burst_job_q.delete();
+    burst_addr_q.delete();
     err_seen.delete();
     @(negedge clk);
     rst_n = 1'b1;
@@ -719,6 +856,147 @@ module tb_opw_wr;
     finish_test();
   endtask
 
+  // Errors on each control client reach err_o only for writes counted as job writes
+  task automatic test_ctrl_error_routing();
+    stream_cfg_t c;
+    addr_t failed_addr[3];
+    int seen;
+    current = "test_wr_ctrl_error_routing";
+    do_reset();
+
+    // An idle stream of job 2 on every stream ID, so a misrouted B has a job to report
+    for (int k = 0; k < NumStreams; k++) begin
+      c = random_cfg(k, 2);
+      load_stream(k, c);
+    end
+    err_lo = 64'h20_0000_0000;
+    err_hi = 64'h80_0000_0000;
+    for (int k = 0; k < 3; k++) begin
+      wr_ctrl_req_t q;
+      q = random_ctrl(k, 12 + k);
+      q.job_write = 1'b0;
+      q.pasid = '0;
+      q.addr[59:40] = '0;
+      ctrl_todo[k].push_back(q);
+      q = random_ctrl(k, 8 + k);
+      q.job_write = 1'b1;
+      q.pasid = '0;
+      q.addr[59:40] = '0;
+      ctrl_todo[k].push_back(q);
+      failed_addr[k] = q.addr;
+    end
+    ctrl_exp.delete();
+    while (ctrl_todo[0].size() + ctrl_todo[1].size() + ctrl_todo[2].size() +
+           ctrl_rsp_exp[0].size() + ctrl_rsp_exp[1].size() + ctrl_rsp_exp[2].size() != 0) begin
+      @(posedge clk);
+    end
+    wait_cycles(30);
+    foreach (err_seen[i]) begin
+      if (err_seen[i].job < 4'd8 || err_seen[i].job > 4'd10) begin
+        fail($sformatf("error reported for job %0d, which had no failed job write", err_seen[i].job
+             ));
+      end
+    end
+    for (int k = 0; k < 3; k++) begin
+      seen = 0;
+      foreach (err_seen[i]) begin
+        if (err_seen[i].job == job_id_t'(8 + k) && err_seen[i].code == StatusMemoryError &&
+            err_seen[i].addr == failed_addr[k]) begin
+          seen++;
+        end
+      end
+      if (seen != 1) fail($sformatf("%0d error reports for control client %0d", seen, k));
+    end
+    err_lo = 0;
+    err_hi = 0;
+    foreach (stream_todo[k]) begin
+      slot_beat_t e;
+      e = '0;
+      e.eop = 1'b1;
+      stream_todo[k].push_back(e);
+    end
+    for (int k = 0; k < NumStreams; k++) wait_stream_done(k, 10000);
+    finish_test();
+  endtask
+
+  task automatic test_burst_client();
+    current = "test_wr_burst_client";
+    do_reset();
+    burst_exp.delete();
+    check_busy = 1'b1;
+    for (int i = 0; i < 400; i++) random_burst(i % 16);
+    for (int i = 0; i < 30; i++) begin
+      for (int c = 0; c < 3; c++) ctrl_todo[c].push_back(random_ctrl(c, i % 16));
+    end
+    fork
+      run_passes(2, 200);
+    join_none
+    for (int i = 0; i < 8; i++) complete(i, 64'h30_0000_0000 + longint'(i) * 64);
+    wait fork;
+    wait_bursts_done(200000);
+    while (ctrl_rsp_exp[0].size() + ctrl_rsp_exp[1].size() + ctrl_rsp_exp[2].size() != 0) begin
+      @(posedge clk);
+    end
+    wait_cycles(50);
+    check_bursts();
+    foreach (ctrl_exp[a]) if (mem_byte(a) != ctrl_exp[a]) fail($sformatf("control byte at %h", a));
+    if (job_busy != '0) fail("jobs still busy after every write returned");
+    if (err_seen.size() != 0) fail("error reported without an error response");
+    check_busy = 1'b0;
+    finish_test();
+  endtask
+
+  // A burst completion waits for the B of every burst of its job
+  task automatic test_burst_fence();
+    addr_t a;
+    current = "test_wr_burst_fence";
+    latency = 200;
+    jitter  = 0;
+    do_reset();
+    burst_exp.delete();
+    check_busy = 1'b1;
+    for (int i = 0; i < 6; i++) queue_burst(3, 64'h91_0000_0000 + longint'(i) * 4096, 16);
+    while (burst_todo.size() != 0) @(posedge clk);
+    if (!job_busy[3]) fail("job 3 not busy with bursts accepted");
+    complete(3, 64'h30_0000_0100);
+    wait_bursts_done(20000);
+    check_bursts();
+    check_busy = 1'b0;
+    latency = 20;
+    jitter = 30;
+    finish_test();
+  endtask
+
+  task automatic test_burst_error();
+    addr_t bad;
+    int seen;
+    current = "test_wr_burst_error";
+    do_reset();
+    burst_exp.delete();
+    for (int i = 0; i < 8; i++) queue_burst(11, 64'h92_0000_0000 + longint'(i) * 4096 + 128, 8);
+    for (int i = 0; i < 8; i++) queue_burst(12, 64'h93_0000_0000 + longint'(i) * 4096, 4);
+    bad = 64'h92_0000_0000 + 3 * 4096 + 128;
+    err_lo = bad + 192;
+    err_hi = bad + 256;
+    wait_bursts_done(50000);
+    wait_cycles(30);
+    seen = 0;
+    foreach (err_seen[i]) begin
+      if (err_seen[i].job == 4'd11 && err_seen[i].code == StatusMemoryError &&
+          err_seen[i].addr == bad) begin
+        seen++;
+      end else begin
+        fail($sformatf(
+             "unexpected error report for job %0d at %h", err_seen[i].job, err_seen[i].addr));
+      end
+    end
+    if (seen != 1) fail($sformatf("%0d error reports for the failed burst", seen));
+    check_bursts();
+    err_lo = 0;
+    err_hi = 0;
+    finish_test();
+  endtask
+
   task automatic test_kill();
     stream_cfg_t c;
     pass_t p;
@@ -756,6 +1034,39 @@ module tb_opw_wr;
     run_passes(3, 200);
     while (ctrl_rsp_exp[0].size() != 0 || ctrl_todo[0].size() != 0) @(posedge clk);
     if (ctrl_done[0] != 1) fail("first write after reset lost");
+    finish_test();
+  endtask
+
+  task automatic test_burst_rate();
+    longint unsigned start;
+    longint unsigned beats0;
+    current = "perf_wr_burst_rate";
+    latency = 300;
+    jitter = 0;
+    stall_pct = 5;
+    burst_aw_pct = 100;
+    burst_w_pct = 100;
+    burst_full_strb = 1'b1;
+    do_reset();
+    burst_exp.delete();
+    for (int i = 0; i < 1024; i++) queue_burst(i % 4, 64'h94_0000_0000 + longint'(i) * 1024, 16);
+    wait_cycles(2);
+    start  = cycle;
+    beats0 = w_beats;
+    wait_bursts_done(200000);
+    check_bursts();
+    $display(
+        "burst client rate: %0.3f beats/cycle (%0d beats, %0d cycles, B latency %0d, stalls %0d%%)",
+        real'(w_beats - beats0) / real'(cycle - start), w_beats - beats0, cycle - start, latency,
+        stall_pct);
+    if (real'(w_beats - beats0) / real'(cycle - start) < 0.85)
+      fail("burst client below 0.85 beats/cycle");
+    latency = 20;
+    jitter = 30;
+    stall_pct = 10;
+    burst_aw_pct = 70;
+    burst_w_pct = 80;
+    burst_full_strb = 1'b0;
     finish_test();
   endtask
 
@@ -816,13 +1127,20 @@ module tb_opw_wr;
     cmpl_req_valid = 1'b0;
     job_kill = '0;
     foreach (creq[c]) creq[c] = '0;
+    part_aw = '0;
+    part_w  = '0;
 
     test_streams();
     test_ctrl_and_fence();
     test_error();
+    test_ctrl_error_routing();
+    test_burst_client();
+    test_burst_fence();
+    test_burst_error();
     test_kill();
     test_reset_mid_traffic();
     test_rate();
+    test_burst_rate();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "opw_wr unit tests failed");
