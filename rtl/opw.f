@@ -51,4 +51,11 @@ rtl/merge/opw_merge_root.sv
 rtl/merge/opw_merge_tree.sv
 rtl/merge/opw_merge_wide.sv
 rtl/csr/opw_csr.sv
+rtl/part/opw_part_pkg.sv
+rtl/part/opw_part_align.sv
+rtl/part/opw_part_hash.sv
+rtl/part/opw_part_hist.sv
+rtl/part/opw_part_scatter.sv
+rtl/part/opw_part_out.sv
+rtl/part/opw_part.sv
 rtl/top/opw_top.sv
