@@ -91,109 +91,125 @@ module opw_cmdq
     addr_t       addr;
   } write_flight_t;
 
+  // The slot address, PASID and index ride with the packet, so launch,
+  // release and barriers need no context read.
+  typedef struct packed {
+    logic [AxiAddrWidth-1:6] slot;
+    pasid_t                  pasid;
+    index_t                  index;
+    beat_t                   data;
+  } buffer_entry_t;
+
   // ===========================================================================
   // Signals
   // ===========================================================================
 
-  queue_state_e    [    NumQueues-1:0]      state;
-  index_t          [    NumQueues-1:0]      write_index;
-  index_t          [    NumQueues-1:0]      fetch_index;
-  index_t          [    NumQueues-1:0]      read_index;
-  logic            [    NumQueues-1:0][4:0] size_log2;
-  pasid_t          [    NumQueues-1:0]      pasid;
-  addr_t           [    NumQueues-1:0]      base;
-  addr_t           [    NumQueues-1:0]      read_addr;
-  logic            [    NumQueues-1:0]      in_flight;
-  logic            [    NumQueues-1:0]      held_packet;
-  logic            [    NumQueues-1:0]      launching;
-  logic            [    NumQueues-1:0]      barrier_wait;
-  logic            [    NumQueues-1:0]      backoff;
-  logic            [    NumQueues-1:0]      read_dirty;
-  logic            [    NumQueues-1:0]      hold_ok;
-  logic            [    NumQueues-1:0]      held_barrier;
-  logic            [    NumQueues-1:0]      disable_pending;
-  status_e         [    NumQueues-1:0]      error_code;
-  logic            [    NumQueues-1:0]      queue_busy;
-  logic            [    NumQueues-1:0]      eligible;
-  logic            [    NumQueues-1:0]      launchable;
-  logic            [    NumQueues-1:0]      fail;
-  status_e         [    NumQueues-1:0]      fail_code;
+  queue_state_e    [    NumQueues-1:0] state;
+  index_t          [    NumQueues-1:0] write_index;
+  index_t          [    NumQueues-1:0] fetch_index;
+  index_t          [    NumQueues-1:0] read_index;
+  logic            [    NumQueues-1:0] in_flight;
+  logic            [    NumQueues-1:0] held_packet;
+  logic            [    NumQueues-1:0] launching;
+  logic            [    NumQueues-1:0] barrier_wait;
+  logic            [    NumQueues-1:0] backoff;
+  logic            [    NumQueues-1:0] read_dirty;
+  logic            [    NumQueues-1:0] hold_ok;
+  logic            [    NumQueues-1:0] held_barrier;
+  logic            [    NumQueues-1:0] disable_pending;
+  status_e         [    NumQueues-1:0] error_code;
+  logic            [    NumQueues-1:0] queue_busy;
+  logic            [    NumQueues-1:0] eligible;
+  logic            [    NumQueues-1:0] launchable;
+  logic            [    NumQueues-1:0] fail;
+  status_e         [    NumQueues-1:0] fail_code;
 
-  logic                                     doorbell_taken;
-  queue_id_t                                fetch_issue_queue;
-  logic                                     fetch_issue_valid;
-  queue_id_t                                fetch_done_queue;
-  logic                                     fetch_done_valid;
-  logic                                     fetch_done_owned;
-  logic                                     fetch_done_invalid;
-  logic                                     fetch_done_barrier_bit;
-  logic                                     fetch_done_barrier_packet;
-  queue_id_t                                backoff_queue;
-  logic                                     backoff_valid;
-  queue_id_t                                fetch_fail_queue;
-  logic                                     fetch_fail_valid;
-  status_e                                  fetch_fail_code;
-  logic                                     fetch_busy;
+  logic                                doorbell_taken;
+  queue_id_t                           fetch_issue_queue;
+  logic                                fetch_issue_valid;
+  queue_id_t                           fetch_done_queue;
+  logic                                fetch_done_valid;
+  logic                                fetch_done_owned;
+  logic                                fetch_done_invalid;
+  logic                                fetch_done_barrier_bit;
+  logic                                fetch_done_barrier_packet;
+  queue_id_t                           backoff_queue;
+  logic                                backoff_valid;
+  queue_id_t                           fetch_fail_queue;
+  logic                                fetch_fail_valid;
+  status_e                             fetch_fail_code;
+  logic                                fetch_busy;
+  queue_id_t                           fetch_ctx_queue;
+  logic                                fetch_ctx_read;
+  addr_t                               fetch_ctx_base;
+  logic            [              4:0] fetch_ctx_size_log2;
+  pasid_t                              fetch_ctx_pasid;
+  queue_id_t                           writeback_ctx_queue;
+  logic                                writeback_ctx_read;
+  logic                                writeback_ctx_grant;
+  logic            [ AxiAddrWidth-1:2] writeback_ctx_addr;
+  pasid_t                              writeback_ctx_pasid;
 
-  logic                                     buffer_write;
-  queue_id_t                                buffer_write_queue;
-  beat_t                                    buffer_write_data;
-  beat_t                                    buffer_data;
-  logic                                     launch_read;
-  queue_id_t                                launch_read_queue;
-  logic                                     barrier_read;
-  queue_id_t                                barrier_read_queue;
+  logic                                buffer_write;
+  queue_id_t                           buffer_write_queue;
+  buffer_entry_t                       buffer_write_entry;
+  buffer_entry_t                       buffer_entry;
+  logic                                launch_read;
+  queue_id_t                           launch_read_queue;
+  logic                                barrier_read;
+  queue_id_t                           barrier_read_queue;
 
-  queue_id_t                                launch_pick_queue;
-  logic                                     launch_pick_valid;
-  queue_id_t                                launch_done_queue;
-  logic                                     launch_done_valid;
-  logic                                     launch_done_barrier;
-  index_t                                   launch_done_index;
-  logic                                     barrier_start;
-  barrier_packet_t                          barrier_packet;
-  queue_id_t                                launch_busy_queue;
-  logic                                     launch_busy_valid;
+  queue_id_t                           launch_pick_queue;
+  logic                                launch_pick_valid;
+  queue_id_t                           launch_done_queue;
+  logic                                launch_done_valid;
+  logic                                launch_done_barrier;
+  logic            [ AxiAddrWidth-1:6] launch_done_slot;
+  pasid_t                              launch_done_pasid;
+  logic                                barrier_start;
+  barrier_packet_t                     barrier_packet;
+  queue_id_t                           launch_busy_queue;
+  logic                                launch_busy_valid;
 
-  logic                                     release_room;
-  wr_ctrl_req_t                             release_req;
-  logic                                     release_req_header;
-  logic                                     release_req_valid;
-  logic                                     release_req_ready;
-  queue_id_t                                read_issue_queue;
-  logic                                     read_issue_valid;
-  logic                                     release_busy;
+  logic                                release_room;
+  wr_ctrl_req_t                        release_req;
+  logic                                release_req_header;
+  logic                                release_req_valid;
+  logic                                release_req_ready;
+  queue_id_t                           read_issue_queue;
+  logic                                read_issue_valid;
+  logic                                release_busy;
 
-  wr_ctrl_req_t                             record_req;
-  logic                                     record_req_valid;
-  logic                                     record_req_ready;
-  queue_id_t                                barrier_end_queue;
-  logic                                     barrier_end_valid;
-  queue_id_t                                barrier_fail_queue;
-  logic                                     barrier_fail_valid;
-  status_e                                  barrier_fail_code;
-  logic                                     barrier_busy;
+  wr_ctrl_req_t                        record_req;
+  logic                                record_req_valid;
+  logic                                record_req_ready;
+  queue_id_t                           barrier_end_queue;
+  logic                                barrier_end_valid;
+  queue_id_t                           barrier_fail_queue;
+  logic                                barrier_fail_valid;
+  status_e                             barrier_fail_code;
+  logic                                barrier_busy;
 
-  logic                                     retire_taken;
-  logic                                     retire_error;
-  logic                                     retire_log_valid_q;
-  err_event_t                               retire_log_q;
+  logic                                retire_taken;
+  logic                                retire_error;
+  logic                                retire_log_valid_q;
+  err_event_t                          retire_log_q;
 
-  err_event_t      [NumLogSources-1:0]      log_event;
-  logic            [NumLogSources-1:0]      log_valid;
-  logic            [NumLogSources-1:0]      log_ready;
+  err_event_t      [NumLogSources-1:0] log_event;
+  logic            [NumLogSources-1:0] log_valid;
+  logic            [NumLogSources-1:0] log_ready;
 
   // ===========================================================================
   // Queue tables
   // ===========================================================================
 
-  queue_id_t                                header_ack_queue;
-  logic                                     header_ack_valid;
-  logic                                     header_ack_ok;
-  queue_id_t                                read_ack_queue;
-  logic                                     read_ack_valid;
-  queue_id_t                                record_ack_queue;
-  logic                                     record_ack_valid;
+  queue_id_t                           header_ack_queue;
+  logic                                header_ack_valid;
+  logic                                header_ack_ok;
+  queue_id_t                           read_ack_queue;
+  logic                                read_ack_valid;
+  queue_id_t                           record_ack_queue;
+  logic                                record_ack_valid;
 
   opw_cmdq_table #(
       .Cfg(Cfg)
@@ -216,10 +232,6 @@ module opw_cmdq
       .write_index_o              (write_index),
       .fetch_index_o              (fetch_index),
       .read_index_o               (read_index),
-      .size_log2_o                (size_log2),
-      .pasid_o                    (pasid),
-      .base_o                     (base),
-      .read_addr_o                (read_addr),
       .in_flight_o                (in_flight),
       .held_packet_o              (held_packet),
       .launching_o                (launching),
@@ -231,6 +243,16 @@ module opw_cmdq
       .disable_pending_o          (disable_pending),
       .error_code_o               (error_code),
       .busy_o                     (queue_busy),
+      .fetch_ctx_queue_i          (fetch_ctx_queue),
+      .fetch_ctx_read_i           (fetch_ctx_read),
+      .fetch_base_o               (fetch_ctx_base),
+      .fetch_size_log2_o          (fetch_ctx_size_log2),
+      .fetch_pasid_o              (fetch_ctx_pasid),
+      .writeback_ctx_queue_i      (writeback_ctx_queue),
+      .writeback_ctx_read_i       (writeback_ctx_read),
+      .writeback_ctx_grant_o      (writeback_ctx_grant),
+      .writeback_addr_o           (writeback_ctx_addr),
+      .writeback_pasid_o          (writeback_ctx_pasid),
       .fetch_issue_queue_i        (fetch_issue_queue),
       .fetch_issue_valid_i        (fetch_issue_valid),
       .fetch_done_queue_i         (fetch_done_queue),
@@ -289,9 +311,11 @@ module opw_cmdq
       .eligible_i           (eligible),
       .state_i              (state),
       .fetch_index_i        (fetch_index),
-      .base_i               (base),
-      .size_log2_i          (size_log2),
-      .pasid_i              (pasid),
+      .ctx_queue_o          (fetch_ctx_queue),
+      .ctx_read_o           (fetch_ctx_read),
+      .ctx_base_i           (fetch_ctx_base),
+      .ctx_size_log2_i      (fetch_ctx_size_log2),
+      .ctx_pasid_i          (fetch_ctx_pasid),
       .fetch_req_o          (fetch_req_o),
       .fetch_req_valid_o    (fetch_req_valid_o),
       .fetch_req_ready_i    (fetch_req_ready_i),
@@ -313,7 +337,10 @@ module opw_cmdq
       .fail_code_o          (fetch_fail_code),
       .buffer_write_o       (buffer_write),
       .buffer_queue_o       (buffer_write_queue),
-      .buffer_data_o        (buffer_write_data),
+      .buffer_data_o        (buffer_write_entry.data),
+      .buffer_index_o       (buffer_write_entry.index),
+      .buffer_pasid_o       (buffer_write_entry.pasid),
+      .buffer_slot_o        (buffer_write_entry.slot),
       .err_event_o          (log_event[1]),
       .err_event_valid_o    (log_valid[1]),
       .err_event_ready_i    (log_ready[1]),
@@ -328,15 +355,15 @@ module opw_cmdq
   // stage or, when launch leaves the port idle, by the barrier engine.
   opw_ram_1r1w #(
       .Depth(NumQueues),
-      .Width(AxiDataWidth)
+      .Width($bits(buffer_entry_t))
   ) u_buffer (
       .clk_i  (clk_i),
       .we_i   (buffer_write),
       .waddr_i(buffer_write_queue),
-      .wdata_i(buffer_write_data),
+      .wdata_i(buffer_write_entry),
       .re_i   (launch_read || barrier_read),
       .raddr_i(launch_read ? launch_read_queue : barrier_read_queue),
-      .rdata_o(buffer_data)
+      .rdata_o(buffer_entry)
   );
 
   // ===========================================================================
@@ -350,12 +377,13 @@ module opw_cmdq
       .rst_ni          (rst_ni),
       .launchable_i    (launchable),
       .barrier_i       (held_barrier),
-      .fetch_index_i   (fetch_index),
-      .pasid_i         (pasid),
       .release_room_i  (release_room),
       .buffer_read_o   (launch_read),
       .buffer_queue_o  (launch_read_queue),
-      .buffer_data_i   (buffer_data),
+      .buffer_data_i   (buffer_entry.data),
+      .buffer_index_i  (buffer_entry.index),
+      .buffer_pasid_i  (buffer_entry.pasid),
+      .buffer_slot_i   (buffer_entry.slot),
       .launch_o        (launch_o),
       .launch_valid_o  (launch_valid_o),
       .launch_ready_i  (launch_ready_i),
@@ -364,7 +392,8 @@ module opw_cmdq
       .done_queue_o    (launch_done_queue),
       .done_valid_o    (launch_done_valid),
       .done_barrier_o  (launch_done_barrier),
-      .done_index_o    (launch_done_index),
+      .done_slot_o     (launch_done_slot),
+      .done_pasid_o    (launch_done_pasid),
       .barrier_start_o (barrier_start),
       .barrier_packet_o(barrier_packet),
       .busy_queue_o    (launch_busy_queue),
@@ -381,15 +410,17 @@ module opw_cmdq
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .push_queue_i      (launch_done_queue),
-      .push_index_i      (launch_done_index),
+      .push_slot_i       (launch_done_slot),
+      .push_pasid_i      (launch_done_pasid),
       .push_valid_i      (launch_done_valid),
       .room_o            (release_room),
       .read_dirty_i      (read_dirty),
       .read_index_i      (read_index),
-      .base_i            (base),
-      .read_addr_i       (read_addr),
-      .size_log2_i       (size_log2),
-      .pasid_i           (pasid),
+      .ctx_queue_o       (writeback_ctx_queue),
+      .ctx_read_o        (writeback_ctx_read),
+      .ctx_grant_i       (writeback_ctx_grant),
+      .ctx_read_addr_i   (writeback_ctx_addr),
+      .ctx_pasid_i       (writeback_ctx_pasid),
       .req_o             (release_req),
       .req_header_o      (release_req_header),
       .req_valid_o       (release_req_valid),
@@ -411,15 +442,15 @@ module opw_cmdq
       .poll_interval_i   (poll_interval_i),
       .state_i           (state),
       .error_code_i      (error_code),
-      .fetch_index_i     (fetch_index),
-      .pasid_i           (pasid),
       .start_queue_i     (launch_done_queue),
       .start_valid_i     (barrier_start),
       .start_packet_i    (barrier_packet),
       .buffer_read_o     (barrier_read),
       .buffer_queue_o    (barrier_read_queue),
       .buffer_grant_i    (!launch_read),
-      .buffer_data_i     (buffer_data),
+      .buffer_data_i     (buffer_entry.data),
+      .buffer_index_i    (buffer_entry.index),
+      .buffer_pasid_i    (buffer_entry.pasid),
       .signal_req_o      (signal_req_o),
       .signal_req_valid_o(signal_req_valid_o),
       .signal_req_ready_i(signal_req_ready_i),

@@ -14,8 +14,6 @@ module opw_cmdq_barrier
 
     input queue_state_e [NumQueues-1:0] state_i,
     input status_e      [NumQueues-1:0] error_code_i,
-    input index_t       [NumQueues-1:0] fetch_index_i,
-    input pasid_t       [NumQueues-1:0] pasid_i,
 
     // start from the launch stage
     input queue_id_t       start_queue_i,
@@ -29,6 +27,8 @@ module opw_cmdq_barrier
     output queue_id_t buffer_queue_o,
     input  logic      buffer_grant_i,
     input  beat_t     buffer_data_i,
+    input  index_t    buffer_index_i,
+    input  pasid_t    buffer_pasid_i,
 
     // opw_rd signal client
     output rd_ctrl_req_t signal_req_o,
@@ -73,6 +73,7 @@ module opw_cmdq_barrier
   typedef struct packed {
     queue_id_t              queue_id;
     logic [SignalWidth-1:0] signal;
+    index_t                 index;
     addr_t                  addr;
   } flight_t;
 
@@ -215,7 +216,7 @@ module opw_cmdq_barrier
     record.signal       = signal_value(status_q[stage_queue_q]);
     record.status       = status_q[stage_queue_q];
     record.queue_id     = 16'(stage_queue_q);
-    record.packet_index = fetch_index_i[stage_queue_q] - 1'b1;
+    record.packet_index = buffer_index_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -241,7 +242,7 @@ module opw_cmdq_barrier
         record_q.addr      <= packet.completion_addr;
         record_q.data      <= beat_t'(record);
         record_q.strb      <= '1;
-        record_q.pasid     <= pasid_i[stage_queue_q];
+        record_q.pasid     <= buffer_pasid_i;
         record_q.job       <= '0;
         record_q.job_write <= 1'b0;
         record_q.tag       <= stage_queue_q;
@@ -250,11 +251,12 @@ module opw_cmdq_barrier
         request_valid_q           <= 1'b1;
         request_q.addr            <= packet.signal_addr[stage_signal_q];
         request_q.beats           <= 5'd1;
-        request_q.pasid           <= pasid_i[stage_queue_q];
+        request_q.pasid           <= buffer_pasid_i;
         request_q.job             <= '0;
         request_q.tag             <= stage_queue_q;
         request_flight_q.queue_id <= stage_queue_q;
         request_flight_q.signal   <= stage_signal_q;
+        request_flight_q.index    <= buffer_index_i;
         request_flight_q.addr     <= packet.signal_addr[stage_signal_q];
       end
       stage_valid_q <= buffer_read_o;
@@ -334,7 +336,7 @@ module opw_cmdq_barrier
       if (fail_valid_o) begin
         log_valid_q        <= 1'b1;
         log_q.queue_id     <= flight_head.queue_id;
-        log_q.packet_index <= fetch_index_i[flight_head.queue_id] - 1'b1;
+        log_q.packet_index <= flight_head.index;
         log_q.code         <= fail_code_o;
         log_q.addr         <= flight_head.addr;
       end

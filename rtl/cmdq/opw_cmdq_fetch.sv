@@ -12,12 +12,16 @@ module opw_cmdq_fetch
     input logic        rst_ni,
     input logic [31:0] backoff_i,
 
-    input logic         [NumQueues-1:0]      eligible_i,
-    input queue_state_e [NumQueues-1:0]      state_i,
-    input index_t       [NumQueues-1:0]      fetch_index_i,
-    input addr_t        [NumQueues-1:0]      base_i,
-    input logic         [NumQueues-1:0][4:0] size_log2_i,
-    input pasid_t       [NumQueues-1:0]      pasid_i,
+    input logic         [NumQueues-1:0] eligible_i,
+    input queue_state_e [NumQueues-1:0] state_i,
+    input index_t       [NumQueues-1:0] fetch_index_i,
+
+    // queue context, read at issue and used in the address stage
+    output queue_id_t       ctx_queue_o,
+    output logic            ctx_read_o,
+    input  addr_t           ctx_base_i,
+    input  logic      [4:0] ctx_size_log2_i,
+    input  pasid_t          ctx_pasid_i,
 
     // opw_rd fetch client
     output rd_ctrl_req_t fetch_req_o,
@@ -45,9 +49,12 @@ module opw_cmdq_fetch
     output status_e   fail_code_o,
 
     // packet buffer write
-    output logic      buffer_write_o,
-    output queue_id_t buffer_queue_o,
-    output beat_t     buffer_data_o,
+    output logic                         buffer_write_o,
+    output queue_id_t                    buffer_queue_o,
+    output beat_t                        buffer_data_o,
+    output index_t                       buffer_index_o,
+    output pasid_t                       buffer_pasid_o,
+    output logic      [AxiAddrWidth-1:6] buffer_slot_o,
 
     output err_event_t err_event_o,
     output logic       err_event_valid_o,
@@ -64,6 +71,7 @@ module opw_cmdq_fetch
   typedef struct packed {
     queue_id_t queue_id;
     index_t    index;
+    pasid_t    pasid;
     addr_t     addr;
   } flight_t;
 
@@ -115,6 +123,8 @@ module opw_cmdq_fetch
 
   assign issue_valid_o = arb_valid && can_issue;
   assign issue_queue_o = queue_id_t'(arb_index);
+  assign ctx_read_o    = issue_valid_o;
+  assign ctx_queue_o   = issue_queue_o;
 
   // ===========================================================================
   // Address stage and request register
@@ -122,10 +132,13 @@ module opw_cmdq_fetch
 
   logic   [SlotOffsetWidth-1:0] slot_offset;
   index_t                       slot_mask;
+  addr_t                        slot_addr;
 
+  // The context RAM was read in the issue cycle, so its data is here now.
   always_comb begin
-    slot_mask   = (index_t'(1) << size_log2_i[pick_queue_q]) - 1'b1;
+    slot_mask   = (index_t'(1) << ctx_size_log2_i) - 1'b1;
     slot_offset = SlotOffsetWidth'({pick_index_q & slot_mask, 6'd0});
+    slot_addr   = ctx_base_i + addr_t'(slot_offset);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -143,14 +156,15 @@ module opw_cmdq_fetch
       if (pick_valid_q) begin
         pick_valid_q              <= 1'b0;
         request_valid_q           <= 1'b1;
-        request_q.addr            <= base_i[pick_queue_q] + addr_t'(slot_offset);
+        request_q.addr            <= slot_addr;
         request_q.beats           <= 5'd1;
-        request_q.pasid           <= pasid_i[pick_queue_q];
+        request_q.pasid           <= ctx_pasid_i;
         request_q.job             <= '0;
         request_q.tag             <= pick_queue_q;
         request_flight_q.queue_id <= pick_queue_q;
         request_flight_q.index    <= pick_index_q;
-        request_flight_q.addr     <= base_i[pick_queue_q] + addr_t'(slot_offset);
+        request_flight_q.pasid    <= ctx_pasid_i;
+        request_flight_q.addr     <= slot_addr;
       end
       if (issue_valid_o) begin
         pick_valid_q <= 1'b1;
@@ -244,6 +258,9 @@ module opw_cmdq_fetch
   assign buffer_write_o = response_taken && done_owned_o;
   assign buffer_queue_o = flight_head.queue_id;
   assign buffer_data_o = fetch_rsp_i.data;
+  assign buffer_index_o = flight_head.index;
+  assign buffer_pasid_o = flight_head.pasid;
+  assign buffer_slot_o = flight_head.addr[AxiAddrWidth-1:6];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

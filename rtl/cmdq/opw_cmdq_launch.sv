@@ -11,16 +11,17 @@ module opw_cmdq_launch
     input logic clk_i,
     input logic rst_ni,
 
-    input logic   [NumQueues-1:0] launchable_i,
-    input logic   [NumQueues-1:0] barrier_i,
-    input index_t [NumQueues-1:0] fetch_index_i,
-    input pasid_t [NumQueues-1:0] pasid_i,
-    input logic                   release_room_i,
+    input logic [NumQueues-1:0] launchable_i,
+    input logic [NumQueues-1:0] barrier_i,
+    input logic                 release_room_i,
 
     // packet buffer read, one cycle latency
-    output logic      buffer_read_o,
-    output queue_id_t buffer_queue_o,
-    input  beat_t     buffer_data_i,
+    output logic                         buffer_read_o,
+    output queue_id_t                    buffer_queue_o,
+    input  beat_t                        buffer_data_i,
+    input  index_t                       buffer_index_i,
+    input  pasid_t                       buffer_pasid_i,
+    input  logic      [AxiAddrWidth-1:6] buffer_slot_i,
 
     // opw_sched
     output launch_t launch_o,
@@ -28,12 +29,13 @@ module opw_cmdq_launch
     input  logic    launch_ready_i,
 
     // table events
-    output queue_id_t pick_queue_o,
-    output logic      pick_valid_o,
-    output queue_id_t done_queue_o,
-    output logic      done_valid_o,
-    output logic      done_barrier_o,
-    output index_t    done_index_o,
+    output queue_id_t                    pick_queue_o,
+    output logic                         pick_valid_o,
+    output queue_id_t                    done_queue_o,
+    output logic                         done_valid_o,
+    output logic                         done_barrier_o,
+    output logic      [AxiAddrWidth-1:6] done_slot_o,
+    output pasid_t                       done_pasid_o,
 
     // barrier engine start
     output logic            barrier_start_o,
@@ -49,6 +51,7 @@ module opw_cmdq_launch
   queue_id_t                       stage_queue_q;
   logic                            output_valid_q;
   launch_t                         output_q;
+  logic        [ AxiAddrWidth-1:6] output_slot_q;
   logic                            done_pending_q;
   logic                            output_free;
   logic                            can_pick;
@@ -125,10 +128,11 @@ module opw_cmdq_launch
   always_ff @(posedge clk_i) begin
     if (stage_valid_q && !is_barrier) begin
       output_q.queue_id     <= stage_queue_q;
-      output_q.packet_index <= fetch_index_i[stage_queue_q];
-      output_q.pasid        <= pasid_i[stage_queue_q];
+      output_q.packet_index <= buffer_index_i;
+      output_q.pasid        <= buffer_pasid_i;
       output_q.header       <= header;
       output_q.packet       <= cmd_packet_t'(buffer_data_i);
+      output_slot_q         <= buffer_slot_i;
     end
   end
 
@@ -145,12 +149,14 @@ module opw_cmdq_launch
     done_valid_o   = 1'b0;
     done_queue_o   = output_q.queue_id;
     done_barrier_o = 1'b0;
-    done_index_o   = output_q.packet_index;
+    done_slot_o    = output_slot_q;
+    done_pasid_o   = output_q.pasid;
     if (stage_valid_q && is_barrier) begin
       done_valid_o   = 1'b1;
       done_queue_o   = stage_queue_q;
       done_barrier_o = 1'b1;
-      done_index_o   = fetch_index_i[stage_queue_q];
+      done_slot_o    = buffer_slot_i;
+      done_pasid_o   = buffer_pasid_i;
     end else if (launch_taken || done_pending_q) begin
       done_valid_o = 1'b1;
     end

@@ -13,17 +13,21 @@ module opw_cmdq_release
     input logic rst_ni,
 
     // launched packets
-    input  queue_id_t push_queue_i,
-    input  index_t    push_index_i,
-    input  logic      push_valid_i,
-    output logic      room_o,
+    input  queue_id_t                    push_queue_i,
+    input  logic      [AxiAddrWidth-1:6] push_slot_i,
+    input  pasid_t                       push_pasid_i,
+    input  logic                         push_valid_i,
+    output logic                         room_o,
 
-    input logic   [NumQueues-1:0]      read_dirty_i,
-    input index_t [NumQueues-1:0]      read_index_i,
-    input addr_t  [NumQueues-1:0]      base_i,
-    input addr_t  [NumQueues-1:0]      read_addr_i,
-    input logic   [NumQueues-1:0][4:0] size_log2_i,
-    input pasid_t [NumQueues-1:0]      pasid_i,
+    input logic   [NumQueues-1:0] read_dirty_i,
+    input index_t [NumQueues-1:0] read_index_i,
+
+    // queue context, one cycle after a granted read
+    output queue_id_t                    ctx_queue_o,
+    output logic                         ctx_read_o,
+    input  logic                         ctx_grant_i,
+    input  logic      [AxiAddrWidth-1:2] ctx_read_addr_i,
+    input  pasid_t                       ctx_pasid_i,
 
     // write requests, marked header release or read index
     output wr_ctrl_req_t req_o,
@@ -38,11 +42,11 @@ module opw_cmdq_release
 
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned QueueSelWidth = (NumQueues > 1) ? $clog2(NumQueues) : 1;
-  localparam int unsigned SlotOffsetWidth = 16 + 6;
 
   typedef struct packed {
-    queue_id_t queue_id;
-    index_t    index;
+    queue_id_t               queue_id;
+    pasid_t                  pasid;
+    logic [AxiAddrWidth-1:6] slot;
   } release_t;
 
   release_t                  push;
@@ -53,7 +57,8 @@ module opw_cmdq_release
   logic     [CountWidth-1:0] count;
 
   assign push.queue_id = push_queue_i;
-  assign push.index = push_index_i;
+  assign push.pasid = push_pasid_i;
+  assign push.slot = push_slot_i;
 
   opw_fifo #(
       .T    (release_t),
@@ -78,24 +83,29 @@ module opw_cmdq_release
   // Request register
   // ===========================================================================
 
-  logic                               output_valid_q;
-  logic                               output_header_q;
-  wr_ctrl_req_t                       output_q;
-  logic                               output_free;
-  logic                               arb_valid;
-  logic         [  QueueSelWidth-1:0] arb_index;
-  logic         [      NumQueues-1:0] arb_ready_unused;
-  logic                               arb_data_unused;
-  queue_id_t                          read_queue;
-  logic         [SlotOffsetWidth-1:0] slot_offset;
-  index_t                             slot_mask;
-  logic         [                3:0] read_word;
+  logic                             output_valid_q;
+  logic                             output_header_q;
+  wr_ctrl_req_t                     output_q;
+  logic                             output_free;
+  logic                             read_free;
+  logic                             arb_valid;
+  logic         [QueueSelWidth-1:0] arb_index;
+  logic         [    NumQueues-1:0] arb_ready_unused;
+  logic                             arb_data_unused;
+  queue_id_t                        read_queue;
+  logic                             read_pending_q;
+  queue_id_t                        read_pending_queue_q;
+  index_t                           read_pending_index_q;
+  logic         [              3:0] read_word;
 
   assign output_free = !output_valid_q || req_ready_i;
 
   // Header releases go first, so a read-index write never waits behind the
-  // release that would make it dirty again.
-  assign head_taken  = output_free && head_valid;
+  // release that would make it dirty again. A read-index write takes two
+  // cycles, the context read and then the request register, which it finds
+  // empty because no header release may load it in between.
+  assign head_taken  = output_free && head_valid && !read_pending_q;
+  assign read_free   = output_free && !head_valid && !read_pending_q && ctx_grant_i;
 
   opw_rr_arb #(
       .T(logic),
@@ -104,22 +114,34 @@ module opw_cmdq_release
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_data_i ('0),
-      .req_valid_i(read_dirty_i & {NumQueues{output_free && !head_valid}}),
+      .req_valid_i(read_dirty_i & {NumQueues{read_free}}),
       .req_ready_o(arb_ready_unused),
       .out_data_o (arb_data_unused),
       .out_valid_o(arb_valid),
-      .out_ready_i(output_free && !head_valid),
+      .out_ready_i(read_free),
       .out_index_o(arb_index)
   );
 
   assign read_queue         = queue_id_t'(arb_index);
-  assign read_issue_valid_o = output_free && !head_valid && arb_valid;
+  assign read_issue_valid_o = read_free && arb_valid;
   assign read_issue_queue_o = read_queue;
+  assign ctx_read_o         = read_issue_valid_o;
+  assign ctx_queue_o        = read_queue;
+  assign read_word          = ctx_read_addr_i[5:2];
 
-  always_comb begin
-    slot_mask   = (index_t'(1) << size_log2_i[head.queue_id]) - 1'b1;
-    slot_offset = SlotOffsetWidth'({head.index & slot_mask, 6'd0});
-    read_word   = read_addr_i[read_queue][5:2];
+  // The index is taken in the issue cycle, with the dirty bit cleared
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pending_q       <= 1'b0;
+      read_pending_queue_q <= '0;
+      read_pending_index_q <= '0;
+    end else begin
+      read_pending_q <= read_issue_valid_o;
+      if (read_issue_valid_o) begin
+        read_pending_queue_q <= read_queue;
+        read_pending_index_q <= read_index_i[read_queue];
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -134,23 +156,23 @@ module opw_cmdq_release
       if (head_taken) begin
         output_valid_q     <= 1'b1;
         output_header_q    <= 1'b1;
-        output_q.addr      <= base_i[head.queue_id] + addr_t'(slot_offset);
+        output_q.addr      <= {head.slot, 6'd0};
         output_q.data      <= '0;
         output_q.strb      <= strb_t'(2'b11);
-        output_q.pasid     <= pasid_i[head.queue_id];
+        output_q.pasid     <= head.pasid;
         output_q.job       <= '0;
         output_q.job_write <= 1'b0;
         output_q.tag       <= head.queue_id;
-      end else if (read_issue_valid_o) begin
+      end else if (read_pending_q) begin
         output_valid_q     <= 1'b1;
         output_header_q    <= 1'b0;
-        output_q.addr      <= {read_addr_i[read_queue][AxiAddrWidth-1:6], 6'd0};
-        output_q.data      <= beat_t'(read_index_i[read_queue]) << (32 * read_word);
+        output_q.addr      <= {ctx_read_addr_i[AxiAddrWidth-1:6], 6'd0};
+        output_q.data      <= beat_t'(read_pending_index_q) << (32 * read_word);
         output_q.strb      <= strb_t'(4'hF) << (4 * read_word);
-        output_q.pasid     <= pasid_i[read_queue];
+        output_q.pasid     <= ctx_pasid_i;
         output_q.job       <= '0;
         output_q.job_write <= 1'b0;
-        output_q.tag       <= read_queue;
+        output_q.tag       <= read_pending_queue_q;
       end
     end
   end
@@ -158,7 +180,7 @@ module opw_cmdq_release
   assign req_o        = output_q;
   assign req_header_o = output_header_q;
   assign req_valid_o  = output_valid_q;
-  assign busy_o       = output_valid_q || head_valid;
+  assign busy_o       = output_valid_q || head_valid || read_pending_q;
 
   // ===========================================================================
   // Assertions
@@ -167,6 +189,9 @@ module opw_cmdq_release
 `ifndef SYNTHESIS
   push_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> push_ready);
+
+  pending_finds_register_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_pending_q |-> !output_valid_q);
 
   request_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

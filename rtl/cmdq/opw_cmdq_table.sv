@@ -29,25 +29,35 @@ module opw_cmdq_table
     input  logic       err_event_ready_i,
 
     // table contents
-    output queue_state_e [NumQueues-1:0]      state_o,
-    output index_t       [NumQueues-1:0]      write_index_o,
-    output index_t       [NumQueues-1:0]      fetch_index_o,
-    output index_t       [NumQueues-1:0]      read_index_o,
-    output logic         [NumQueues-1:0][4:0] size_log2_o,
-    output pasid_t       [NumQueues-1:0]      pasid_o,
-    output addr_t        [NumQueues-1:0]      base_o,
-    output addr_t        [NumQueues-1:0]      read_addr_o,
-    output logic         [NumQueues-1:0]      in_flight_o,
-    output logic         [NumQueues-1:0]      held_packet_o,
-    output logic         [NumQueues-1:0]      launching_o,
-    output logic         [NumQueues-1:0]      barrier_wait_o,
-    output logic         [NumQueues-1:0]      backoff_o,
-    output logic         [NumQueues-1:0]      read_dirty_o,
-    output logic         [NumQueues-1:0]      hold_ok_o,
-    output logic         [NumQueues-1:0]      held_barrier_o,
-    output logic         [NumQueues-1:0]      disable_pending_o,
-    output status_e      [NumQueues-1:0]      error_code_o,
-    output logic         [NumQueues-1:0]      busy_o,
+    output queue_state_e [NumQueues-1:0] state_o,
+    output index_t       [NumQueues-1:0] write_index_o,
+    output index_t       [NumQueues-1:0] fetch_index_o,
+    output index_t       [NumQueues-1:0] read_index_o,
+    output logic         [NumQueues-1:0] in_flight_o,
+    output logic         [NumQueues-1:0] held_packet_o,
+    output logic         [NumQueues-1:0] launching_o,
+    output logic         [NumQueues-1:0] barrier_wait_o,
+    output logic         [NumQueues-1:0] backoff_o,
+    output logic         [NumQueues-1:0] read_dirty_o,
+    output logic         [NumQueues-1:0] hold_ok_o,
+    output logic         [NumQueues-1:0] held_barrier_o,
+    output logic         [NumQueues-1:0] disable_pending_o,
+    output status_e      [NumQueues-1:0] error_code_o,
+    output logic         [NumQueues-1:0] busy_o,
+
+    // context of the fetch address stage, one cycle after the read
+    input  queue_id_t       fetch_ctx_queue_i,
+    input  logic            fetch_ctx_read_i,
+    output addr_t           fetch_base_o,
+    output logic      [4:0] fetch_size_log2_o,
+    output pasid_t          fetch_pasid_o,
+
+    // context of the read-index write-back, one cycle after a granted read
+    input  queue_id_t                    writeback_ctx_queue_i,
+    input  logic                         writeback_ctx_read_i,
+    output logic                         writeback_ctx_grant_o,
+    output logic      [AxiAddrWidth-1:2] writeback_addr_o,
+    output pasid_t                       writeback_pasid_o,
 
     // fetch events
     input queue_id_t fetch_issue_queue_i,
@@ -124,65 +134,82 @@ module opw_cmdq_table
 
   localparam int unsigned MaxSizeLog2 = 16;
 
+  typedef struct packed {
+    logic [AxiAddrWidth-1:6] base;
+    logic [AxiAddrWidth-1:2] read_addr;
+    logic [4:0]              size_log2;
+    pasid_t                  pasid;
+  } context_t;
+
+  typedef struct packed {
+    logic [AxiAddrWidth-1:6] base;
+    logic [4:0]              size_log2;
+    pasid_t                  pasid;
+  } fetch_context_t;
+
   // ===========================================================================
   // State
   // ===========================================================================
 
-  queue_state_e  [NumQueues-1:0]                 state_q;
-  status_e       [NumQueues-1:0]                 code_q;
-  index_t        [NumQueues-1:0]                 write_q;
-  index_t        [NumQueues-1:0]                 fetch_q;
-  index_t        [NumQueues-1:0]                 read_q;
-  logic          [NumQueues-1:0][          31:6] base_lo_q;
-  logic          [NumQueues-1:0][          31:0] base_hi_q;
-  logic          [NumQueues-1:0][          31:2] read_lo_q;
-  logic          [NumQueues-1:0][          31:0] read_hi_q;
-  logic          [NumQueues-1:0][           4:0] size_q;
-  pasid_t        [NumQueues-1:0]                 pasid_q;
-  logic          [NumQueues-1:0]                 in_flight_q;
-  buffer_state_e [NumQueues-1:0]                 buffer_q;
-  logic          [NumQueues-1:0]                 barrier_bit_q;
-  logic          [NumQueues-1:0]                 barrier_kind_q;
-  logic          [NumQueues-1:0]                 backoff_q;
-  logic          [NumQueues-1:0][CountWidth-1:0] jobs_q;
-  logic          [NumQueues-1:0][CountWidth-1:0] held_q;
-  logic          [NumQueues-1:0][CountWidth-1:0] releases_q;
-  logic          [NumQueues-1:0]                 read_dirty_q;
-  logic          [NumQueues-1:0][CountWidth-1:0] read_writes_q;
-  logic          [NumQueues-1:0]                 abort_note_q;
+  queue_state_e   [NumQueues-1:0]                 state_q;
+  status_e        [NumQueues-1:0]                 code_q;
+  index_t         [NumQueues-1:0]                 write_q;
+  index_t         [NumQueues-1:0]                 fetch_q;
+  index_t         [NumQueues-1:0]                 read_q;
+  logic           [NumQueues-1:0]                 context_set_q;
+
+  logic                                           qreg_accept;
+  logic                                           context_write;
+  context_t                                       context_wdata;
+  logic                                           shared_read;
+  queue_id_t                                      shared_queue;
+  context_t                                       shared_context;
+  fetch_context_t                                 fetch_context;
+  fetch_context_t                                 fetch_context_wdata;
+  logic           [NumQueues-1:0]                 in_flight_q;
+  buffer_state_e  [NumQueues-1:0]                 buffer_q;
+  logic           [NumQueues-1:0]                 barrier_bit_q;
+  logic           [NumQueues-1:0]                 barrier_kind_q;
+  logic           [NumQueues-1:0]                 backoff_q;
+  logic           [NumQueues-1:0][CountWidth-1:0] jobs_q;
+  logic           [NumQueues-1:0][CountWidth-1:0] held_q;
+  logic           [NumQueues-1:0][CountWidth-1:0] releases_q;
+  logic           [NumQueues-1:0]                 read_dirty_q;
+  logic           [NumQueues-1:0][CountWidth-1:0] read_writes_q;
+  logic           [NumQueues-1:0]                 abort_note_q;
 
   // ===========================================================================
   // Doorbell pipeline
   // ===========================================================================
 
   // Stage one reads the tables and subtracts, stage two compares and writes.
-  logic                                          door_read_valid_q;
-  queue_id_t                                     door_read_queue_q;
-  index_t                                        door_read_value_q;
-  logic                                          door_check_valid_q;
-  queue_id_t                                     door_check_queue_q;
-  index_t                                        door_check_value_q;
-  logic                                          door_check_ahead_q;
-  logic                                          door_check_over_q;
+  logic                                           door_read_valid_q;
+  queue_id_t                                      door_read_queue_q;
+  index_t                                         door_read_value_q;
+  logic                                           door_check_valid_q;
+  queue_id_t                                      door_check_queue_q;
+  index_t                                         door_check_value_q;
+  logic                                           door_check_ahead_q;
+  logic                                           door_check_over_q;
 
-  logic                                          door_check_fire;
-  logic                                          door_check_write;
-  logic                                          door_check_log;
-  logic                                          door_check_fail;
-  index_t                                        door_write_index;
-  index_t                                        door_ahead_diff;
-  index_t                                        door_over_diff;
-  logic          [         32:0]                 door_ring_size;
+  logic                                           door_check_fire;
+  logic                                           door_check_write;
+  logic                                           door_check_log;
+  logic                                           door_check_fail;
+  index_t                                         door_write_index;
+  index_t                                         door_ahead_diff;
+  index_t                                         door_over_diff;
+  logic           [         32:0]                 door_ring_size;
 
-  logic                                          qreg_valid_q;
-  qreg_req_t                                     qreg_q;
-  logic                                          qreg_done;
-  logic                                          qreg_error;
-  logic          [         31:0]                 qreg_rdata;
+  logic                                           qreg_valid_q;
+  qreg_req_t                                      qreg_q;
+  logic                                           qreg_done;
+  logic                                           qreg_error;
+  logic           [         31:0]                 qreg_rdata;
 
-  logic                                          log_valid_q;
-  err_event_t                                    log_q;
-  logic                                          log_free;
+  logic                                           log_valid_q;
+  err_event_t                                     log_q;
+  logic                                           log_free;
 
   assign log_free = !log_valid_q || err_event_ready_i;
 
@@ -205,7 +232,7 @@ module opw_cmdq_table
     end
     door_ahead_diff = door_read_value_q - door_write_index;
     door_over_diff  = door_read_value_q - read_q[door_read_queue_q];
-    door_ring_size  = 33'(1) << size_q[door_read_queue_q];
+    door_ring_size  = 33'(1) << shared_context.size_log2;
   end
 
   assign doorbell_ready_o = !qreg_req_valid_i && !qreg_valid_q
@@ -243,6 +270,64 @@ module opw_cmdq_table
   end
 
   // ===========================================================================
+  // Context RAMs
+  // ===========================================================================
+
+  // Two copies take the same writes. The fetch copy serves only the fetch
+  // address stage. The shared copy serves the doorbell, register requests and
+  // the read-index write-back, in that order of priority.
+  assign fetch_context_wdata.base      = context_wdata.base;
+  assign fetch_context_wdata.size_log2 = context_wdata.size_log2;
+  assign fetch_context_wdata.pasid     = context_wdata.pasid;
+
+  opw_ram_1r1w #(
+      .Depth(NumQueues),
+      .Width($bits(fetch_context_t))
+  ) u_fetch_context (
+      .clk_i  (clk_i),
+      .we_i   (context_write),
+      .waddr_i(qreg_q.queue_id),
+      .wdata_i(fetch_context_wdata),
+      .re_i   (fetch_ctx_read_i),
+      .raddr_i(fetch_ctx_queue_i),
+      .rdata_o(fetch_context)
+  );
+
+  opw_ram_1r1w #(
+      .Depth(NumQueues),
+      .Width($bits(context_t))
+  ) u_shared_context (
+      .clk_i  (clk_i),
+      .we_i   (context_write),
+      .waddr_i(qreg_q.queue_id),
+      .wdata_i(context_wdata),
+      .re_i   (shared_read),
+      .raddr_i(shared_queue),
+      .rdata_o(shared_context)
+  );
+
+  // The doorbell read stage can hold, and it reads its ring size from the
+  // shared copy for as long as it holds, so the write-back waits behind it.
+  assign writeback_ctx_grant_o = !doorbell_taken_o && !qreg_accept && !door_read_valid_q;
+  assign shared_read = doorbell_taken_o || qreg_accept || writeback_ctx_read_i;
+
+  always_comb begin
+    if (doorbell_taken_o) begin
+      shared_queue = doorbell_i.queue_id;
+    end else if (qreg_accept) begin
+      shared_queue = qreg_req_i.queue_id;
+    end else begin
+      shared_queue = writeback_ctx_queue_i;
+    end
+  end
+
+  assign fetch_base_o      = {fetch_context.base, 6'd0};
+  assign fetch_size_log2_o = fetch_context.size_log2;
+  assign fetch_pasid_o     = fetch_context.pasid;
+  assign writeback_addr_o  = shared_context.read_addr;
+  assign writeback_pasid_o = shared_context.pasid;
+
+  // ===========================================================================
   // Queue context requests
   // ===========================================================================
 
@@ -254,8 +339,14 @@ module opw_cmdq_table
   logic      qreg_enable;
   logic      qreg_disable;
   logic      qreg_log;
+  logic      qreg_first_q;
+  context_t  qreg_context;
 
   assign qreg_queue = qreg_q.queue_id;
+
+  // A context that was never written reads as zero, as after reset, so the RAM
+  // needs no clearing pass.
+  assign qreg_context = context_set_q[qreg_queue] ? shared_context : '0;
   assign qreg_write = qreg_q.write;
   assign qreg_disabled = state_q[qreg_queue] == QueueDisabled;
   assign qreg_drained = !in_flight_q[qreg_queue] && buffer_q[qreg_queue] != BufferLaunching
@@ -263,6 +354,7 @@ module opw_cmdq_table
                       && read_writes_q[qreg_queue] == '0 && !abort_note_q[qreg_queue];
 
   assign qreg_req_ready_o = !qreg_valid_q && !door_read_valid_q && !door_check_valid_q;
+  assign qreg_accept = qreg_req_valid_i && qreg_req_ready_o;
 
   // Outcome of the held request
   always_comb begin
@@ -276,12 +368,12 @@ module opw_cmdq_table
     if (qreg_valid_q) begin
       qreg_done = 1'b1;
       unique case (qreg_q.word)
-        WordBaseLo:   qreg_rdata = {base_lo_q[qreg_queue], 6'd0};
-        WordBaseHi:   qreg_rdata = base_hi_q[qreg_queue];
-        WordSizeLog2: qreg_rdata = {27'd0, size_q[qreg_queue]};
-        WordPasid:    qreg_rdata = {{(32 - PasidWidth) {1'b0}}, pasid_q[qreg_queue]};
-        WordReadLo:   qreg_rdata = {read_lo_q[qreg_queue], 2'd0};
-        WordReadHi:   qreg_rdata = read_hi_q[qreg_queue];
+        WordBaseLo:   qreg_rdata = {qreg_context.base[31:6], 6'd0};
+        WordBaseHi:   qreg_rdata = qreg_context.base[63:32];
+        WordSizeLog2: qreg_rdata = {27'd0, qreg_context.size_log2};
+        WordPasid:    qreg_rdata = {{(32 - PasidWidth) {1'b0}}, qreg_context.pasid};
+        WordReadLo:   qreg_rdata = {qreg_context.read_addr[31:2], 2'd0};
+        WordReadHi:   qreg_rdata = qreg_context.read_addr[63:32];
         WordCtrl:     qreg_rdata = {31'd0, qreg_disabled ? 1'b0 : 1'b1};
         WordStatus: begin
           qreg_rdata = {code_q[qreg_queue], 8'(jobs_q[qreg_queue]), 6'd0, state_q[qreg_queue]};
@@ -309,7 +401,8 @@ module opw_cmdq_table
               qreg_done  = !qreg_abort || log_free;
             end else if (qreg_q.wdata[0]) begin
               if (qreg_disabled) begin
-                qreg_error  = size_q[qreg_queue] == '0 || size_q[qreg_queue] > 5'(MaxSizeLog2);
+                qreg_error  = qreg_context.size_log2 == '0
+                            || qreg_context.size_log2 > 5'(MaxSizeLog2);
                 qreg_enable = !qreg_error;
               end
             end else if (!qreg_disabled) begin
@@ -333,18 +426,55 @@ module opw_cmdq_table
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       qreg_valid_q     <= 1'b0;
+      qreg_first_q     <= 1'b0;
       qreg_q           <= '0;
       qreg_rsp_valid_o <= 1'b0;
     end else begin
       qreg_rsp_valid_o <= 1'b0;
+      qreg_first_q     <= qreg_accept;
       if (qreg_done) begin
         qreg_valid_q     <= 1'b0;
         qreg_rsp_valid_o <= 1'b1;
       end
-      if (qreg_req_valid_i && qreg_req_ready_o) begin
+      if (qreg_accept) begin
         qreg_valid_q <= 1'b1;
         qreg_q       <= qreg_req_i;
       end
+    end
+  end
+
+  // Context words are written by read-modify-write of the whole entry
+  always_comb begin
+    context_write = 1'b0;
+    context_wdata = qreg_context;
+    if (qreg_done && qreg_write && !qreg_error) begin
+      unique case (qreg_q.word)
+        WordBaseLo: begin
+          context_write            = 1'b1;
+          context_wdata.base[31:6] = qreg_q.wdata[31:6];
+        end
+        WordBaseHi: begin
+          context_write             = 1'b1;
+          context_wdata.base[63:32] = qreg_q.wdata;
+        end
+        WordSizeLog2: begin
+          context_write           = 1'b1;
+          context_wdata.size_log2 = qreg_q.wdata[4:0];
+        end
+        WordPasid: begin
+          context_write       = 1'b1;
+          context_wdata.pasid = qreg_q.wdata[PasidWidth-1:0];
+        end
+        WordReadLo: begin
+          context_write                 = 1'b1;
+          context_wdata.read_addr[31:2] = qreg_q.wdata[31:2];
+        end
+        WordReadHi: begin
+          context_write                  = 1'b1;
+          context_wdata.read_addr[63:32] = qreg_q.wdata;
+        end
+        default: ;
+      endcase
     end
   end
 
@@ -492,12 +622,7 @@ module opw_cmdq_table
       write_q        <= '0;
       fetch_q        <= '0;
       read_q         <= '0;
-      base_lo_q      <= '0;
-      base_hi_q      <= '0;
-      read_lo_q      <= '0;
-      read_hi_q      <= '0;
-      size_q         <= '0;
-      pasid_q        <= '0;
+      context_set_q  <= '0;
       in_flight_q    <= '0;
       buffer_q       <= '{default: BufferEmpty};
       barrier_bit_q  <= '0;
@@ -604,16 +729,12 @@ module opw_cmdq_table
 
       // queue context writes
       if (qreg_done && qreg_write && !qreg_error) begin
-        unique case (qreg_q.word)
-          WordBaseLo:   base_lo_q[qreg_queue] <= qreg_q.wdata[31:6];
-          WordBaseHi:   base_hi_q[qreg_queue] <= qreg_q.wdata;
-          WordSizeLog2: size_q[qreg_queue] <= qreg_q.wdata[4:0];
-          WordPasid:    pasid_q[qreg_queue] <= qreg_q.wdata[PasidWidth-1:0];
-          WordReadLo:   read_lo_q[qreg_queue] <= qreg_q.wdata[31:2];
-          WordReadHi:   read_hi_q[qreg_queue] <= qreg_q.wdata;
-          WordRdIndex:  read_q[qreg_queue] <= qreg_q.wdata;
-          default: ;
-        endcase
+        if (context_write) begin
+          context_set_q[qreg_queue] <= 1'b1;
+        end
+        if (qreg_q.word == WordRdIndex) begin
+          read_q[qreg_queue] <= qreg_q.wdata;
+        end
         if (qreg_abort) begin
           state_q[qreg_queue]      <= QueueError;
           code_q[qreg_queue]       <= StatusAborted;
@@ -648,8 +769,6 @@ module opw_cmdq_table
 
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
-      base_o[q] = {base_hi_q[q], base_lo_q[q], 6'd0};
-      read_addr_o[q] = {read_hi_q[q], read_lo_q[q], 2'd0};
       held_packet_o[q] = buffer_q[q] == BufferHeld;
       launching_o[q] = buffer_q[q] == BufferLaunching;
       barrier_wait_o[q] = buffer_q[q] == BufferBarrier;
@@ -666,8 +785,6 @@ module opw_cmdq_table
   assign fetch_index_o  = fetch_q;
   assign held_barrier_o = barrier_kind_q;
   assign read_index_o   = read_q;
-  assign size_log2_o    = size_q;
-  assign pasid_o        = pasid_q;
   assign in_flight_o    = in_flight_q;
   assign backoff_o      = backoff_q;
   assign read_dirty_o   = read_dirty_q;
@@ -689,6 +806,20 @@ module opw_cmdq_table
     abort_valid_o && !abort_ready_i |=> abort_valid_o && $stable(
       abort_queue_o
   ));
+
+  // Only a CTRL write that waits for its queue to drain or for the log is
+  // held past its first cycle, and it reads no context word.
+  context_first_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    qreg_valid_q && !qreg_first_q |-> qreg_write && qreg_q.word == WordCtrl);
+
+  fetch_context_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fetch_ctx_read_i |-> context_set_q[fetch_ctx_queue_i]);
+
+  writeback_context_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    writeback_ctx_read_i |-> writeback_ctx_grant_o && context_set_q[writeback_ctx_queue_i]);
 
   fetch_issue_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -675,8 +675,10 @@ class opw_cmdq_tests extends opw_cmdq_host;
       ring(q, 2);
     end
     wait_launches(10);
-    stall_percent = 70;
 
+    // The log is held shut while the retires arrive, so the port stalls
+    // whatever the random draws, and then opens at random.
+    stall_percent = 100;
     for (int q = 0; q < 5; q++) begin
       entry              = '0;
       entry.queue_id     = queue_id_t'(q);
@@ -688,6 +690,8 @@ class opw_cmdq_tests extends opw_cmdq_host;
     entry.packet_index = 1;
     entry.status       = StatusSuspended;
     retire_queue.push_back(entry);
+    tick(12);
+    stall_percent = 70;
     wait_idle();
     stall_percent = 0;
 
