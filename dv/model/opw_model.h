@@ -160,6 +160,9 @@ int      opw_model_pending(void);
 int      opw_model_find_job(uint64_t cmpl_pa);
 int      opw_model_job_resolved(int job);
 
+/* Queue error raced with a completion: take the outcome the job had before it */
+int      opw_model_use_unaborted(int job);
+
 /* Expected completion and output of a pending job */
 typedef struct {
   int      queue;
