@@ -7,10 +7,11 @@ PYTHON    ?= python3
 CC        ?= gcc
 BUILD_JOBS ?= 2
 
-BUILD     := build/verif
+BUILD     ?= build/verif
 OBJ       ?= $(BUILD)/obj
 SIM       := $(OBJ)/Vopw_tb_top
-CASES     := $(BUILD)/cases
+CASES     ?= $(BUILD)/cases
+LOGS      ?= $(BUILD)/logs
 MODEL_LIB := $(BUILD)/libopw_model.so
 
 RTL_LIST  := rtl/opw.f
@@ -35,16 +36,16 @@ VFLAGS := --binary --timing --assert -j $(BUILD_JOBS) --top-module opw_tb_top \
 .PHONY: test perf cases perf-cases sim
 
 test: sim cases
-	dv/scripts/run_tests.sh $(SIM) dv/tests/tests.list dv/tests/known_issues.list \
-	  $(BUILD)/logs $(UNIT_DIRS)
+	CASES=$(CASES) dv/scripts/run_tests.sh $(SIM) dv/tests/tests.list dv/tests/known_issues.list \
+	  $(LOGS) $(UNIT_DIRS)
 
 perf: sim perf-cases
-	dv/scripts/run_tests.sh $(SIM) dv/tests/perf.list dv/tests/known_issues.list \
-	  $(BUILD)/logs
+	CASES=$(CASES) dv/scripts/run_tests.sh $(SIM) dv/tests/perf.list dv/tests/known_issues.list \
+	  $(LOGS)
 
 sim: $(SIM)
 
-$(SIM): $(RTL_LIST) $(RTL_FILES) $(TB_FILES) $(C_FILES) $(C_HEADERS) dv/tests/opw_tests.svh
+$(SIM): $(RTL_LIST) $(RTL_FILES) $(TB_FILES) $(C_FILES) $(C_HEADERS) $(wildcard dv/tests/*.svh)
 	@command -v $(VERILATOR) >/dev/null || { echo "verilator not found"; exit 1; }
 	@test -f $(RTL_LIST) || { echo "$(RTL_LIST) missing"; exit 1; }
 	$(VERILATOR) $(VFLAGS) -f $(RTL_LIST) $(TB_FILES) $(C_FILES) >$(BUILD)/build.log 2>&1 \

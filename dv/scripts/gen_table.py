@@ -31,6 +31,13 @@ def column_values(rng, rows, spec):
     if kind == "string":
         if dist == "equal":
             data = np.full((rows, width), ord("k"), dtype=np.uint8)
+        elif dist == "small":
+            # a dictionary from its own seed, so that two tables share keys
+            words = np.random.default_rng(spec.get("dict_seed", 1))
+            alphabet = np.frombuffer(b"abcdefgh", dtype=np.uint8)
+            dictionary = alphabet[words.integers(0, 8, size=(spec.get("domain", 16), width))]
+            dictionary[:, : spec.get("prefix", 0)] = ord("p")
+            data = dictionary[rng.integers(0, dictionary.shape[0], size=rows)]
         else:
             alphabet = np.frombuffer(b"abcdefgh", dtype=np.uint8)
             data = alphabet[rng.integers(0, 8, size=(rows, width))]
@@ -196,6 +203,11 @@ def generate(case_path, out_root, library):
         key_parts.append(normalize(values, nulls, column["kind"], column["width"],
                                    key.get("descending", False), key.get("nulls_last", False),
                                    null_rate_of(column) > 0))
+    # A row-ID list turns the scan into a gather
+    if spec.get("gather"):
+        rowids = rng.integers(0, max(rows, 1), size=spec["gather"], dtype=np.uint64)
+        rowids.tofile(folder / "rowids.bin")
+        lines.append(f"rowids {spec['gather']}")
     (folder / "table.txt").write_text("\n".join(lines) + "\n")
 
     if key_parts and library:

@@ -42,7 +42,7 @@ run_one() {
   start=$(date +%s)
   # shellcheck disable=SC2086
   timeout "$seconds" "$sim" +test="$name" +verilator+rand+reset+2 +verilator+seed+7 \
-    $plusargs </dev/null >"$log" 2>&1
+    +cases="${CASES:-build/verif/cases}" $plusargs </dev/null >"$log" 2>&1
   rc=$?
   elapsed=$(( $(date +%s) - start ))
   figure=$(grep -E '^(DISPATCH|PERF|first access)' "$log" | head -3 | tr '\n' ' ')

@@ -81,6 +81,9 @@ static ring_t        rings[OPW_NUM_QUEUES];
 static int           sb_errors;
 static int           sb_completions;
 static uint64_t      beats_read;
+static uint64_t      ar_count[64];
+static uint64_t      error_addr[256];
+static int           error_bursts;
 static uint64_t      beats_written;
 static int           tb_ready_flag;
 static int           trace;
@@ -195,6 +198,8 @@ void tb_init(int seed, int rd_latency, int wr_latency, int stall, int interleave
   }
   sb_errors = 0;
   sb_completions = 0;
+  memset(ar_count, 0, sizeof(ar_count));
+  error_bursts = 0;
   memset(watch, 0, sizeof(watch));
   tb_axi_reset();
   tb_ready_flag = 1;
@@ -549,6 +554,9 @@ static void check_completion(int job, uint64_t pa, const burst_t *own) {
   opw_image_read(&dut_image, pa, record, 64);
   signal = (int64_t)get_le(record, 8);
   status = (int)get_le(record + 8, 2);
+  if ((e.status == OPW_ST_ABORTED || e.status == OPW_ST_QUEUE_ERROR) && status != e.status &&
+      opw_model_use_unaborted(job))
+    opw_model_expect(job, &e);
 
   /* Writes of the job still in flight */
   job_ranges(&e, ranges);
@@ -557,15 +565,17 @@ static void check_completion(int job, uint64_t pa, const burst_t *own) {
     if (b == own) continue;
     for (r = 0; r < 3; r++)
       if (ranges[r].bytes && overlaps(b->pa, 64ull * (b->len + 1), ranges[r].pa, ranges[r].bytes))
-        SB_ERROR("queue %d packet %u: completion record written while a write to %llx awaits B",
-                 e.queue, e.index, (unsigned long long)b->addr);
+        SB_ERROR("queue %d packet %u: completion record (status %d) written while a write to %llx "
+                 "awaits B",
+                 e.queue, e.index, status, (unsigned long long)b->addr);
   }
   for (w = 0; w < responses.count; w++) {
     const burst_t *b = &responses.item[w];
     for (r = 0; r < 3; r++)
       if (ranges[r].bytes && overlaps(b->pa, 64ull * (b->len + 1), ranges[r].pa, ranges[r].bytes))
-        SB_ERROR("queue %d packet %u: completion record written while a write to %llx awaits B",
-                 e.queue, e.index, (unsigned long long)b->addr);
+        SB_ERROR("queue %d packet %u: completion record (status %d) written while a write to %llx "
+                 "awaits B",
+                 e.queue, e.index, status, (unsigned long long)b->addr);
   }
 
   /* Fetch ownership and single execution */
@@ -771,6 +781,20 @@ void tb_axi_reset(void) {
 
 int tb_ready(void) { return (int)(next_random() % 100) >= stall_percent; }
 
+/* AxADDR of every burst that got an error response, for the error log */
+static void note_error_burst(uint64_t addr) {
+  if (error_bursts < 256) error_addr[error_bursts] = addr;
+  error_bursts++;
+}
+
+int tb_error_burst_count(void) { return error_bursts; }
+
+int64_t tb_error_burst_addr(int i) {
+  return i >= 0 && i < error_bursts && i < 256 ? (int64_t)error_addr[i] : -1;
+}
+
+int64_t tb_ar_count(int id) { return (int64_t)ar_count[id & 63]; }
+
 static int burst_legal(int64_t addr, int len, int size, int burst, const char *channel) {
   if (size != 6 || burst != 1 || len > 15 || addr % 64 ||
       ((uint64_t)addr % 4096) + 64ull * (uint64_t)(len + 1) > 4096) {
@@ -792,6 +816,7 @@ void tb_ar(int id, int64_t addr, int len, int size, int burst, int user, int64_t
   if (trace)
     printf("[%lld] AR id %d addr %llx len %d pasid %d\n", (long long)cycle, id,
            (unsigned long long)addr, len, user);
+  ar_count[id & 63]++;
   memset(&b, 0, sizeof(b));
   b.id = id;
   b.pasid = (uint32_t)user;
@@ -837,6 +862,10 @@ int tb_r_next(int64_t cycle, int *id, uint32_t *data, int *resp, int *last) {
     opw_image_read(&dut_image, pa, bytes, 64);
   beat_words(bytes, data);
   if (!error) note_beat(pa, 0, cycle);
+  if (error && !b->error) {
+    b->error = 1;
+    note_error_burst(b->addr);
+  }
   *id = b->id;
   *resp = error ? 2 : 0;
   *last = b->beat == b->len;
@@ -895,6 +924,7 @@ static void apply_writes(int64_t cycle) {
       }
     if (!b) return;
     if (beat_error(b->pasid, b->addr + 64ull * (uint64_t)b->beat, &pa)) {
+      if (!b->error) note_error_burst(b->addr);
       b->error = 1;
     } else {
       uint8_t bytes[64];
@@ -966,3 +996,73 @@ void tb_b_accept(void) {
 }
 
 int tb_outstanding(void) { return (int)(reads.count + writes.count + responses.count); }
+
+/* =============================================================================
+ * Filter constants
+ * ============================================================================= */
+
+/* Ascending value bytes of one column value, without a null byte */
+static void normalize_value(int kind, int width, const uint8_t *raw, uint8_t *out) {
+  int i;
+  if (kind == 4) {
+    memcpy(out, raw, (size_t)width);
+    return;
+  }
+  for (i = 0; i < width; i++) out[i] = raw[width - 1 - i];
+  if (kind == 1) {
+    out[0] ^= 0x80;
+  } else if (kind == 2 || kind == 3) {
+    int exponent_ones = 1;
+    int mantissa_zero = 1;
+    int negative_zero = out[0] == 0x80;
+    for (i = 1; i < width; i++) negative_zero &= out[i] == 0;
+    if (kind == 2) {
+      exponent_ones = (out[0] & 0x7F) == 0x7F && (out[1] & 0x80);
+      mantissa_zero = !(out[1] & 0x7F) && !out[2] && !out[3];
+    } else {
+      exponent_ones = (out[0] & 0x7F) == 0x7F && (out[1] & 0xF0) == 0xF0;
+      mantissa_zero = !(out[1] & 0x0F);
+      for (i = 2; i < 8; i++) mantissa_zero &= !out[i];
+    }
+    if (negative_zero) memset(out, 0, (size_t)width);
+    if (exponent_ones && !mantissa_zero) {
+      memset(out, 0, (size_t)width);
+      out[0] = 0x7F;
+      out[1] = kind == 2 ? 0xC0 : 0xF8;
+    }
+    if (out[0] & 0x80)
+      for (i = 0; i < width; i++) out[i] = (uint8_t)~out[i];
+    else
+      out[0] ^= 0x80;
+  }
+}
+
+static int constant_width;
+
+static int compare_constants(const void *a, const void *b) {
+  return memcmp(a, b, (size_t)constant_width);
+}
+
+/* Normalizes count values read at src (stride apart) into 8-byte aligned constants at dst */
+void tb_filter_constants(int pasid, int64_t dst, int64_t src, int stride, int count, int kind,
+                         int width, int sorted) {
+  uint8_t values[16][64];
+  uint8_t slot[64];
+  int step = (width + 7) & ~7;
+  int i;
+  for (i = 0; i < count && i < 16; i++) {
+    uint8_t raw[64];
+    uint64_t pa;
+    memset(raw, 0, sizeof(raw));
+    if (opw_translate((uint32_t)pasid, (uint64_t)(src + (int64_t)i * stride), &pa))
+      opw_image_read(&dut_image, pa, raw, (uint64_t)width);
+    normalize_value(kind, width, raw, values[i]);
+  }
+  constant_width = width;
+  if (sorted) qsort(values, (size_t)(count < 16 ? count : 16), sizeof(values[0]), compare_constants);
+  for (i = 0; i < count && i < 16; i++) {
+    memset(slot, 0, sizeof(slot));
+    memcpy(slot, values[i], (size_t)width);
+    host_write((uint32_t)pasid, (uint64_t)(dst + (int64_t)i * step), slot, (uint64_t)step);
+  }
+}

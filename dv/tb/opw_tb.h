@@ -59,6 +59,13 @@ void    tb_w_flush(int64_t cycle);
 int     tb_b_next(int64_t cycle, int *id, int *resp);
 void    tb_b_accept(void);
 int     tb_outstanding(void);
+int     tb_error_burst_count(void);
+int64_t tb_error_burst_addr(int i);
+int64_t tb_ar_count(int id);
+
+/* Filter constants */
+void    tb_filter_constants(int pasid, int64_t dst, int64_t src, int stride, int count, int kind,
+                            int width, int sorted);
 
 #ifdef __cplusplus
 }

@@ -364,6 +364,11 @@ package opw_tb_env_pkg;
               fail({"cannot load ", path});
             end
           end
+        end else if (word == "rowids") begin
+          void'($fscanf(file, "%d", table_value.rows));
+          table_value.rowid_list = tb_alloc(pasid, table_value.rows * 8 + 64);
+          path = $sformatf("%s/%s/rowids.bin", case_dir, name);
+          if (tb_load_file(pasid, table_value.rowid_list, path) < 0) fail({"cannot load ", path});
         end else if (word == "key") begin
           void'($fscanf(
               file,

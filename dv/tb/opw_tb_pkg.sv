@@ -133,6 +133,19 @@ package opw_tb_pkg;
   );
   import "DPI-C" function int tb_final();
   import "DPI-C" function int tb_outstanding();
+  import "DPI-C" function int tb_error_burst_count();
+  import "DPI-C" function longint tb_error_burst_addr(input int i);
+  import "DPI-C" function longint tb_ar_count(input int id);
+  import "DPI-C" function void tb_filter_constants(
+    input int pasid,
+    input longint dst,
+    input longint src,
+    input int stride,
+    input int count,
+    input int kind,
+    input int width,
+    input int sorted
+  );
 
   // ===========================================================================
   // AXI4 memory
@@ -193,7 +206,18 @@ package opw_tb_pkg;
   localparam logic [15:0] RegErrlogCount = 16'h0020;
   localparam logic [15:0] RegErrlogInfo = 16'h0024;
   localparam logic [15:0] RegErrlogIndex = 16'h0028;
+  localparam logic [15:0] RegErrlogAddrLo = 16'h002C;
+  localparam logic [15:0] RegErrlogAddrHi = 16'h0030;
   localparam logic [15:0] RegErrlogPop = 16'h0034;
+  localparam logic [15:0] RegEccCorrected = 16'h0040;
+  localparam logic [15:0] RegEccUncorrectable = 16'h0044;
+  localparam logic [15:0] RegPerfDoorbells = 16'h0080;
+  localparam logic [15:0] RegPerfLaunched = 16'h0084;
+  localparam logic [15:0] RegPerfRetired = 16'h0088;
+  localparam logic [15:0] RegPerfRdBeats = 16'h008C;
+  localparam logic [15:0] RegPerfWrBeats = 16'h0090;
+  localparam logic [15:0] RegPerfCyclesLo = 16'h0094;
+  localparam logic [15:0] RegPerfCyclesHi = 16'h0098;
   localparam logic [15:0] RegQueueBase = 16'h1000;
   localparam logic [15:0] RegDoorbellBase = 16'h8000;
 
@@ -211,6 +235,34 @@ package opw_tb_pkg;
   localparam int unsigned QwHeld = 11;
 
   localparam int unsigned IdValue = 32'h4F50_5701;
+
+  // Status codes as the testbench counts them
+  localparam int CodeOk = 0;
+  localparam int CodeSuspended = 1;
+  localparam int CodeInvalidDescriptor = 2;
+  localparam int CodeMemoryError = 3;
+  localparam int CodeScratchOverflow = 4;
+  localparam int CodeEccError = 5;
+  localparam int CodeAborted = 6;
+  localparam int CodeMalformedPacket = 7;
+  localparam int CodeBarrierFailed = 8;
+  localparam int CodeQueueError = 9;
+  localparam int CodeBadDoorbell = 10;
+
+  // Filter operators and value kinds
+  localparam int OpEq = 0;
+  localparam int OpLt = 1;
+  localparam int OpLe = 2;
+  localparam int OpGt = 3;
+  localparam int OpGe = 4;
+  localparam int OpRange = 5;
+  localparam int OpIn = 6;
+
+  localparam int KindUnsigned = 0;
+  localparam int KindSigned = 1;
+  localparam int KindFloat32 = 2;
+  localparam int KindFloat64 = 3;
+  localparam int KindString = 4;
 
   function automatic logic [15:0] queue_reg(int q, int unsigned word);
     return RegQueueBase + 16'(64 * q) + 16'(4 * word);
