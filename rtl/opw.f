@@ -27,6 +27,7 @@ rtl/rd/opw_rd_scan.sv
 rtl/rd/opw_rd_split.sv
 rtl/rd/opw_rd_stripe.sv
 rtl/wr/opw_wr.sv
+rtl/wr/opw_wr_ctrl.sv
 rtl/wr/opw_wr_stream.sv
 rtl/spm/opw_spm.sv
 rtl/spm/opw_spm_bank.sv

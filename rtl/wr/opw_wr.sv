@@ -81,7 +81,6 @@ module opw_wr
   localparam int unsigned SrcWidth = 4;
   localparam int unsigned CtrlOwed = 4;
   localparam int unsigned BurstQueue = 2;
-  localparam int unsigned OwedWidth = $clog2(CtrlOwed + 1);
   localparam int unsigned OutWidth = $clog2(Cfg.WrOutstanding + 1);
   localparam int unsigned PendWidth = $clog2(
       NumCtrl * CtrlOwed + Cfg.WrOutstanding + BurstQueue + 2
@@ -193,18 +192,19 @@ module opw_wr
   // Control request queues
   // ===========================================================================
 
-  wr_ctrl_req_t [NumCtrl-1:0]                ctrl_in;
-  logic         [NumCtrl-1:0]                ctrl_in_valid;
-  logic         [NumCtrl-1:0]                ctrl_in_ready;
-  logic         [NumCtrl-1:0]                ctrl_accept;
-  wr_ctrl_req_t [NumCtrl-1:0]                ctrl_head;
-  logic         [NumCtrl-1:0]                ctrl_head_valid;
-  logic         [NumCtrl-1:0]                ctrl_pop;
-  logic         [NumCtrl-1:0][OwedWidth-1:0] ctrl_owed_q;
-  logic         [NumCtrl-1:0]                ctrl_fifo_ready;
-  wr_ctrl_rsp_t [NumCtrl-1:0]                ctrl_rsp;
-  logic         [NumCtrl-1:0]                ctrl_rsp_valid;
-  logic         [NumCtrl-1:0]                ctrl_rsp_take;
+  wr_ctrl_req_t [NumCtrl-1:0] ctrl_in;
+  logic         [NumCtrl-1:0] ctrl_in_valid;
+  logic         [NumCtrl-1:0] ctrl_in_ready;
+  logic         [NumCtrl-1:0] ctrl_accept;
+  wr_ctrl_req_t [NumCtrl-1:0] ctrl_head;
+  logic         [NumCtrl-1:0] ctrl_head_valid;
+  logic         [NumCtrl-1:0] ctrl_pop;
+  wr_ctrl_rsp_t [NumCtrl-1:0] ctrl_rsp;
+  logic         [NumCtrl-1:0] ctrl_rsp_valid;
+  logic         [NumCtrl-1:0] ctrl_rsp_ready;
+  logic         [NumCtrl-1:0] cm_ready;
+  ctrl_meta_t   [NumCtrl-1:0] cm_head;
+  logic         [NumCtrl-1:0] cm_pop;
 
   assign ctrl_in[0]        = cmdq_req_i;
   assign ctrl_in[1]        = sched_req_i;
@@ -222,39 +222,32 @@ module opw_wr
   assign cmdq_rsp_valid_o  = ctrl_rsp_valid[0];
   assign sched_rsp_valid_o = ctrl_rsp_valid[1];
   assign chain_rsp_valid_o = ctrl_rsp_valid[2];
-  assign ctrl_rsp_take[0]  = ctrl_rsp_valid[0] && cmdq_rsp_ready_i;
-  assign ctrl_rsp_take[1]  = ctrl_rsp_valid[1] && sched_rsp_ready_i;
-  assign ctrl_rsp_take[2]  = ctrl_rsp_valid[2] && chain_rsp_ready_i;
+  assign ctrl_rsp_ready[0] = cmdq_rsp_ready_i;
+  assign ctrl_rsp_ready[1] = sched_rsp_ready_i;
+  assign ctrl_rsp_ready[2] = chain_rsp_ready_i;
 
-  // A client holds at most CtrlOwed writes without a taken response, so B never waits
   for (genvar c = 0; c < NumCtrl; c++) begin : g_ctrl
-    assign ctrl_in_ready[c] = ctrl_fifo_ready[c] && (32'(ctrl_owed_q[c]) < CtrlOwed);
-    assign ctrl_accept[c]   = ctrl_in_valid[c] && ctrl_in_ready[c];
-
-    opw_fifo #(
-        .T    (wr_ctrl_req_t),
-        .Depth(2)
-    ) u_req (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_data_i  (ctrl_in[c]),
-        .in_valid_i (ctrl_accept[c]),
-        .in_ready_o (ctrl_fifo_ready[c]),
-        .out_data_o (ctrl_head[c]),
-        .out_valid_o(ctrl_head_valid[c]),
-        .out_ready_i(ctrl_pop[c]),
-        .count_o    ()
+    opw_wr_ctrl #(
+        .Owed  (CtrlOwed),
+        .meta_t(ctrl_meta_t)
+    ) u_ctrl (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .req_i       (ctrl_in[c]),
+        .req_valid_i (ctrl_in_valid[c]),
+        .req_ready_o (ctrl_in_ready[c]),
+        .rsp_o       (ctrl_rsp[c]),
+        .rsp_valid_o (ctrl_rsp_valid[c]),
+        .rsp_ready_i (ctrl_rsp_ready[c]),
+        .accept_o    (ctrl_accept[c]),
+        .head_o      (ctrl_head[c]),
+        .head_valid_o(ctrl_head_valid[c]),
+        .pop_i       (ctrl_pop[c]),
+        .meta_ready_o(cm_ready[c]),
+        .meta_o      (cm_head[c]),
+        .b_pop_i     (cm_pop[c]),
+        .b_error_i   (b_error)
     );
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ctrl_owed_q[c] <= '0;
-      end else begin
-        ctrl_owed_q[c] <= ctrl_owed_q[c] + OwedWidth'(ctrl_accept[c]) -
-            OwedWidth'(ctrl_rsp_take[c]);
-      end
-    end
   end
 
   // ===========================================================================
@@ -367,7 +360,6 @@ module opw_wr
   logic                   single_ready;
   logic                   cmeta_ready;
   logic                   bmeta_ready;
-  logic    [ NumCtrl-1:0] cm_ready;
   axi_ax_t                aw_q;
   logic                   aw_valid_q;
   axi_ax_t                grant_ax;
@@ -560,14 +552,12 @@ module opw_wr
   // B responses
   // ===========================================================================
 
-  logic                     b_take;
-  src_t                     b_source;
-  ctrl_meta_t [NumCtrl-1:0] cm_head;
-  logic       [NumCtrl-1:0] cm_pop;
-  cmpl_meta_t               cmeta_head;
-  logic                     cmeta_pop;
-  cmpl_meta_t               bmeta_head;
-  logic                     bmeta_pop;
+  logic       b_take;
+  src_t       b_source;
+  cmpl_meta_t cmeta_head;
+  logic       cmeta_pop;
+  cmpl_meta_t bmeta_head;
+  logic       bmeta_pop;
 
   assign b_ready_o = alive_q;
   assign b_take    = b_valid_i && b_ready_o;
@@ -581,47 +571,6 @@ module opw_wr
     cm_pop        = '0;
     for (int k = 0; k < NumStreams; k++) stream_b_done[k] = b_take && (b_source == src_t'(k));
     for (int c = 0; c < NumCtrl; c++) cm_pop[c] = b_take && (b_source == src_t'(SrcCtrl0 + c));
-  end
-
-  for (genvar c = 0; c < NumCtrl; c++) begin : g_ctrl_b
-    opw_fifo #(
-        .T    (ctrl_meta_t),
-        .Depth(CtrlOwed)
-    ) u_meta (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .flush_i(1'b0),
-        .in_data_i(
-        '{
-            tag: ctrl_head[c].tag,
-            job: ctrl_head[c].job,
-            job_write: ctrl_head[c].job_write,
-            addr: ctrl_head[c].addr
-        }
-        ),
-        .in_valid_i(ctrl_pop[c]),
-        .in_ready_o(cm_ready[c]),
-        .out_data_o(cm_head[c]),
-        .out_valid_o(),
-        .out_ready_i(cm_pop[c]),
-        .count_o()
-    );
-
-    opw_fifo #(
-        .T    (wr_ctrl_rsp_t),
-        .Depth(CtrlOwed)
-    ) u_rsp (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_data_i  ('{tag: cm_head[c].tag, error: b_error}),
-        .in_valid_i (cm_pop[c]),
-        .in_ready_o (),
-        .out_data_o (ctrl_rsp[c]),
-        .out_valid_o(ctrl_rsp_valid[c]),
-        .out_ready_i(ctrl_rsp_take[c]),
-        .count_o    ()
-    );
   end
 
   opw_fifo #(

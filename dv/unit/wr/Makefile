@@ -9,6 +9,7 @@ RTL := $(ROOT)/rtl/pkg/opw_pkg.sv \
        $(ROOT)/rtl/lib/opw_fifo.sv \
        $(ROOT)/rtl/lib/opw_ram_1r1w.sv \
        $(ROOT)/rtl/wr/opw_wr_stream.sv \
+       $(ROOT)/rtl/wr/opw_wr_ctrl.sv \
        $(ROOT)/rtl/wr/opw_wr.sv
 
 # The testbench drives each client from its own process, so the packed

@@ -1,0 +1,108 @@
+// =============================================================================
+// opw_wr_ctrl.sv : Write DMA control client queues and responses
+// =============================================================================
+
+module opw_wr_ctrl
+  import opw_pkg::*;
+#(
+    parameter int unsigned Owed   = 4,
+    parameter type         meta_t = logic
+) (
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    // client
+    input  wr_ctrl_req_t req_i,
+    input  logic         req_valid_i,
+    output logic         req_ready_o,
+    output wr_ctrl_rsp_t rsp_o,
+    output logic         rsp_valid_o,
+    input  logic         rsp_ready_i,
+    // AW arbiter
+    output logic         accept_o,
+    output wr_ctrl_req_t head_o,
+    output logic         head_valid_o,
+    input  logic         pop_i,
+    output logic         meta_ready_o,
+    // B response of the oldest issued write
+    output meta_t        meta_o,
+    input  logic         b_pop_i,
+    input  logic         b_error_i
+);
+
+  localparam int unsigned OwedWidth = $clog2(Owed + 1);
+
+  // Open outputs of the library FIFOs are not needed here
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  logic [OwedWidth-1:0] owed_q;
+  logic                 fifo_ready;
+  logic                 rsp_take;
+
+  // At most Owed writes without a taken response, so B never waits
+  assign req_ready_o = fifo_ready && (32'(owed_q) < Owed);
+  assign accept_o    = req_valid_i && req_ready_o;
+  assign rsp_take    = rsp_valid_o && rsp_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_q + OwedWidth'(accept_o) - OwedWidth'(rsp_take);
+    end
+  end
+
+  // ===========================================================================
+  // Requests, issued writes and responses
+  // ===========================================================================
+
+  opw_fifo #(
+      .T    (wr_ctrl_req_t),
+      .Depth(2)
+  ) u_req (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (req_i),
+      .in_valid_i (accept_o),
+      .in_ready_o (fifo_ready),
+      .out_data_o (head_o),
+      .out_valid_o(head_valid_o),
+      .out_ready_i(pop_i),
+      .count_o    ()
+  );
+
+  opw_fifo #(
+      .T    (meta_t),
+      .Depth(Owed)
+  ) u_meta (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_data_i(
+      '{tag: head_o.tag, job: head_o.job, job_write: head_o.job_write, addr: head_o.addr}
+      ),
+      .in_valid_i(pop_i),
+      .in_ready_o(meta_ready_o),
+      .out_data_o(meta_o),
+      .out_valid_o(),
+      .out_ready_i(b_pop_i),
+      .count_o()
+  );
+
+  opw_fifo #(
+      .T    (wr_ctrl_rsp_t),
+      .Depth(Owed)
+  ) u_rsp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  ('{tag: meta_o.tag, error: b_error_i}),
+      .in_valid_i (b_pop_i),
+      .in_ready_o (),
+      .out_data_o (rsp_o),
+      .out_valid_o(rsp_valid_o),
+      .out_ready_i(rsp_ready_i),
+      .count_o    ()
+  );
+
+endmodule
