@@ -27,7 +27,6 @@ rtl/rd/opw_rd_scan.sv
 rtl/rd/opw_rd_split.sv
 rtl/rd/opw_rd_stripe.sv
 rtl/wr/opw_wr.sv
-rtl/wr/opw_wr_ctrl.sv
 rtl/wr/opw_wr_stream.sv
 rtl/spm/opw_spm.sv
 rtl/spm/opw_spm_bank.sv
@@ -59,4 +58,12 @@ rtl/part/opw_part_hist.sv
 rtl/part/opw_part_scatter.sv
 rtl/part/opw_part_out.sv
 rtl/part/opw_part.sv
+rtl/hjoin/opw_hjoin_pkg.sv
+rtl/hjoin/opw_hjoin_unpack.sv
+rtl/hjoin/opw_hjoin_hash.sv
+rtl/hjoin/opw_hjoin_build.sv
+rtl/hjoin/opw_hjoin_bloom.sv
+rtl/hjoin/opw_hjoin_walk.sv
+rtl/hjoin/opw_hjoin_probe.sv
+rtl/hjoin/opw_hjoin.sv
 rtl/top/opw_top.sv

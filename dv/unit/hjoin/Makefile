@@ -1,0 +1,33 @@
+# =============================================================================
+# Makefile : opw_hjoin unit testbench
+# =============================================================================
+
+ROOT  ?= ../../..
+BUILD ?= $(ROOT)/build/hjoin/tb
+SEED  ?= 1
+
+SOURCES := \
+	$(ROOT)/rtl/pkg/opw_pkg.sv \
+	$(ROOT)/rtl/lib/opw_fifo.sv \
+	$(ROOT)/rtl/lib/opw_ram_1r1w.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_pkg.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_unpack.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_hash.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_build.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_bloom.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_walk.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_probe.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin.sv \
+	tb_hjoin.sv
+
+.PHONY: test build
+
+test: build
+	$(BUILD)/Vtb_hjoin +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+build: $(BUILD)/Vtb_hjoin
+
+$(BUILD)/Vtb_hjoin: $(SOURCES) Makefile
+	@mkdir -p $(BUILD)
+	verilator --binary --timing --assert -j 2 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 \
+		--top-module tb_hjoin -Mdir $(BUILD) -o Vtb_hjoin $(SOURCES)

@@ -1,0 +1,644 @@
+// =============================================================================
+// tb_hjoin.sv : opw_hjoin unit testbench
+// =============================================================================
+
+module tb_hjoin;
+
+  import opw_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  hjoin_cmd_t cmd;
+  logic cmd_valid;
+  logic cmd_ready;
+  engine_done_t done;
+  logic done_valid;
+  slot_beat_t rec;
+  logic rec_valid;
+  logic rec_ready;
+  slot_beat_t stream;
+  logic stream_valid;
+  logic stream_ready;
+  spm_req_t spm_wr_req;
+  logic spm_wr_valid;
+  logic spm_wr_ready;
+  spm_req_t [7:0] spm_rd_req;
+  logic [7:0] spm_rd_valid;
+  logic [7:0] spm_rd_ready;
+  spm_rsp_t [7:0] spm_rd_rsp;
+  logic [7:0] spm_rd_rsp_valid;
+  rd_bulk_req_t chain_rd_req;
+  logic chain_rd_req_valid;
+  logic chain_rd_req_ready;
+  rd_bulk_rsp_t chain_rd_rsp;
+  logic chain_rd_rsp_valid;
+  logic chain_rd_rsp_ready;
+  wr_ctrl_req_t chain_wr_req;
+  logic chain_wr_req_valid;
+  logic chain_wr_req_ready;
+  wr_ctrl_rsp_t chain_wr_rsp;
+  logic chain_wr_rsp_valid;
+  logic chain_wr_rsp_ready;
+  job_mask_t job_kill;
+
+  opw_hjoin #(
+      .Cfg(OpwDefaultCfg)
+  ) dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .cmd_i               (cmd),
+      .cmd_valid_i         (cmd_valid),
+      .cmd_ready_o         (cmd_ready),
+      .done_o              (done),
+      .done_valid_o        (done_valid),
+      .rec_i               (rec),
+      .rec_valid_i         (rec_valid),
+      .rec_ready_o         (rec_ready),
+      .stream_o            (stream),
+      .stream_valid_o      (stream_valid),
+      .stream_ready_i      (stream_ready),
+      .spm_wr_req_o        (spm_wr_req),
+      .spm_wr_req_valid_o  (spm_wr_valid),
+      .spm_wr_req_ready_i  (spm_wr_ready),
+      .spm_rd_req_o        (spm_rd_req),
+      .spm_rd_req_valid_o  (spm_rd_valid),
+      .spm_rd_req_ready_i  (spm_rd_ready),
+      .spm_rd_rsp_i        (spm_rd_rsp),
+      .spm_rd_rsp_valid_i  (spm_rd_rsp_valid),
+      .chain_rd_req_o      (chain_rd_req),
+      .chain_rd_req_valid_o(chain_rd_req_valid),
+      .chain_rd_req_ready_i(chain_rd_req_ready),
+      .chain_rd_rsp_i      (chain_rd_rsp),
+      .chain_rd_rsp_valid_i(chain_rd_rsp_valid),
+      .chain_rd_rsp_ready_o(chain_rd_rsp_ready),
+      .chain_wr_req_o      (chain_wr_req),
+      .chain_wr_req_valid_o(chain_wr_req_valid),
+      .chain_wr_req_ready_i(chain_wr_req_ready),
+      .chain_wr_rsp_i      (chain_wr_rsp),
+      .chain_wr_rsp_valid_i(chain_wr_rsp_valid),
+      .chain_wr_rsp_ready_o(chain_wr_rsp_ready),
+      .job_kill_i          (job_kill)
+  );
+
+  // ===========================================================================
+  // Knobs
+  // ===========================================================================
+
+  int unsigned bank_stall_pct = 0;  // bank busy with another engine
+  int unsigned wr_stall_pct = 0;
+  int unsigned out_stall_pct = 0;
+  int unsigned in_gap_pct = 0;
+  int unsigned mem_stall_pct = 0;
+  int unsigned mem_latency = 40;
+  int unsigned pass_count = 0;
+  int unsigned failures = 0;
+  int unsigned passes = 0;
+
+  // ===========================================================================
+  // Scratchpad model
+  // ===========================================================================
+
+  // Banks grant one access a cycle round-robin, reads return five cycles
+  // after acceptance, and the line is read when the request is accepted.
+  localparam int unsigned SpmLatency = 5;
+  localparam int unsigned ModelPorts = 9;  // write port, then eight reads
+
+  beat_t spm_mem[int unsigned];
+  bit spm_bad[int unsigned];
+  int unsigned bank_last[SpmBanks];
+  logic [ModelPorts-1:0] model_ready;
+  spm_rsp_t rsp_pipe[8][SpmLatency];
+  logic rsp_pipe_valid[8][SpmLatency];
+  logic [SpmBanks-1:0] bank_busy;
+
+  function automatic logic port_valid(int p);
+    return p == 0 ? spm_wr_valid : spm_rd_valid[p-1];
+  endfunction
+
+  function automatic spm_line_t port_line(int p);
+    return p == 0 ? spm_wr_req.line : spm_rd_req[p-1].line;
+  endfunction
+
+  always_comb begin
+    model_ready = '0;
+    for (int b = 0; b < SpmBanks; b++) begin
+      bit granted;
+      granted = 0;
+      if (!bank_busy[b] && rst_n) begin
+        for (int k = 1; k <= ModelPorts; k++) begin
+          int p;
+          p = (bank_last[b] + k) % ModelPorts;
+          if (!granted && port_valid(p) && port_line(p)[3:0] == 4'(b)) begin
+            model_ready[p] = 1'b1;
+            granted = 1;
+          end
+        end
+      end
+    end
+  end
+
+  assign spm_wr_ready = model_ready[0];
+  assign spm_rd_ready = model_ready[8:1];
+
+  function automatic beat_t spm_read(int unsigned line);
+    if (spm_mem.exists(line)) return spm_mem[line];
+    return {16{$urandom}};
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < SpmBanks; b++) bank_busy[b] <= ($urandom % 100) < bank_stall_pct;
+    for (int p = 0; p < ModelPorts; p++) begin
+      if (port_valid(p) && model_ready[p]) bank_last[port_line(p)[3:0]] <= p;
+    end
+    if (spm_wr_valid && spm_wr_ready) begin
+      spm_mem[spm_wr_req.line] = spm_wr_req.wdata;
+      if (!spm_wr_req.write) $error("write port request without write");
+    end
+    for (int r = 0; r < 8; r++) begin
+      for (int s = SpmLatency - 1; s > 0; s--) begin
+        rsp_pipe[r][s] <= rsp_pipe[r][s-1];
+        rsp_pipe_valid[r][s] <= rsp_pipe_valid[r][s-1];
+      end
+      rsp_pipe_valid[r][0] <= spm_rd_valid[r] && spm_rd_ready[r];
+      rsp_pipe[r][0] <= '{
+          rdata: spm_read(spm_rd_req[r].line),
+          corrected: 1'b0,
+          uncorrectable: spm_bad.exists(spm_rd_req[r].line)
+      };
+      if (spm_rd_valid[r] && spm_rd_ready[r] && spm_rd_req[r].write) $error("read port write");
+    end
+    if (!rst_n) begin
+      for (int r = 0; r < 8; r++) for (int s = 0; s < SpmLatency; s++) rsp_pipe_valid[r][s] <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < 8; r++) begin
+      spm_rd_rsp[r]       = rsp_pipe[r][SpmLatency-1];
+      spm_rd_rsp_valid[r] = rsp_pipe_valid[r][SpmLatency-1];
+    end
+  end
+
+  // ===========================================================================
+  // Chain memory model
+  // ===========================================================================
+
+  beat_t chain_mem[longint unsigned];
+  bit chain_bad[longint unsigned];
+  typedef struct {
+    longint unsigned due;
+    rd_bulk_rsp_t rsp;
+  } rd_pending_t;
+  typedef struct {
+    longint unsigned due;
+    wr_ctrl_rsp_t rsp;
+  } wr_pending_t;
+  rd_pending_t rd_queue[$];
+  wr_pending_t wr_queue[$];
+  longint unsigned cycle = 0;
+  int unsigned chain_writes = 0;
+  int unsigned chain_reads = 0;
+
+  always_ff @(posedge clk) cycle <= cycle + 1;
+
+  always_ff @(posedge clk) begin
+    chain_rd_req_ready <= ($urandom % 100) >= mem_stall_pct;
+    chain_wr_req_ready <= ($urandom % 100) >= mem_stall_pct;
+    if (chain_rd_req_valid && chain_rd_req_ready) begin
+      rd_pending_t item;
+      item.due = cycle + mem_latency + $urandom % 20;
+      if (rd_queue.size() != 0 && rd_queue[$].due > item.due) item.due = rd_queue[$].due;
+      item.rsp.data = chain_mem.exists(chain_rd_req.addr) ? chain_mem[chain_rd_req.addr] : '1;
+      item.rsp.job = chain_rd_req.job;
+      item.rsp.last = 1'b1;
+      item.rsp.error = chain_bad.exists(chain_rd_req.addr);
+      if (chain_rd_req.beats != 16'd1) $error("chain read of %0d beats", chain_rd_req.beats);
+      rd_queue.push_back(item);
+      chain_reads++;
+    end
+    if (chain_wr_req_valid && chain_wr_req_ready) begin
+      wr_pending_t item;
+      item.due = cycle + mem_latency + $urandom % 20;
+      if (wr_queue.size() != 0 && wr_queue[$].due > item.due) item.due = wr_queue[$].due;
+      item.rsp = '{tag: chain_wr_req.tag, error: 1'b0};
+      chain_mem[chain_wr_req.addr] = chain_wr_req.data;
+      if (!chain_wr_req.job_write || chain_wr_req.strb != '1) $error("chain write fields");
+      wr_queue.push_back(item);
+      chain_writes++;
+    end
+    if (chain_rd_rsp_valid && chain_rd_rsp_ready) void'(rd_queue.pop_front());
+    if (chain_wr_rsp_valid && chain_wr_rsp_ready) void'(wr_queue.pop_front());
+    if (!rst_n) begin
+      rd_queue.delete();
+      wr_queue.delete();
+    end
+  end
+
+  always_comb begin
+    chain_rd_rsp_valid = rd_queue.size() != 0 && rd_queue[0].due <= cycle;
+    chain_rd_rsp       = rd_queue.size() != 0 ? rd_queue[0].rsp : '0;
+    chain_wr_rsp_valid = wr_queue.size() != 0 && wr_queue[0].due <= cycle;
+    chain_wr_rsp       = wr_queue.size() != 0 ? wr_queue[0].rsp : '0;
+  end
+
+  // ===========================================================================
+  // Output collection
+  // ===========================================================================
+
+  logic [127:0] out_records[$];
+  bit eop_seen;
+  bit done_seen;
+  status_e done_status;
+  job_id_t done_job;
+
+  always_ff @(posedge clk) begin
+    if (done_valid) begin
+      if (done_seen) $error("second done");
+      done_seen   <= 1'b1;
+      done_status <= done.status;
+      done_job    <= done.job;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stream_ready <= rst_n && (($urandom % 100) >= out_stall_pct);
+    if (stream_valid && stream_ready) begin
+      if (eop_seen) $error("record beat after eop");
+      for (int l = 0; l < 4; l++) begin
+        if (l < int'(stream.lanes)) out_records.push_back(stream.data[l*128+:128]);
+      end
+      if (stream.eop) eop_seen <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Tables and reference join
+  // ===========================================================================
+
+  typedef struct {
+    logic [63:0] key;  // key bytes 0 to 7, byte 0 in bits 7:0
+    logic [63:0] row;
+    bit          is_null;
+  } row_t;
+
+  row_t build_rows[$];
+  row_t probe_rows[$];
+  logic [127:0] expected[$];
+
+  function automatic void reference(join_type_e kind);
+    int unsigned matched[int];
+    expected.delete();
+    foreach (probe_rows[i]) begin
+      int found;
+      found = 0;
+      if (!probe_rows[i].is_null) begin
+        foreach (build_rows[j]) begin
+          if (!build_rows[j].is_null && build_rows[j].key == probe_rows[i].key) begin
+            found++;
+            matched[j] = 1;
+            if (kind inside {JoinInner, JoinLeft, JoinRight}) begin
+              expected.push_back({build_rows[j].row, probe_rows[i].row});
+            end
+          end
+        end
+      end
+      if (kind == JoinLeft && found == 0) expected.push_back({64'hFFFF_FFFF_FFFF_FFFF, probe_rows[i].row});
+      if (kind == JoinSemi && found != 0) expected.push_back({probe_rows[i].row, 64'd0});
+      if (kind == JoinAnti && found == 0) expected.push_back({probe_rows[i].row, 64'd0});
+    end
+    if (kind == JoinRight) begin
+      foreach (build_rows[j]) begin
+        if (!matched.exists(j)) expected.push_back({build_rows[j].row, 64'hFFFF_FFFF_FFFF_FFFF});
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Drivers
+  // ===========================================================================
+
+  logic [7:0] key_bytes = 8'd8;
+  bit nullable = 0;
+
+  task automatic send_rows(bit probe_side);
+    row_t rows[$];
+    int unsigned i;
+    rows = probe_side ? probe_rows : build_rows;
+    i = 0;
+    while (i < rows.size() || i == rows.size()) begin
+      slot_beat_t beat;
+      int unsigned n;
+      beat = '0;
+      n = 0;
+      while (n < 4 && i < rows.size()) begin
+        beat.data[n*128+:128] = {rows[i].row, rows[i].key};
+        n++;
+        i++;
+      end
+      beat.lanes = 3'(n);
+      beat.eop = (i == rows.size()) && ($urandom % 2 == 0 || n == 0);
+      if (i == rows.size() && !beat.eop && n == 0) beat.eop = 1'b1;
+      while (($urandom % 100) < in_gap_pct) @(negedge clk);
+      rec = beat;
+      rec_valid = 1'b1;
+      forever begin
+        bit fire;
+        #1;
+        fire = rec_ready;
+        @(negedge clk);
+        if (fire) break;
+      end
+      rec_valid = 1'b0;
+      if (beat.eop) break;
+    end
+  endtask
+
+  function automatic hjoin_cmd_t make_cmd(hjoin_phase_e phase, join_type_e kind, int unsigned rows,
+                                          int unsigned area_lines, longint unsigned chain_bytes);
+    hjoin_cmd_t c;
+    c = '0;
+    c.job = 4'd3;
+    c.pasid = 20'h12345;
+    c.phase = phase;
+    c.join_type = kind;
+    c.shape = '{key_bytes: key_bytes, slot_bytes: 8'd16};
+    c.build_rows = 64'(rows);
+    c.area_base = 15'd4096;
+    c.area_lines = 16'(area_lines);
+    c.chain_base = 64'h1_0000_0000;
+    c.chain_bytes = 64'(chain_bytes);
+    c.null_valid = nullable ? 4'b0001 : 4'b0000;
+    c.null_pos = '0;
+    c.null_last = '0;
+    return c;
+  endfunction
+
+  task automatic run_pass(hjoin_cmd_t c, output status_e status,
+                          output longint unsigned cycles);
+    longint unsigned start;
+    @(negedge clk);
+    cmd = c;
+    cmd_valid = 1'b1;
+    forever begin
+      bit fire;
+      #1;
+      fire = cmd_ready;
+      @(negedge clk);
+      if (fire) break;
+    end
+    cmd_valid = 1'b0;
+    start = cycle;
+    done_seen = 0;
+    fork
+      begin
+        if (c.phase != HjoinUnmatched) send_rows(c.phase == HjoinProbe);
+      end
+      begin
+        while (!done_seen) @(negedge clk);
+      end
+    join_any
+    while (!done_seen) @(negedge clk);
+    status = done_status;
+    cycles = cycle - start;
+    if (done_job != c.job) $error("done for job %0d", done_job);
+    disable fork;
+    rec_valid = 1'b0;
+    @(negedge clk);
+  endtask
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  function automatic void check(string name, bit ok, string detail);
+    if (ok) begin
+      passes++;
+      $display("PASS %s", name);
+    end else begin
+      failures++;
+      $display("FAIL %s: %s", name, detail);
+    end
+  endfunction
+
+  function automatic bit same_multiset(logic [127:0] a[$], logic [127:0] b[$], output string why);
+    int unsigned count[logic [127:0]];
+    why = "";
+    if (a.size() != b.size()) begin
+      why = $sformatf("%0d records, expected %0d", a.size(), b.size());
+      return 0;
+    end
+    foreach (a[i]) count[a[i]] = count.exists(a[i]) ? count[a[i]] + 1 : 1;
+    foreach (b[i]) begin
+      if (!count.exists(b[i]) || count[b[i]] == 0) begin
+        why = $sformatf("missing %032h", b[i]);
+        return 0;
+      end
+      count[b[i]]--;
+    end
+    return 1;
+  endfunction
+
+  // Walk every bucket and chain in the scratchpad and chain memory models and
+  // collect the stored tuples, which must be exactly the kept build rows
+  function automatic bit table_holds_build(join_type_e kind, output string why);
+    logic [127:0] stored[$];
+    logic [127:0] wanted[$];
+    int unsigned half;
+    int unsigned base;
+    half = ((build_rows.size() * 5 + 255) / 256) * 8;
+    if (half < 8) half = 8;
+    base = 4096;
+    for (int unsigned b = 0; b < 2 * half; b++) begin
+      beat_t line;
+      int unsigned hops;
+      line = spm_read(base + b);
+      hops = 0;
+      forever begin
+        logic [127:0] last;
+        for (int s = 0; s < 4; s++) begin
+          if (line[s*128+64+:64] != '1) stored.push_back(line[s*128+:128]);
+        end
+        last = line[3*128+:128];
+        if (last[127:64] != '1 || !last[63]) break;
+        if (last[62]) line = chain_mem[64'h1_0000_0000 + 64'(last[31:0]) * 64];
+        else line = spm_read(last[31:0]);
+        hops++;
+        if (hops > 100000) break;
+      end
+    end
+    foreach (build_rows[j]) begin
+      if (!build_rows[j].is_null || kind == JoinRight) begin
+        wanted.push_back({build_rows[j].row, build_rows[j].key});
+      end
+    end
+    return same_multiset(stored, wanted, why);
+  endfunction
+
+  // Build then probe, then the unmatched pass of a right outer join
+  task automatic join_case(string name, join_type_e kind, int unsigned area_lines = 0,
+                           longint unsigned chain_bytes = 64'h10_0000,
+                           output logic [127:0] order[$]);
+    status_e status;
+    longint unsigned cycles;
+    string why;
+    int unsigned area;
+    area = area_lines != 0 ? area_lines : ((build_rows.size() * 32 + 65535) / 65536) * 1024;
+    reference(kind);
+    out_records.delete();
+    eop_seen = 0;
+    run_pass(make_cmd(HjoinBuild, kind, build_rows.size(), area, chain_bytes), status,
+             cycles);
+    if (status != StatusOk) begin
+      check(name, 0, $sformatf("build status %0d", status));
+      return;
+    end
+    if (!table_holds_build(kind, why)) begin
+      check({name, "_table"}, 0, why);
+      return;
+    end
+    run_pass(make_cmd(HjoinProbe, kind, build_rows.size(), area, chain_bytes), status,
+             cycles);
+    if (status != StatusOk) begin
+      check(name, 0, $sformatf("probe status %0d", status));
+      return;
+    end
+    if (!eop_seen) begin
+      check(name, 0, "probe pass ended without eop");
+      return;
+    end
+    if (kind == JoinRight) begin
+      eop_seen = 0;
+      run_pass(make_cmd(HjoinUnmatched, kind, build_rows.size(), area, chain_bytes), status,
+               cycles);
+      if (status != StatusOk || !eop_seen) begin
+        check(name, 0, "unmatched pass");
+        return;
+      end
+    end
+    order = out_records;
+    check(name, same_multiset(out_records, expected, why), why);
+  endtask
+
+  // ===========================================================================
+  // Table generators
+  // ===========================================================================
+
+  function automatic logic [63:0] key_of(longint unsigned value);
+    logic [63:0] k;
+    // big-endian value in bytes 0 to key_bytes - 1
+    k = '0;
+    for (int b = 0; b < 8; b++) begin
+      if (b < int'(key_bytes)) k[8*b+:8] = 8'(value >> (8 * (int'(key_bytes) - 1 - b)));
+    end
+    return k;
+  endfunction
+
+  function automatic row_t make_row(longint unsigned value, longint unsigned row_id, bit null_key);
+    row_t r;
+    r.row = row_id;
+    r.is_null = nullable && null_key;
+    if (nullable) begin
+      r.key = key_of(null_key ? 0 : value);
+      r.key[7:0] = null_key ? 8'h00 : 8'h01;
+    end else begin
+      r.key = key_of(value);
+    end
+    return r;
+  endfunction
+
+  function automatic void fill(int unsigned builds, int unsigned probes, int unsigned range,
+                               int unsigned null_pct = 0);
+    build_rows.delete();
+    probe_rows.delete();
+    for (int unsigned i = 0; i < builds; i++) begin
+      build_rows.push_back(make_row($urandom % range, 64'(i) + 64'h100, ($urandom % 100) < null_pct));
+    end
+    for (int unsigned i = 0; i < probes; i++) begin
+      probe_rows.push_back(make_row($urandom % range, 64'(i) + 64'h9000_0000,
+                                    ($urandom % 100) < null_pct));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic reset_dut();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  initial begin
+    logic [127:0] order_a[$];
+    logic [127:0] order_b[$];
+    join_type_e kinds[5] = '{JoinInner, JoinLeft, JoinRight, JoinSemi, JoinAnti};
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cmd_valid = 1'b0;
+    rec_valid = 1'b0;
+    rec = '0;
+    cmd = '0;
+    job_kill = '0;
+    reset_dut();
+
+    // directed small join
+    key_bytes = 8;
+    fill(40, 60, 30);
+    join_case("inner_small", JoinInner, 0, 64'h10_0000, order_a);
+
+    // every join type, random sizes, with backpressure
+    foreach (kinds[k]) begin
+      bank_stall_pct = 20;
+      out_stall_pct = 30;
+      in_gap_pct = 20;
+      fill(300 + $urandom % 300, 500, 400);
+      join_case($sformatf("random_type_%0d", kinds[k]), kinds[k], 0, 64'h10_0000, order_a);
+    end
+
+    $display("%0d passed, %0d failed", passes, failures);
+    if (failures != 0) $fatal(1, "hjoin unit tests failed");
+    $finish;
+  end
+
+  initial begin
+    if ($test$plusargs("debug")) begin
+      forever begin
+        #20000;
+        $display("%0d pass=%0d rec_v=%b rec_r=%b build_phase=%0d issue=%0d done=%0d pend=%b rsp=%b wc=%0d init=%0d",
+                 cycle, dut.pass_q, rec_valid, rec_ready, dut.u_build.phase_q, dut.u_build.issue_seq_q,
+                 dut.u_build.done_seq_q, dut.u_build.pend_valid, dut.u_build.rsp_head_valid,
+                 dut.u_build.write_count, dut.u_build.init_count_q);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if ($test$plusargs("trace") && dut.u_build.modify) begin
+      $display("%0d mod seq=%0d win=%0d l1=%0d l2=%0d h1=%h h2=%h wb=%b wc=%b bl=%0d key=%h push=%b ovf=%b",
+        cycle, dut.u_build.pend_head.seq, dut.u_build.pend_head.window, dut.u_build.pend_head.line1,
+        dut.u_build.pend_head.line2, dut.u_build.table_find(dut.u_build.pend_head.line1, dut.u_build.pend_head.seq, dut.u_build.pend_head.window, dut.u_build.table_valid_q, dut.u_build.table_line_q),
+        dut.u_build.table_find(dut.u_build.pend_head.line2, dut.u_build.pend_head.seq, dut.u_build.pend_head.window, dut.u_build.table_valid_q, dut.u_build.table_line_q),
+        dut.u_build.write_new.has_bucket, dut.u_build.write_new.has_chain, dut.u_build.write_new.bucket_line,
+        dut.u_build.pend_head.rec.key, dut.u_build.write_push, dut.u_build.overflow);
+    end
+    if ($test$plusargs("trace") && spm_wr_valid && spm_wr_ready && cycle > 40) $display("%0d   spm write line %0d", cycle, spm_wr_req.line);
+  end
+
+  initial begin
+    #200000000;
+    $display("FAIL watchdog");
+    $display("%0d passed, %0d failed", passes, failures + 1);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,391 @@
+// =============================================================================
+// opw_hjoin.sv : Hash-join engine
+// =============================================================================
+
+module opw_hjoin
+  import opw_pkg::*;
+  import opw_hjoin_pkg::*;
+#(
+    parameter opw_cfg_t Cfg = OpwDefaultCfg
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  hjoin_cmd_t         cmd_i,
+    input  logic               cmd_valid_i,
+    output logic               cmd_ready_o,
+    output engine_done_t       done_o,
+    output logic               done_valid_o,
+    input  slot_beat_t         rec_i,
+    input  logic               rec_valid_i,
+    output logic               rec_ready_o,
+    output slot_beat_t         stream_o,
+    output logic               stream_valid_o,
+    input  logic               stream_ready_i,
+    output spm_req_t           spm_wr_req_o,
+    output logic               spm_wr_req_valid_o,
+    input  logic               spm_wr_req_ready_i,
+    output spm_req_t     [7:0] spm_rd_req_o,
+    output logic         [7:0] spm_rd_req_valid_o,
+    input  logic         [7:0] spm_rd_req_ready_i,
+    input  spm_rsp_t     [7:0] spm_rd_rsp_i,
+    input  logic         [7:0] spm_rd_rsp_valid_i,
+    output rd_bulk_req_t       chain_rd_req_o,
+    output logic               chain_rd_req_valid_o,
+    input  logic               chain_rd_req_ready_i,
+    input  rd_bulk_rsp_t       chain_rd_rsp_i,
+    input  logic               chain_rd_rsp_valid_i,
+    output logic               chain_rd_rsp_ready_o,
+    output wr_ctrl_req_t       chain_wr_req_o,
+    output logic               chain_wr_req_valid_o,
+    input  logic               chain_wr_req_ready_i,
+    input  wr_ctrl_rsp_t       chain_wr_rsp_i,
+    input  logic               chain_wr_rsp_valid_i,
+    output logic               chain_wr_rsp_ready_o,
+    input  job_mask_t          job_kill_i
+);
+
+  localparam int unsigned AreaLimit = SpmBanks * Cfg.SpmBankLines;
+  localparam int unsigned RowsWidth = 24;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  typedef enum logic [2:0] {
+    PassIdle,
+    PassSetup,
+    PassBuild,
+    PassProbe,
+    PassUnmatched
+  } pass_e;
+
+  pass_e pass_q;
+  hjoin_cmd_t cmd_q;
+  hj_layout_t layout_q;
+  logic start_q;
+  logic kill;
+
+  assign cmd_ready_o = pass_q == PassIdle;
+  assign kill = pass_q != PassIdle && job_kill_i[cmd_q.job];
+
+  // ===========================================================================
+  // Table layout
+  // ===========================================================================
+
+  // Buckets per half are build_rows * 5 / 32 rounded up to whole groups of
+  // eight, which keeps slot occupancy at or below 80 percent. The chain lines
+  // on chip take the rest of the allocation.
+  logic [  RowsWidth-1:0] rows;
+  logic [  RowsWidth-6:0] groups;
+  logic [BucketWidth-1:0] half_buckets;
+  logic [ SpmLineWidth:0] bucket_lines;
+
+  assign rows = (cmd_q.build_rows > 64'((1 << RowsWidth) - 1)) ? '1 : RowsWidth'(cmd_q.build_rows);
+  assign groups = (RowsWidth - 5)'((32'(rows) * 5 + 255) >> 8);
+  assign half_buckets = (groups == '0) ? BucketWidth'(8) :
+      (32'(groups) > AreaLimit / 16) ? BucketWidth'(AreaLimit / 2) : BucketWidth'({groups, 3'd0});
+  assign bucket_lines = (SpmLineWidth + 1)'({half_buckets, 1'b0});
+
+  // ===========================================================================
+  // Pass control
+  // ===========================================================================
+
+  logic build_done;
+  status_e build_status;
+  logic probe_done;
+  status_e probe_status;
+  logic unmatched_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_q       <= PassIdle;
+      cmd_q        <= '0;
+      layout_q     <= '0;
+      start_q      <= 1'b0;
+      done_valid_o <= 1'b0;
+      done_o       <= '0;
+    end else begin
+      start_q      <= 1'b0;
+      done_valid_o <= 1'b0;
+      case (pass_q)
+        PassIdle: begin
+          if (cmd_valid_i) begin
+            cmd_q  <= cmd_i;
+            pass_q <= PassSetup;
+          end
+        end
+        PassSetup: begin
+          layout_q.half_buckets <= half_buckets;
+          layout_q.overflow_base <= cmd_q.area_base + SpmLineWidth'(bucket_lines);
+          layout_q.overflow_lines <= (cmd_q.area_lines > bucket_lines) ?
+              cmd_q.area_lines - bucket_lines : '0;
+          layout_q.memory_lines <= (cmd_q.chain_bytes[63:6] > 58'(32'hFFFF_FFFF)) ? '1 :
+              ptr_t'(cmd_q.chain_bytes[63:6]);
+          start_q <= 1'b1;
+          unique case (cmd_q.phase)
+            HjoinBuild: pass_q <= PassBuild;
+            HjoinProbe: pass_q <= PassProbe;
+            default:    pass_q <= PassUnmatched;
+          endcase
+        end
+        PassBuild: begin
+          if (build_done) begin
+            pass_q       <= PassIdle;
+            done_valid_o <= 1'b1;
+            done_o       <= '{job: cmd_q.job, status: build_status};
+          end
+        end
+        PassProbe: begin
+          if (probe_done) begin
+            pass_q       <= PassIdle;
+            done_valid_o <= 1'b1;
+            done_o       <= '{job: cmd_q.job, status: probe_status};
+          end
+        end
+        default: begin
+          if (unmatched_done_q) begin
+            pass_q       <= PassIdle;
+            done_valid_o <= 1'b1;
+            done_o       <= '{job: cmd_q.job, status: StatusOk};
+          end
+        end
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Record input and hash lanes
+  // ===========================================================================
+
+  logic running;
+  logic unpack_ready;
+  hj_rec_t [Lanes-1:0] unpacked;
+  logic [Lanes-1:0] unpacked_valid;
+  logic unpack_take;
+  logic drained;
+  logic advance;
+  hj_key_t [Lanes-1:0] hashed;
+  logic [Lanes-1:0] hashed_valid;
+  logic [Lanes-1:0] hash_busy;
+  logic consumer_ready;
+  logic input_done;
+  logic [Lanes-1:0][BloomWidth-1:0] bloom_query;
+  logic [2:0] slot_lanes;
+
+  assign running = (pass_q == PassBuild || pass_q == PassProbe) && !start_q;
+  assign slot_lanes = cmd_q.shape.slot_bytes[6:4];
+
+  // A killed pass drops the rest of its input
+  assign rec_ready_o = running && (unpack_ready || kill);
+
+  opw_hjoin_unpack u_unpack (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (start_q),
+      .slot_lanes_i(slot_lanes),
+      .single_i    (pass_q == PassBuild),
+      .null_valid_i(cmd_q.null_valid),
+      .null_pos_i  (cmd_q.null_pos),
+      .null_last_i (cmd_q.null_last),
+      .rec_i       (rec_i),
+      .rec_valid_i (rec_valid_i && running && !kill),
+      .rec_ready_o (unpack_ready),
+      .out_o       (unpacked),
+      .out_valid_o (unpacked_valid),
+      .out_take_i  (unpack_take),
+      .drained_o   (drained)
+  );
+
+  assign advance     = !hashed_valid[0] || consumer_ready;
+  assign unpack_take = advance && unpacked_valid[0] && running;
+  assign input_done  = drained && hash_busy == '0;
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_hash
+    opw_hjoin_hash u_hash (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .advance_i     (advance),
+        .half_buckets_i(layout_q.half_buckets),
+        .area_base_i   (cmd_q.area_base),
+        .in_i          (unpacked[l]),
+        .in_valid_i    (unpacked_valid[l] && unpack_take),
+        .out_o         (hashed[l]),
+        .bloom_o       (bloom_query[l]),
+        .out_valid_o   (hashed_valid[l]),
+        .busy_o        (hash_busy[l])
+    );
+  end
+
+  // ===========================================================================
+  // Bloom filter
+  // ===========================================================================
+
+  logic [Lanes-1:0] bloom_hit;
+  logic bloom_set;
+
+  assign bloom_set = pass_q == PassBuild && hashed_valid[0] && consumer_ready &&
+      !hashed[0].rec.is_null && !kill;
+
+  opw_hjoin_bloom u_bloom (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (start_q && pass_q == PassBuild),
+      .set_i      (bloom_set),
+      .set_index_i(bloom_query[0]),
+      .query_i    (bloom_query),
+      .hit_o      (bloom_hit)
+  );
+
+  // ===========================================================================
+  // Build
+  // ===========================================================================
+
+  logic build_ready;
+  spm_req_t [1:0] build_rd_req;
+  logic [1:0] build_rd_valid;
+
+  opw_hjoin_build u_build (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .start_i             (start_q && pass_q == PassBuild),
+      .job_i               (cmd_q.job),
+      .pasid_i             (cmd_q.pasid),
+      .chain_base_i        (cmd_q.chain_base),
+      .area_base_i         (cmd_q.area_base),
+      .layout_i            (layout_q),
+      .keep_null_i         (cmd_q.join_type == JoinRight),
+      .kill_i              (kill && pass_q == PassBuild),
+      .in_i                (hashed[0]),
+      .in_valid_i          (hashed_valid[0] && pass_q == PassBuild),
+      .in_ready_o          (build_ready),
+      .in_done_i           (input_done),
+      .done_o              (build_done),
+      .status_o            (build_status),
+      .spm_rd_req_o        (build_rd_req),
+      .spm_rd_req_valid_o  (build_rd_valid),
+      .spm_rd_req_ready_i  (spm_rd_req_ready_i[1:0] & {2{pass_q == PassBuild}}),
+      .spm_rd_rsp_i        (spm_rd_rsp_i[1:0]),
+      .spm_rd_rsp_valid_i  (spm_rd_rsp_valid_i[1:0] & {2{pass_q == PassBuild}}),
+      .spm_wr_req_o        (spm_wr_req_o),
+      .spm_wr_req_valid_o  (spm_wr_req_valid_o),
+      .spm_wr_req_ready_i  (spm_wr_req_ready_i),
+      .chain_wr_req_o      (chain_wr_req_o),
+      .chain_wr_req_valid_o(chain_wr_req_valid_o),
+      .chain_wr_req_ready_i(chain_wr_req_ready_i),
+      .chain_wr_rsp_i      (chain_wr_rsp_i),
+      .chain_wr_rsp_valid_i(chain_wr_rsp_valid_i),
+      .chain_wr_rsp_ready_o(chain_wr_rsp_ready_o)
+  );
+
+  // ===========================================================================
+  // Probe
+  // ===========================================================================
+
+  logic probe_ready;
+  spm_req_t [7:0] probe_rd_req;
+  logic [7:0] probe_rd_valid;
+  slot_beat_t probe_stream;
+  logic probe_stream_valid;
+
+  opw_hjoin_probe u_probe (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .start_i             (start_q && pass_q == PassProbe),
+      .job_i               (cmd_q.job),
+      .pasid_i             (cmd_q.pasid),
+      .chain_base_i        (cmd_q.chain_base),
+      .join_type_i         (cmd_q.join_type),
+      .kill_i              (kill && pass_q == PassProbe),
+      .in_i                (hashed),
+      .in_valid_i          (hashed_valid & {Lanes{pass_q == PassProbe}}),
+      .in_bloom_i          (bloom_hit),
+      .in_ready_o          (probe_ready),
+      .in_done_i           (input_done),
+      .done_o              (probe_done),
+      .status_o            (probe_status),
+      .stream_o            (probe_stream),
+      .stream_valid_o      (probe_stream_valid),
+      .stream_ready_i      (stream_ready_i),
+      .spm_rd_req_o        (probe_rd_req),
+      .spm_rd_req_valid_o  (probe_rd_valid),
+      .spm_rd_req_ready_i  (spm_rd_req_ready_i & {8{pass_q == PassProbe}}),
+      .spm_rd_rsp_i        (spm_rd_rsp_i),
+      .spm_rd_rsp_valid_i  (spm_rd_rsp_valid_i & {8{pass_q == PassProbe}}),
+      .chain_rd_req_o      (chain_rd_req_o),
+      .chain_rd_req_valid_o(chain_rd_req_valid_o),
+      .chain_rd_req_ready_i(chain_rd_req_ready_i),
+      .chain_rd_data_i     (chain_rd_rsp_i.data),
+      .chain_rd_error_i    (chain_rd_rsp_i.error),
+      .chain_rd_rsp_valid_i(chain_rd_rsp_valid_i),
+      .chain_rd_rsp_ready_o(chain_rd_rsp_ready_o)
+  );
+
+  assign consumer_ready = pass_q == PassBuild ? build_ready : probe_ready;
+
+  always_comb begin
+    spm_rd_req_o       = probe_rd_req;
+    spm_rd_req_valid_o = probe_rd_valid & {8{pass_q == PassProbe}};
+    if (pass_q == PassBuild) begin
+      spm_rd_req_o[1:0]       = build_rd_req;
+      spm_rd_req_valid_o[1:0] = build_rd_valid;
+    end
+  end
+
+  // ===========================================================================
+  // Unmatched pass
+  // ===========================================================================
+
+  logic unmatched_eop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unmatched_eop_q  <= 1'b0;
+      unmatched_done_q <= 1'b0;
+    end else begin
+      unmatched_done_q <= 1'b0;
+      if (start_q && pass_q == PassUnmatched) unmatched_eop_q <= 1'b1;
+      if (unmatched_eop_q && stream_ready_i) begin
+        unmatched_eop_q  <= 1'b0;
+        unmatched_done_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    stream_o       = probe_stream;
+    stream_valid_o = probe_stream_valid;
+    if (pass_q == PassUnmatched) begin
+      stream_o       = '{data: '0, lanes: '0, eos: 1'b0, eop: 1'b1};
+      stream_valid_o = unmatched_eop_q;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  command_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(
+      cmd_i
+  ));
+
+  record_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_valid_i && !rec_ready_o && running |=> rec_valid_i && $stable(
+      rec_i
+  ));
+
+  area_in_scratchpad :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      running |-> 32'(cmd_q.area_base) + 32'(cmd_q.area_lines) <= AreaLimit);
+
+  chain_lines_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chain_rd_rsp_valid_i && chain_rd_rsp_ready_o |-> chain_rd_rsp_i.last &&
+      chain_rd_rsp_i.job == cmd_q.job);
+
+  single_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(build_done && probe_done));
+`endif
+
+endmodule

@@ -1,0 +1,46 @@
+// =============================================================================
+// opw_hjoin_bloom.sv : Build-key Bloom filter with four probe lookups
+// =============================================================================
+
+module opw_hjoin_bloom
+  import opw_hjoin_pkg::*;
+(
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  clear_i,
+    input  logic                                  set_i,
+    input  logic [BloomWidth-1:0]                 set_index_i,
+    input  logic [     Lanes-1:0][BloomWidth-1:0] query_i,
+    output logic [     Lanes-1:0]                 hit_o
+);
+
+  localparam int unsigned Bits = 1 << BloomWidth;
+
+  logic [Bits-1:0] filter_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filter_q <= '0;
+    end else if (clear_i) begin
+      filter_q <= '0;
+    end else if (set_i) begin
+      filter_q[set_index_i] <= 1'b1;
+    end
+  end
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_query
+    assign hit_o[l] = filter_q[query_i[l]];
+  end
+
+`ifndef SYNTHESIS
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  set_sticks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) set_i && !clear_i |=> filter_q[$past(
+      set_index_i
+  )]);
+`endif
+
+endmodule

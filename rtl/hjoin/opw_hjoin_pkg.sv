@@ -1,0 +1,102 @@
+// =============================================================================
+// opw_hjoin_pkg.sv : Hash-join internal types and bucket line format
+// =============================================================================
+
+package opw_hjoin_pkg;
+
+  import opw_pkg::*;
+
+  // The constants are shared by the engine modules, and a top level built
+  // without the engine uses none of them
+  /* verilator lint_off UNUSEDPARAM */
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned Lanes = 4;  // probes a cycle
+  localparam int unsigned SlotsPerLine = 4;
+  localparam int unsigned SlotWidth = 128;
+  localparam int unsigned LineWidth = 512;
+  localparam int unsigned ChainSlots = 3;  // data slots of a chain line
+  localparam int unsigned HashBits = 22;  // hash bits a bucket choice
+  localparam int unsigned BucketWidth = 16;  // buckets per half, below 64 Ki
+  localparam int unsigned PtrWidth = 32;  // chain line number
+  localparam int unsigned SeqWidth = 16;
+  localparam int unsigned BloomWidth = 12;  // 4 Ki filter bits
+
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [LineWidth-1:0] line_t;
+  typedef logic [PtrWidth-1:0] ptr_t;
+  typedef logic [SeqWidth-1:0] seq_t;
+
+  // ===========================================================================
+  // Slot format
+  // ===========================================================================
+
+  // A data slot holds the key (bytes 0 to 7) and the build row ID
+  // (bytes 8 to 15, little-endian). A row ID field of all-ones marks a slot
+  // that holds no tuple: it is empty when bit 63 is clear, and a chain link
+  // when bit 63 is set.
+  localparam logic [63:0] NoRow = '1;
+  localparam slot_t EmptySlot = {NoRow, 64'd0};
+  localparam line_t EmptyLine = {SlotsPerLine{EmptySlot}};
+
+  typedef struct packed {
+    logic        link;
+    logic        memory;    // line number in the chain area in memory
+    logic [29:0] reserved;
+    ptr_t        line;
+  } link_t;
+
+  // Each helper reads only the fields that it decodes
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic slot_t get_slot(line_t line, int unsigned s);
+    return line[s*SlotWidth+:SlotWidth];
+  endfunction
+
+  function automatic logic slot_is_data(slot_t slot);
+    return slot[127:64] != NoRow;
+  endfunction
+
+  function automatic logic slot_is_link(slot_t slot);
+    return slot[127:64] == NoRow && slot[63];
+  endfunction
+
+  function automatic link_t slot_link(slot_t slot);
+    return link_t'(slot[63:0]);
+  endfunction
+
+  function automatic slot_t link_slot(link_t link);
+    return {NoRow, 64'(link)};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+
+  // ===========================================================================
+  // Records inside the engine
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [63:0] key;      // key bytes 0 to 7, byte 0 in bits 7:0
+    logic [63:0] row_id;
+    logic        is_null;
+  } hj_rec_t;
+
+  typedef struct packed {
+    hj_rec_t   rec;
+    spm_line_t line1;  // candidate in the lower bank half
+    spm_line_t line2;  // candidate in the upper bank half
+  } hj_key_t;
+
+  // Table placement in the allocation, fixed for the build and probe passes
+  typedef struct packed {
+    logic [BucketWidth-1:0] half_buckets;    // buckets in each half
+    spm_line_t              overflow_base;
+    logic [SpmLineWidth:0]  overflow_lines;
+    ptr_t                   memory_lines;    // chain lines that fit chain_bytes
+  } hj_layout_t;
+
+  /* verilator lint_on UNUSEDPARAM */
+
+endpackage

@@ -1,0 +1,605 @@
+// =============================================================================
+// opw_hjoin_probe.sv : Four-lane probe with in-order retirement
+// =============================================================================
+
+module opw_hjoin_probe
+  import opw_pkg::*;
+  import opw_hjoin_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       start_i,
+    input  job_id_t                    job_i,
+    input  pasid_t                     pasid_i,
+    input  addr_t                      chain_base_i,
+    input  join_type_e                 join_type_i,
+    input  logic                       kill_i,
+    input  hj_key_t      [  Lanes-1:0] in_i,
+    input  logic         [  Lanes-1:0] in_valid_i,
+    input  logic         [  Lanes-1:0] in_bloom_i,
+    output logic                       in_ready_o,
+    input  logic                       in_done_i,
+    output logic                       done_o,
+    output status_e                    status_o,
+    output slot_beat_t                 stream_o,
+    output logic                       stream_valid_o,
+    input  logic                       stream_ready_i,
+    output spm_req_t     [2*Lanes-1:0] spm_rd_req_o,
+    output logic         [2*Lanes-1:0] spm_rd_req_valid_o,
+    input  logic         [2*Lanes-1:0] spm_rd_req_ready_i,
+    input  spm_rsp_t     [2*Lanes-1:0] spm_rd_rsp_i,
+    input  logic         [2*Lanes-1:0] spm_rd_rsp_valid_i,
+    output rd_bulk_req_t               chain_rd_req_o,
+    output logic                       chain_rd_req_valid_o,
+    input  logic                       chain_rd_req_ready_i,
+    input  line_t                      chain_rd_data_i,
+    input  logic                       chain_rd_error_i,
+    input  logic                       chain_rd_rsp_valid_i,
+    output logic                       chain_rd_rsp_ready_o
+);
+
+  localparam int unsigned Ports = 2 * Lanes;
+  localparam int unsigned PortWidth = $clog2(Ports);
+  localparam int unsigned WalkPort = Ports - 1;
+  localparam int unsigned RspDepth = 8;
+  localparam int unsigned CreditWidth = $clog2(RspDepth + 1);
+  localparam int unsigned WindowGroups = 16;  // 64 probes
+  localparam int unsigned LaneItems = 10;  // eight slots, chain, fallback
+  localparam int unsigned Items = Lanes * LaneItems;
+  localparam int unsigned ChainItem = 8;
+  localparam int unsigned FallbackItem = 9;
+  localparam int unsigned TagDepth = RspDepth + 4;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  typedef struct packed {
+    logic [Lanes-1:0]                valid;
+    logic [Lanes-1:0]                need;
+    hj_rec_t [Lanes-1:0]             rec;
+    logic [Ports-1:0][PortWidth-1:0] src;
+    logic [Ports-1:0]                push;
+  } group_t;
+
+  logic stop_q;
+  status_e status_q;
+  logic running_q;
+  logic emit_pairs;
+  logic fallback_none;
+  logic fallback_any;
+
+  assign emit_pairs    = join_type_i inside {JoinInner, JoinLeft, JoinRight};
+  assign fallback_none = join_type_i inside {JoinLeft, JoinAnti};
+  assign fallback_any  = join_type_i == JoinSemi;
+
+  // ===========================================================================
+  // Dispatch and same-line combining
+  // ===========================================================================
+
+  spm_line_t [Ports-1:0] port_line;
+  logic [Lanes-1:0] need;
+  group_t group_new;
+  logic [Ports-1:0] req_ready;
+  logic [Ports-1:0][CreditWidth-1:0] credit_q;
+  logic group_ready;
+  logic dispatch;
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      port_line[p] = p[0] ? in_i[p/2].line2 : in_i[p/2].line1;
+    end
+    for (int l = 0; l < Lanes; l++)
+    need[l] = in_valid_i[l] && !in_i[l].rec.is_null && in_bloom_i[l];
+
+    // A lane that reads a line already read by a lower lane takes that data
+    group_new.valid = in_valid_i;
+    group_new.need  = need;
+    for (int l = 0; l < Lanes; l++) group_new.rec[l] = in_i[l].rec;
+    for (int p = 0; p < Ports; p++) begin
+      group_new.src[p] = PortWidth'(p);
+      for (int q = p - 2; q >= 0; q -= 2) begin
+        if (need[q/2] && port_line[q] == port_line[p]) group_new.src[p] = PortWidth'(q);
+      end
+      group_new.push[p] = need[p/2] && group_new.src[p] == PortWidth'(p);
+    end
+  end
+
+  always_comb begin
+    dispatch = in_valid_i[0] && group_ready && running_q && !stop_q;
+    for (int p = 0; p < Ports; p++) begin
+      if (group_new.push[p] && !(req_ready[p] && credit_q[p] != '0)) dispatch = 1'b0;
+    end
+  end
+
+  assign in_ready_o = dispatch || (stop_q && running_q);
+
+  // ===========================================================================
+  // Read ports
+  // ===========================================================================
+
+  spm_req_t [Ports-1:0] req_head;
+  logic [Ports-1:0] req_head_valid;
+  logic [Ports-1:0] req_pop;
+  spm_rsp_t [Ports-1:0] rsp_head;
+  logic [Ports-1:0] rsp_head_valid;
+  logic [Ports-1:0] rsp_pop;
+  logic [Ports-1:0] rsp_push;
+
+  // walker access on the shared port
+  spm_line_t walk_line;
+  logic walk_valid;
+  logic lane_owner_q;
+  logic walk_grant;
+  logic tag_head;
+  logic tag_valid;
+
+  for (genvar p = 0; p < Ports; p++) begin : g_port
+    opw_fifo #(
+        .T    (spm_req_t),
+        .Depth(2)
+    ) u_req (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_data_i  ('{write: 1'b0, line: port_line[p], wdata: '0, job: job_i}),
+        .in_valid_i (dispatch && group_new.push[p]),
+        .in_ready_o (req_ready[p]),
+        .out_data_o (req_head[p]),
+        .out_valid_o(req_head_valid[p]),
+        .out_ready_i(req_pop[p]),
+        .count_o    ()
+    );
+
+    opw_fifo #(
+        .T    (spm_rsp_t),
+        .Depth(RspDepth)
+    ) u_rsp (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_data_i  (spm_rd_rsp_i[p]),
+        .in_valid_i (rsp_push[p]),
+        .in_ready_o (),
+        .out_data_o (rsp_head[p]),
+        .out_valid_o(rsp_head_valid[p]),
+        .out_ready_i(rsp_pop[p]),
+        .count_o    ()
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        credit_q[p] <= CreditWidth'(RspDepth);
+      end else begin
+        credit_q[p] <= credit_q[p] - CreditWidth'(dispatch && group_new.push[p]) +
+            CreditWidth'(rsp_pop[p]);
+      end
+    end
+
+    if (p == WalkPort) begin : g_shared
+      // A request presented and not yet taken keeps the port, so the request
+      // stays stable until the scratchpad accepts it
+      assign walk_grant = walk_valid && !lane_owner_q;
+      always_comb begin
+        spm_rd_req_valid_o[p] = walk_grant || req_head_valid[p];
+        spm_rd_req_o[p] = walk_grant ?
+        '{write: 1'b0, line: walk_line, wdata: '0, job: job_i}
+        : req_head[p];
+        req_pop[p] = !walk_grant && req_head_valid[p] && spm_rd_req_ready_i[p];
+        rsp_push[p] = spm_rd_rsp_valid_i[p] && tag_valid && !tag_head;
+      end
+    end else begin : g_lane
+      assign spm_rd_req_valid_o[p] = req_head_valid[p];
+      assign spm_rd_req_o[p] = req_head[p];
+      assign req_pop[p] = req_head_valid[p] && spm_rd_req_ready_i[p];
+      assign rsp_push[p] = spm_rd_rsp_valid_i[p];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_owner_q <= 1'b0;
+    end else begin
+      lane_owner_q <= !walk_grant && req_head_valid[WalkPort] && !spm_rd_req_ready_i[WalkPort];
+    end
+  end
+
+  opw_fifo #(
+      .T    (logic),
+      .Depth(TagDepth)
+  ) u_tag (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (walk_grant),
+      .in_valid_i (spm_rd_req_valid_o[WalkPort] && spm_rd_req_ready_i[WalkPort]),
+      .in_ready_o (),
+      .out_data_o (tag_head),
+      .out_valid_o(tag_valid),
+      .out_ready_i(spm_rd_rsp_valid_i[WalkPort]),
+      .count_o    ()
+  );
+
+  // ===========================================================================
+  // Probe window
+  // ===========================================================================
+
+  group_t head;
+  logic head_valid;
+  logic head_pop;
+  logic [$clog2(WindowGroups+1)-1:0] window_count;
+
+  opw_fifo #(
+      .T    (group_t),
+      .Depth(WindowGroups)
+  ) u_window (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (group_new),
+      .in_valid_i (dispatch),
+      .in_ready_o (group_ready),
+      .out_data_o (head),
+      .out_valid_o(head_valid),
+      .out_ready_i(head_pop),
+      .count_o    (window_count)
+  );
+
+  // ===========================================================================
+  // Bucket compare
+  // ===========================================================================
+
+  logic [Ports-1:0][Lanes-1:0][SlotsPerLine-1:0] port_match;
+  logic [Lanes-1:0][2*SlotsPerLine-1:0] lane_match;
+  link_t [Ports-1:0] port_link;
+  logic head_ready;
+  logic head_ecc;
+
+  always_comb begin
+    port_match = '0;
+    for (int p = 0; p < Ports; p++) begin
+      for (int l = p / 2; l < Lanes; l++) begin
+        for (int s = 0; s < SlotsPerLine; s++) begin
+          port_match[p][l][s] = slot_is_data(get_slot(rsp_head[p].rdata, s)) &&
+              get_slot(rsp_head[p].rdata, s) [63:0] == head.rec[l].key;
+        end
+      end
+      port_link[p] = slot_is_link(get_slot(rsp_head[p].rdata, 3)) ?
+          slot_link(get_slot(rsp_head[p].rdata, 3)) : '0;
+    end
+    for (int l = 0; l < Lanes; l++) begin
+      lane_match[l] = '0;
+      if (head.need[l]) begin
+        lane_match[l] = {port_match[head.src[2*l+1]][l], port_match[head.src[2*l]][l]};
+      end
+    end
+    head_ready = head_valid;
+    head_ecc   = 1'b0;
+    for (int p = 0; p < Ports; p++) begin
+      if (head.push[p] && !rsp_head_valid[p]) head_ready = 1'b0;
+      if (head.push[p] && rsp_head[p].uncorrectable) head_ecc = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Emit in probe order
+  // ===========================================================================
+
+  logic [Items-1:0] items_q;
+  logic [Lanes-1:0][63:0] probe_q;
+  logic [Lanes-1:0][63:0] key_q;
+  logic [Lanes-1:0] any_q;
+  logic [Ports-1:0][PortWidth-1:0] src_q;
+  logic [Ports-1:0][SlotsPerLine-1:0][63:0] row_q;
+  link_t [Ports-1:0] link_q;
+  logic walk_active_q;
+  logic [1:0] walk_lane_q;
+
+  slot_beat_t out_q;
+  logic out_valid_q;
+  logic out_free;
+  logic [Items-1:0] allowed;
+  logic [3:0][Items-1:0] pick;
+  logic [Items-1:0] picked;
+  logic [2:0] pick_count;
+  logic [Items-1:0] items_left;
+  logic load;
+  logic eop_q;
+
+  assign out_free = !out_valid_q || stream_ready_i;
+
+  function automatic logic [127:0] item_record(
+      int unsigned i, logic [Lanes-1:0][63:0] probe, logic [Ports-1:0][PortWidth-1:0] src,
+      logic [Ports-1:0][SlotsPerLine-1:0][63:0] row, logic semi_like);
+    int unsigned l;
+    int unsigned j;
+    l = i / LaneItems;
+    j = i % LaneItems;
+    if (j < 2 * SlotsPerLine) return {row[src[2*l+j/SlotsPerLine]][j%SlotsPerLine], probe[l]};
+    if (semi_like) return {probe[l], 64'd0};
+    return {NoRow, probe[l]};
+  endfunction
+
+  always_comb begin
+    logic [Items-1:0] chain_bits;
+    logic [Items-1:0] rest;
+    logic blocked;
+    chain_bits = '0;
+    for (int l = 0; l < Lanes; l++)
+    chain_bits[l*LaneItems+ChainItem] = items_q[l*LaneItems+ChainItem];
+    blocked = 1'b0;
+    for (int i = 0; i < Items; i++) begin
+      if (chain_bits[i]) blocked = 1'b1;
+      allowed[i] = items_q[i] && !blocked;
+    end
+    rest = out_free ? allowed : '0;
+    picked = '0;
+    pick_count = '0;
+    for (int k = 0; k < 4; k++) begin
+      pick[k] = rest & (~rest + 1'b1);
+      rest = rest & ~pick[k];
+      picked = picked | pick[k];
+      if (pick[k] != '0) pick_count = pick_count + 3'd1;
+    end
+    items_left = items_q & ~picked;
+  end
+
+  // Walker
+  logic walk_start;
+  logic walk_busy;
+  logic walk_found;
+  logic walk_done;
+  logic walk_ecc;
+  logic walk_mem;
+  logic [ChainSlots-1:0] walk_match;
+  logic [ChainSlots-1:0][63:0] walk_row;
+  logic walk_match_valid;
+  logic walk_take;
+  logic [1:0] chain_lane;
+  logic chain_first;
+
+  always_comb begin
+    chain_lane  = '0;
+    chain_first = 1'b0;
+    for (int l = Lanes - 1; l >= 0; l--) begin
+      if (items_q[l*LaneItems+ChainItem]) chain_lane = 2'(l);
+    end
+    // the first pending item is a chain item
+    chain_first = items_q != '0 && allowed == '0;
+  end
+
+  assign walk_start = chain_first && !walk_active_q && !walk_busy && !stop_q;
+  assign walk_take  = walk_match_valid && (stop_q || !emit_pairs || out_free);
+
+  opw_hjoin_walk u_walk (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .job_i               (job_i),
+      .pasid_i             (pasid_i),
+      .chain_base_i        (chain_base_i),
+      .start_i             (walk_start),
+      .key_i               (key_q[chain_lane]),
+      .links_i             ({link_q[src_q[2*chain_lane+1]], link_q[src_q[2*chain_lane]]}),
+      .busy_o              (walk_busy),
+      .found_o             (walk_found),
+      .done_o              (walk_done),
+      .ecc_error_o         (walk_ecc),
+      .mem_error_o         (walk_mem),
+      .match_o             (walk_match),
+      .row_o               (walk_row),
+      .match_valid_o       (walk_match_valid),
+      .match_take_i        (walk_take),
+      .spm_line_o          (walk_line),
+      .spm_valid_o         (walk_valid),
+      .spm_ready_i         (spm_rd_req_ready_i[WalkPort] && walk_grant),
+      .spm_data_i          (spm_rd_rsp_i[WalkPort].rdata),
+      .spm_bad_i           (spm_rd_rsp_i[WalkPort].uncorrectable),
+      .spm_rsp_valid_i     (spm_rd_rsp_valid_i[WalkPort] && tag_valid && tag_head),
+      .chain_rd_req_o      (chain_rd_req_o),
+      .chain_rd_req_valid_o(chain_rd_req_valid_o),
+      .chain_rd_req_ready_i(chain_rd_req_ready_i),
+      .chain_rd_data_i     (chain_rd_data_i),
+      .chain_rd_error_i    (chain_rd_error_i),
+      .chain_rd_rsp_valid_i(chain_rd_rsp_valid_i),
+      .chain_rd_rsp_ready_o(chain_rd_rsp_ready_o)
+  );
+
+  assign load = head_ready && items_left == '0 && !walk_active_q && !walk_busy;
+  assign head_pop = load;
+  always_comb begin
+    for (int p = 0; p < Ports; p++) rsp_pop[p] = load && head.push[p];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      items_q       <= '0;
+      walk_active_q <= 1'b0;
+      walk_lane_q   <= '0;
+      out_valid_q   <= 1'b0;
+      any_q         <= '0;
+    end else if (start_i) begin
+      items_q       <= '0;
+      walk_active_q <= 1'b0;
+      out_valid_q   <= 1'b0;
+    end else begin
+      logic [Items-1:0] next_items;
+      next_items = items_left;
+      if (stream_ready_i) out_valid_q <= 1'b0;
+
+      if (pick_count != '0) out_valid_q <= 1'b1;
+      if (walk_take && emit_pairs && !stop_q) out_valid_q <= 1'b1;
+
+      if (walk_start) begin
+        walk_active_q <= 1'b1;
+        walk_lane_q   <= chain_lane;
+      end
+      if (walk_done) begin
+        walk_active_q <= 1'b0;
+        next_items[walk_lane_q*LaneItems+ChainItem] = 1'b0;
+        next_items[walk_lane_q*LaneItems+FallbackItem] =
+            (fallback_none && !(any_q[walk_lane_q] || walk_found)) ||
+            (fallback_any && (any_q[walk_lane_q] || walk_found));
+      end
+
+      if (load) begin
+        for (int l = 0; l < Lanes; l++) begin
+          logic any;
+          logic chain;
+          any = lane_match[l] != '0;
+          chain = head.need[l] && (port_link[head.src[2*l]].link ||
+                                   port_link[head.src[2*l+1]].link) &&
+              !(fallback_any && any) && !(join_type_i == JoinAnti && any);
+          any_q[l] <= any;
+          next_items[l*LaneItems+:2*SlotsPerLine] = emit_pairs ? lane_match[l] : '0;
+          next_items[l*LaneItems+ChainItem] = chain;
+          next_items[l*LaneItems+FallbackItem] = head.valid[l] && !chain &&
+              ((fallback_none && !any) || (fallback_any && any));
+        end
+      end
+      if (stop_q) next_items = '0;
+      items_q <= next_items;
+
+      if (eop_q && out_free) out_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      for (int l = 0; l < Lanes; l++) begin
+        probe_q[l] <= head.rec[l].row_id;
+        key_q[l]   <= head.rec[l].key;
+      end
+      src_q <= head.src;
+      for (int p = 0; p < Ports; p++) begin
+        link_q[p] <= port_link[p];
+        for (int s = 0; s < SlotsPerLine; s++)
+        row_q[p][s] <= get_slot(rsp_head[p].rdata, s) [127:64];
+      end
+    end
+    if (out_free) begin
+      out_q <= '0;
+      if (pick_count != '0) begin
+        out_q.lanes <= pick_count;
+        for (int k = 0; k < 4; k++) begin
+          logic [127:0] record;
+          record = '0;
+          for (int i = 0; i < Items; i++) begin
+            if (pick[k][i]) record = record | item_record(i, probe_q, src_q, row_q, !emit_pairs);
+          end
+          out_q.data[k*128+:128] <= record;
+        end
+      end else if (walk_take && emit_pairs && !stop_q) begin
+        logic [1:0] n;
+        n = '0;
+        for (int s = 0; s < ChainSlots; s++) begin
+          if (walk_match[s]) begin
+            out_q.data[n*128+:128] <= {walk_row[s], probe_q[walk_lane_q]};
+            n = n + 2'd1;
+          end
+        end
+        out_q.lanes <= 3'(n);
+      end else if (eop_q) begin
+        out_q.eop <= 1'b1;
+      end
+    end
+  end
+
+  assign stream_o       = out_q;
+  assign stream_valid_o = out_valid_q;
+
+  // ===========================================================================
+  // Pass control
+  // ===========================================================================
+
+  logic drained;
+  logic eop_sent_q;
+
+  always_comb begin
+    drained = running_q && !head_valid && items_q == '0 && !walk_busy && !walk_active_q &&
+        !out_valid_q && !eop_q && req_head_valid == '0;
+    for (int p = 0; p < Ports; p++) begin
+      if (credit_q[p] != CreditWidth'(RspDepth)) drained = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+      stop_q    <= 1'b0;
+      status_q  <= StatusOk;
+      eop_q     <= 1'b0;
+      done_o    <= 1'b0;
+    end else begin
+      done_o <= 1'b0;
+      if (start_i) begin
+        running_q <= 1'b1;
+        stop_q    <= 1'b0;
+        status_q  <= StatusOk;
+        eop_q     <= 1'b0;
+      end else if (running_q) begin
+        if (!stop_q && load && head_ecc) begin
+          stop_q   <= 1'b1;
+          status_q <= StatusEccError;
+        end
+        if (!stop_q && walk_ecc) begin
+          stop_q   <= 1'b1;
+          status_q <= StatusEccError;
+        end
+        if (!stop_q && walk_mem) begin
+          stop_q   <= 1'b1;
+          status_q <= StatusMemoryError;
+        end
+        if (kill_i) begin
+          stop_q   <= 1'b1;
+          status_q <= StatusAborted;
+        end
+        if (eop_q && out_free) eop_q <= 1'b0;
+        if (drained && (in_done_i || status_q == StatusAborted)) begin
+          if (status_q == StatusAborted || eop_sent_q) begin
+            running_q <= 1'b0;
+            done_o    <= 1'b1;
+          end else begin
+            eop_q <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eop_sent_q <= 1'b0;
+    end else if (start_i) begin
+      eop_sent_q <= 1'b0;
+    end else if (eop_q && out_free) begin
+      eop_sent_q <= 1'b1;
+    end
+  end
+
+  assign status_o = status_q;
+
+`ifndef SYNTHESIS
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  stream_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stream_valid_o && !stream_ready_i |=> stream_valid_o && $stable(
+      stream_o
+  ));
+
+  window_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(window_count) <= WindowGroups);
+
+  response_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      spm_rd_rsp_valid_i[WalkPort] |-> tag_valid);
+
+  walker_excludes_picks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_take |-> pick_count == '0);
+
+  group_contiguous :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dispatch |-> in_valid_i inside {4'b0001, 4'b0011, 4'b0111, 4'b1111});
+`endif
+
+endmodule
