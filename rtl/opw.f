@@ -22,8 +22,13 @@ rtl/sched/opw_sched_plan.sv
 rtl/sched/opw_sched_res.sv
 rtl/sched/opw_sched_table.sv
 rtl/rd/opw_rd.sv
+rtl/rd/opw_rd_ar.sv
+rtl/rd/opw_rd_client.sv
+rtl/rd/opw_rd_deliver.sv
 rtl/rd/opw_rd_extract.sv
+rtl/rd/opw_rd_mul.sv
 rtl/rd/opw_rd_scan.sv
+rtl/rd/opw_rd_scan_issue.sv
 rtl/rd/opw_rd_split.sv
 rtl/rd/opw_rd_stripe.sv
 rtl/wr/opw_wr.sv

@@ -80,8 +80,6 @@ module opw_rd
   // Control IDs own a slot each, used as a ring. Bulk IDs map one to one on
   // the remaining slots, so a bulk ID is reused only once its slot is empty.
   localparam int unsigned IdFetch = 0;
-  localparam int unsigned IdSignal = 1;
-  localparam int unsigned IdSched = 2;
   localparam int unsigned IdChain = 3;
   localparam int unsigned NumCtrl = 4;
   localparam int unsigned CtrlBursts = 4;
@@ -101,7 +99,8 @@ module opw_rd
   localparam int unsigned RcRefill0 = 4;
   localparam int unsigned RcScan = 6;
   localparam int unsigned NumRc = 7;
-  localparam int unsigned RspDepth = 4;
+  localparam int unsigned RspDepth = 3;
+  localparam int unsigned CtrlRspDepth = 2;
   localparam int unsigned RspCountWidth = $clog2(RspDepth + 1);
 
   if (NumSlots != (1 << AxiIdWidth)) begin : g_bad_rob
@@ -146,6 +145,10 @@ module opw_rd
     logic                    last;
   } issue_t;
 
+  function automatic int unsigned rsp_depth(input int unsigned client);
+    return (client < 3) ? CtrlRspDepth : RspDepth;
+  endfunction
+
   function automatic logic [2:0] pick_rr(input logic [7:0] req, input logic [2:0] last);
     logic found;
     pick_rr = '0;
@@ -165,96 +168,24 @@ module opw_rd
   endfunction
 
   // ===========================================================================
-  // Control request inputs
+  // Client requests and burst splitters
   // ===========================================================================
 
   rd_ctrl_req_t [2:0] ctrl_req;
   logic         [2:0] ctrl_req_valid;
   logic         [2:0] ctrl_req_pop;
 
-  opw_fifo #(
-      .T    (rd_ctrl_req_t),
-      .Depth(2)
-  ) u_fetch_req (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (fetch_req_i),
-      .in_valid_i (fetch_req_valid_i),
-      .in_ready_o (fetch_req_ready_o),
-      .out_data_o (ctrl_req[IdFetch]),
-      .out_valid_o(ctrl_req_valid[IdFetch]),
-      .out_ready_i(ctrl_req_pop[IdFetch]),
-      .count_o    ()
-  );
-
-  opw_fifo #(
-      .T    (rd_ctrl_req_t),
-      .Depth(2)
-  ) u_signal_req (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (signal_req_i),
-      .in_valid_i (signal_req_valid_i),
-      .in_ready_o (signal_req_ready_o),
-      .out_data_o (ctrl_req[IdSignal]),
-      .out_valid_o(ctrl_req_valid[IdSignal]),
-      .out_ready_i(ctrl_req_pop[IdSignal]),
-      .count_o    ()
-  );
-
-  opw_fifo #(
-      .T    (rd_ctrl_req_t),
-      .Depth(2)
-  ) u_sched_req (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (sched_req_i),
-      .in_valid_i (sched_req_valid_i),
-      .in_ready_o (sched_req_ready_o),
-      .out_data_o (ctrl_req[IdSched]),
-      .out_valid_o(ctrl_req_valid[IdSched]),
-      .out_ready_i(ctrl_req_pop[IdSched]),
-      .count_o    ()
-  );
-
-  // ===========================================================================
-  // Burst splitters: chain reader and merge refills
-  // ===========================================================================
-
-  job_mask_t errored_q;
-  job_mask_t dead_jobs;
+  job_mask_t          errored_q;
+  job_mask_t          dead_jobs;
 
   assign dead_jobs = errored_q | job_kill_i;
 
-  addr_t            chain_addr;
-  logic       [4:0] chain_beats;
-  logic             chain_last;
-  bulk_meta_t       chain_meta;
-  logic             chain_valid;
-  logic             chain_take;
-
-  opw_rd_split #(
-      .CountWidth(16),
-      .meta_t    (bulk_meta_t)
-  ) u_chain_split (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .drop_i       (dead_jobs[chain_meta.job]),
-      .req_addr_i   (chain_req_i.addr),
-      .req_beats_i  (chain_req_i.beats),
-      .req_meta_i   ('{pasid: chain_req_i.pasid, job: chain_req_i.job}),
-      .req_valid_i  (chain_req_valid_i),
-      .req_ready_o  (chain_req_ready_o),
-      .burst_addr_o (chain_addr),
-      .burst_beats_o(chain_beats),
-      .burst_last_o (chain_last),
-      .burst_meta_o (chain_meta),
-      .burst_valid_o(chain_valid),
-      .burst_ready_i(chain_take)
-  );
+  addr_t                 chain_addr;
+  logic       [4:0]      chain_beats;
+  logic                  chain_last;
+  bulk_meta_t            chain_meta;
+  logic                  chain_valid;
+  logic                  chain_take;
 
   addr_t      [1:0]      refill_addr;
   logic       [1:0][4:0] refill_beats;
@@ -263,27 +194,43 @@ module opw_rd
   logic       [1:0]      refill_valid;
   logic       [1:0]      refill_take;
 
-  for (genvar k = 0; k < 2; k++) begin : g_refill_split
-    opw_rd_split #(
-        .CountWidth(16),
-        .meta_t    (bulk_meta_t)
-    ) u_split (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .drop_i       (dead_jobs[refill_meta[k].job]),
-        .req_addr_i   (refill_req_i[k].addr),
-        .req_beats_i  (refill_req_i[k].beats),
-        .req_meta_i   ('{pasid: refill_req_i[k].pasid, job: refill_req_i[k].job}),
-        .req_valid_i  (refill_req_valid_i[k]),
-        .req_ready_o  (refill_req_ready_o[k]),
-        .burst_addr_o (refill_addr[k]),
-        .burst_beats_o(refill_beats[k]),
-        .burst_last_o (refill_last[k]),
-        .burst_meta_o (refill_meta[k]),
-        .burst_valid_o(refill_valid[k]),
-        .burst_ready_i(refill_take[k])
-    );
-  end
+  opw_rd_client #(
+      .meta_t(bulk_meta_t)
+  ) u_client (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .dead_jobs_i       (dead_jobs),
+      .fetch_req_i       (fetch_req_i),
+      .fetch_req_valid_i (fetch_req_valid_i),
+      .fetch_req_ready_o (fetch_req_ready_o),
+      .signal_req_i      (signal_req_i),
+      .signal_req_valid_i(signal_req_valid_i),
+      .signal_req_ready_o(signal_req_ready_o),
+      .sched_req_i       (sched_req_i),
+      .sched_req_valid_i (sched_req_valid_i),
+      .sched_req_ready_o (sched_req_ready_o),
+      .chain_req_i       (chain_req_i),
+      .chain_req_valid_i (chain_req_valid_i),
+      .chain_req_ready_o (chain_req_ready_o),
+      .refill_req_i      (refill_req_i),
+      .refill_req_valid_i(refill_req_valid_i),
+      .refill_req_ready_o(refill_req_ready_o),
+      .ctrl_req_o        (ctrl_req),
+      .ctrl_req_valid_o  (ctrl_req_valid),
+      .ctrl_req_pop_i    (ctrl_req_pop),
+      .chain_addr_o      (chain_addr),
+      .chain_beats_o     (chain_beats),
+      .chain_last_o      (chain_last),
+      .chain_meta_o      (chain_meta),
+      .chain_valid_o     (chain_valid),
+      .chain_take_i      (chain_take),
+      .refill_addr_o     (refill_addr),
+      .refill_beats_o    (refill_beats),
+      .refill_last_o     (refill_last),
+      .refill_meta_o     (refill_meta),
+      .refill_valid_o    (refill_valid),
+      .refill_take_i     (refill_take)
+  );
 
   // ===========================================================================
   // Scan engine
@@ -355,6 +302,7 @@ module opw_rd
   logic        [       NumCtrl-1:0]      ctrl_meta_push;
   ctrl_meta_t  [       NumCtrl-1:0]      ctrl_meta;
   logic        [       NumCtrl-1:0]      ctrl_meta_valid;
+  logic        [       NumCtrl-1:0]      ctrl_meta_ready;
   logic        [       NumCtrl-1:0]      ctrl_meta_pop;
 
   logic        [       NumBulk-1:0]      order_push;
@@ -369,20 +317,17 @@ module opw_rd
 
   issue_t      [       NumCtrl-1:0]      ctrl_issue;
   issue_t      [       NumBulk-1:0]      bulk_issue;
-  logic        [       NumCtrl-1:0]      ctrl_ok;
-  logic        [       NumBulk-1:0]      bulk_ok;
-  logic        [               2:0]      ctrl_last_q;
-  logic        [               2:0]      bulk_last_q;
+  logic        [       NumCtrl-1:0]      ctrl_take;
+  logic        [       NumBulk-1:0]      bulk_take;
   logic        [               2:0]      ctrl_pick;
   logic        [               2:0]      bulk_pick;
-  logic                                  ar_load;
   logic                                  grant_ctrl;
   logic                                  grant_bulk;
+  // The PASID of a grant is used on AR only, inside opw_rd_ar
+  /* verilator lint_off UNUSEDSIGNAL */
   issue_t                                grant_req;
+  /* verilator lint_on UNUSEDSIGNAL */
   axi_id_t                               free_id;
-  logic                                  any_free;
-  axi_ax_t                               ar_q;
-  logic                                  ar_valid_q;
 
   for (genvar c = 0; c < 3; c++) begin : g_ctrl_issue
     assign ctrl_issue[c] = '{
@@ -424,104 +369,65 @@ module opw_rd
         };
   end
 
-  // Eligibility: reserved ring space for control IDs, caps for bulk
-  always_comb begin
-    ctrl_ok[IdFetch] = ctrl_req_valid[IdFetch] &&
-        (ctrl_free_q[IdFetch] >= ctrl_req[IdFetch].beats) &&
-        (32'(ctrl_out_q[IdFetch]) < Cfg.RdFetchPool);
-    ctrl_ok[IdSignal] = ctrl_req_valid[IdSignal] &&
-        (ctrl_free_q[IdSignal] >= ctrl_req[IdSignal].beats) &&
-        (32'(ctrl_out_q[IdSignal]) < CtrlBursts);
-    ctrl_ok[IdSched] = ctrl_req_valid[IdSched] &&
-        (ctrl_free_q[IdSched] >= ctrl_req[IdSched].beats) &&
-        (32'(ctrl_out_q[IdSched]) < CtrlBursts);
-    ctrl_ok[IdChain] = chain_valid && (ctrl_free_q[IdChain] >= chain_beats) &&
-        (32'(ctrl_out_q[IdChain]) < CtrlBursts);
-    for (int k = 0; k < NumBulk; k++) begin
-      bulk_ok[k] = order_ready[k] && any_free && (32'(bulk_out_q) < BulkLimit);
-    end
-    bulk_ok[BulkScan] = bulk_ok[BulkScan] && scan_valid;
-    bulk_ok[BulkRefill0] = bulk_ok[BulkRefill0] && refill_valid[0];
-    bulk_ok[BulkRefill0+1] = bulk_ok[BulkRefill0+1] && refill_valid[1];
-  end
+  opw_rd_ar #(
+      .NumCtrl   (NumCtrl),
+      .NumBulk   (NumBulk),
+      .NumSlots  (NumSlots),
+      .FetchPool (Cfg.RdFetchPool),
+      .CtrlBursts(CtrlBursts),
+      .BulkLimit (BulkLimit),
+      .BulkCountWidth(BulkCountWidth),
+      .issue_t   (issue_t)
+  ) u_ar (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ctrl_issue_i     (ctrl_issue),
+      .ctrl_valid_i     ({chain_valid, ctrl_req_valid}),
+      .ctrl_meta_ready_i(ctrl_meta_ready),
+      .ctrl_free_i      (ctrl_free_q),
+      .ctrl_out_i       (ctrl_out_q),
+      .bulk_issue_i     (bulk_issue),
+      .bulk_valid_i     ({refill_valid, scan_valid}),
+      .order_ready_i    (order_ready),
+      .id_free_i        (id_free_q),
+      .bulk_out_i       (bulk_out_q),
+      .ctrl_take_o      (ctrl_take),
+      .bulk_take_o      (bulk_take),
+      .grant_ctrl_o     (grant_ctrl),
+      .grant_bulk_o     (grant_bulk),
+      .ctrl_pick_o      (ctrl_pick),
+      .bulk_pick_o      (bulk_pick),
+      .grant_req_o      (grant_req),
+      .free_id_o        (free_id),
+      .ar_o             (ar_o),
+      .ar_valid_o       (ar_valid_o),
+      .ar_ready_i       (ar_ready_i)
+  );
 
-  always_comb begin
-    free_id  = '0;
-    any_free = 1'b0;
-    for (int i = NumSlots - 1; i >= NumCtrl; i--) begin
-      if (id_free_q[i]) begin
-        free_id  = axi_id_t'(i);
-        any_free = 1'b1;
-      end
-    end
-  end
-
-  assign ctrl_pick  = pick_rr(8'(ctrl_ok), ctrl_last_q);
-  assign bulk_pick  = pick_rr(8'(bulk_ok), bulk_last_q);
-  assign ar_load    = !ar_valid_q || ar_ready_i;
-  assign grant_ctrl = ar_load && (ctrl_ok != '0);
-  assign grant_bulk = ar_load && (ctrl_ok == '0) && (bulk_ok != '0);
-  assign grant_req  = grant_ctrl ? ctrl_issue[ctrl_pick[1:0]] : bulk_issue[bulk_pick[1:0]];
-
-  always_comb begin
-    ctrl_req_pop = '0;
-    chain_take   = 1'b0;
-    scan_take    = 1'b0;
-    refill_take  = '0;
-    if (grant_ctrl) begin
-      if (ctrl_pick == 3'(IdChain)) chain_take = 1'b1;
-      else ctrl_req_pop[ctrl_pick[1:0]] = 1'b1;
-    end
-    if (grant_bulk) begin
-      if (bulk_pick == 3'(BulkScan)) scan_take = 1'b1;
-      else if (bulk_pick == 3'(BulkRefill0)) refill_take[0] = 1'b1;
-      else refill_take[1] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_valid_q  <= 1'b0;
-      ctrl_last_q <= 3'(NumCtrl - 1);
-      bulk_last_q <= 3'(NumBulk - 1);
-    end else begin
-      if (ar_load) ar_valid_q <= grant_ctrl || grant_bulk;
-      if (grant_ctrl) ctrl_last_q <= ctrl_pick;
-      if (grant_bulk) bulk_last_q <= bulk_pick;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (grant_ctrl || grant_bulk) begin
-      ar_q.id    <= grant_ctrl ? axi_id_t'(ctrl_pick) : free_id;
-      ar_q.addr  <= grant_req.addr;
-      ar_q.len   <= 8'(grant_req.beats - 5'd1);
-      ar_q.size  <= AxiSize64B;
-      ar_q.burst <= AxiBurstIncr;
-      ar_q.user  <= grant_req.pasid;
-    end
-  end
-
-  assign ar_o       = ar_q;
-  assign ar_valid_o = ar_valid_q;
+  assign ctrl_req_pop = ctrl_take[2:0];
+  assign chain_take   = ctrl_take[IdChain];
+  assign scan_take    = bulk_take[BulkScan];
+  assign refill_take  = bulk_take[BulkRefill0+:2];
 
   // ===========================================================================
   // Per-ID bookkeeping
   // ===========================================================================
 
+  // Only the chain reader reports an address, and only packet fetches keep
+  // more than CtrlBursts bursts in their slot
   for (genvar c = 0; c < NumCtrl; c++) begin : g_ctrl_meta
     assign ctrl_meta_push[c] = grant_ctrl && (ctrl_pick == 3'(c));
 
     opw_fifo #(
         .T    (ctrl_meta_t),
-        .Depth(SlotBeats)
+        .Depth((c == IdFetch) ? Cfg.RdFetchPool : CtrlBursts)
     ) u_meta (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .flush_i(1'b0),
         .in_data_i(
         '{
-            beat_addr: grant_req.addr[AxiAddrWidth-1:6],
+            beat_addr: (c == IdChain) ? grant_req.addr[AxiAddrWidth-1:6] : '0,
             beats: grant_req.beats,
             tag: grant_req.tag,
             job: grant_req.job,
@@ -529,7 +435,7 @@ module opw_rd
         }
         ),
         .in_valid_i(ctrl_meta_push[c]),
-        .in_ready_o(),
+        .in_ready_o(ctrl_meta_ready[c]),
         .out_data_o(ctrl_meta[c]),
         .out_valid_o(ctrl_meta_valid[c]),
         .out_ready_i(ctrl_meta_pop[c]),
@@ -726,7 +632,7 @@ module opw_rd
     for (int c = 0; c < NumRc; c++) begin
       rc_beat[c] = rcount_q[rc_slot[c]][3:0];
       rc_req[c]  = (wcount_q[rc_slot[c]] != rcount_q[rc_slot[c]]) &&
-          ((32'(rc_count[c]) + 32'(rc_pending_q[c])) < RspDepth);
+          ((32'(rc_count[c]) + 32'(rc_pending_q[c])) < rsp_depth(c));
     end
     for (int c = 0; c < NumCtrl; c++) begin
       rc_end[c] = (5'(ctrl_index_q[c]) == rc_beats[c] - 5'd1);
@@ -821,13 +727,25 @@ module opw_rd
     bulk_done_now = r_valid_q && r_q.last && (32'(r_q.id) >= NumCtrl);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int c = 0; c < NumCtrl; c++) begin
+  for (genvar c = 0; c < NumCtrl; c++) begin : g_ctrl_count
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
         ctrl_free_q[c]  <= 5'(SlotBeats);
         ctrl_out_q[c]   <= '0;
         ctrl_index_q[c] <= '0;
+      end else begin
+        ctrl_free_q[c] <= ctrl_free_q[c] - (ctrl_issue_now[c] ? grant_req.beats : 5'd0) +
+            5'(ctrl_read_now[c]);
+        ctrl_out_q[c] <= ctrl_out_q[c] + 5'(ctrl_issue_now[c]) - 5'(ctrl_done_now[c]);
+        if (ctrl_read_now[c]) begin
+          ctrl_index_q[c] <= ctrl_meta_pop[c] ? 4'd0 : ctrl_index_q[c] + 4'd1;
+        end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       bulk_out_q <= '0;
       id_free_q  <= '0;
       for (int i = NumCtrl; i < NumSlots; i++) id_free_q[i] <= 1'b1;
@@ -836,14 +754,6 @@ module opw_rd
         rcount_q[i] <= '0;
       end
     end else begin
-      for (int c = 0; c < NumCtrl; c++) begin
-        ctrl_free_q[c] <= ctrl_free_q[c] - (ctrl_issue_now[c] ? grant_req.beats : 5'd0) +
-            5'(ctrl_read_now[c]);
-        ctrl_out_q[c] <= ctrl_out_q[c] + 5'(ctrl_issue_now[c]) - 5'(ctrl_done_now[c]);
-        if (ctrl_read_now[c]) begin
-          ctrl_index_q[c] <= ctrl_meta_pop[c] ? 4'd0 : ctrl_index_q[c] + 4'd1;
-        end
-      end
       bulk_out_q <= bulk_out_q + BulkCountWidth'(grant_bulk) - BulkCountWidth'(bulk_done_now);
 
       if (rob_we) wcount_q[r_q.id] <= wcount_q[r_q.id] + 5'd1;
@@ -895,114 +805,37 @@ module opw_rd
     rc_push[rd2_q.client] = rd2_keep;
   end
 
-  opw_fifo #(
-      .T    (rd_ctrl_rsp_t),
-      .Depth(RspDepth)
-  ) u_fetch_rsp (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (ctrl_rsp),
-      .in_valid_i (rc_push[IdFetch]),
-      .in_ready_o (),
-      .out_data_o (fetch_rsp_o),
-      .out_valid_o(fetch_rsp_valid_o),
-      .out_ready_i(fetch_rsp_ready_i),
-      .count_o    (rc_count[IdFetch])
-  );
-
-  opw_fifo #(
-      .T    (rd_ctrl_rsp_t),
-      .Depth(RspDepth)
-  ) u_signal_rsp (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (ctrl_rsp),
-      .in_valid_i (rc_push[IdSignal]),
-      .in_ready_o (),
-      .out_data_o (signal_rsp_o),
-      .out_valid_o(signal_rsp_valid_o),
-      .out_ready_i(signal_rsp_ready_i),
-      .count_o    (rc_count[IdSignal])
-  );
-
-  opw_fifo #(
-      .T    (rd_ctrl_rsp_t),
-      .Depth(RspDepth)
-  ) u_sched_rsp (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (ctrl_rsp),
-      .in_valid_i (rc_push[IdSched]),
-      .in_ready_o (),
-      .out_data_o (sched_rsp_o),
-      .out_valid_o(sched_rsp_valid_o),
-      .out_ready_i(sched_rsp_ready_i),
-      .count_o    (rc_count[IdSched])
-  );
-
-  // Beats of a job killed after they were queued are dropped at the output
-  logic       chain_head_valid;
-  logic       chain_head_dead;
-  logic [1:0] refill_head_valid;
-  logic [1:0] refill_head_dead;
-
-  assign chain_head_dead     = chain_head_valid && job_kill_i[chain_rsp_o.job];
-  assign chain_rsp_valid_o   = chain_head_valid && !chain_head_dead;
-  assign refill_head_dead[0] = refill_head_valid[0] && job_kill_i[refill_rsp_o[0].job];
-  assign refill_head_dead[1] = refill_head_valid[1] && job_kill_i[refill_rsp_o[1].job];
-  assign refill_rsp_valid_o  = refill_head_valid & ~refill_head_dead;
-
-  opw_fifo #(
-      .T    (rd_bulk_rsp_t),
-      .Depth(RspDepth)
-  ) u_chain_rsp (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (bulk_rsp),
-      .in_valid_i (rc_push[RcChain]),
-      .in_ready_o (),
-      .out_data_o (chain_rsp_o),
-      .out_valid_o(chain_head_valid),
-      .out_ready_i(chain_rsp_ready_i || chain_head_dead),
-      .count_o    (rc_count[RcChain])
-  );
-
-  for (genvar k = 0; k < 2; k++) begin : g_refill_rsp
-    opw_fifo #(
-        .T    (rd_bulk_rsp_t),
-        .Depth(RspDepth)
-    ) u_rsp (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_data_i  (bulk_rsp),
-        .in_valid_i (rc_push[RcRefill0+k]),
-        .in_ready_o (),
-        .out_data_o (refill_rsp_o[k]),
-        .out_valid_o(refill_head_valid[k]),
-        .out_ready_i(refill_rsp_ready_i[k] || refill_head_dead[k]),
-        .count_o    (rc_count[RcRefill0+k])
-    );
-  end
-
-  opw_fifo #(
-      .T    (beat_t),
-      .Depth(RspDepth)
-  ) u_scan_src (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (rob_rdata[AxiDataWidth-1:0]),
-      .in_valid_i (rc_push[RcScan]),
-      .in_ready_o (),
-      .out_data_o (scan_src),
-      .out_valid_o(scan_src_valid),
-      .out_ready_i(scan_src_ready),
-      .count_o    (rc_count[RcScan])
+  opw_rd_deliver #(
+      .NumRc        (NumRc),
+      .RspDepth     (RspDepth),
+      .CtrlRspDepth (CtrlRspDepth),
+      .RspCountWidth(RspCountWidth)
+  ) u_deliver (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .push_i            (rc_push),
+      .ctrl_rsp_i        (ctrl_rsp),
+      .bulk_rsp_i        (bulk_rsp),
+      .count_o           (rc_count),
+      .job_kill_i        (job_kill_i),
+      .fetch_rsp_o       (fetch_rsp_o),
+      .fetch_rsp_valid_o (fetch_rsp_valid_o),
+      .fetch_rsp_ready_i (fetch_rsp_ready_i),
+      .signal_rsp_o      (signal_rsp_o),
+      .signal_rsp_valid_o(signal_rsp_valid_o),
+      .signal_rsp_ready_i(signal_rsp_ready_i),
+      .sched_rsp_o       (sched_rsp_o),
+      .sched_rsp_valid_o (sched_rsp_valid_o),
+      .sched_rsp_ready_i (sched_rsp_ready_i),
+      .chain_rsp_o       (chain_rsp_o),
+      .chain_rsp_valid_o (chain_rsp_valid_o),
+      .chain_rsp_ready_i (chain_rsp_ready_i),
+      .refill_rsp_o      (refill_rsp_o),
+      .refill_rsp_valid_o(refill_rsp_valid_o),
+      .refill_rsp_ready_i(refill_rsp_ready_i),
+      .scan_src_o        (scan_src),
+      .scan_src_valid_o  (scan_src_valid),
+      .scan_src_ready_i  (scan_src_ready)
   );
 
   assign scan_drained = (stream_valid == '0) && (rc_count[RcScan] == '0) &&
@@ -1066,12 +899,6 @@ module opw_rd
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  ar_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
-      ar_o
-  ));
-
   err_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       err_valid_o && !err_ready_i |=> err_valid_o && $stable(
@@ -1106,7 +933,9 @@ module opw_rd
 
   delivery_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd2_keep |-> 32'(rc_count[rd2_q.client]) < RspDepth);
+      rd2_keep |-> 32'(rc_count[rd2_q.client]) < rsp_depth(
+      32'(rd2_q.client)
+  ));
 `endif
 
 endmodule

@@ -242,7 +242,7 @@ module opw_rd_extract
 
   opw_fifo #(
       .T    (col_beat_t),
-      .Depth(4)
+      .Depth(2)
   ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -96,20 +96,6 @@ module opw_rd_scan
     logic [SegCountWidth-1:0] beats;
   } segment_t;
 
-  // Read item: a range of beats, or the beat a column stream must be read through
-  typedef struct packed {
-    logic                     column_item;
-    logic [2:0]               column;
-    logic [57:0]              beat;
-    logic [SegCountWidth-1:0] count;
-  } item_t;
-
-  typedef struct packed {
-    logic [3:0]          stream;
-    logic [PopWidth-1:0] beats;
-    logic                keep;
-  } plan_t;
-
   typedef struct packed {
     logic [2:0]  column;
     logic [63:0] start;
@@ -195,37 +181,24 @@ module opw_rd_scan
   end
 
   // ===========================================================================
-  // Multiplier, 64 x 16 bits in two stages
+  // Multiplier
   // ===========================================================================
 
-  logic [63:0]       mul_a_q;
-  logic [15:0]       mul_b_q;
-  logic [ 3:0][31:0] mul_part_q;
-  logic [63:0]       mul_q;
-  logic [ 1:0]       mul_wait_q;
-  logic              mul_start;
-  logic [63:0]       mul_a;
-  logic [15:0]       mul_b;
+  logic        mul_start;
+  logic        mul_busy;
+  logic [63:0] mul_a;
+  logic [15:0] mul_b;
+  logic [63:0] mul_q;
 
-  always_ff @(posedge clk_i) begin
-    if (mul_start) begin
-      mul_a_q <= mul_a;
-      mul_b_q <= mul_b;
-    end
-    for (int k = 0; k < 4; k++) mul_part_q[k] <= mul_a_q[16*k+:16] * mul_b_q;
-    mul_q <= 64'(mul_part_q[0]) + 64'({mul_part_q[1], 16'd0}) + {mul_part_q[2], 32'd0} +
-        {mul_part_q[3][15:0], 48'd0};
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mul_wait_q <= '0;
-    end else if (mul_start) begin
-      mul_wait_q <= 2'd3;
-    end else if (mul_wait_q != '0) begin
-      mul_wait_q <= mul_wait_q - 2'd1;
-    end
-  end
+  opw_rd_mul u_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (mul_start),
+      .a_i      (mul_a),
+      .b_i      (mul_b),
+      .busy_o   (mul_busy),
+      .product_o(mul_q)
+  );
 
   // ===========================================================================
   // Walk state
@@ -249,8 +222,6 @@ module opw_rd_scan
   logic                             list_phase_q;
 
   // Column streams of a multi-column scan
-  logic      [MaxColumns-1:0][57:0] col_end_q;
-  logic      [MaxColumns-1:0][57:0] cursor_q;
   logic                             stripe_last_tile_q;
   logic                             stripe_last_col_q;
   logic                             stripe_span2_q;
@@ -415,17 +386,6 @@ module opw_rd_scan
   assign flush      = (state_q == SAbort);
   assign both_ready = seg_ready && chunk_ready;
 
-  item_t item;
-  logic  item_push;
-  item_t item_head;
-  logic  item_head_valid;
-  logic  item_pop;
-  item_t stripe_item;
-  logic  stripe_item_valid;
-  plan_t stripe_plan;
-  logic  stripe_plan_valid;
-  logic  plan_ready;
-  plan_t plan_head;
   desc_t desc;
   logic  desc_valid;
   logic  desc_take;
@@ -434,176 +394,46 @@ module opw_rd_scan
   logic  dead;
   logic  setup_col_end;
 
-  assign item = striped_q ? stripe_item : '{
-          column_item: 1'b0,
-          column: 3'd0,
-          beat: seg.addr[63:6],
-          count: seg.beats
-      };
-  assign item_push = striped_q ? stripe_item_valid : seg_push;
-
-  opw_fifo #(
-      .T    (item_t),
-      .Depth(4)
-  ) u_items (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush),
-      .in_data_i  (item),
-      .in_valid_i (item_push),
-      .in_ready_o (seg_ready),
-      .out_data_o (item_head),
-      .out_valid_o(item_head_valid),
-      .out_ready_i(item_pop),
-      .count_o    ()
+  opw_rd_scan_issue #(
+      .PopWidth     (PopWidth),
+      .SegCountWidth(SegCountWidth),
+      .PlanDepth    (PlanDepth),
+      .desc_t       (desc_t)
+  ) u_issue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush),
+      .striped_i     (striped_q),
+      .seg_beat_i    (seg.addr[63:6]),
+      .seg_beats_i   (seg.beats),
+      .seg_push_i    (seg_push),
+      .seg_ready_o   (seg_ready),
+      .start_i       (setup_done && striped_q),
+      .num_columns_i (cmd_q.num_columns),
+      .row_start_i   (cmd_q.row_start),
+      .row_count_i   (cmd_q.row_count),
+      .col_i         (cmd_q.col),
+      .col_addr_i    (col_addr_q),
+      .column_end_i  (setup_col_end),
+      .column_i      (col_q[2:0]),
+      .seg_last_i    (seg_last_q),
+      .burst_addr_o  (burst_addr_o),
+      .burst_beats_o (burst_beats_o),
+      .burst_stream_o(burst_stream_o),
+      .burst_valid_o (burst_valid_o),
+      .burst_ready_i (burst_ready_i),
+      .plan_stream_o (plan_stream_o),
+      .plan_beats_o  (plan_beats_o),
+      .plan_keep_o   (plan_keep_o),
+      .plan_valid_o  (plan_valid_o),
+      .plan_ready_i  (plan_ready_i),
+      .desc_o        (desc),
+      .desc_valid_o  (desc_valid),
+      .desc_ready_i  (desc_take)
   );
 
-  // Two planners walk the same tiles: one issues reads as far ahead as the slot
-  // cap allows, the other paces delivery with the chunk walk
-  opw_rd_stripe #(
-      .PopWidth(PopWidth),
-      .Delivery(1'b0),
-      .item_t  (item_t),
-      .plan_t  (plan_t),
-      .desc_t  (desc_t)
-  ) u_stripe_issue (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (flush),
-      .start_i      (setup_done && striped_q),
-      .num_columns_i(cmd_q.num_columns),
-      .row_start_i  (cmd_q.row_start),
-      .row_count_i  (cmd_q.row_count),
-      .col_i        (cmd_q.col),
-      .col_addr_i   (col_addr_q),
-      .item_o       (stripe_item),
-      .item_valid_o (stripe_item_valid),
-      .item_ready_i (seg_ready),
-      .plan_o       (),
-      .plan_valid_o (),
-      .plan_ready_i (1'b1),
-      .desc_o       (),
-      .desc_valid_o (),
-      .desc_ready_i (1'b0)
-  );
-
-  opw_rd_stripe #(
-      .PopWidth(PopWidth),
-      .Delivery(1'b1),
-      .item_t  (item_t),
-      .plan_t  (plan_t),
-      .desc_t  (desc_t)
-  ) u_stripe (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (flush),
-      .start_i      (setup_done && striped_q),
-      .num_columns_i(cmd_q.num_columns),
-      .row_start_i  (cmd_q.row_start),
-      .row_count_i  (cmd_q.row_count),
-      .col_i        (cmd_q.col),
-      .col_addr_i   (col_addr_q),
-      .item_o       (),
-      .item_valid_o (),
-      .item_ready_i (1'b1),
-      .plan_o       (stripe_plan),
-      .plan_valid_o (stripe_plan_valid),
-      .plan_ready_i (plan_ready),
-      .desc_o       (desc),
-      .desc_valid_o (desc_valid),
-      .desc_ready_i (desc_take)
-  );
-
-  opw_fifo #(
-      .T    (plan_t),
-      .Depth(PlanDepth)
-  ) u_plan (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush),
-      .in_data_i  (stripe_plan),
-      .in_valid_i (stripe_plan_valid),
-      .in_ready_o (plan_ready),
-      .out_data_o (plan_head),
-      .out_valid_o(plan_valid_o),
-      .out_ready_i(plan_ready_i),
-      .count_o    ()
-  );
-
-  assign plan_stream_o = plan_head.stream;
-  assign plan_beats_o  = plan_head.beats;
-  assign plan_keep_o   = plan_head.keep;
   assign striped_o     = striped_q;
   assign flush_o       = flush;
-
-  // ===========================================================================
-  // Burst issue: ranges in order, column streams read ahead up to their end
-  // ===========================================================================
-
-  logic                     range_active_q;
-  logic [             57:0] range_beat_q;
-  logic [SegCountWidth-1:0] range_left_q;
-  logic [              2:0] issue_column;
-  logic [             57:0] cursor;
-  logic [             57:0] column_left;
-  logic                     column_due;
-  logic [              6:0] to_page;
-  logic [              4:0] beats;
-  logic                     take;
-
-  assign issue_column = item_head.column;
-  assign cursor       = cursor_q[issue_column];
-  assign column_left  = col_end_q[issue_column] - cursor;
-  assign column_due   = item_head_valid && item_head.column_item && (cursor <= item_head.beat);
-  assign to_page      = 7'd64 - 7'(item_head.column_item ? cursor[5:0] : range_beat_q[5:0]);
-
-  always_comb begin
-    beats = 5'(MaxBurstBeats);
-    if (item_head.column_item) begin
-      if (column_left < 58'(MaxBurstBeats - 1)) beats = 5'(column_left) + 5'd1;
-    end else if (range_left_q < SegCountWidth'(MaxBurstBeats)) begin
-      beats = 5'(range_left_q);
-    end
-    if (7'(beats) > to_page) beats = 5'(to_page);
-  end
-
-  assign burst_valid_o = !flush && (item_head.column_item ? column_due : range_active_q);
-  assign burst_addr_o = {item_head.column_item ? cursor : range_beat_q, 6'd0};
-  assign burst_beats_o = beats;
-  assign burst_stream_o = item_head.column_item ? {1'b0, issue_column} : 4'(MaxColumns);
-  assign take = burst_valid_o && burst_ready_i;
-
-  // A column item leaves once its stream is read through its beat
-  assign item_pop = item_head_valid && !flush &&
-      (item_head.column_item ? !column_due :
-                               (take && range_left_q == SegCountWidth'(beats)));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      range_active_q <= 1'b0;
-    end else if (flush || item_pop) begin
-      range_active_q <= 1'b0;
-    end else if (item_head_valid && !item_head.column_item && !range_active_q) begin
-      range_active_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (item_head_valid && !item_head.column_item && !range_active_q) begin
-      range_beat_q <= item_head.beat;
-      range_left_q <= item_head.count;
-    end else if (take && !item_head.column_item) begin
-      range_beat_q <= range_beat_q + 58'(beats);
-      range_left_q <= range_left_q - SegCountWidth'(beats);
-    end
-    if (setup_col_end) begin
-      col_end_q[col_q[2:0]] <= 58'((col_addr_q[col_q[2:0]] + seg_last_q) >> 6);
-      cursor_q[col_q[2:0]]  <= col_addr_q[col_q[2:0]][63:6];
-    end else if (take && item_head.column_item) begin
-      cursor_q[issue_column] <= cursor + 58'(beats);
-    end
-  end
-
   assign burst_pasid_o = cmd_q.pasid;
   assign burst_job_o   = cmd_q.job;
 
@@ -701,7 +531,7 @@ module opw_rd_scan
       end
 
       SSetupWait: begin
-        if (mul_wait_q == 2'd0) begin
+        if (!mul_busy) begin
           if (setup_step_q == 2'd0) state_d = SSetupIssue;
           else if (striped_q) state_d = SSetupEnd;
           else state_d = SSegCalc;
@@ -773,7 +603,7 @@ module opw_rd_scan
         state_d   = SGValAddr;
       end
 
-      SGValAddr: if (mul_wait_q == 2'd0) state_d = SGValPush;
+      SGValAddr: if (!mul_busy) state_d = SGValPush;
 
       SGValPush: begin
         seg.addr   = {gather_addr_q[63:6], 6'd0};
@@ -866,7 +696,7 @@ module opw_rd_scan
         setup_step_q <= '0;
         list_phase_q <= 1'b0;
       end
-      if (state_q == SSetupWait && mul_wait_q == 2'd0) setup_step_q <= setup_step_q + 2'd1;
+      if (state_q == SSetupWait && !mul_busy) setup_step_q <= setup_step_q + 2'd1;
       if (state_q == SSetupEnd) begin
         setup_step_q <= '0;
         if (col_q != cmd_q.num_columns - 4'd1) col_q <= col_q + 4'd1;
@@ -971,7 +801,7 @@ module opw_rd_scan
     end
 
     // Setup results
-    if (state_q == SSetupWait && mul_wait_q == 2'd0) begin
+    if (state_q == SSetupWait && !mul_busy) begin
       if (cmd_q.mode == ScanRecords) begin
         if (setup_step_q == 2'd0) begin
           col_addr_q[0] <= cmd_q.col[0].base + mul_q;
@@ -1079,7 +909,7 @@ module opw_rd_scan
     end
 
     // Gather address
-    if (state_q == SGValAddr && mul_wait_q == 2'd0) gather_addr_q <= ctx_base_q + mul_q;
+    if (state_q == SGValAddr && !mul_busy) gather_addr_q <= ctx_base_q + mul_q;
 
     if (col_taken && col_o.column == RowIdColumn) rowid_q[capture_q] <= col_o.data;
   end

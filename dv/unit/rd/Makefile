@@ -9,8 +9,13 @@ RTL := $(ROOT)/rtl/pkg/opw_pkg.sv \
        $(ROOT)/rtl/lib/opw_fifo.sv \
        $(ROOT)/rtl/lib/opw_ram_1r1w.sv \
        $(ROOT)/rtl/rd/opw_rd_split.sv \
+       $(ROOT)/rtl/rd/opw_rd_client.sv \
+       $(ROOT)/rtl/rd/opw_rd_ar.sv \
+       $(ROOT)/rtl/rd/opw_rd_deliver.sv \
        $(ROOT)/rtl/rd/opw_rd_stripe.sv \
        $(ROOT)/rtl/rd/opw_rd_extract.sv \
+       $(ROOT)/rtl/rd/opw_rd_mul.sv \
+       $(ROOT)/rtl/rd/opw_rd_scan_issue.sv \
        $(ROOT)/rtl/rd/opw_rd_scan.sv \
        $(ROOT)/rtl/rd/opw_rd.sv
 

@@ -966,6 +966,51 @@ module tb_opw_rd;
              scan_beats_seen - beats0, cycle - start, latency, stall_pct);
   endtask
 
+  // Gather of one column: rows a cycle, and AR bursts a row
+  task automatic measure_gather_rate(int width, int columns, int spread, string label);
+    scan_cmd_t s;
+    longint unsigned start;
+    longint unsigned ars0;
+    int rows;
+    rows = 4096;
+    s = random_scan(ScanGather, 1);
+    s.row_start = 0;
+    s.row_count = longint'(rows);
+    s.num_columns = 4'(columns);
+    for (int c = 0; c < 8; c++) begin
+      s.col[c].width = 8'(width);
+      s.col[c].stride = 16'(width);
+      s.col[c].null_bitmap = '0;
+      s.col[c].base = 64'h10_0000_0000 * (c + 1);
+    end
+    tag_scan(s);
+    for (int i = 0; i < rows; i++) begin
+      write_u64(s.rowid_list + longint'(i) * 8, longint'($urandom_range(spread - 1)));
+    end
+    ars0  = ar_count;
+    start = cycle;
+    run_scan(s);
+    $display("gather rate %s: %0.3f rows/cycle (%0d rows, %0d cycles, %0.2f bursts a row, latency %0d)",
+             label, real'(rows) / real'(cycle - start), rows, cycle - start,
+             real'(ar_count - ars0) / real'(rows), latency);
+  endtask
+
+  task automatic test_gather_rate();
+    current = "perf_rd_gather_rate";
+    latency = 300;
+    jitter = 0;
+    stall_pct = 5;
+    col_ready_pct = 95;
+    do_reset();
+    measure_gather_rate(8, 1, 1 << 20, "one 8-byte column, rows spread over 8 MiB");
+    measure_gather_rate(8, 1, 512, "one 8-byte column, rows within 4 KiB");
+    measure_gather_rate(4, 4, 1 << 20, "four 4-byte columns, rows spread");
+    latency = 20;
+    jitter = 30;
+    stall_pct = 10;
+    finish_test();
+  endtask
+
   task automatic test_scan_rate();
     current = "perf_rd_scan_rate";
     latency = 300;
@@ -977,6 +1022,8 @@ module tb_opw_rd;
     measure_scan_rate(64, 1, "one 64-byte column");
     measure_scan_rate(8, 4, "four 8-byte columns");
     measure_scan_rate(2, 8, "eight 2-byte columns");
+    measure_scan_rate(1, 2, "two 1-byte columns");
+    measure_scan_rate(4, 3, "three 4-byte columns");
     latency = 20;
     jitter = 30;
     stall_pct = 10;
@@ -1010,6 +1057,7 @@ module tb_opw_rd;
     test_scan_abort();
     test_fetch_dispatch();
     test_scan_rate();
+    test_gather_rate();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "opw_rd unit tests failed");

@@ -1,0 +1,162 @@
+// =============================================================================
+// opw_rd_ar.sv : Read DMA AR arbitration and ID choice
+// =============================================================================
+
+module opw_rd_ar
+  import opw_pkg::*;
+#(
+    parameter int unsigned NumCtrl        = 4,
+    parameter int unsigned NumBulk        = 3,
+    parameter int unsigned NumSlots       = 64,
+    parameter int unsigned FetchPool      = 16,
+    parameter int unsigned CtrlBursts     = 4,
+    parameter int unsigned BulkLimit      = 36,
+    parameter int unsigned BulkCountWidth = 7,
+    parameter type         issue_t        = logic
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    // control IDs, one each
+    input  issue_t  [       NumCtrl-1:0]      ctrl_issue_i,
+    input  logic    [       NumCtrl-1:0]      ctrl_valid_i,
+    input  logic    [       NumCtrl-1:0]      ctrl_meta_ready_i,
+    input  logic    [       NumCtrl-1:0][4:0] ctrl_free_i,
+    input  logic    [       NumCtrl-1:0][4:0] ctrl_out_i,
+    // bulk sources on the shared IDs
+    input  issue_t  [       NumBulk-1:0]      bulk_issue_i,
+    input  logic    [       NumBulk-1:0]      bulk_valid_i,
+    input  logic    [       NumBulk-1:0]      order_ready_i,
+    input  logic    [      NumSlots-1:0]      id_free_i,
+    input  logic    [BulkCountWidth-1:0]      bulk_out_i,
+    // grant
+    output logic    [       NumCtrl-1:0]      ctrl_take_o,
+    output logic    [       NumBulk-1:0]      bulk_take_o,
+    output logic                              grant_ctrl_o,
+    output logic                              grant_bulk_o,
+    output logic    [               2:0]      ctrl_pick_o,
+    output logic    [               2:0]      bulk_pick_o,
+    output issue_t                            grant_req_o,
+    output axi_id_t                           free_id_o,
+    // AXI4 AR channel
+    output axi_ax_t                           ar_o,
+    output logic                              ar_valid_o,
+    input  logic                              ar_ready_i
+);
+
+  localparam int unsigned IdFetch = 0;
+
+  function automatic logic [2:0] pick_rr(input logic [7:0] req, input logic [2:0] last);
+    logic found;
+    pick_rr = '0;
+    found   = 1'b0;
+    for (int i = 0; i < 8; i++) begin
+      if (!found && req[i] && (3'(i) > last)) begin
+        pick_rr = 3'(i);
+        found   = 1'b1;
+      end
+    end
+    for (int i = 0; i < 8; i++) begin
+      if (!found && req[i]) begin
+        pick_rr = 3'(i);
+        found   = 1'b1;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Eligibility
+  // ===========================================================================
+
+  logic    [NumCtrl-1:0] ctrl_ok;
+  logic    [NumBulk-1:0] bulk_ok;
+  logic    [        2:0] ctrl_last_q;
+  logic    [        2:0] bulk_last_q;
+  logic                  ar_load;
+  logic                  any_free;
+  axi_ax_t               ar_q;
+  logic                  ar_valid_q;
+
+  // Reserved ring space for control IDs, caps for bulk
+  always_comb begin
+    for (int c = 0; c < NumCtrl; c++) begin
+      ctrl_ok[c] = ctrl_valid_i[c] && ctrl_meta_ready_i[c] &&
+          (ctrl_free_i[c] >= ctrl_issue_i[c].beats) &&
+          (32'(ctrl_out_i[c]) < ((c == IdFetch) ? FetchPool : CtrlBursts));
+    end
+    for (int k = 0; k < NumBulk; k++) begin
+      bulk_ok[k] = bulk_valid_i[k] && order_ready_i[k] && any_free && (32'(bulk_out_i) < BulkLimit);
+    end
+  end
+
+  always_comb begin
+    free_id_o = '0;
+    any_free  = 1'b0;
+    for (int i = NumSlots - 1; i >= NumCtrl; i--) begin
+      if (id_free_i[i]) begin
+        free_id_o = axi_id_t'(i);
+        any_free  = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Pick and AR register
+  // ===========================================================================
+
+  assign ctrl_pick_o = pick_rr(8'(ctrl_ok), ctrl_last_q);
+  assign bulk_pick_o = pick_rr(8'(bulk_ok), bulk_last_q);
+  assign ar_load = !ar_valid_q || ar_ready_i;
+  assign grant_ctrl_o = ar_load && (ctrl_ok != '0);
+  assign grant_bulk_o = ar_load && (ctrl_ok == '0) && (bulk_ok != '0);
+  assign grant_req_o  = grant_ctrl_o ? ctrl_issue_i[ctrl_pick_o[1:0]] :
+      bulk_issue_i[bulk_pick_o[1:0]];
+
+  always_comb begin
+    ctrl_take_o = '0;
+    bulk_take_o = '0;
+    ctrl_take_o[ctrl_pick_o[1:0]] = grant_ctrl_o;
+    bulk_take_o[bulk_pick_o[1:0]] = grant_bulk_o;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q  <= 1'b0;
+      ctrl_last_q <= 3'(NumCtrl - 1);
+      bulk_last_q <= 3'(NumBulk - 1);
+    end else begin
+      if (ar_load) ar_valid_q <= grant_ctrl_o || grant_bulk_o;
+      if (grant_ctrl_o) ctrl_last_q <= ctrl_pick_o;
+      if (grant_bulk_o) bulk_last_q <= bulk_pick_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant_ctrl_o || grant_bulk_o) begin
+      ar_q.id    <= grant_ctrl_o ? axi_id_t'(ctrl_pick_o) : free_id_o;
+      ar_q.addr  <= grant_req_o.addr;
+      ar_q.len   <= 8'(grant_req_o.beats - 5'd1);
+      ar_q.size  <= AxiSize64B;
+      ar_q.burst <= AxiBurstIncr;
+      ar_q.user  <= grant_req_o.pasid;
+    end
+  end
+
+  assign ar_o       = ar_q;
+  assign ar_valid_o = ar_valid_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
+      ar_o
+  ));
+
+  one_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(grant_ctrl_o && grant_bulk_o));
+`endif
+
+endmodule

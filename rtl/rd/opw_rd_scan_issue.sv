@@ -1,0 +1,265 @@
+// =============================================================================
+// opw_rd_scan_issue.sv : Scan burst issue and multi-column tile planners
+// =============================================================================
+
+module opw_rd_scan_issue
+  import opw_pkg::*;
+#(
+    parameter int unsigned PopWidth      = 17,
+    parameter int unsigned SegCountWidth = 48,
+    parameter int unsigned PlanDepth     = 64,
+    parameter type         desc_t        = logic
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                flush_i,
+    input  logic                                striped_i,
+    // whole ranges of a single-stream scan
+    input  logic      [             57:0]       seg_beat_i,
+    input  logic      [SegCountWidth-1:0]       seg_beats_i,
+    input  logic                                seg_push_i,
+    output logic                                seg_ready_o,
+    // multi-column scan setup
+    input  logic                                start_i,
+    input  logic      [              3:0]       num_columns_i,
+    input  logic      [             63:0]       row_start_i,
+    input  logic      [             63:0]       row_count_i,
+    input  scan_col_t [   MaxColumns-1:0]       col_i,
+    input  logic      [   MaxColumns-1:0][63:0] col_addr_i,
+    input  logic                                column_end_i,
+    input  logic      [              2:0]       column_i,
+    input  logic      [             63:0]       seg_last_i,
+    // bursts to the AR arbiter
+    output addr_t                               burst_addr_o,
+    output logic      [              4:0]       burst_beats_o,
+    output logic      [              3:0]       burst_stream_o,
+    output logic                                burst_valid_o,
+    input  logic                                burst_ready_i,
+    // delivery plan
+    output logic      [              3:0]       plan_stream_o,
+    output logic      [     PopWidth-1:0]       plan_beats_o,
+    output logic                                plan_keep_o,
+    output logic                                plan_valid_o,
+    input  logic                                plan_ready_i,
+    // column tile descriptors for the chunk walk
+    output desc_t                               desc_o,
+    output logic                                desc_valid_o,
+    input  logic                                desc_ready_i
+);
+
+  // Open outputs of the library blocks are not needed here
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  // Read item: a range of beats, or the beat a column stream must be read through
+  typedef struct packed {
+    logic                     column_item;
+    logic [2:0]               column;
+    logic [57:0]              beat;
+    logic [SegCountWidth-1:0] count;
+  } item_t;
+
+  typedef struct packed {
+    logic [3:0]          stream;
+    logic [PopWidth-1:0] beats;
+    logic                keep;
+  } plan_t;
+
+  // ===========================================================================
+  // Read items and delivery plan
+  // ===========================================================================
+
+  logic [MaxColumns-1:0][57:0] col_end_q;
+  logic [MaxColumns-1:0][57:0] cursor_q;
+
+  item_t item;
+  logic item_push;
+  item_t item_head;
+  logic item_head_valid;
+  logic item_pop;
+  item_t stripe_item;
+  logic stripe_item_valid;
+  plan_t stripe_plan;
+  logic stripe_plan_valid;
+  logic plan_ready;
+  plan_t plan_head;
+
+  assign item = striped_i ? stripe_item : '{
+          column_item: 1'b0,
+          column: 3'd0,
+          beat: seg_beat_i,
+          count: seg_beats_i
+      };
+  assign item_push = striped_i ? stripe_item_valid : seg_push_i;
+
+  opw_fifo #(
+      .T    (item_t),
+      .Depth(4)
+  ) u_items (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_data_i  (item),
+      .in_valid_i (item_push),
+      .in_ready_o (seg_ready_o),
+      .out_data_o (item_head),
+      .out_valid_o(item_head_valid),
+      .out_ready_i(item_pop),
+      .count_o    ()
+  );
+
+  // Two planners walk the same tiles: one issues reads as far ahead as the slot
+  // cap allows, the other paces delivery with the chunk walk
+  opw_rd_stripe #(
+      .PopWidth(PopWidth),
+      .Delivery(1'b0),
+      .item_t  (item_t),
+      .plan_t  (plan_t),
+      .desc_t  (desc_t)
+  ) u_stripe_issue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .start_i      (start_i),
+      .num_columns_i(num_columns_i),
+      .row_start_i  (row_start_i),
+      .row_count_i  (row_count_i),
+      .col_i        (col_i),
+      .col_addr_i   (col_addr_i),
+      .item_o       (stripe_item),
+      .item_valid_o (stripe_item_valid),
+      .item_ready_i (seg_ready_o),
+      .plan_o       (),
+      .plan_valid_o (),
+      .plan_ready_i (1'b1),
+      .desc_o       (),
+      .desc_valid_o (),
+      .desc_ready_i (1'b0)
+  );
+
+  opw_rd_stripe #(
+      .PopWidth(PopWidth),
+      .Delivery(1'b1),
+      .item_t  (item_t),
+      .plan_t  (plan_t),
+      .desc_t  (desc_t)
+  ) u_stripe (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .start_i      (start_i),
+      .num_columns_i(num_columns_i),
+      .row_start_i  (row_start_i),
+      .row_count_i  (row_count_i),
+      .col_i        (col_i),
+      .col_addr_i   (col_addr_i),
+      .item_o       (),
+      .item_valid_o (),
+      .item_ready_i (1'b1),
+      .plan_o       (stripe_plan),
+      .plan_valid_o (stripe_plan_valid),
+      .plan_ready_i (plan_ready),
+      .desc_o       (desc_o),
+      .desc_valid_o (desc_valid_o),
+      .desc_ready_i (desc_ready_i)
+  );
+
+  opw_fifo #(
+      .T    (plan_t),
+      .Depth(PlanDepth)
+  ) u_plan (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_data_i  (stripe_plan),
+      .in_valid_i (stripe_plan_valid),
+      .in_ready_o (plan_ready),
+      .out_data_o (plan_head),
+      .out_valid_o(plan_valid_o),
+      .out_ready_i(plan_ready_i),
+      .count_o    ()
+  );
+
+  assign plan_stream_o = plan_head.stream;
+  assign plan_beats_o  = plan_head.beats;
+  assign plan_keep_o   = plan_head.keep;
+
+  // ===========================================================================
+  // Burst issue: ranges in order, column streams read ahead up to their end
+  // ===========================================================================
+
+  logic                     range_active_q;
+  logic [             57:0] range_beat_q;
+  logic [SegCountWidth-1:0] range_left_q;
+  logic [              2:0] issue_column;
+  logic [             57:0] cursor;
+  logic [             57:0] column_left;
+  logic                     column_due;
+  logic [              6:0] to_page;
+  logic [              4:0] beats;
+  logic                     take;
+
+  assign issue_column = item_head.column;
+  assign cursor       = cursor_q[issue_column];
+  assign column_left  = col_end_q[issue_column] - cursor;
+  assign column_due   = item_head_valid && item_head.column_item && (cursor <= item_head.beat);
+  assign to_page      = 7'd64 - 7'(item_head.column_item ? cursor[5:0] : range_beat_q[5:0]);
+
+  always_comb begin
+    beats = 5'(MaxBurstBeats);
+    if (item_head.column_item) begin
+      if (column_left < 58'(MaxBurstBeats - 1)) beats = 5'(column_left) + 5'd1;
+    end else if (range_left_q < SegCountWidth'(MaxBurstBeats)) begin
+      beats = 5'(range_left_q);
+    end
+    if (7'(beats) > to_page) beats = 5'(to_page);
+  end
+
+  assign burst_valid_o = !flush_i && (item_head.column_item ? column_due : range_active_q);
+  assign burst_addr_o = {item_head.column_item ? cursor : range_beat_q, 6'd0};
+  assign burst_beats_o = beats;
+  assign burst_stream_o = item_head.column_item ? {1'b0, issue_column} : 4'(MaxColumns);
+  assign take = burst_valid_o && burst_ready_i;
+
+  // A column item leaves once its stream is read through its beat
+  assign item_pop = item_head_valid && !flush_i &&
+      (item_head.column_item ? !column_due :
+                               (take && range_left_q == SegCountWidth'(beats)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      range_active_q <= 1'b0;
+    end else if (flush_i || item_pop) begin
+      range_active_q <= 1'b0;
+    end else if (item_head_valid && !item_head.column_item && !range_active_q) begin
+      range_active_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (item_head_valid && !item_head.column_item && !range_active_q) begin
+      range_beat_q <= item_head.beat;
+      range_left_q <= item_head.count;
+    end else if (take && !item_head.column_item) begin
+      range_beat_q <= range_beat_q + 58'(beats);
+      range_left_q <= range_left_q - SegCountWidth'(beats);
+    end
+    if (column_end_i) begin
+      col_end_q[column_i] <= 58'((col_addr_i[column_i] + seg_last_i) >> 6);
+      cursor_q[column_i]  <= col_addr_i[column_i][63:6];
+    end else if (take && item_head.column_item) begin
+      cursor_q[issue_column] <= cursor + 58'(beats);
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  burst_in_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      burst_valid_o |-> burst_beats_o != 5'd0 &&
+      (7'(burst_addr_o[11:6]) + 7'(burst_beats_o)) <= 7'd64);
+`endif
+
+endmodule
