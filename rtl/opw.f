@@ -71,4 +71,9 @@ rtl/hjoin/opw_hjoin_bloom.sv
 rtl/hjoin/opw_hjoin_walk.sv
 rtl/hjoin/opw_hjoin_probe.sv
 rtl/hjoin/opw_hjoin.sv
+rtl/filt/opw_filt_pkg.sv
+rtl/filt/opw_filt_load.sv
+rtl/filt/opw_filt_eval.sv
+rtl/filt/opw_filt_pack.sv
+rtl/filt/opw_filt.sv
 rtl/top/opw_top.sv

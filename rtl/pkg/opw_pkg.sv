@@ -629,6 +629,7 @@ package opw_pkg;
     logic                            is_join;         // table flag 1 allowed
     logic                            table_sel;       // table scanned by this pass
     logic                            check_only;      // load and check, no rows
+    logic [7:0]                      slot_bytes;      // record slot of the pass, 16 to 80
     logic [1:0][3:0]                 num_columns;
     filt_col_t [1:0][MaxColumns-1:0] col;
   } filt_cmd_t;

@@ -1,0 +1,153 @@
+// =============================================================================
+// opw_filt_pkg.sv : Row filter types and value encoding
+// =============================================================================
+
+package opw_filt_pkg;
+
+  import opw_pkg::*;
+
+  // Each filter module uses a few of these, and none is used before the top
+  // level instantiates the filter
+  /* verilator lint_off UNUSEDPARAM */
+
+  localparam int unsigned TileRows = 64;
+  localparam int unsigned FiltLanes = 4;
+  localparam int unsigned InSlots = 16;
+  localparam int unsigned MaxChunks = 8;
+  localparam int unsigned PredWords = InSlots * MaxChunks;
+  localparam int unsigned WordAddrWidth = 10;  // predicate and word of its constants
+  localparam int unsigned PredIdWidth = 3;
+  localparam int unsigned MaskDepth = 4;
+
+  // Slots of the short-constant row read by the first two search steps.
+  // A compare keeps c0 in the first and a RANGE keeps c1 in the second.
+  localparam logic [3:0] FirstProbe = 4'd7;
+  localparam logic [3:0] SecondProbe = 4'd3;
+
+  /* verilator lint_on UNUSEDPARAM */
+
+  typedef logic [63:0] word_t;
+  typedef logic [InSlots-1:0][63:0] const_row_t;
+
+  typedef enum logic [2:0] {
+    OpEq    = 3'd0,
+    OpLt    = 3'd1,
+    OpLe    = 3'd2,
+    OpGt    = 3'd3,
+    OpGe    = 3'd4,
+    OpRange = 3'd5,
+    OpIn    = 3'd6
+  } pred_op_e;
+
+  // Decoded predicate held for the pass
+  typedef struct packed {
+    logic [2:0] column;
+    logic [2:0] kind;
+    pred_op_e   op;
+    logic       negate;
+    logic       table_sel;
+    logic [4:0] count;      // constants held, 1 to 16
+    logic [6:0] width;      // value bytes, 1 to 64
+    logic [3:0] chunks;     // 8-byte words a constant, 1 to 8
+  } pred_t;
+
+  // Column beat as kept for evaluation
+  typedef struct packed {
+    beat_t       data;
+    logic [63:0] nulls;
+    logic [6:0]  count;
+    logic [2:0]  column;
+    logic        tile_last;
+    logic        scan_last;
+  } eval_beat_t;
+
+  typedef struct packed {
+    logic [TileRows-1:0] bits;
+    logic [6:0]          rows;
+  } tile_mask_t;
+
+  // ===========================================================================
+  // Functions
+  // ===========================================================================
+
+  function automatic word_t byte_swap(word_t value);
+    word_t swapped;
+    for (int b = 0; b < 8; b++) swapped[8*b+:8] = value[8*(7-b)+:8];
+    return swapped;
+  endfunction
+
+  // Low bytes kept in a little-endian word
+  function automatic word_t low_bytes(logic [3:0] bytes);
+    word_t mask;
+    for (int b = 0; b < 8; b++) mask[8*b+:8] = (4'(b) < bytes) ? 8'hFF : 8'h00;
+    return mask;
+  endfunction
+
+  function automatic logic width_valid(logic [2:0] kind, logic [7:0] width);
+    unique case (kind)
+      3'd0, 3'd1: return width == 8'd1 || width == 8'd2 || width == 8'd4 || width == 8'd8;
+      3'd2:       return width == 8'd4;
+      3'd3:       return width == 8'd8;
+      3'd4:       return width != 8'd0 && width <= 8'd64;
+      default:    return 1'b0;
+    endcase
+  endfunction
+
+  // Normalized value of a column value of up to 8 bytes, first memcmp byte in
+  // the top byte and zero below the width. The raw value is little-endian.
+  function automatic word_t normalize(word_t raw, logic [2:0] kind, logic [6:0] width);
+    word_t value;
+    word_t ordered;
+    value = raw & low_bytes(width[3:0]);
+    if (kind == 3'd4) return byte_swap(value);
+
+    ordered = value;
+    unique case (kind)
+      3'd1: begin
+        unique case (width)
+          7'd1:    ordered[7] = ~ordered[7];
+          7'd2:    ordered[15] = ~ordered[15];
+          7'd4:    ordered[31] = ~ordered[31];
+          default: ordered[63] = ~ordered[63];
+        endcase
+      end
+      3'd2: begin
+        logic [31:0] single;
+        single = value[31:0];
+        if (single == 32'h8000_0000) single = '0;
+        if (single[30:23] == '1 && single[22:0] != '0) single = 32'h7FC0_0000;
+        single  = single[31] ? ~single : {1'b1, single[30:0]};
+        ordered = {32'd0, single};
+      end
+      3'd3: begin
+        word_t double;
+        double = value;
+        if (double == 64'h8000_0000_0000_0000) double = '0;
+        if (double[62:52] == '1 && double[51:0] != '0) double = 64'h7FF8_0000_0000_0000;
+        ordered = double[63] ? ~double : {1'b1, double[62:0]};
+      end
+      default: ;
+    endcase
+
+    unique case (width)
+      7'd1:    return {ordered[7:0], 56'd0};
+      7'd2:    return {ordered[15:0], 48'd0};
+      7'd4:    return {ordered[31:0], 32'd0};
+      default: return ordered;
+    endcase
+  endfunction
+
+  // Predicate result from the comparison with c0 and, for RANGE, c1
+  function automatic logic op_result(pred_op_e op, logic lt0, logic eq0, logic lt1, logic eq1);
+    unique case (op)
+      OpEq:    return eq0;
+      OpLt:    return lt0;
+      OpLe:    return lt0 || eq0;
+      OpGt:    return !lt0 && !eq0;
+      OpGe:    return !lt0;
+      OpRange: return !lt0 && (lt1 || eq1);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+endpackage
