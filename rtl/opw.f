@@ -32,10 +32,12 @@ rtl/rd/opw_rd_scan_issue.sv
 rtl/rd/opw_rd_split.sv
 rtl/rd/opw_rd_stripe.sv
 rtl/wr/opw_wr.sv
+rtl/wr/opw_wr_ctrl.sv
 rtl/wr/opw_wr_stream.sv
 rtl/spm/opw_spm.sv
 rtl/spm/opw_spm_bank.sv
-rtl/spm/opw_spm_xbar.sv
+rtl/spm/opw_spm_request.sv
+rtl/spm/opw_spm_return.sv
 rtl/norm/opw_norm_pkg.sv
 rtl/norm/opw_norm.sv
 rtl/norm/opw_norm_key.sv

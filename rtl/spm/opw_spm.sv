@@ -41,31 +41,62 @@ module opw_spm
   // cycles after acceptance. There is no response ready, so a port must issue
   // a read only when it can take the data then.
 
-  logic      [SpmBanks-1:0][NumSpmPorts-1:0] bank_valid;
-  logic      [SpmBanks-1:0][NumSpmPorts-1:0] bank_ready;
-  spm_rsp_t  [SpmBanks-1:0]                  bank_rsp;
-  logic      [SpmBanks-1:0]                  bank_rsp_valid;
-  logic      [SpmBanks-1:0][  PortWidth-1:0] bank_rsp_port;
-  job_id_t   [SpmBanks-1:0]                  bank_rsp_job;
-  spm_line_t [SpmBanks-1:0]                  bank_rsp_line;
+  logic      [   SpmBanks-1:0][ NumSpmPorts-1:0] bank_valid;
+  logic      [   SpmBanks-1:0][ NumSpmPorts-1:0] bank_ready;
+  logic      [   SpmBanks-1:0][ NumSpmPorts-1:0] port_ready;
+  spm_rsp_t  [   SpmBanks-1:0]                   bank_rsp;
+  logic      [   SpmBanks-1:0]                   bank_rsp_valid;
+  logic      [   SpmBanks-1:0][   PortWidth-1:0] bank_rsp_port;
+  job_id_t   [   SpmBanks-1:0]                   bank_rsp_job;
+  spm_line_t [   SpmBanks-1:0]                   bank_rsp_line;
 
-  opw_spm_xbar #(
-      .Cfg       (Cfg),
-      .WritePorts(WritePorts)
-  ) u_xbar (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .req_i           (req_i),
-      .req_valid_i     (req_valid_i),
-      .req_ready_o     (req_ready_o),
-      .rsp_o           (rsp_o),
-      .rsp_valid_o     (rsp_valid_o),
-      .bank_valid_o    (bank_valid),
-      .bank_ready_i    (bank_ready),
-      .bank_rsp_i      (bank_rsp),
-      .bank_rsp_valid_i(bank_rsp_valid),
-      .bank_rsp_port_i (bank_rsp_port)
-  );
+  logic      [NumSpmPorts-1:0][SpmBankWidth-1:0] bank_sel;
+
+  always_comb begin
+    for (int p = 0; p < NumSpmPorts; p++) begin
+      bank_sel[p] = req_i[p].line[SpmBankWidth-1:0];
+    end
+  end
+
+  // Request decode, one slice a bank
+  for (genvar b = 0; b < SpmBanks; b++) begin : g_request
+    opw_spm_request #(
+        .Bank(b)
+    ) u_request (
+        .bank_sel_i  (bank_sel),
+        .req_valid_i (req_valid_i),
+        .bank_valid_o(bank_valid[b]),
+        .bank_ready_i(bank_ready[b]),
+        .port_ready_o(port_ready[b])
+    );
+  end
+
+  always_comb begin
+    req_ready_o = '0;
+    for (int b = 0; b < SpmBanks; b++) begin
+      req_ready_o = req_ready_o | port_ready[b];
+    end
+  end
+
+  // Response return, one slice a read port
+  for (genvar p = 0; p < NumSpmPorts; p++) begin : g_return
+    if (WritePorts[p]) begin : g_write_port
+      assign rsp_o[p]       = '0;
+      assign rsp_valid_o[p] = 1'b0;
+    end else begin : g_read_port
+      opw_spm_return #(
+          .Port(p)
+      ) u_return (
+          .clk_i           (clk_i),
+          .rst_ni          (rst_ni),
+          .bank_rsp_i      (bank_rsp),
+          .bank_rsp_valid_i(bank_rsp_valid),
+          .bank_rsp_port_i (bank_rsp_port),
+          .rsp_o           (rsp_o[p]),
+          .rsp_valid_o     (rsp_valid_o[p])
+      );
+    end
+  end
 
   for (genvar b = 0; b < SpmBanks; b++) begin : g_bank
     opw_spm_bank #(
@@ -213,10 +244,20 @@ module opw_spm
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  for (genvar p = 0; p < NumSpmPorts; p++) begin : g_port_role
+  for (genvar p = 0; p < NumSpmPorts; p++) begin : g_port_checks
     port_role :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         req_valid_i[p] |-> req_i[p].write == WritePorts[p]);
+
+    line_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_valid_i[p] |-> 32'(req_i[p].line) < (SpmBanks * Cfg.SpmBankLines));
+
+    request_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_valid_i[p] && !req_ready_o[p] |=> req_valid_i[p] && $stable(
+        req_i[p]
+    ));
   end
 
   err_stable :

@@ -8,7 +8,8 @@ SEED  ?= 1
 
 SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/opw_lib.f)) \
            $(ROOT)/rtl/spm/opw_spm_bank.sv \
-           $(ROOT)/rtl/spm/opw_spm_xbar.sv \
+           $(ROOT)/rtl/spm/opw_spm_request.sv \
+           $(ROOT)/rtl/spm/opw_spm_return.sv \
            $(ROOT)/rtl/spm/opw_spm.sv \
            $(ROOT)/dv/unit/spm/tb_opw_spm.sv
 
