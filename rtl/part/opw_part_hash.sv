@@ -27,66 +27,44 @@ module opw_part_hash
   localparam int unsigned PreShift = 31;
   localparam int unsigned PostShift = 29;
 
-  // Multiplier 0x9E3779B97F4A7C15 in non-adjacent form, least significant
-  // digit first. A negative digit adds (~x << s) and 1 << s to the constant.
-  localparam int unsigned NumDigits = 21;
-  localparam int unsigned DigitShift[NumDigits] = '{
-      0,
-      2,
-      4,
-      10,
-      15,
-      17,
-      19,
-      22,
-      24,
-      31,
-      33,
-      35,
-      38,
-      41,
-      43,
-      47,
-      51,
-      54,
-      57,
-      61,
-      63
-  };
-  localparam bit DigitNeg[NumDigits] = '{
-      0,
-      0,
-      0,
-      1,
-      0,
-      0,
-      0,
-      0,
-      1,
-      1,
-      0,
-      1,
-      1,
-      0,
-      1,
-      1,
-      1,
-      0,
-      1,
-      0,
-      0
-  };
+  localparam logic [63:0] Multiplier = 64'h9E3779B97F4A7C15;
 
-  function automatic logic [63:0] digit_constant();
-    logic [63:0] k;
-    k = '0;
-    for (int d = 0; d < NumDigits; d++) begin
-      if (DigitNeg[d]) k = k + (64'd1 << DigitShift[d]);
+  // The multiplier is recoded in non-adjacent form, which leaves 21 rows
+  // instead of 38. A negative digit at bit s adds (~x << s) and 1 << s.
+  typedef struct packed {
+    logic [63:0] pos;
+    logic [63:0] neg;
+  } naf_t;
+
+  function automatic naf_t recode(logic [63:0] value);
+    naf_t        naf;
+    logic [64:0] rest;
+    naf  = '0;
+    rest = {1'b0, value};
+    for (int b = 0; b < 64; b++) begin
+      if (rest[0]) begin
+        if (rest[1]) begin
+          naf.neg[b] = 1'b1;
+          rest = rest + 65'd1;
+        end else begin
+          naf.pos[b] = 1'b1;
+          rest = rest - 65'd1;
+        end
+      end
+      rest = rest >> 1;
     end
-    return k;
+    return naf;
   endfunction
 
-  localparam logic [63:0] DigitConstant = digit_constant();
+  localparam naf_t Digits = recode(Multiplier);
+  localparam int unsigned NumDigits = $countones(Digits.pos | Digits.neg);
+  localparam logic [63:0] DigitConstant = Digits.neg;
+
+  // Row of the digit at bit b
+  function automatic int unsigned digit_row(int unsigned b);
+    return $countones((Digits.pos | Digits.neg) & ((64'd1 << b) - 64'd1));
+  endfunction
+
   localparam int unsigned NumRows = NumDigits + 1;
 
   // Rows left after each carry-save level
@@ -239,11 +217,11 @@ module opw_part_hash
     end
 
     // Multiply rows
-    for (genvar d = 0; d < NumDigits; d++) begin : g_row
-      if (DigitNeg[d]) begin : g_neg
-        assign row[d] = (~x_q) << DigitShift[d];
-      end else begin : g_pos
-        assign row[d] = x_q << DigitShift[d];
+    for (genvar b = 0; b < 64; b++) begin : g_row
+      if (Digits.neg[b]) begin : g_neg
+        assign row[digit_row(b)] = (~x_q) << b;
+      end else if (Digits.pos[b]) begin : g_pos
+        assign row[digit_row(b)] = x_q << b;
       end
     end
     assign row[NumDigits] = DigitConstant;
