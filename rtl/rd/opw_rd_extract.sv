@@ -267,7 +267,7 @@ module opw_rd_extract
   chunk_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fire && cmd_kind_i == KindValue |->
-      cmd_len_i != 7'd0 && cmd_len_i <= 7'd64 &&
+      (cmd_len_i != 7'd0 || !cmd_emit_i) && cmd_len_i <= 7'd64 &&
       ((7'(cmd_offset_i) + cmd_len_i > 7'd64) == cmd_span2_i));
 
   chunk_placed_in_beat :

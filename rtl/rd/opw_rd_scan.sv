@@ -130,8 +130,6 @@ module opw_rd_scan
     SGatherWait,
     SGColStart,
     SGNull,
-    SGValIssue,
-    SGValAddr,
     SGValPush,
     SEmpty,
     SDrain,
@@ -313,58 +311,139 @@ module opw_rd_scan
   // Gather rows
   // ===========================================================================
 
-  logic   [63:0] gather_addr_q;
+  logic   [63:0] gather_addr;
   logic   [63:0] null_byte;
   logic          gather_last_row;
   logic          gather_span2;
   chunk_t        null_chunk;
   chunk_t        gather_chunk;
+  chunk_t        discard_chunk;
   chunk_t        mask_chunk;
   chunk_t        empty_chunk;
 
   assign null_byte       = ctx_bitmap_q + (rowid >> 3);
   assign gather_last_row = (rem_q == n_q - 7'd1);
-  assign gather_span2    = (7'(gather_addr_q[5:0]) + ctx_width_q[6:0]) > 7'd64;
+  assign gather_span2    = (7'(gather_addr[5:0]) + ctx_width_q[6:0]) > 7'd64;
+
+  // Line reuse: the lines of the previous row stay in the extract window, so a
+  // row that starts in one of them drops only the lines before it and reads
+  // only the lines after them. The last row of a column empties the window.
+  logic        held_valid_q;
+  logic [57:0] held_first_q;
+  logic [57:0] held_last_q;
+  logic        discarded_q;
+  logic [57:0] row_first;
+  logic [57:0] row_last;
+  logic [57:0] window_last;
+  logic        row_in_held;
+  logic [ 1:0] drop_lines;
+  logic [57:0] read_first;
+  logic [ 1:0] read_lines;
+  logic        need_drop;
+  logic        row_push;
 
   always_comb begin
-    null_chunk             = '0;
-    null_chunk.kind        = KindNullBit;
-    null_chunk.offset      = null_byte[5:0];
-    null_chunk.len         = 7'd1;
-    null_chunk.pop         = PopWidth'(1);
-    null_chunk.bitsel      = rowid[2:0];
-    null_chunk.index       = rem_q[5:0];
-    null_chunk.clear       = (rem_q == 7'd0);
+    row_first   = gather_addr[63:6];
+    row_last    = row_first + 58'(gather_span2);
+    row_in_held = held_valid_q && (row_first >= held_first_q) && (row_first <= held_last_q);
+    drop_lines  = '0;
+    if (row_in_held) drop_lines = 2'(row_first - held_first_q);
+    else if (held_valid_q) drop_lines = 2'(held_last_q - held_first_q) + 2'd1;
+    read_first  = row_in_held ? held_last_q + 58'd1 : row_first;
+    read_lines  = (row_last >= read_first) ? 2'(row_last - read_first) + 2'd1 : 2'd0;
+    window_last = (row_in_held && held_last_q > row_last) ? held_last_q : row_last;
+    need_drop   = (drop_lines != '0) && !discarded_q;
+  end
 
-    gather_chunk           = '0;
-    gather_chunk.kind      = KindValue;
-    gather_chunk.offset    = gather_addr_q[5:0];
-    gather_chunk.len       = ctx_width_q[6:0];
-    gather_chunk.span2     = gather_span2;
-    gather_chunk.pos       = pos_q;
-    gather_chunk.pop       = gather_span2 ? PopWidth'(2) : PopWidth'(1);
-    gather_chunk.emit      = gather_last_row || (7'(j_q) + 7'd1 == ctx_vpb_q);
-    gather_chunk.index     = ob_first_q;
-    gather_chunk.count     = 7'(j_q) + 7'd1;
-    gather_chunk.nulls     = ctx_nulls_q;
-    gather_chunk.column    = ctx_column_q;
-    gather_chunk.row       = tile_row_q + 64'(ob_first_q);
+  assign row_push = (state_q == SGValPush) && gather_addr_valid && !need_drop && both_ready;
+
+  // Row addresses are computed GatherAhead rows ahead of the push, one a cycle,
+  // through the multiplier and a short queue
+  localparam int unsigned GatherAhead = 8;
+
+  logic [ 6:0] issue_rem_q;
+  logic [ 2:0] issue_pipe_q;
+  logic [63:0] rowid_next;
+  logic        gather_issue;
+  logic        gather_addr_valid;
+  logic [ 3:0] gather_queued;
+
+  assign rowid_next = rowid_q[issue_rem_q[5:3]][64*issue_rem_q[2:0]+:64];
+  assign gather_issue = (state_q == SGValPush) && !dead && (issue_rem_q < n_q) &&
+      (32'(gather_queued) + 32'(issue_pipe_q[0]) + 32'(issue_pipe_q[1]) +
+       32'(issue_pipe_q[2]) < GatherAhead);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_rem_q  <= '0;
+      issue_pipe_q <= '0;
+    end else begin
+      issue_pipe_q <= flush ? 3'd0 : {issue_pipe_q[1:0], gather_issue};
+      if (state_q == SGColStart) issue_rem_q <= '0;
+      else if (gather_issue) issue_rem_q <= issue_rem_q + 7'd1;
+    end
+  end
+
+  opw_fifo #(
+      .T    (logic [63:0]),
+      .Depth(GatherAhead)
+  ) u_gather_addr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush),
+      .in_data_i  (ctx_base_q + mul_q),
+      .in_valid_i (issue_pipe_q[2]),
+      .in_ready_o (),
+      .out_data_o (gather_addr),
+      .out_valid_o(gather_addr_valid),
+      .out_ready_i(row_push),
+      .count_o    (gather_queued)
+  );
+
+  always_comb begin
+    null_chunk = '0;
+    null_chunk.kind = KindNullBit;
+    null_chunk.offset = null_byte[5:0];
+    null_chunk.len = 7'd1;
+    null_chunk.pop = PopWidth'(1);
+    null_chunk.bitsel = rowid[2:0];
+    null_chunk.index = rem_q[5:0];
+    null_chunk.clear = (rem_q == 7'd0);
+
+    gather_chunk = '0;
+    gather_chunk.kind = KindValue;
+    gather_chunk.offset = gather_addr[5:0];
+    gather_chunk.len = ctx_width_q[6:0];
+    gather_chunk.span2 = gather_span2;
+    gather_chunk.pos = pos_q;
+    gather_chunk.pop       = gather_last_row ? PopWidth'(window_last - row_first) + PopWidth'(1) :
+        PopWidth'(0);
+    gather_chunk.emit = gather_last_row || (7'(j_q) + 7'd1 == ctx_vpb_q);
+    gather_chunk.index = ob_first_q;
+    gather_chunk.count = 7'(j_q) + 7'd1;
+    gather_chunk.nulls = ctx_nulls_q;
+    gather_chunk.column = ctx_column_q;
+    gather_chunk.row = tile_row_q + 64'(ob_first_q);
     gather_chunk.tile_last = gather_last_row;
     gather_chunk.scan_last = gather_last_row && last_tile && last_column;
 
-    mask_chunk             = '0;
-    mask_chunk.kind        = KindNullMask;
-    mask_chunk.offset      = nb_offset_q;
-    mask_chunk.span2       = stripe_span2_q;
-    mask_chunk.pop         = mask_chunk.span2 ? PopWidth'(2) : PopWidth'(1);
-    mask_chunk.bitsel      = tile_row_q[2:0];
-    mask_chunk.count       = n_q;
+    discard_chunk = '0;
+    discard_chunk.kind = KindValue;
+    discard_chunk.pop = PopWidth'(drop_lines);
 
-    empty_chunk            = '0;
-    empty_chunk.kind       = KindEmpty;
-    empty_chunk.row        = cmd_q.row_start;
-    empty_chunk.tile_last  = 1'b1;
-    empty_chunk.scan_last  = 1'b1;
+    mask_chunk = '0;
+    mask_chunk.kind = KindNullMask;
+    mask_chunk.offset = nb_offset_q;
+    mask_chunk.span2 = stripe_span2_q;
+    mask_chunk.pop = mask_chunk.span2 ? PopWidth'(2) : PopWidth'(1);
+    mask_chunk.bitsel = tile_row_q[2:0];
+    mask_chunk.count = n_q;
+
+    empty_chunk = '0;
+    empty_chunk.kind = KindEmpty;
+    empty_chunk.row = cmd_q.row_start;
+    empty_chunk.tile_last = 1'b1;
+    empty_chunk.scan_last = 1'b1;
   end
 
   // ===========================================================================
@@ -585,7 +664,7 @@ module opw_rd_scan
 
       SGatherWait: if (captured_q) state_d = SGColStart;
 
-      SGColStart: state_d = (col_cfg.null_bitmap != '0) ? SGNull : SGValIssue;
+      SGColStart: state_d = (col_cfg.null_bitmap != '0) ? SGNull : SGValPush;
 
       SGNull: begin
         seg.addr   = {null_byte[63:6], 6'd0};
@@ -593,27 +672,20 @@ module opw_rd_scan
         chunk      = null_chunk;
         seg_push   = both_ready;
         chunk_push = both_ready;
-        if (both_ready && rem_q == n_q - 7'd1) state_d = SGValIssue;
+        if (both_ready && rem_q == n_q - 7'd1) state_d = SGValPush;
       end
-
-      SGValIssue: begin
-        mul_start = 1'b1;
-        mul_a     = rowid;
-        mul_b     = ctx_stride_q;
-        state_d   = SGValAddr;
-      end
-
-      SGValAddr: if (!mul_busy) state_d = SGValPush;
 
       SGValPush: begin
-        seg.addr   = {gather_addr_q[63:6], 6'd0};
-        seg.beats  = gather_span2 ? SegCountWidth'(2) : SegCountWidth'(1);
-        chunk      = gather_chunk;
-        seg_push   = both_ready;
-        chunk_push = both_ready;
-        if (both_ready) begin
-          if (!gather_last_row) state_d = SGValIssue;
-          else if (!last_column) state_d = SGColStart;
+        mul_start  = gather_issue;
+        mul_a      = rowid_next;
+        mul_b      = ctx_stride_q;
+        seg.addr   = {read_first, 6'd0};
+        seg.beats  = SegCountWidth'(read_lines);
+        chunk      = need_drop ? discard_chunk : gather_chunk;
+        chunk_push = gather_addr_valid && (need_drop ? chunk_ready : both_ready);
+        seg_push   = row_push && (read_lines != '0);
+        if (row_push && gather_last_row) begin
+          if (!last_column) state_d = SGColStart;
           else if (!last_tile) state_d = STile;
           else state_d = SDrain;
         end
@@ -653,7 +725,7 @@ module opw_rd_scan
   logic strided_step;
 
   assign chunk_done   = chunk_push && (state_q == SChunk);
-  assign strided_step = (chunk_done && !ctx_dense_q) || (chunk_push && state_q == SGValPush);
+  assign strided_step = (chunk_done && !ctx_dense_q) || row_push;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -673,6 +745,8 @@ module opw_rd_scan
       stripe_last_tile_q <= 1'b0;
       stripe_last_col_q  <= 1'b0;
       stripe_span2_q     <= 1'b0;
+      held_valid_q       <= 1'b0;
+      discarded_q        <= 1'b0;
     end else begin
       state_q      <= state_d;
       done_valid_o <= 1'b0;
@@ -777,11 +851,24 @@ module opw_rd_scan
         ob_first_q         <= '0;
       end
 
+      // Lines held for the next gathered row
+      if (accept) begin
+        held_valid_q <= 1'b0;
+        discarded_q  <= 1'b0;
+      end
+      if (state_q == SGValPush && gather_addr_valid && need_drop && chunk_ready) begin
+        discarded_q <= 1'b1;
+      end
+      if (row_push) begin
+        held_valid_q <= !gather_last_row;
+        discarded_q  <= 1'b0;
+      end
+
       // Gather row index
       if (state_q == SGNull && both_ready) begin
         rem_q <= (rem_q == n_q - 7'd1) ? 7'd0 : rem_q + 7'd1;
       end
-      if (state_q == SGValPush && both_ready) begin
+      if (row_push) begin
         rem_q <= rem_q + 7'd1;
         if (gather_last_row) begin
           if (!last_column) col_q <= col_q + 4'd1;
@@ -902,14 +989,17 @@ module opw_rd_scan
       nb_offset_q  <= desc.nb_offset;
     end
 
-    if (state_q == SGValPush && both_ready && gather_last_row && last_column && !last_tile) begin
+    if (row_push && gather_last_row && last_column && !last_tile) begin
       rows_left_q <= rows_after;
       tile_row_q  <= tile_row_q + 64'(TileRows);
       list_q      <= list_q + 64'(TileRows * 8);
     end
 
     // Gather address
-    if (state_q == SGValAddr && !mul_busy) gather_addr_q <= ctx_base_q + mul_q;
+    if (row_push) begin
+      held_first_q <= row_first;
+      held_last_q  <= window_last;
+    end
 
     if (col_taken && col_o.column == RowIdColumn) rowid_q[capture_q] <= col_o.data;
   end

@@ -651,6 +651,9 @@ module tb_opw_rd;
     end
   endfunction
 
+  // Gathered row IDs are drawn below this bound; a small bound puts many rows in one line
+  int rowid_spread = 100001;
+
   function automatic scan_cmd_t random_scan(scan_mode_e mode, int max_rows);
     scan_cmd_t s;
     int widths[7] = '{1, 2, 4, 8, 3, 16, 64};
@@ -675,7 +678,7 @@ module tb_opw_rd;
     tag_scan(s);
     if (mode == ScanGather) begin
       for (longint unsigned i = 0; i < s.row_start + s.row_count; i++) begin
-        write_u64(s.rowid_list + i * 8, longint'($urandom_range(100000)));
+        write_u64(s.rowid_list + i * 8, longint'($urandom_range(rowid_spread - 1)));
       end
     end
     return s;
@@ -967,7 +970,8 @@ module tb_opw_rd;
   endtask
 
   // Gather of one column: rows a cycle, and AR bursts a row
-  task automatic measure_gather_rate(int width, int columns, int spread, string label);
+  // With a gap, row IDs increase by 1 to gap, as after a filter; otherwise they are random
+  task automatic measure_gather_rate(int width, int columns, int spread, int gap, string label);
     scan_cmd_t s;
     longint unsigned start;
     longint unsigned ars0;
@@ -984,15 +988,22 @@ module tb_opw_rd;
       s.col[c].base = 64'h10_0000_0000 * (c + 1);
     end
     tag_scan(s);
-    for (int i = 0; i < rows; i++) begin
-      write_u64(s.rowid_list + longint'(i) * 8, longint'($urandom_range(spread - 1)));
+    begin
+      longint unsigned id;
+      id = 0;
+      for (int i = 0; i < rows; i++) begin
+        id = (gap > 0) ? id + longint'($urandom_range(gap, 1)) :
+            longint'($urandom_range(spread - 1));
+        write_u64(s.rowid_list + longint'(i) * 8, id);
+      end
     end
     ars0  = ar_count;
     start = cycle;
     run_scan(s);
-    $display("gather rate %s: %0.3f rows/cycle (%0d rows, %0d cycles, %0.2f bursts a row, latency %0d)",
-             label, real'(rows) / real'(cycle - start), rows, cycle - start,
-             real'(ar_count - ars0) / real'(rows), latency);
+    $display(
+        "gather rate %s: %0.3f rows/cycle (%0d rows, %0d cycles, %0.2f bursts a row, latency %0d)",
+        label, real'(rows) / real'(cycle - start), rows, cycle - start,
+        real'(ar_count - ars0) / real'(rows), latency);
   endtask
 
   task automatic test_gather_rate();
@@ -1002,9 +1013,10 @@ module tb_opw_rd;
     stall_pct = 5;
     col_ready_pct = 95;
     do_reset();
-    measure_gather_rate(8, 1, 1 << 20, "one 8-byte column, rows spread over 8 MiB");
-    measure_gather_rate(8, 1, 512, "one 8-byte column, rows within 4 KiB");
-    measure_gather_rate(4, 4, 1 << 20, "four 4-byte columns, rows spread");
+    measure_gather_rate(8, 1, 1 << 20, 0, "one 8-byte column, random rows over 8 MiB");
+    measure_gather_rate(8, 1, 0, 3, "one 8-byte column, increasing rows, gaps of 1 to 3");
+    measure_gather_rate(4, 4, 1 << 20, 0, "four 4-byte columns, random rows");
+    measure_gather_rate(4, 4, 0, 3, "four 4-byte columns, increasing rows, gaps of 1 to 3");
     latency = 20;
     jitter = 30;
     stall_pct = 10;
@@ -1049,6 +1061,9 @@ module tb_opw_rd;
     test_scan(ScanColumns, "test_rd_scan_columns_long", 8, 3000);
     test_scan(ScanColumns, "test_rd_scan_columns_empty", 3, 0);
     test_scan(ScanGather, "test_rd_scan_gather", 12, 150);
+    rowid_spread = 200;
+    test_scan(ScanGather, "test_rd_scan_gather_clustered", 16, 150);
+    rowid_spread = 100001;
     test_scan(ScanRecords, "test_rd_scan_records", 20, 300);
     test_scan_mixed();
     test_stalled_consumer();
