@@ -71,6 +71,8 @@ rtl/hjoin/opw_hjoin_hash.sv
 rtl/hjoin/opw_hjoin_build.sv
 rtl/hjoin/opw_hjoin_bloom.sv
 rtl/hjoin/opw_hjoin_walk.sv
+rtl/hjoin/opw_hjoin_mark.sv
+rtl/hjoin/opw_hjoin_unmatched.sv
 rtl/hjoin/opw_hjoin_probe.sv
 rtl/hjoin/opw_hjoin.sv
 rtl/filt/opw_filt_pkg.sv

@@ -84,15 +84,34 @@ module opw_hjoin
       (32'(groups) > AreaLimit / 16) ? BucketWidth'(AreaLimit / 2) : BucketWidth'({groups, 3'd0});
   assign bucket_lines = (SpmLineWidth + 1)'({half_buckets, 1'b0});
 
+  // A right outer join keeps one match bit a slot for the allocation and for
+  // as many chain lines in memory, and the last line holds the chain lines used
+  logic right;
+  logic [SpmLineWidth:0] reserved_lines;
+  ptr_t memory_lines;
+
+  assign right = cmd_q.join_type == JoinRight;
+  assign reserved_lines = right ? ((cmd_q.area_lines + (SpmLineWidth + 1)'(63)) >> 6) + 1'b1 : '0;
+  assign memory_lines = (cmd_q.chain_bytes[63:6] > 58'(32'hFFFF_FFFF)) ? '1 :
+      ptr_t'(cmd_q.chain_bytes[63:6]);
+
   // ===========================================================================
   // Pass control
   // ===========================================================================
 
+  spm_req_t [1:0] scan_rd_req;
+  logic [1:0] scan_rd_valid;
+  slot_beat_t scan_stream;
+  logic scan_stream_valid;
+  rd_bulk_req_t scan_chain_req;
+  logic scan_chain_valid;
+  logic scan_chain_rsp_ready;
+  logic unmatched_done;
+  status_e unmatched_status;
   logic build_done;
   status_e build_status;
   logic probe_done;
   status_e probe_status;
-  logic unmatched_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -115,10 +134,13 @@ module opw_hjoin
         PassSetup: begin
           layout_q.half_buckets <= half_buckets;
           layout_q.overflow_base <= cmd_q.area_base + SpmLineWidth'(bucket_lines);
-          layout_q.overflow_lines <= (cmd_q.area_lines > bucket_lines) ?
-              cmd_q.area_lines - bucket_lines : '0;
-          layout_q.memory_lines <= (cmd_q.chain_bytes[63:6] > 58'(32'hFFFF_FFFF)) ? '1 :
-              ptr_t'(cmd_q.chain_bytes[63:6]);
+          layout_q.overflow_lines <= (cmd_q.area_lines > bucket_lines + reserved_lines) ?
+              cmd_q.area_lines - bucket_lines - reserved_lines : '0;
+          layout_q.memory_lines <= (right && memory_lines > ptr_t'(cmd_q.area_lines)) ?
+              ptr_t'(cmd_q.area_lines) : memory_lines;
+          layout_q.bitmap_base <= cmd_q.area_base + SpmLineWidth'(cmd_q.area_lines - reserved_lines);
+          layout_q.bitmap_lines <= right ? reserved_lines - 1'b1 : '0;
+          layout_q.meta_line <= cmd_q.area_base + SpmLineWidth'(cmd_q.area_lines - 1'b1);
           start_q <= 1'b1;
           unique case (cmd_q.phase)
             HjoinBuild: pass_q <= PassBuild;
@@ -141,10 +163,10 @@ module opw_hjoin
           end
         end
         default: begin
-          if (unmatched_done_q) begin
+          if (unmatched_done) begin
             pass_q       <= PassIdle;
             done_valid_o <= 1'b1;
-            done_o       <= '{job: cmd_q.job, status: StatusOk};
+            done_o       <= '{job: cmd_q.job, status: unmatched_status};
           end
         end
       endcase
@@ -239,6 +261,8 @@ module opw_hjoin
   // ===========================================================================
 
   logic build_ready;
+  spm_req_t build_wr_req;
+  logic build_wr_valid;
   spm_req_t [1:0] build_rd_req;
   logic [1:0] build_rd_valid;
 
@@ -264,9 +288,9 @@ module opw_hjoin
       .spm_rd_req_ready_i  (spm_rd_req_ready_i[1:0] & {2{pass_q == PassBuild}}),
       .spm_rd_rsp_i        (spm_rd_rsp_i[1:0]),
       .spm_rd_rsp_valid_i  (spm_rd_rsp_valid_i[1:0] & {2{pass_q == PassBuild}}),
-      .spm_wr_req_o        (spm_wr_req_o),
-      .spm_wr_req_valid_o  (spm_wr_req_valid_o),
-      .spm_wr_req_ready_i  (spm_wr_req_ready_i),
+      .spm_wr_req_o        (build_wr_req),
+      .spm_wr_req_valid_o  (build_wr_valid),
+      .spm_wr_req_ready_i  (spm_wr_req_ready_i && pass_q == PassBuild),
       .chain_wr_req_o      (chain_wr_req_o),
       .chain_wr_req_valid_o(chain_wr_req_valid_o),
       .chain_wr_req_ready_i(chain_wr_req_ready_i),
@@ -284,6 +308,11 @@ module opw_hjoin
   logic [7:0] probe_rd_valid;
   slot_beat_t probe_stream;
   logic probe_stream_valid;
+  spm_req_t probe_wr_req;
+  logic probe_wr_valid;
+  rd_bulk_req_t probe_chain_req;
+  logic probe_chain_valid;
+  logic probe_chain_rsp_ready;
 
   opw_hjoin_probe u_probe (
       .clk_i               (clk_i),
@@ -292,6 +321,9 @@ module opw_hjoin
       .job_i               (cmd_q.job),
       .pasid_i             (cmd_q.pasid),
       .chain_base_i        (cmd_q.chain_base),
+      .area_base_i         (cmd_q.area_base),
+      .area_lines_i        (cmd_q.area_lines),
+      .bitmap_base_i       (layout_q.bitmap_base),
       .join_type_i         (cmd_q.join_type),
       .kill_i              (kill && pass_q == PassProbe),
       .in_i                (hashed),
@@ -309,13 +341,16 @@ module opw_hjoin
       .spm_rd_req_ready_i  (spm_rd_req_ready_i & {8{pass_q == PassProbe}}),
       .spm_rd_rsp_i        (spm_rd_rsp_i),
       .spm_rd_rsp_valid_i  (spm_rd_rsp_valid_i & {8{pass_q == PassProbe}}),
-      .chain_rd_req_o      (chain_rd_req_o),
-      .chain_rd_req_valid_o(chain_rd_req_valid_o),
-      .chain_rd_req_ready_i(chain_rd_req_ready_i),
+      .spm_wr_req_o        (probe_wr_req),
+      .spm_wr_req_valid_o  (probe_wr_valid),
+      .spm_wr_req_ready_i  (spm_wr_req_ready_i && pass_q == PassProbe),
+      .chain_rd_req_o      (probe_chain_req),
+      .chain_rd_req_valid_o(probe_chain_valid),
+      .chain_rd_req_ready_i(chain_rd_req_ready_i && pass_q == PassProbe),
       .chain_rd_data_i     (chain_rd_rsp_i.data),
       .chain_rd_error_i    (chain_rd_rsp_i.error),
-      .chain_rd_rsp_valid_i(chain_rd_rsp_valid_i),
-      .chain_rd_rsp_ready_o(chain_rd_rsp_ready_o)
+      .chain_rd_rsp_valid_i(chain_rd_rsp_valid_i && pass_q == PassProbe),
+      .chain_rd_rsp_ready_o(probe_chain_rsp_ready)
   );
 
   assign consumer_ready = pass_q == PassBuild ? build_ready : probe_ready;
@@ -326,35 +361,66 @@ module opw_hjoin
     if (pass_q == PassBuild) begin
       spm_rd_req_o[1:0]       = build_rd_req;
       spm_rd_req_valid_o[1:0] = build_rd_valid;
+    end else if (pass_q == PassUnmatched) begin
+      spm_rd_req_o[1:0]       = scan_rd_req;
+      spm_rd_req_valid_o[1:0] = scan_rd_valid;
     end
   end
+
+  assign spm_wr_req_o = pass_q == PassBuild ? build_wr_req : probe_wr_req;
+  assign spm_wr_req_valid_o = pass_q == PassBuild ? build_wr_valid :
+      pass_q == PassProbe && probe_wr_valid;
 
   // ===========================================================================
   // Unmatched pass
   // ===========================================================================
 
-  logic unmatched_eop_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      unmatched_eop_q  <= 1'b0;
-      unmatched_done_q <= 1'b0;
-    end else begin
-      unmatched_done_q <= 1'b0;
-      if (start_q && pass_q == PassUnmatched) unmatched_eop_q <= 1'b1;
-      if (unmatched_eop_q && stream_ready_i) begin
-        unmatched_eop_q  <= 1'b0;
-        unmatched_done_q <= 1'b1;
-      end
-    end
-  end
+  opw_hjoin_unmatched u_unmatched (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .start_i             (start_q && pass_q == PassUnmatched),
+      .job_i               (cmd_q.job),
+      .pasid_i             (cmd_q.pasid),
+      .chain_base_i        (cmd_q.chain_base),
+      .area_base_i         (cmd_q.area_base),
+      .area_lines_i        (cmd_q.area_lines),
+      .half_buckets_i      (layout_q.half_buckets),
+      .overflow_base_i     (layout_q.overflow_base),
+      .bitmap_base_i       (layout_q.bitmap_base),
+      .meta_line_i         (layout_q.meta_line),
+      .kill_i              (kill && pass_q == PassUnmatched),
+      .done_o              (unmatched_done),
+      .status_o            (unmatched_status),
+      .stream_o            (scan_stream),
+      .stream_valid_o      (scan_stream_valid),
+      .stream_ready_i      (stream_ready_i && pass_q == PassUnmatched),
+      .spm_rd_req_o        (scan_rd_req),
+      .spm_rd_req_valid_o  (scan_rd_valid),
+      .spm_rd_req_ready_i  (spm_rd_req_ready_i[1:0] & {2{pass_q == PassUnmatched}}),
+      .spm_rd_rsp_i        (spm_rd_rsp_i[1:0]),
+      .spm_rd_rsp_valid_i  (spm_rd_rsp_valid_i[1:0] & {2{pass_q == PassUnmatched}}),
+      .chain_rd_req_o      (scan_chain_req),
+      .chain_rd_req_valid_o(scan_chain_valid),
+      .chain_rd_req_ready_i(chain_rd_req_ready_i && pass_q == PassUnmatched),
+      .chain_rd_data_i     (chain_rd_rsp_i.data),
+      .chain_rd_error_i    (chain_rd_rsp_i.error),
+      .chain_rd_rsp_valid_i(chain_rd_rsp_valid_i && pass_q == PassUnmatched),
+      .chain_rd_rsp_ready_o(scan_chain_rsp_ready)
+  );
 
   always_comb begin
-    stream_o       = probe_stream;
-    stream_valid_o = probe_stream_valid;
+    stream_o             = probe_stream;
+    stream_valid_o       = probe_stream_valid && pass_q == PassProbe;
+    chain_rd_req_o       = probe_chain_req;
+    chain_rd_req_valid_o = probe_chain_valid && pass_q == PassProbe;
+    chain_rd_rsp_ready_o = probe_chain_rsp_ready && pass_q == PassProbe;
     if (pass_q == PassUnmatched) begin
-      stream_o       = '{data: '0, lanes: '0, eos: 1'b0, eop: 1'b1};
-      stream_valid_o = unmatched_eop_q;
+      stream_o             = scan_stream;
+      stream_valid_o       = scan_stream_valid;
+      chain_rd_req_o       = scan_chain_req;
+      chain_rd_req_valid_o = scan_chain_valid;
+      chain_rd_rsp_ready_o = scan_chain_rsp_ready;
     end
   end
 

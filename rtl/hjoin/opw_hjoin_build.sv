@@ -71,7 +71,8 @@ module opw_hjoin_build
   typedef enum logic [1:0] {
     PhaseIdle,
     PhaseInit,
-    PhaseRun
+    PhaseRun,
+    PhaseMeta
   } phase_e;
 
   phase_e phase_q;
@@ -432,6 +433,14 @@ module opw_hjoin_build
     if (init_go) begin
       spm_wr_req_valid_o = 1'b1;
       spm_wr_req_o.line  = area_base_i + SpmLineWidth'(init_count_q);
+      if (init_count_q >= bucket_lines) begin
+        spm_wr_req_o.line  = layout_i.bitmap_base + SpmLineWidth'(init_count_q - bucket_lines);
+        spm_wr_req_o.wdata = '0;
+      end
+    end else if (phase_q == PhaseMeta) begin
+      spm_wr_req_valid_o = 1'b1;
+      spm_wr_req_o.line  = layout_i.meta_line;
+      spm_wr_req_o.wdata = LineWidth'({memory_used_q, ptr_t'(overflow_used_q)});
     end else if (need_bucket) begin
       spm_wr_req_valid_o = 1'b1;
       spm_wr_req_o.line  = write_head.bucket_line;
@@ -454,8 +463,8 @@ module opw_hjoin_build
     };
   end
 
-  assign bucket_go = need_bucket && spm_wr_req_ready_i && !init_go;
-  assign chain_go = need_chain && !need_bucket && !init_go &&
+  assign bucket_go = need_bucket && spm_wr_req_ready_i && !init_go && phase_q != PhaseMeta;
+  assign chain_go = need_chain && !need_bucket && !init_go && phase_q != PhaseMeta &&
       (write_head.chain_link.memory ? chain_wr_req_ready_i : spm_wr_req_ready_i);
   assign write_pop = (bucket_go && !write_head.has_chain) || chain_go;
   assign chain_wr_rsp_ready_o = 1'b1;
@@ -501,7 +510,9 @@ module opw_hjoin_build
       end else begin
         if (init_go && spm_wr_req_ready_i) begin
           init_count_q <= init_count_q + 1'b1;
-          if (init_count_q + 1'b1 == bucket_lines || stop_q) phase_q <= PhaseRun;
+          if (init_count_q + 1'b1 == bucket_lines + layout_i.bitmap_lines || stop_q) begin
+            phase_q <= PhaseRun;
+          end
         end
         if (issue) issue_seq_q <= issue_seq_q + 1'b1;
         if (write_pop) done_seq_q <= done_seq_q + 1'b1;
@@ -518,6 +529,14 @@ module opw_hjoin_build
         end
         if (phase_q == PhaseRun && idle_inside &&
             (in_done_i || (stop_q && status_q == StatusAborted))) begin
+          if (layout_i.bitmap_lines != '0 && !stop_q) begin
+            phase_q <= PhaseMeta;
+          end else begin
+            phase_q <= PhaseIdle;
+            done_o  <= 1'b1;
+          end
+        end
+        if (phase_q == PhaseMeta && spm_wr_req_ready_i) begin
           phase_q <= PhaseIdle;
           done_o  <= 1'b1;
         end

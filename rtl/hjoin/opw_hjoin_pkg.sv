@@ -24,6 +24,7 @@ package opw_hjoin_pkg;
   localparam int unsigned PtrWidth = 32;  // chain line number
   localparam int unsigned SeqWidth = 16;
   localparam int unsigned BloomWidth = 12;  // 4 Ki filter bits
+  localparam int unsigned PosWidth = SpmLineWidth + 3;  // match bit of a slot
 
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [LineWidth-1:0] line_t;
@@ -95,6 +96,9 @@ package opw_hjoin_pkg;
     spm_line_t              overflow_base;
     logic [SpmLineWidth:0]  overflow_lines;
     ptr_t                   memory_lines;    // chain lines that fit chain_bytes
+    spm_line_t              bitmap_base;     // match bits, right outer joins only
+    logic [SpmLineWidth:0]  bitmap_lines;
+    spm_line_t              meta_line;       // chain lines used, right outer joins only
   } hj_layout_t;
 
   /* verilator lint_on UNUSEDPARAM */

@@ -6,36 +6,42 @@ module opw_hjoin_probe
   import opw_pkg::*;
   import opw_hjoin_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       start_i,
-    input  job_id_t                    job_i,
-    input  pasid_t                     pasid_i,
-    input  addr_t                      chain_base_i,
-    input  join_type_e                 join_type_i,
-    input  logic                       kill_i,
-    input  hj_key_t      [  Lanes-1:0] in_i,
-    input  logic         [  Lanes-1:0] in_valid_i,
-    input  logic         [  Lanes-1:0] in_bloom_i,
-    output logic                       in_ready_o,
-    input  logic                       in_done_i,
-    output logic                       done_o,
-    output status_e                    status_o,
-    output slot_beat_t                 stream_o,
-    output logic                       stream_valid_o,
-    input  logic                       stream_ready_i,
-    output spm_req_t     [2*Lanes-1:0] spm_rd_req_o,
-    output logic         [2*Lanes-1:0] spm_rd_req_valid_o,
-    input  logic         [2*Lanes-1:0] spm_rd_req_ready_i,
-    input  spm_rsp_t     [2*Lanes-1:0] spm_rd_rsp_i,
-    input  logic         [2*Lanes-1:0] spm_rd_rsp_valid_i,
-    output rd_bulk_req_t               chain_rd_req_o,
-    output logic                       chain_rd_req_valid_o,
-    input  logic                       chain_rd_req_ready_i,
-    input  line_t                      chain_rd_data_i,
-    input  logic                       chain_rd_error_i,
-    input  logic                       chain_rd_rsp_valid_i,
-    output logic                       chain_rd_rsp_ready_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          start_i,
+    input  job_id_t                       job_i,
+    input  pasid_t                        pasid_i,
+    input  addr_t                         chain_base_i,
+    input  spm_line_t                     area_base_i,
+    input  logic         [SpmLineWidth:0] area_lines_i,
+    input  spm_line_t                     bitmap_base_i,
+    input  join_type_e                    join_type_i,
+    input  logic                          kill_i,
+    input  hj_key_t      [     Lanes-1:0] in_i,
+    input  logic         [     Lanes-1:0] in_valid_i,
+    input  logic         [     Lanes-1:0] in_bloom_i,
+    output logic                          in_ready_o,
+    input  logic                          in_done_i,
+    output logic                          done_o,
+    output status_e                       status_o,
+    output slot_beat_t                    stream_o,
+    output logic                          stream_valid_o,
+    input  logic                          stream_ready_i,
+    output spm_req_t     [   2*Lanes-1:0] spm_rd_req_o,
+    output logic         [   2*Lanes-1:0] spm_rd_req_valid_o,
+    input  logic         [   2*Lanes-1:0] spm_rd_req_ready_i,
+    input  spm_rsp_t     [   2*Lanes-1:0] spm_rd_rsp_i,
+    input  logic         [   2*Lanes-1:0] spm_rd_rsp_valid_i,
+    output spm_req_t                      spm_wr_req_o,
+    output logic                          spm_wr_req_valid_o,
+    input  logic                          spm_wr_req_ready_i,
+    output rd_bulk_req_t                  chain_rd_req_o,
+    output logic                          chain_rd_req_valid_o,
+    input  logic                          chain_rd_req_ready_i,
+    input  line_t                         chain_rd_data_i,
+    input  logic                          chain_rd_error_i,
+    input  logic                          chain_rd_rsp_valid_i,
+    output logic                          chain_rd_rsp_ready_o
 );
 
   localparam int unsigned Ports = 2 * Lanes;
@@ -58,6 +64,7 @@ module opw_hjoin_probe
     hj_rec_t [Lanes-1:0]             rec;
     logic [Ports-1:0][PortWidth-1:0] src;
     logic [Ports-1:0]                push;
+    spm_line_t [Ports-1:0]           line;
   } group_t;
 
   logic stop_q;
@@ -66,8 +73,10 @@ module opw_hjoin_probe
   logic emit_pairs;
   logic fallback_none;
   logic fallback_any;
+  logic right;
 
   assign emit_pairs    = join_type_i inside {JoinInner, JoinLeft, JoinRight};
+  assign right         = join_type_i == JoinRight;
   assign fallback_none = join_type_i inside {JoinLeft, JoinAnti};
   assign fallback_any  = join_type_i == JoinSemi;
 
@@ -92,6 +101,7 @@ module opw_hjoin_probe
 
     // A lane that reads a line already read by a lower lane takes that data
     group_new.valid = in_valid_i;
+    group_new.line  = port_line;
     group_new.need  = need;
     for (int l = 0; l < Lanes; l++) group_new.rec[l] = in_i[l].rec;
     for (int p = 0; p < Ports; p++) begin
@@ -124,13 +134,20 @@ module opw_hjoin_probe
   logic [Ports-1:0] rsp_pop;
   logic [Ports-1:0] rsp_push;
 
-  // walker access on the shared port
+  // Walker and match-bit reads share the last lane port
   spm_line_t walk_line;
   logic walk_valid;
+  spm_line_t mark_line;
+  logic mark_valid;
   logic lane_owner_q;
-  logic walk_grant;
-  logic tag_head;
+  logic walk_hold_q;
+  logic mark_hold_q;
+  logic side_grant;
+  logic pick_mark;
+  logic [1:0] tag_head;
   logic tag_valid;
+
+  assign pick_mark = mark_valid && !walk_hold_q && (mark_hold_q || !walk_valid);
 
   for (genvar p = 0; p < Ports; p++) begin : g_port
     opw_fifo #(
@@ -177,14 +194,14 @@ module opw_hjoin_probe
     if (p == WalkPort) begin : g_shared
       // A request presented and not yet taken keeps the port, so the request
       // stays stable until the scratchpad accepts it
-      assign walk_grant = walk_valid && !lane_owner_q;
+      assign side_grant = (walk_valid || mark_valid) && !lane_owner_q;
       always_comb begin
-        spm_rd_req_valid_o[p] = walk_grant || req_head_valid[p];
-        spm_rd_req_o[p] = walk_grant ?
-        '{write: 1'b0, line: walk_line, wdata: '0, job: job_i}
+        spm_rd_req_valid_o[p] = side_grant || req_head_valid[p];
+        spm_rd_req_o[p] = side_grant ?
+        '{write: 1'b0, line: pick_mark ? mark_line : walk_line, wdata: '0, job: job_i}
         : req_head[p];
-        req_pop[p] = !walk_grant && req_head_valid[p] && spm_rd_req_ready_i[p];
-        rsp_push[p] = spm_rd_rsp_valid_i[p] && tag_valid && !tag_head;
+        req_pop[p] = !side_grant && req_head_valid[p] && spm_rd_req_ready_i[p];
+        rsp_push[p] = spm_rd_rsp_valid_i[p] && tag_valid && !tag_head[0];
       end
     end else begin : g_lane
       assign spm_rd_req_valid_o[p] = req_head_valid[p];
@@ -197,19 +214,23 @@ module opw_hjoin_probe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lane_owner_q <= 1'b0;
+      walk_hold_q  <= 1'b0;
+      mark_hold_q  <= 1'b0;
     end else begin
-      lane_owner_q <= !walk_grant && req_head_valid[WalkPort] && !spm_rd_req_ready_i[WalkPort];
+      lane_owner_q <= !side_grant && req_head_valid[WalkPort] && !spm_rd_req_ready_i[WalkPort];
+      walk_hold_q  <= side_grant && !pick_mark && !spm_rd_req_ready_i[WalkPort];
+      mark_hold_q  <= side_grant && pick_mark && !spm_rd_req_ready_i[WalkPort];
     end
   end
 
   opw_fifo #(
-      .T    (logic),
+      .T    (logic [1:0]),
       .Depth(TagDepth)
   ) u_tag (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_data_i  (walk_grant),
+      .in_data_i  ({pick_mark, side_grant}),
       .in_valid_i (spm_rd_req_valid_o[WalkPort] && spm_rd_req_ready_i[WalkPort]),
       .in_ready_o (),
       .out_data_o (tag_head),
@@ -290,6 +311,7 @@ module opw_hjoin_probe
   logic [Ports-1:0][PortWidth-1:0] src_q;
   logic [Ports-1:0][SlotsPerLine-1:0][63:0] row_q;
   link_t [Ports-1:0] link_q;
+  spm_line_t [Ports-1:0] line_q;
   logic walk_active_q;
   logic [1:0] walk_lane_q;
 
@@ -303,8 +325,13 @@ module opw_hjoin_probe
   logic [Items-1:0] items_left;
   logic load;
   logic eop_q;
+  logic emit_free;
+  logic mark_push_ready;
+  logic mark_push;
+  logic [PosWidth-1:0] mark_push_pos;
 
-  assign out_free = !out_valid_q || stream_ready_i;
+  assign out_free  = !out_valid_q || stream_ready_i;
+  assign emit_free = out_free && (!right || mark_push_ready);
 
   function automatic logic [127:0] item_record(
       int unsigned i, logic [Lanes-1:0][63:0] probe, logic [Ports-1:0][PortWidth-1:0] src,
@@ -330,11 +357,12 @@ module opw_hjoin_probe
       if (chain_bits[i]) blocked = 1'b1;
       allowed[i] = items_q[i] && !blocked;
     end
-    rest = out_free ? allowed : '0;
+    rest = emit_free ? allowed : '0;
     picked = '0;
     pick_count = '0;
+    // A right outer join emits one match a cycle, one match bit each
     for (int k = 0; k < 4; k++) begin
-      pick[k] = rest & (~rest + 1'b1);
+      pick[k] = (k == 0 || !right) ? rest & (~rest + 1'b1) : '0;
       rest = rest & ~pick[k];
       picked = picked | pick[k];
       if (pick[k] != '0) pick_count = pick_count + 3'd1;
@@ -349,8 +377,8 @@ module opw_hjoin_probe
   logic walk_done;
   logic walk_ecc;
   logic walk_mem;
-  logic [ChainSlots-1:0] walk_match;
-  logic [ChainSlots-1:0][63:0] walk_row;
+  logic [63:0] walk_row;
+  logic [PosWidth-1:0] walk_pos;
   logic walk_match_valid;
   logic walk_take;
   logic [1:0] chain_lane;
@@ -367,7 +395,7 @@ module opw_hjoin_probe
   end
 
   assign walk_start = chain_first && !walk_active_q && !walk_busy && !stop_q;
-  assign walk_take  = walk_match_valid && (stop_q || !emit_pairs || out_free);
+  assign walk_take  = walk_match_valid && (stop_q || !emit_pairs || emit_free);
 
   opw_hjoin_walk u_walk (
       .clk_i               (clk_i),
@@ -375,6 +403,8 @@ module opw_hjoin_probe
       .job_i               (job_i),
       .pasid_i             (pasid_i),
       .chain_base_i        (chain_base_i),
+      .area_base_i         (area_base_i),
+      .area_lines_i        (area_lines_i),
       .start_i             (walk_start),
       .key_i               (key_q[chain_lane]),
       .links_i             ({link_q[src_q[2*chain_lane+1]], link_q[src_q[2*chain_lane]]}),
@@ -383,16 +413,16 @@ module opw_hjoin_probe
       .done_o              (walk_done),
       .ecc_error_o         (walk_ecc),
       .mem_error_o         (walk_mem),
-      .match_o             (walk_match),
       .row_o               (walk_row),
+      .pos_o               (walk_pos),
       .match_valid_o       (walk_match_valid),
       .match_take_i        (walk_take),
       .spm_line_o          (walk_line),
       .spm_valid_o         (walk_valid),
-      .spm_ready_i         (spm_rd_req_ready_i[WalkPort] && walk_grant),
+      .spm_ready_i         (spm_rd_req_ready_i[WalkPort] && side_grant && !pick_mark),
       .spm_data_i          (spm_rd_rsp_i[WalkPort].rdata),
       .spm_bad_i           (spm_rd_rsp_i[WalkPort].uncorrectable),
-      .spm_rsp_valid_i     (spm_rd_rsp_valid_i[WalkPort] && tag_valid && tag_head),
+      .spm_rsp_valid_i     (spm_rd_rsp_valid_i[WalkPort] && tag_valid && tag_head == 2'b01),
       .chain_rd_req_o      (chain_rd_req_o),
       .chain_rd_req_valid_o(chain_rd_req_valid_o),
       .chain_rd_req_ready_i(chain_rd_req_ready_i),
@@ -467,7 +497,8 @@ module opw_hjoin_probe
         probe_q[l] <= head.rec[l].row_id;
         key_q[l]   <= head.rec[l].key;
       end
-      src_q <= head.src;
+      src_q  <= head.src;
+      line_q <= head.line;
       for (int p = 0; p < Ports; p++) begin
         link_q[p] <= port_link[p];
         for (int s = 0; s < SlotsPerLine; s++)
@@ -487,15 +518,8 @@ module opw_hjoin_probe
           out_q.data[k*128+:128] <= record;
         end
       end else if (walk_take && emit_pairs && !stop_q) begin
-        logic [1:0] n;
-        n = '0;
-        for (int s = 0; s < ChainSlots; s++) begin
-          if (walk_match[s]) begin
-            out_q.data[n*128+:128] <= {walk_row[s], probe_q[walk_lane_q]};
-            n = n + 2'd1;
-          end
-        end
-        out_q.lanes <= 3'(n);
+        out_q.data[127:0] <= {walk_row, probe_q[walk_lane_q]};
+        out_q.lanes <= 3'd1;
       end else if (eop_q) begin
         out_q.eop <= 1'b1;
       end
@@ -506,6 +530,67 @@ module opw_hjoin_probe
   assign stream_valid_o = out_valid_q;
 
   // ===========================================================================
+  // Match bits
+  // ===========================================================================
+
+  logic [PosWidth-1:0] mark_pos;
+  logic mark_pos_valid;
+  logic mark_take;
+  logic mark_flush;
+  logic mark_idle;
+  logic mark_ecc;
+
+  always_comb begin
+    mark_push_pos = walk_pos;
+    for (int i = 0; i < Items; i++) begin
+      if (pick[0][i] && (i % LaneItems) < 2 * SlotsPerLine) begin
+        mark_push_pos = PosWidth'(line_q[src_q[2*(i/LaneItems)+(i%LaneItems)/SlotsPerLine]] -
+                                  area_base_i) << 2 | PosWidth'((i % LaneItems) % SlotsPerLine);
+      end
+    end
+    mark_push = right && !stop_q && (pick_count != '0 || walk_take);
+  end
+
+  opw_fifo #(
+      .T    (logic [PosWidth-1:0]),
+      .Depth(4)
+  ) u_mark_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (mark_push_pos),
+      .in_valid_i (mark_push),
+      .in_ready_o (mark_push_ready),
+      .out_data_o (mark_pos),
+      .out_valid_o(mark_pos_valid),
+      .out_ready_i(mark_take),
+      .count_o    ()
+  );
+
+  opw_hjoin_mark u_mark (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_i),
+      .job_i         (job_i),
+      .bitmap_base_i (bitmap_base_i),
+      .pos_i         (mark_pos),
+      .pos_valid_i   (mark_pos_valid),
+      .pos_ready_o   (mark_take),
+      .flush_i       (mark_flush),
+      .idle_o        (mark_idle),
+      .ecc_error_o   (mark_ecc),
+      .rd_line_o     (mark_line),
+      .rd_valid_o    (mark_valid),
+      .rd_ready_i    (spm_rd_req_ready_i[WalkPort] && side_grant && pick_mark),
+      .rd_data_i     (spm_rd_rsp_i[WalkPort].rdata),
+      .rd_bad_i      (spm_rd_rsp_i[WalkPort].uncorrectable),
+      .rd_rsp_valid_i(spm_rd_rsp_valid_i[WalkPort] && tag_valid && tag_head == 2'b11),
+      .wr_req_o      (spm_wr_req_o),
+      .wr_valid_o    (spm_wr_req_valid_o),
+      .wr_ready_i    (spm_wr_req_ready_i)
+  );
+
+  // ===========================================================================
   // Pass control
   // ===========================================================================
 
@@ -513,8 +598,9 @@ module opw_hjoin_probe
   logic eop_sent_q;
 
   always_comb begin
-    drained = running_q && !head_valid && items_q == '0 && !walk_busy && !walk_active_q &&
-        !out_valid_q && !eop_q && req_head_valid == '0;
+    mark_flush = running_q && !head_valid && items_q == '0 && !walk_busy && !walk_active_q &&
+        !mark_pos_valid;
+    drained = mark_flush && mark_idle && !out_valid_q && !eop_q && req_head_valid == '0;
     for (int p = 0; p < Ports; p++) begin
       if (credit_q[p] != CreditWidth'(RspDepth)) drained = 1'b0;
     end
@@ -539,7 +625,7 @@ module opw_hjoin_probe
           stop_q   <= 1'b1;
           status_q <= StatusEccError;
         end
-        if (!stop_q && walk_ecc) begin
+        if (!stop_q && (walk_ecc || mark_ecc)) begin
           stop_q   <= 1'b1;
           status_q <= StatusEccError;
         end

@@ -11,6 +11,8 @@ module opw_hjoin_walk
     input job_id_t job_i,
     input pasid_t pasid_i,
     input addr_t chain_base_i,
+    input spm_line_t area_base_i,
+    input logic [SpmLineWidth:0] area_lines_i,
     input logic start_i,
     input logic [63:0] key_i,
     input link_t [1:0] links_i,  // first bucket, then second
@@ -20,8 +22,8 @@ module opw_hjoin_walk
     output logic ecc_error_o,
     output logic mem_error_o,
     // matches of the current line
-    output logic [ChainSlots-1:0] match_o,
-    output logic [ChainSlots-1:0][63:0] row_o,
+    output logic [63:0] row_o,
+    output logic [PosWidth-1:0] pos_o,
     output logic match_valid_o,
     input logic match_take_i,
     // scratchpad reads, ordered with the shared lane port
@@ -64,10 +66,24 @@ module opw_hjoin_walk
   where_t next_q;
   logic next_valid_q;
 
-  assign busy_o = state_q != WalkIdle;
+  assign busy_o  = state_q != WalkIdle;
   assign found_o = found_q;
-  assign match_o = match_q;
-  assign row_o = row_q;
+  // One match a cycle, lowest slot first
+  logic [ChainSlots-1:0] first;
+  logic [1:0] first_slot;
+
+  always_comb begin
+    first_slot = '0;
+    for (int s = ChainSlots - 1; s >= 0; s--) begin
+      if (match_q[s]) first_slot = 2'(s);
+    end
+    first = match_q & ~(match_q - 1'b1);
+  end
+
+  assign row_o = row_q[first_slot];
+  assign pos_o = current_q.memory ?
+      PosWidth'((32'(area_lines_i) + current_q.line) << 2) + PosWidth'(first_slot) :
+      PosWidth'((current_q.line - 32'(area_base_i)) << 2) + PosWidth'(first_slot);
   assign match_valid_o = state_q == WalkEmit && match_q != '0;
 
   // ===========================================================================
@@ -110,7 +126,7 @@ module opw_hjoin_walk
   end
 
   logic step_done;
-  assign step_done = state_q == WalkEmit && (match_q == '0 || match_take_i);
+  assign step_done = state_q == WalkEmit && (match_q == '0 || (match_take_i && match_q == first));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,6 +177,7 @@ module opw_hjoin_walk
           end
         end
         default: begin
+          if (match_take_i) match_q <= match_q & ~first;
           if (step_done) begin
             match_q <= '0;
             if (next_valid_q) begin

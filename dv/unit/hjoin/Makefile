@@ -16,6 +16,8 @@ SOURCES := \
 	$(ROOT)/rtl/hjoin/opw_hjoin_build.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_bloom.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_walk.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_mark.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_unmatched.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_probe.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin.sv \
 	tb_hjoin.sv
