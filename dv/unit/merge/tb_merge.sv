@@ -167,6 +167,8 @@ module tb_merge;
   // ===========================================================================
 
   beat_t       mem         [longint unsigned];
+  bit          refill_gate = 1'b0;  // holds off refill requests while set
+  addr_t       refill_log  [$];  // accepted request addresses, from the last reset_test
   addr_t       mreq_addr_q [$];
   int unsigned mreq_beats_q[$];
   int unsigned mreq_due_q  [$];
@@ -193,6 +195,7 @@ module tb_merge;
         mbeat_q = 0;
       end else if (refill_req_valid && refill_req_ready) begin
         mreq_addr_q.push_back(refill_req.addr);
+        refill_log.push_back(refill_req.addr);
         mreq_beats_q.push_back(32'(refill_req.beats));
         mreq_due_q.push_back(cycle + mem_latency);
         if (refill_req.job != cmd.job) begin
@@ -224,7 +227,7 @@ module tb_merge;
           refill_rsp.error <= 1'b0;
         end
       end
-      refill_req_ready <= !stall() && (mreq_addr_q.size() < refill_cap);
+      refill_req_ready <= !stall() && (mreq_addr_q.size() < refill_cap) && !refill_gate;
     end
   end
 
@@ -292,8 +295,11 @@ module tb_merge;
     KeysEqual,
     KeysSkewed,
     KeysLongTies,
-    KeysSparse
+    KeysSparse,
+    KeysOrdered
   } keys_e;
+
+  longint unsigned leaf_key_base[Ways];  // first key of each leaf with KeysOrdered
 
   function automatic void make_run(int unsigned set, int unsigned l, int unsigned count,
                                    keys_e kind);
@@ -305,13 +311,14 @@ module tb_merge;
     run_count[set][l] = count;
     run_skip[set][l] = 0;
     walk = (kind == KeysSkewed) ? 64'(l) << 40 : 64'($urandom_range(1000));
+    if (kind == KeysOrdered) walk = leaf_key_base[l];
     tail = 0;
     for (int b = 0; b < 68; b++) filler[8*b+:8] = 8'(b * 37 + set);
     for (int unsigned i = 0; i < count; i++) begin
       unique case (kind)
         KeysRandom: walk = walk + 64'($urandom_range(64));
         KeysEqual:  walk = 64'h1234_5678_9abc_def0;
-        KeysSkewed: walk = walk + 64'($urandom_range(3));
+        KeysSkewed, KeysOrdered: walk = walk + 64'($urandom_range(3));
         KeysSparse: walk = walk + {32'($urandom_range(255)), 32'($urandom())};
         default: begin
           if ($urandom_range(3) == 0) begin
@@ -627,6 +634,7 @@ module tb_merge;
 
   function automatic void reset_test();
     recs.delete();
+    refill_log.delete();
     for (int s = 0; s < MaxSets; s++) begin
       expect_q[s].delete();
       got_q[s].delete();
@@ -766,6 +774,11 @@ module tb_merge;
     wait_cycles(10);
   endtask
 
+  // Leaf command held back until released by a directed test
+  longint unsigned pass_base;
+  int              hold_leaf = -1;
+  bit              hold_release = 1'b0;
+
   // Merge pass from memory to the stream
   task automatic run_memory_pass(string name, keys_e kind, int unsigned kb, int unsigned sets,
                                  int unsigned records, int unsigned ways, bit ragged, bit skip);
@@ -776,6 +789,7 @@ module tb_merge;
     set_shape(kb);
     num_sets = sets;
     base = 64'h1_0000_0000 + 64'(16 * $urandom_range(3));
+    pass_base = base;
     total = 0;
     for (int s = 0; s < int'(sets); s++) begin
       set_ways[s] = ways;
@@ -806,6 +820,9 @@ module tb_merge;
         d.addr    = run_addr(base, s, l);
         d.records = 64'(run_count[s][l]);
         d.skip    = 64'(run_skip[s][l]);
+        if (s == 0 && l == hold_leaf) begin
+          while (!hold_release) @(posedge clk);
+        end
         send_leaf(d);
       end
     end
@@ -940,6 +957,83 @@ module tb_merge;
     end
   endtask
 
+  // Staging pool choice. Leaf 2 arrives late with the smallest keys of the
+  // set, while leaves 0 and 1 already have records staged. Beyond its two
+  // guaranteed bursts, the pool must then go to leaf 2, whose run has nothing
+  // staged yet. Its own staged key from the previous pass is the largest there
+  // was, so that key must not count for the new run.
+  task automatic run_pool_choice(string name);
+    int unsigned     mark;
+    int unsigned     hits;
+    int unsigned     start;
+    longint unsigned first;
+    longint unsigned limit;
+    bit              ok;
+    ok          = 1'b1;
+    stall_pct   = 10;
+    mem_latency = 40;
+    refill_cap  = OpwDefaultCfg.RdRefillCap;
+
+    // Previous pass: leaf 2 ends on large keys. Leaf 3 follows it in memory,
+    // because lanes past the end of a run still count as staged keys.
+    leaf_key_base[0] = 64'h0000_0000_0000_1000;
+    leaf_key_base[1] = 64'h0000_0000_0000_2000;
+    leaf_key_base[2] = 64'hf000_0000_0000_0000;
+    leaf_key_base[3] = 64'hf100_0000_0000_0000;
+    run_memory_pass({name, "_before"}, KeysOrdered, 8, 1, 300, 4, 1'b0, 1'b0);
+    wait_cycles(20);
+
+    // Pass under test: leaf 2 now holds the smallest keys
+    leaf_key_base[0] = 64'h0000_0100_0000_0000;
+    leaf_key_base[1] = 64'h0000_0200_0000_0000;
+    leaf_key_base[2] = 64'h0000_0000_0000_0000;
+    hold_leaf        = 2;
+    hold_release     = 1'b0;
+    start            = cycle;
+    fork
+      run_memory_pass(name, KeysOrdered, 8, 1, 2048, 3, 1'b0, 1'b0);
+      begin
+        // Let leaves 0 and 1 stage a few bursts, then hold the requests
+        while (refill_log.size() < 20 && cycle - start < 20000) @(posedge clk);
+        refill_gate = 1'b1;
+        while ((mreq_addr_q.size() != 0 || refill_rsp_valid) && cycle - start < 20000) begin
+          @(posedge clk);
+        end
+        wait_cycles(50);
+        hold_release = 1'b1;
+        while (!(leaf_valid && leaf_ready && leaf.leaf == 5'd2) && cycle - start < 20000) begin
+          @(posedge clk);
+        end
+        wait_cycles(200);
+
+        // Count leaf 2 among the first eight requests once they flow again
+        mark = refill_log.size();
+        refill_gate = 1'b0;
+        while (refill_log.size() < mark + 8 && cycle - start < 20000) @(posedge clk);
+        first = run_addr(pass_base, 0, 2) & ~64'h3f;
+        limit = first + longint'(run_count[0][2] * slot_bytes);
+        hits  = 0;
+        for (int r = int'(mark); r < int'(mark) + 8 && r < refill_log.size(); r++) begin
+          if (refill_log[r] >= first && refill_log[r] < limit) hits++;
+        end
+        if (debug) $display("%0d pool choice: leaf 2 got %0d of requests %0d to %0d", cycle, hits, mark,
+                            mark + 7);
+        if (hits < 6) begin
+          $display("  %s: leaf 2 got %0d of the first 8 bursts after it arrived, expected 6 or more",
+                   name, hits);
+          ok = 1'b0;
+        end
+      end
+    join
+    hold_leaf    = -1;
+    hold_release = 1'b0;
+    refill_gate  = 1'b0;
+    if (!ok) begin
+      passed--;
+      failed++;
+    end
+  endtask
+
   // ===========================================================================
   // Test list
   // ===========================================================================
@@ -1030,6 +1124,7 @@ module tb_merge;
       end
     end
 
+    if (only_test == "" || only_test == "pool_choice") run_pool_choice("pool_choice");
     if (only_test == "" || only_test == "kill_mid_pass") run_interrupted("kill_mid_pass", 1'b0);
     if (only_test == "" || only_test == "reset_mid_pass") run_interrupted("reset_mid_pass", 1'b1);
 
