@@ -26,7 +26,9 @@ rtl/rd/opw_rd_ar.sv
 rtl/rd/opw_rd_client.sv
 rtl/rd/opw_rd_deliver.sv
 rtl/rd/opw_rd_extract.sv
+rtl/rd/opw_rd_gather.sv
 rtl/rd/opw_rd_mul.sv
+rtl/rd/opw_rd_readout.sv
 rtl/rd/opw_rd_scan.sv
 rtl/rd/opw_rd_scan_issue.sv
 rtl/rd/opw_rd_split.sv

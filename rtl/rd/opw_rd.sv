@@ -96,7 +96,6 @@ module opw_rd
 
   // Read-out clients of the reorder buffer
   localparam int unsigned RcChain = 3;
-  localparam int unsigned RcRefill0 = 4;
   localparam int unsigned RcScan = 6;
   localparam int unsigned NumRc = 7;
   localparam int unsigned RspDepth = 3;
@@ -147,24 +146,6 @@ module opw_rd
 
   function automatic int unsigned rsp_depth(input int unsigned client);
     return (client < 3) ? CtrlRspDepth : RspDepth;
-  endfunction
-
-  function automatic logic [2:0] pick_rr(input logic [7:0] req, input logic [2:0] last);
-    logic found;
-    pick_rr = '0;
-    found   = 1'b0;
-    for (int i = 0; i < 8; i++) begin
-      if (!found && req[i] && (3'(i) > last)) begin
-        pick_rr = 3'(i);
-        found   = 1'b1;
-      end
-    end
-    for (int i = 0; i < 8; i++) begin
-      if (!found && req[i]) begin
-        pick_rr = 3'(i);
-        found   = 1'b1;
-      end
-    end
   endfunction
 
   // ===========================================================================
@@ -587,17 +568,12 @@ module opw_rd
   // Reorder buffer read-out
   // ===========================================================================
 
-  logic    [       NumRc-1:0]                    rc_req;
-  axi_id_t [       NumRc-1:0]                    rc_slot;
-  logic    [       NumRc-1:0]                    rc_pending_q;
-  logic    [       NumRc-1:0][RspCountWidth-1:0] rc_count;
-  logic    [             2:0]                    rc_last_q;
-  axi_id_t                                       rd_slot;
-  logic    [             3:0]                    rd_beat;
-  logic                                          rd_burst_end;
-  logic    [     NumCtrl-1:0][              3:0] ctrl_index_q;
-  logic    [RobAddrWidth-1:0]                    rob_raddr;
-  logic    [  AxiDataWidth:0]                    rob_rdata;
+  logic    [     NumRc-1:0]                    rc_pending_q;
+  logic    [     NumRc-1:0][RspCountWidth-1:0] rc_count;
+  axi_id_t                                     rd_slot;
+  logic                                        rd_burst_end;
+  logic    [   NumCtrl-1:0][              3:0] ctrl_index_q;
+  logic    [AxiDataWidth:0]                    rob_rdata;
 
   typedef struct packed {
     logic [2:0]               client;
@@ -608,106 +584,46 @@ module opw_rd
     logic [BeatAddrWidth-1:0] beat_addr;
   } rd_meta_t;
 
-  logic                      rd2_valid_q;
-  rd_meta_t                  rd2_q;
-  rd_meta_t                  rd1_meta;
+  logic     rd2_valid_q;
+  rd_meta_t rd2_q;
 
-  // Each client's beat index and burst end are found before the pick, so that
-  // the pick is followed by a 7:1 select and not by another slot lookup
-  logic     [NumRc-1:0][3:0] rc_beat;
-  logic     [NumRc-1:0][4:0] rc_beats;
-  logic     [NumRc-1:0]      rc_end;
-
-  always_comb begin
-    for (int c = 0; c < NumCtrl; c++) begin
-      rc_slot[c]  = axi_id_t'(c);
-      rc_beats[c] = ctrl_meta[c].beats;
-    end
-    rc_slot[RcRefill0]    = order_head[BulkRefill0].id;
-    rc_slot[RcRefill0+1]  = order_head[BulkRefill0+1].id;
-    rc_slot[RcScan]       = order_head[BulkScan].id;
-    rc_beats[RcRefill0]   = order_head[BulkRefill0].beats;
-    rc_beats[RcRefill0+1] = order_head[BulkRefill0+1].beats;
-    rc_beats[RcScan]      = order_head[BulkScan].beats;
-    for (int c = 0; c < NumRc; c++) begin
-      rc_beat[c] = rcount_q[rc_slot[c]][3:0];
-      rc_req[c]  = (wcount_q[rc_slot[c]] != rcount_q[rc_slot[c]]) &&
-          ((32'(rc_count[c]) + 32'(rc_pending_q[c])) < rsp_depth(c));
-    end
-    for (int c = 0; c < NumCtrl; c++) begin
-      rc_end[c] = (5'(ctrl_index_q[c]) == rc_beats[c] - 5'd1);
-    end
-    for (int c = NumCtrl; c < NumRc; c++) begin
-      rc_end[c] = (5'(rc_beat[c]) == rc_beats[c] - 5'd1);
-    end
-    rc_end[RcScan]      = rc_end[RcScan] && !keep_beat;
-    rc_req[RcRefill0]   = rc_req[RcRefill0] && order_valid[BulkRefill0];
-    rc_req[RcRefill0+1] = rc_req[RcRefill0+1] && order_valid[BulkRefill0+1];
-    rc_req[RcScan]      = rc_req[RcScan] && order_valid[BulkScan];
-  end
-
-  assign rc_pick      = pick_rr(8'(rc_req), rc_last_q);
-  assign rob_re       = (rc_req != '0);
-  assign rd_slot      = rc_slot[rc_pick];
-  assign rd_beat      = rc_beat[rc_pick];
-  assign rd_burst_end = rc_end[rc_pick];
-  assign rob_raddr    = {rd_slot, rd_beat};
-
-  always_comb begin
-    rd1_meta        = '0;
-    rd1_meta.client = rc_pick;
-    rd1_meta.slot   = rd_slot;
-    ctrl_meta_pop   = '0;
-    order_pop       = '0;
-    if (rc_pick < 3'(NumCtrl)) begin
-      rd1_meta.tag                = ctrl_meta[rc_pick[1:0]].tag;
-      rd1_meta.job                = ctrl_meta[rc_pick[1:0]].job;
-      rd1_meta.beat_addr          = ctrl_meta[rc_pick[1:0]].beat_addr;
-      rd1_meta.last               = rd_burst_end && ctrl_meta[rc_pick[1:0]].last;
-      ctrl_meta_pop[rc_pick[1:0]] = rob_re && rd_burst_end;
-    end else begin
-      for (int k = 0; k < NumBulk; k++) begin
-        if ((k == BulkScan && rc_pick == 3'(RcScan)) ||
-            (k != BulkScan && rc_pick == 3'(RcRefill0 + k - BulkRefill0))) begin
-          rd1_meta.job  = order_head[k].job;
-          rd1_meta.last = rd_burst_end && order_head[k].last;
-          order_pop[k]  = rob_re && rd_burst_end;
-        end
-      end
-    end
-  end
-
-  opw_ram_1r1w #(
-      .Depth(Cfg.RdRobBeats),
-      .Width(AxiDataWidth + 1)
-  ) u_rob (
-      .clk_i  (clk_i),
-      .we_i   (rob_we),
-      .waddr_i(rob_waddr),
-      .wdata_i({r_q.resp[1], r_q.data}),
-      .re_i   (rob_re),
-      .raddr_i(rob_raddr),
-      .rdata_o(rob_rdata)
+  opw_rd_readout #(
+      .NumCtrl      (NumCtrl),
+      .NumBulk      (NumBulk),
+      .NumRc        (NumRc),
+      .NumSlots     (NumSlots),
+      .RobBeats     (Cfg.RdRobBeats),
+      .RspDepth     (RspDepth),
+      .CtrlRspDepth (CtrlRspDepth),
+      .RspCountWidth(RspCountWidth),
+      .ctrl_meta_t  (ctrl_meta_t),
+      .bulk_order_t (bulk_order_t),
+      .rd_meta_t    (rd_meta_t)
+  ) u_readout (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .wcount_i       (wcount_q),
+      .rcount_i       (rcount_q),
+      .ctrl_meta_i    (ctrl_meta),
+      .ctrl_index_i   (ctrl_index_q),
+      .order_head_i   (order_head),
+      .order_valid_i  (order_valid),
+      .keep_beat_i    (keep_beat),
+      .rc_count_i     (rc_count),
+      .we_i           (rob_we),
+      .waddr_i        (rob_waddr),
+      .wdata_i        ({r_q.resp[1], r_q.data}),
+      .rob_re_o       (rob_re),
+      .rc_pick_o      (rc_pick),
+      .rd_slot_o      (rd_slot),
+      .rd_burst_end_o (rd_burst_end),
+      .ctrl_meta_pop_o(ctrl_meta_pop),
+      .order_pop_o    (order_pop),
+      .rc_pending_o   (rc_pending_q),
+      .rd2_valid_o    (rd2_valid_q),
+      .rd2_o          (rd2_q),
+      .rdata_o        (rob_rdata)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd2_valid_q  <= 1'b0;
-      rc_last_q    <= 3'(NumRc - 1);
-      rc_pending_q <= '0;
-    end else begin
-      rd2_valid_q  <= rob_re;
-      rc_pending_q <= '0;
-      if (rob_re) begin
-        rc_last_q             <= rc_pick;
-        rc_pending_q[rc_pick] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rob_re) rd2_q <= rd1_meta;
-  end
 
   // ===========================================================================
   // Counters

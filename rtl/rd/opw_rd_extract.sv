@@ -5,39 +5,26 @@
 module opw_rd_extract
   import opw_pkg::*;
 #(
-    parameter int unsigned PopWidth = 17
+    parameter int unsigned PopWidth   = 17,
+    parameter int unsigned ChunkDepth = 512,
+    parameter type         chunk_t    = logic
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       flush_i,
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  logic      flush_i,
     // chunk commands
-    input  logic                       cmd_valid_i,
-    output logic                       cmd_ready_o,
-    input  logic      [           1:0] cmd_kind_i,
-    input  logic      [           5:0] cmd_offset_i,
-    input  logic      [           6:0] cmd_len_i,
-    input  logic                       cmd_span2_i,
-    input  logic      [           5:0] cmd_pos_i,
-    input  logic      [  PopWidth-1:0] cmd_pop_i,
-    input  logic                       cmd_emit_i,
-    input  logic      [           2:0] cmd_bit_i,
-    input  logic      [           5:0] cmd_index_i,
-    input  logic      [           6:0] cmd_count_i,
-    input  logic                       cmd_clear_i,
-    input  logic                       cmd_nulls_i,
-    input  logic      [ColIdWidth-1:0] cmd_column_i,
-    input  logic      [          63:0] cmd_row_i,
-    input  logic                       cmd_tile_last_i,
-    input  logic                       cmd_scan_last_i,
-    input  job_id_t                    cmd_job_i,
+    input  chunk_t    chunk_i,
+    input  logic      chunk_valid_i,
+    output logic      chunk_ready_o,
+    input  job_id_t   job_i,
     // source beats in request order
-    input  beat_t                      src_data_i,
-    input  logic                       src_valid_i,
-    output logic                       src_ready_o,
+    input  beat_t     src_data_i,
+    input  logic      src_valid_i,
+    output logic      src_ready_o,
     // column beats
-    output col_beat_t                  col_o,
-    output logic                       col_valid_o,
-    input  logic                       col_ready_i
+    output col_beat_t col_o,
+    output logic      col_valid_o,
+    input  logic      col_ready_i
 );
 
   localparam logic [1:0] KindValue = 2'd0;
@@ -52,6 +39,30 @@ module opw_rd_extract
     low_bits = '0;
     for (int i = 0; i < 64; i++) low_bits[i] = (7'(i) < count);
   endfunction
+
+  // ===========================================================================
+  // Chunk queue
+  // ===========================================================================
+
+  chunk_t head;
+  logic   head_valid;
+  logic   head_take;
+
+  opw_fifo #(
+      .T    (chunk_t),
+      .Depth(ChunkDepth)
+  ) u_chunks (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_data_i  (chunk_i),
+      .in_valid_i (chunk_valid_i),
+      .in_ready_o (chunk_ready_o),
+      .out_data_o (head),
+      .out_valid_o(head_valid),
+      .out_ready_i(head_take),
+      .count_o    ()
+  );
 
   // ===========================================================================
   // Source window
@@ -70,10 +81,10 @@ module opw_rd_extract
   logic                 take_src;
   logic                 keep_src;
 
-  assign need        = (cmd_kind_i == KindEmpty) ? 2'd0 : (cmd_span2_i ? 2'd2 : 2'd1);
-  assign fire        = cmd_valid_i && (fill_q >= need) && s1_ready && !flush_i;
-  assign pop         = fire ? cmd_pop_i : '0;
-  assign cmd_ready_o = fire;
+  assign need      = (head.kind == KindEmpty) ? 2'd0 : (head.span2 ? 2'd2 : 2'd1);
+  assign fire      = head_valid && (fill_q >= need) && s1_ready && !flush_i;
+  assign pop       = fire ? head.pop : '0;
+  assign head_take = fire;
 
   always_comb begin
     if (pop <= PopWidth'(fill_q)) begin
@@ -122,13 +133,13 @@ module opw_rd_extract
   logic  [               7:0] first_byte;
 
   assign window     = {w1_q, w0_q};
-  assign shifted    = window >> {cmd_offset_i, 3'd0};
-  assign null_mask  = 64'(shifted[71:0] >> cmd_bit_i) & low_bits(cmd_count_i);
+  assign shifted    = window >> {head.offset, 3'd0};
+  assign null_mask  = 64'(shifted[71:0] >> head.bitsel) & low_bits(head.count);
   assign first_byte = shifted[7:0];
 
   always_comb begin
     for (int b = 0; b < BeatBytes; b++) begin
-      aligned[8*b+:8] = (7'(b) < cmd_len_i) ? shifted[8*b+:8] : 8'd0;
+      aligned[8*b+:8] = (7'(b) < head.len) ? shifted[8*b+:8] : 8'd0;
     end
   end
 
@@ -173,21 +184,21 @@ module opw_rd_extract
   always_ff @(posedge clk_i) begin
     if (fire) begin
       s2_q <= '{
-          kind: cmd_kind_i,
+          kind: head.kind,
           data: aligned,
           mask: null_mask,
-          bit_value: first_byte[cmd_bit_i],
-          pos: cmd_pos_i,
-          emit: cmd_emit_i,
-          index: cmd_index_i,
-          count: cmd_count_i,
-          clear: cmd_clear_i,
-          nulls: cmd_nulls_i,
-          column: cmd_column_i,
-          row: cmd_row_i,
-          tile_last: cmd_tile_last_i,
-          scan_last: cmd_scan_last_i,
-          job: cmd_job_i
+          bit_value: first_byte[head.bitsel],
+          pos: head.pos,
+          emit: head.emit,
+          index: head.index,
+          count: head.count,
+          clear: head.clear,
+          nulls: head.nulls,
+          column: head.column,
+          row: head.row,
+          tile_last: head.tile_last,
+          scan_last: head.scan_last,
+          job: job_i
       };
     end
   end
@@ -266,13 +277,13 @@ module opw_rd_extract
 
   chunk_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fire && cmd_kind_i == KindValue |->
-      (cmd_len_i != 7'd0 || !cmd_emit_i) && cmd_len_i <= 7'd64 &&
-      ((7'(cmd_offset_i) + cmd_len_i > 7'd64) == cmd_span2_i));
+      fire && head.kind == KindValue |->
+      (head.len != 7'd0 || !head.emit) && head.len <= 7'd64 &&
+      ((7'(head.offset) + head.len > 7'd64) == head.span2));
 
   chunk_placed_in_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fire && cmd_kind_i == KindValue |-> (8'(cmd_pos_i) + 8'(cmd_len_i)) <= 8'd64);
+      fire && head.kind == KindValue |-> (8'(head.pos) + 8'(head.len)) <= 8'd64);
 
   col_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

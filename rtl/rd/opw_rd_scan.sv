@@ -51,7 +51,6 @@ module opw_rd_scan
 
   localparam logic [1:0] KindValue = 2'd0;
   localparam logic [1:0] KindNullMask = 2'd1;
-  localparam logic [1:0] KindNullBit = 2'd2;
   localparam logic [1:0] KindEmpty = 2'd3;
 
   // Both tables are constant and become small ROMs
@@ -235,11 +234,6 @@ module opw_rd_scan
   addr_t                            ctx_bitmap_q;
   addr_t                            ctx_base_q;
 
-  // Row IDs of the current gather tile
-  beat_t     [           7:0]       rowid_q;
-  logic      [           2:0]       capture_q;
-  logic                             captured_q;
-  logic      [          63:0]       rowid;
 
   scan_col_t                        col_cfg;
   logic                             last_tile;
@@ -254,7 +248,6 @@ module opw_rd_scan
   assign rows_after = rows_left_q - 64'(n_q);
   // Only read while the current tile is full, so the next holds rows_left - 64 rows
   assign n_after = (rows_left_q[63:7] != '0) ? 7'(TileRows) : rows_left_q[6:0] - 7'(TileRows);
-  assign rowid = rowid_q[rem_q[5:3]][64*rem_q[2:0]+:64];
 
   // ===========================================================================
   // Chunk in the value walk
@@ -311,126 +304,21 @@ module opw_rd_scan
   // Gather rows
   // ===========================================================================
 
-  logic   [63:0] gather_addr;
-  logic   [63:0] null_byte;
-  logic          gather_last_row;
-  logic          gather_span2;
-  chunk_t        null_chunk;
-  chunk_t        gather_chunk;
-  chunk_t        discard_chunk;
   chunk_t        mask_chunk;
   chunk_t        empty_chunk;
-
-  assign null_byte       = ctx_bitmap_q + (rowid >> 3);
-  assign gather_last_row = (rem_q == n_q - 7'd1);
-  assign gather_span2    = (7'(gather_addr[5:0]) + ctx_width_q[6:0]) > 7'd64;
-
-  // Line reuse: the lines of the previous row stay in the extract window, so a
-  // row that starts in one of them drops only the lines before it and reads
-  // only the lines after them. The last row of a column empties the window.
-  logic        held_valid_q;
-  logic [57:0] held_first_q;
-  logic [57:0] held_last_q;
-  logic        discarded_q;
-  logic [57:0] row_first;
-  logic [57:0] row_last;
-  logic [57:0] window_last;
-  logic        row_in_held;
-  logic [ 1:0] drop_lines;
-  logic [57:0] read_first;
-  logic [ 1:0] read_lines;
-  logic        need_drop;
-  logic        row_push;
+  chunk_t        null_chunk;
+  chunk_t        value_chunk;
+  logic   [57:0] null_beat;
+  logic   [57:0] read_beat;
+  logic   [ 1:0] read_lines;
+  logic          value_push;
+  logic          row_push;
+  logic          gather_last_row;
+  logic          captured;
+  logic          gather_mul_start;
+  logic   [63:0] gather_mul_a;
 
   always_comb begin
-    row_first   = gather_addr[63:6];
-    row_last    = row_first + 58'(gather_span2);
-    row_in_held = held_valid_q && (row_first >= held_first_q) && (row_first <= held_last_q);
-    drop_lines  = '0;
-    if (row_in_held) drop_lines = 2'(row_first - held_first_q);
-    else if (held_valid_q) drop_lines = 2'(held_last_q - held_first_q) + 2'd1;
-    read_first  = row_in_held ? held_last_q + 58'd1 : row_first;
-    read_lines  = (row_last >= read_first) ? 2'(row_last - read_first) + 2'd1 : 2'd0;
-    window_last = (row_in_held && held_last_q > row_last) ? held_last_q : row_last;
-    need_drop   = (drop_lines != '0) && !discarded_q;
-  end
-
-  assign row_push = (state_q == SGValPush) && gather_addr_valid && !need_drop && both_ready;
-
-  // Row addresses are computed GatherAhead rows ahead of the push, one a cycle,
-  // through the multiplier and a short queue
-  localparam int unsigned GatherAhead = 8;
-
-  logic [ 6:0] issue_rem_q;
-  logic [ 2:0] issue_pipe_q;
-  logic [63:0] rowid_next;
-  logic        gather_issue;
-  logic        gather_addr_valid;
-  logic [ 3:0] gather_queued;
-
-  assign rowid_next = rowid_q[issue_rem_q[5:3]][64*issue_rem_q[2:0]+:64];
-  assign gather_issue = (state_q == SGValPush) && !dead && (issue_rem_q < n_q) &&
-      (32'(gather_queued) + 32'(issue_pipe_q[0]) + 32'(issue_pipe_q[1]) +
-       32'(issue_pipe_q[2]) < GatherAhead);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_rem_q  <= '0;
-      issue_pipe_q <= '0;
-    end else begin
-      issue_pipe_q <= flush ? 3'd0 : {issue_pipe_q[1:0], gather_issue};
-      if (state_q == SGColStart) issue_rem_q <= '0;
-      else if (gather_issue) issue_rem_q <= issue_rem_q + 7'd1;
-    end
-  end
-
-  opw_fifo #(
-      .T    (logic [63:0]),
-      .Depth(GatherAhead)
-  ) u_gather_addr (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush),
-      .in_data_i  (ctx_base_q + mul_q),
-      .in_valid_i (issue_pipe_q[2]),
-      .in_ready_o (),
-      .out_data_o (gather_addr),
-      .out_valid_o(gather_addr_valid),
-      .out_ready_i(row_push),
-      .count_o    (gather_queued)
-  );
-
-  always_comb begin
-    null_chunk = '0;
-    null_chunk.kind = KindNullBit;
-    null_chunk.offset = null_byte[5:0];
-    null_chunk.len = 7'd1;
-    null_chunk.pop = PopWidth'(1);
-    null_chunk.bitsel = rowid[2:0];
-    null_chunk.index = rem_q[5:0];
-    null_chunk.clear = (rem_q == 7'd0);
-
-    gather_chunk = '0;
-    gather_chunk.kind = KindValue;
-    gather_chunk.offset = gather_addr[5:0];
-    gather_chunk.len = ctx_width_q[6:0];
-    gather_chunk.span2 = gather_span2;
-    gather_chunk.pos = pos_q;
-    gather_chunk.pop       = gather_last_row ? PopWidth'(window_last - row_first) + PopWidth'(1) :
-        PopWidth'(0);
-    gather_chunk.emit = gather_last_row || (7'(j_q) + 7'd1 == ctx_vpb_q);
-    gather_chunk.index = ob_first_q;
-    gather_chunk.count = 7'(j_q) + 7'd1;
-    gather_chunk.nulls = ctx_nulls_q;
-    gather_chunk.column = ctx_column_q;
-    gather_chunk.row = tile_row_q + 64'(ob_first_q);
-    gather_chunk.tile_last = gather_last_row;
-    gather_chunk.scan_last = gather_last_row && last_tile && last_column;
-
-    discard_chunk = '0;
-    discard_chunk.kind = KindValue;
-    discard_chunk.pop = PopWidth'(drop_lines);
-
     mask_chunk = '0;
     mask_chunk.kind = KindNullMask;
     mask_chunk.offset = nb_offset_q;
@@ -457,9 +345,6 @@ module opw_rd_scan
   chunk_t   chunk;
   logic     chunk_push;
   logic     chunk_ready;
-  chunk_t   chunk_head;
-  logic     chunk_head_valid;
-  logic     chunk_head_take;
   logic     both_ready;
 
   assign flush      = (state_q == SAbort);
@@ -516,54 +401,26 @@ module opw_rd_scan
   assign burst_pasid_o = cmd_q.pasid;
   assign burst_job_o   = cmd_q.job;
 
-  opw_fifo #(
-      .T    (chunk_t),
-      .Depth(ChunkDepth)
-  ) u_chunks (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush),
-      .in_data_i  (chunk),
-      .in_valid_i (chunk_push),
-      .in_ready_o (chunk_ready),
-      .out_data_o (chunk_head),
-      .out_valid_o(chunk_head_valid),
-      .out_ready_i(chunk_head_take),
-      .count_o    ()
+  opw_rd_extract #(
+      .PopWidth  (PopWidth),
+      .ChunkDepth(ChunkDepth),
+      .chunk_t   (chunk_t)
+  ) u_extract (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush),
+      .chunk_i      (chunk),
+      .chunk_valid_i(chunk_push),
+      .chunk_ready_o(chunk_ready),
+      .job_i        (cmd_q.job),
+      .src_data_i   (src_data_i),
+      .src_valid_i  (src_valid_i),
+      .src_ready_o  (src_ready_o),
+      .col_o        (col_o),
+      .col_valid_o  (col_head_valid),
+      .col_ready_i  (col_ready_i && !dead)
   );
 
-  opw_rd_extract #(
-      .PopWidth(PopWidth)
-  ) u_extract (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (flush),
-      .cmd_valid_i    (chunk_head_valid),
-      .cmd_ready_o    (chunk_head_take),
-      .cmd_kind_i     (chunk_head.kind),
-      .cmd_offset_i   (chunk_head.offset),
-      .cmd_len_i      (chunk_head.len),
-      .cmd_span2_i    (chunk_head.span2),
-      .cmd_pos_i      (chunk_head.pos),
-      .cmd_pop_i      (chunk_head.pop),
-      .cmd_emit_i     (chunk_head.emit),
-      .cmd_bit_i      (chunk_head.bitsel),
-      .cmd_index_i    (chunk_head.index),
-      .cmd_count_i    (chunk_head.count),
-      .cmd_clear_i    (chunk_head.clear),
-      .cmd_nulls_i    (chunk_head.nulls),
-      .cmd_column_i   (chunk_head.column),
-      .cmd_row_i      (chunk_head.row),
-      .cmd_tile_last_i(chunk_head.tile_last),
-      .cmd_scan_last_i(chunk_head.scan_last),
-      .cmd_job_i      (cmd_q.job),
-      .src_data_i     (src_data_i),
-      .src_valid_i    (src_valid_i),
-      .src_ready_o    (src_ready_o),
-      .col_o          (col_o),
-      .col_valid_o    (col_head_valid),
-      .col_ready_i    (col_ready_i && !dead)
-  );
 
   // ===========================================================================
   // Sequencer
@@ -579,6 +436,50 @@ module opw_rd_scan
   assign dead          = job_kill_i[cmd_q.job] || job_error_i[cmd_q.job];
   assign list_end_beat = 58'((list_q + 64'({n_q, 3'd0}) - 64'd1) >> 6);
 
+  // Gather rows
+  opw_rd_gather #(
+      .PopWidth(PopWidth),
+      .chunk_t (chunk_t)
+  ) u_gather (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush),
+      .dead_i        (dead),
+      .list_start_i  (state_q == SListSeg),
+      .capture_i     (col_taken && col_o.column == RowIdColumn),
+      .capture_data_i(col_o.data),
+      .capture_last_i(col_o.tile_last),
+      .captured_o    (captured),
+      .column_start_i(state_q == SGColStart),
+      .value_active_i(state_q == SGValPush),
+      .n_i           (n_q),
+      .rem_i         (rem_q),
+      .j_i           (j_q),
+      .pos_i         (pos_q),
+      .ob_first_i    (ob_first_q),
+      .tile_row_i    (tile_row_q),
+      .width_i       (ctx_width_q[6:0]),
+      .base_i        (ctx_base_q),
+      .bitmap_i      (ctx_bitmap_q),
+      .vpb_i         (ctx_vpb_q),
+      .nulls_i       (ctx_nulls_q),
+      .column_i      (ctx_column_q),
+      .last_tile_i   (last_tile),
+      .last_column_i (last_column),
+      .mul_start_o   (gather_mul_start),
+      .mul_a_o       (gather_mul_a),
+      .product_i     (mul_q),
+      .both_ready_i  (both_ready),
+      .chunk_ready_i (chunk_ready),
+      .read_beat_o   (read_beat),
+      .read_lines_o  (read_lines),
+      .value_chunk_o (value_chunk),
+      .value_push_o  (value_push),
+      .row_push_o    (row_push),
+      .last_row_o    (gather_last_row),
+      .null_beat_o   (null_beat),
+      .null_chunk_o  (null_chunk)
+  );
   always_comb begin
     state_d    = state_q;
     seg        = '0;
@@ -662,12 +563,12 @@ module opw_rd_scan
         if (seg_ready) state_d = SChunk;
       end
 
-      SGatherWait: if (captured_q) state_d = SGColStart;
+      SGatherWait: if (captured) state_d = SGColStart;
 
       SGColStart: state_d = (col_cfg.null_bitmap != '0) ? SGNull : SGValPush;
 
       SGNull: begin
-        seg.addr   = {null_byte[63:6], 6'd0};
+        seg.addr   = {null_beat, 6'd0};
         seg.beats  = SegCountWidth'(1);
         chunk      = null_chunk;
         seg_push   = both_ready;
@@ -676,13 +577,13 @@ module opw_rd_scan
       end
 
       SGValPush: begin
-        mul_start  = gather_issue;
-        mul_a      = rowid_next;
+        mul_start  = gather_mul_start;
+        mul_a      = gather_mul_a;
         mul_b      = ctx_stride_q;
-        seg.addr   = {read_first, 6'd0};
+        seg.addr   = {read_beat, 6'd0};
         seg.beats  = SegCountWidth'(read_lines);
-        chunk      = need_drop ? discard_chunk : gather_chunk;
-        chunk_push = gather_addr_valid && (need_drop ? chunk_ready : both_ready);
+        chunk      = value_chunk;
+        chunk_push = value_push;
         seg_push   = row_push && (read_lines != '0);
         if (row_push && gather_last_row) begin
           if (!last_column) state_d = SGColStart;
@@ -733,8 +634,6 @@ module opw_rd_scan
       col_q              <= '0;
       setup_step_q       <= '0;
       list_phase_q       <= 1'b0;
-      captured_q         <= 1'b0;
-      capture_q          <= '0;
       rem_q              <= '0;
       n_q                <= '0;
       j_q                <= '0;
@@ -745,8 +644,6 @@ module opw_rd_scan
       stripe_last_tile_q <= 1'b0;
       stripe_last_col_q  <= 1'b0;
       stripe_span2_q     <= 1'b0;
-      held_valid_q       <= 1'b0;
-      discarded_q        <= 1'b0;
     end else begin
       state_q      <= state_d;
       done_valid_o <= 1'b0;
@@ -800,16 +697,7 @@ module opw_rd_scan
         ob_first_q <= '0;
       end
 
-      // Row ID capture for gathers
-      if (state_q == SListSeg) begin
-        captured_q <= 1'b0;
-        capture_q  <= '0;
-      end
-      if (col_taken && col_o.column == RowIdColumn) begin
-        capture_q <= capture_q + 3'd1;
-        if (col_o.tile_last) captured_q <= 1'b1;
-      end
-      if (state_q == SGatherWait && captured_q) begin
+      if (state_q == SGatherWait && captured) begin
         list_phase_q <= 1'b0;
         col_q        <= '0;
       end
@@ -823,7 +711,7 @@ module opw_rd_scan
         end
       end
       if (strided_step) begin
-        if (state_q == SGValPush ? gather_chunk.emit : walk_chunk.emit) begin
+        if (state_q == SGValPush ? value_chunk.emit : walk_chunk.emit) begin
           j_q        <= '0;
           pos_q      <= '0;
           ob_first_q <= (state_q == SGValPush) ? rem_q[5:0] + 6'd1 : 6'(n_q - rem_q + 7'd1);
@@ -849,19 +737,6 @@ module opw_rd_scan
         j_q                <= '0;
         pos_q              <= '0;
         ob_first_q         <= '0;
-      end
-
-      // Lines held for the next gathered row
-      if (accept) begin
-        held_valid_q <= 1'b0;
-        discarded_q  <= 1'b0;
-      end
-      if (state_q == SGValPush && gather_addr_valid && need_drop && chunk_ready) begin
-        discarded_q <= 1'b1;
-      end
-      if (row_push) begin
-        held_valid_q <= !gather_last_row;
-        discarded_q  <= 1'b0;
       end
 
       // Gather row index
@@ -995,13 +870,6 @@ module opw_rd_scan
       list_q      <= list_q + 64'(TileRows * 8);
     end
 
-    // Gather address
-    if (row_push) begin
-      held_first_q <= row_first;
-      held_last_q  <= window_last;
-    end
-
-    if (col_taken && col_o.column == RowIdColumn) rowid_q[capture_q] <= col_o.data;
   end
 
   // ===========================================================================

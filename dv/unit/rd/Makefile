@@ -12,9 +12,11 @@ RTL := $(ROOT)/rtl/pkg/opw_pkg.sv \
        $(ROOT)/rtl/rd/opw_rd_client.sv \
        $(ROOT)/rtl/rd/opw_rd_ar.sv \
        $(ROOT)/rtl/rd/opw_rd_deliver.sv \
+       $(ROOT)/rtl/rd/opw_rd_readout.sv \
        $(ROOT)/rtl/rd/opw_rd_stripe.sv \
        $(ROOT)/rtl/rd/opw_rd_extract.sv \
        $(ROOT)/rtl/rd/opw_rd_mul.sv \
+       $(ROOT)/rtl/rd/opw_rd_gather.sv \
        $(ROOT)/rtl/rd/opw_rd_scan_issue.sv \
        $(ROOT)/rtl/rd/opw_rd_scan.sv \
        $(ROOT)/rtl/rd/opw_rd.sv
