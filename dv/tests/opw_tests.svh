@@ -40,8 +40,25 @@
   endtask
 
   task expect_signal(input int q, input job_t job, input longint expected);
-    longint value;
-    wait_signal(ring_pasid[q], job.completion, value);
+    longint      value;
+    longint      guard = 0;
+    logic [31:0] status;
+    value = tb_host_read(ring_pasid[q], job.completion, 8);
+    while (value == 1 && guard <= timeout_cycles) begin
+      wait_cycles(16);
+      guard += 16;
+      value = tb_host_read(ring_pasid[q], job.completion, 8);
+
+      // A packet left in the ring of a stopped queue never completes
+      if (value == 1 && guard % 1024 == 0) begin
+        reg_read(queue_reg(q, QwStatus), status);
+        if (status[1:0] == QueueError && status[15:8] == 0) begin
+          value = tb_host_read(ring_pasid[q], job.completion, 8);
+          if (value == 1) break;
+        end
+      end
+    end
+    if (value == 1) fail($sformatf("completion at 0x%0h never written", job.completion));
     expect_equal($sformatf("signal of the job at 0x%0h", job.completion), value, expected);
   endtask
 
@@ -87,12 +104,29 @@
     end
   endtask
 
+  // A queue that the design has stopped while the model still runs it will
+  // never drain, so it ends the wait after two polls instead of the watchdog
+  function bit queue_stopped_early(input int q, input logic [31:0] status);
+    return status[1:0] == QueueError && status[15:8] == 0 && tb_model_queue(q, 0) != QueueError;
+  endfunction
+
   task drain();
-    longint guard = 0;
+    longint      guard = 0;
+    int          stopped = 0;
+    logic [31:0] status;
     while (tb_model_pending() != 0 || tb_outstanding() != 0) begin
       wait_cycles(256);
       guard += 256;
       settle_error_queues();
+      for (int q = 0; q < queues_used; q++) begin
+        reg_read(queue_reg(q, QwStatus), status);
+        if (queue_stopped_early(q, status) && stopped++ > 0) begin
+          fail($sformatf("queue %0d stopped with code %0d while the model runs it", q,
+                         status[31:16]));
+          guard = timeout_cycles + 1;
+          break;
+        end
+      end
       if (guard > timeout_cycles) begin
         fail($sformatf("%0d packets still in flight", tb_model_pending()));
         break;
@@ -793,6 +827,9 @@
     drain();
   endtask
 
+  `include "opw_tests_engines.svh"
+  `include "opw_tests_system.svh"
+
   // =============================================================================
   // Dispatch by name
   // =============================================================================
@@ -836,6 +873,30 @@
       "test_join_build_same_bucket":           test_join_build_same_bucket();
       "test_join_probe_suspend":               test_join_probe_suspend();
       "test_join_large_build":                 test_join_large_build();
+      "test_join_duplicates":                  test_join_duplicates();
+      "test_join_empty_sides":                 test_join_empty_sides();
+      "test_join_single_rows":                 test_join_single_rows();
+      "test_join_string_keys":                 test_join_string_keys();
+      "test_join_float_zero":                  test_join_float_zero();
+      "test_join_filter":                      test_join_filter();
+      "test_join_chain_spill":                 test_join_chain_spill();
+      "test_join_chain_error":                 test_join_chain_error();
+      "test_join_abort_chain_barrier":         test_join_abort_chain_barrier();
+      "test_partition_bits":                   test_partition_bits();
+      "test_partition_one_bucket":             test_partition_one_bucket();
+      "test_partition_empty":                  test_partition_empty();
+      "test_partition_write_error":            test_partition_write_error();
+      "test_partition_filter":                 test_partition_filter();
+      "test_filter_kinds":                     test_filter_kinds();
+      "test_filter_all_none_tree":             test_filter_all_none_tree();
+      "test_filter_malformed":                 test_filter_malformed();
+      "test_counters_irq":                     test_counters_irq();
+      "test_errlog_addresses":                 test_errlog_addresses();
+      "test_sort_write_error_fence":           test_sort_write_error_fence();
+      "test_random_mix_1",
+      "test_random_mix_2",
+      "test_random_mix_3":                     test_random_mix();
+      "perf_scan_rates":                       perf_scan_rates();
       "perf_sort_1m":                          perf_sort("perf_sort_1m", "sort 1 Mi records", 0);
       "perf_sort_long_keys":                   perf_sort("perf_sort_long_keys", "sort 64-byte keys", 1);
       "perf_merge_skewed":                     perf_sort("perf_merge_skewed", "merge sorted input", 0);
