@@ -109,7 +109,6 @@ module opw_wr
     logic [QueueIdWidth-1:0] tag;
     job_id_t                 job;
     logic                    job_write;
-    addr_t                   addr;
   } ctrl_meta_t;
 
   typedef struct packed {
@@ -556,7 +555,7 @@ module opw_wr
   src_t       b_source;
   cmpl_meta_t cmeta_head;
   logic       cmeta_pop;
-  cmpl_meta_t bmeta_head;
+  job_id_t    bmeta_head;
   logic       bmeta_pop;
 
   assign b_ready_o = alive_q;
@@ -589,15 +588,15 @@ module opw_wr
       .count_o    ()
   );
 
-  // Job and address of each burst client write on the port
+  // Job of each burst client write on the port
   opw_fifo #(
-      .T    (cmpl_meta_t),
+      .T    (job_id_t),
       .Depth(Cfg.WrOutstanding)
   ) u_burst_meta (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_data_i  ('{job: burst_head.job, addr: burst_head.addr}),
+      .in_data_i  (burst_head.job),
       .in_valid_i (burst_pop),
       .in_ready_o (bmeta_ready),
       .out_data_o (bmeta_head),
@@ -632,7 +631,7 @@ module opw_wr
     for (int c = 0; c < NumCtrl; c++) begin
       if (cm_pop[c] && cm_head[c].job_write) job_dec[cm_head[c].job] = 1'b1;
     end
-    if (bmeta_pop) job_dec[bmeta_head.job] = 1'b1;
+    if (bmeta_pop) job_dec[bmeta_head] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -656,38 +655,88 @@ module opw_wr
   end
 
   // ===========================================================================
+  // Write addresses
+  // ===========================================================================
+
+  // AxADDR of every write on the port is kept in a RAM, one ring of
+  // WrOutstanding entries a source, and read back only for an error report.
+  // The completion record never reports, so its ring holds the burst client.
+  localparam int unsigned AddrRings = 8;
+  localparam int unsigned RingWidth = $clog2(Cfg.WrOutstanding);
+  localparam int unsigned BeatAddrWidth = AxiAddrWidth - 6;
+
+  typedef logic [$clog2(AddrRings)-1:0] ring_t;
+
+  function automatic ring_t addr_ring(input src_t source);
+    return (source == src_t'(SrcBurst)) ? ring_t'(SrcCmpl) : ring_t'(source);
+  endfunction
+
+  logic  [    AddrRings-1:0][RingWidth-1:0] ring_wptr_q;
+  logic  [    AddrRings-1:0][RingWidth-1:0] ring_rptr_q;
+  logic                                     ring_we;
+  logic                                     ring_take;
+  ring_t                                    ring_w;
+  ring_t                                    ring_r;
+  logic  [BeatAddrWidth-1:0]                ring_rdata;
+
+  assign ring_w    = addr_ring(src_pick);
+  assign ring_r    = addr_ring(b_source);
+  assign ring_we   = grant && (src_pick != src_t'(SrcCmpl));
+  assign ring_take = b_take && (b_source != src_t'(SrcCmpl));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_wptr_q <= '0;
+      ring_rptr_q <= '0;
+    end else begin
+      if (ring_we) ring_wptr_q[ring_w] <= ring_wptr_q[ring_w] + RingWidth'(1);
+      if (ring_take) ring_rptr_q[ring_r] <= ring_rptr_q[ring_r] + RingWidth'(1);
+    end
+  end
+
+  opw_ram_1r1w #(
+      .Depth(AddrRings * Cfg.WrOutstanding),
+      .Width(BeatAddrWidth)
+  ) u_addr_ring (
+      .clk_i  (clk_i),
+      .we_i   (ring_we),
+      .waddr_i({ring_w, ring_wptr_q[ring_w]}),
+      .wdata_i(grant_ax.addr[AxiAddrWidth-1:6]),
+      .re_i   (ring_take && b_error),
+      .raddr_i({ring_r, ring_rptr_q[ring_r]}),
+      .rdata_o(ring_rdata)
+  );
+
+  // ===========================================================================
   // Error report, one a job until the job is killed
   // ===========================================================================
 
-  job_mask_t err_pending_q;
-  job_mask_t reported_q;
-  job_mask_t kill_q;
-  addr_t     err_addr_q    [MaxJobs];
-  logic      err_valid_q;
-  job_err_t  err_q;
-  job_id_t   err_pick;
-  logic      err_load;
-  logic      b_report;
-  job_id_t   b_job;
-  addr_t     b_addr;
+  job_mask_t                     err_pending_q;
+  job_mask_t                     reported_q;
+  job_mask_t                     kill_q;
+  logic      [BeatAddrWidth-1:0] err_addr_q    [MaxJobs];
+  logic                          err_valid_q;
+  job_err_t                      err_q;
+  job_id_t                       err_pick;
+  logic                          err_load;
+  logic                          b_report;
+  job_id_t                       b_job;
+  logic                          report_q;
+  job_id_t                       report_job_q;
 
   always_comb begin
     b_report = 1'b0;
     b_job    = '0;
-    b_addr   = '0;
     if (b_take && b_error) begin
       if (32'(b_source) < NumStreams) begin
         b_report = 1'b1;
         b_job    = stream_job[b_source[1:0]];
-        b_addr   = stream_cfg_i[b_source[1:0]].base;
       end else if (b_source == src_t'(SrcBurst)) begin
         b_report = 1'b1;
-        b_job    = bmeta_head.job;
-        b_addr   = bmeta_head.addr;
+        b_job    = bmeta_head;
       end else if (b_source != src_t'(SrcCmpl)) begin
         b_report = cm_head[b_source-src_t'(SrcCtrl0)].job_write;
         b_job    = cm_head[b_source-src_t'(SrcCtrl0)].job;
-        b_addr   = cm_head[b_source-src_t'(SrcCtrl0)].addr;
       end
     end
   end
@@ -701,19 +750,20 @@ module opw_wr
     end
   end
 
+  // The address comes from the ring a cycle after the B, so the report follows
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_pending_q <= '0;
       reported_q    <= '0;
       kill_q        <= '0;
       err_valid_q   <= 1'b0;
+      report_q      <= 1'b0;
     end else begin
       kill_q     <= job_kill_i;
       reported_q <= reported_q & ~(kill_q & ~job_kill_i);
-      if (b_report && !reported_q[b_job]) begin
-        reported_q[b_job]    <= 1'b1;
-        err_pending_q[b_job] <= 1'b1;
-      end
+      report_q   <= b_report && !reported_q[b_job];
+      if (b_report && !reported_q[b_job]) reported_q[b_job] <= 1'b1;
+      if (report_q) err_pending_q[report_job_q] <= 1'b1;
       if (err_load) begin
         err_valid_q <= (err_pending_q != '0);
         if (err_pending_q != '0) err_pending_q[err_pick] <= 1'b0;
@@ -722,9 +772,10 @@ module opw_wr
   end
 
   always_ff @(posedge clk_i) begin
-    if (b_report && !reported_q[b_job]) err_addr_q[b_job] <= b_addr;
+    if (b_report) report_job_q <= b_job;
+    if (report_q) err_addr_q[report_job_q] <= ring_rdata;
     if (err_load && (err_pending_q != '0)) begin
-      err_q <= '{job: err_pick, code: StatusMemoryError, addr: err_addr_q[err_pick]};
+      err_q <= '{job: err_pick, code: StatusMemoryError, addr: {err_addr_q[err_pick], 6'd0}};
     end
   end
 

@@ -78,9 +78,7 @@ module opw_wr_ctrl
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .flush_i(1'b0),
-      .in_data_i(
-      '{tag: head_o.tag, job: head_o.job, job_write: head_o.job_write, addr: head_o.addr}
-      ),
+      .in_data_i('{tag: head_o.tag, job: head_o.job, job_write: head_o.job_write}),
       .in_valid_i(pop_i),
       .in_ready_o(meta_ready_o),
       .out_data_o(meta_o),

@@ -189,6 +189,7 @@ module tb_opw_wr;
     axi_id_t         id;
     bit              bad;
     longint unsigned due;
+    addr_t           addr;
   } bresp_t;
 
   wburst_t aw_queue[$];
@@ -277,7 +278,7 @@ module tb_opw_wr;
         aw_queue[k].got++;
         if (aw_queue[k].got > int'(aw_queue[k].ax.len)) begin
           b_pending.push_back('{aw_queue[k].ax.id, aw_queue[k].bad,
-                              cycle + latency + $urandom_range(jitter)});
+                              cycle + latency + $urandom_range(jitter), aw_queue[k].ax.addr});
         end
       end
       while (aw_queue.size() != 0 && aw_queue[0].got > int'(aw_queue[0].ax.len)) begin
@@ -301,7 +302,7 @@ module tb_opw_wr;
           b.id <= b_pending[i].id;
           b.resp <= b_pending[i].bad ? AxiRespSlverr : AxiRespOkay;
           b_valid <= 1'b1;
-          b_job_out(b_pending[i].id);
+          b_job_out(b_pending[i].id, b_pending[i].bad, b_pending[i].addr);
           b_pending.delete(i);
         end
       end
@@ -318,11 +319,19 @@ module tb_opw_wr;
   // Writes of a job accepted after its completion request are not fenced by it
   int late_by_job[16];
 
-  function automatic void b_job_out(axi_id_t id);
+  // AxADDR of the first error response of each job, which err_o must report
+  addr_t first_bad_addr[16];
+  bit first_bad_seen[16];
+
+  function automatic void b_job_out(axi_id_t id, bit bad, addr_t a);
     if (b_job_by_id[id].size() != 0) begin
       int j;
       j = b_job_by_id[id].pop_front();
       if (j >= 0) open_by_job[j]--;
+      if (j >= 0 && bad && !first_bad_seen[j]) begin
+        first_bad_seen[j] = 1'b1;
+        first_bad_addr[j] = a;
+      end
     end
   endfunction
 
@@ -764,6 +773,7 @@ module tb_opw_wr;
     end
     foreach (b_job_by_id[i]) b_job_by_id[i].delete();
     ctrl_exp.delete();
+    foreach (first_bad_seen[j]) first_bad_seen[j] = 1'b0;
     burst_todo.delete();
     burst_beat_todo.delete();
     burst_job_q.delete();
@@ -844,8 +854,15 @@ module tb_opw_wr;
     if (!sstatus[0].error) fail("stream error not set");
     wait_cycles(20);
     seen = 0;
-    foreach (err_seen[i])
-      if (err_seen[i].job == 4'd5 && err_seen[i].code == StatusMemoryError) seen++;
+    foreach (err_seen[i]) begin
+      if (err_seen[i].job == 4'd5 && err_seen[i].code == StatusMemoryError) begin
+        seen++;
+        if (err_seen[i].addr != first_bad_addr[5]) begin
+          fail($sformatf(
+               "error address %h, first failed burst at %h", err_seen[i].addr, first_bad_addr[5]));
+        end
+      end
+    end
     if (seen != 1) fail($sformatf("%0d error reports for job 5", seen));
     ctrl_todo[1].push_back(random_ctrl(1, 6));
     ctrl_todo[1][0].addr  = err_lo;
