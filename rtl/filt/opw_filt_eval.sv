@@ -139,7 +139,10 @@ module opw_filt_eval
 
   always_comb begin
     for (int i = 0; i < FiltLanes; i++) begin
-      window_lanes[i] = 64'(window >> (8 * i * int'(width[3:0])));
+      window_lanes[i] = window[64*i+:64];
+      for (int w = 1; w < 8; w++) begin
+        if (width[3:0] == 4'(w)) window_lanes[i] = window[8*i*w+:64];
+      end
     end
   end
 
@@ -339,15 +342,41 @@ module opw_filt_eval
       logic [3:0] probe2;
       logic [3:0] probe3;
       logic [3:0] probe4;
-      probe2 = s2_state_q[i].pos + SecondProbe;
-      probe3 = s3_state_q[i].pos + 4'd1;
-      probe4 = s4_state_q[i].pos;
-      s2_next[i] =
-          step(s2_state_q[i], s2_value_q[i], s2_row_q[probe2], probe2, 4'd4, s2_count, s2_in, 1'b1);
-      s3_next[i] =
-          step(s3_state_q[i], s3_value_q[i], s3_row_q[probe3], probe3, 4'd2, s3_count, s3_in, 1'b0);
-      s4_next[i] = step(s4_state_q[i], s4_value_q[i], s4_row_q[probe4], probe4, 4'd1, s4_count,
-                        s4_op == OpIn, 1'b0);
+      // Positions are multiples of 8, 4 and 2 at these steps, so each picks
+      // among 2, 4 and 8 slots
+      probe2 = {s2_state_q[i].pos[3], 3'b011};
+      probe3 = {s3_state_q[i].pos[3:2], 2'b01};
+      probe4 = {s4_state_q[i].pos[3:1], 1'b0};
+      s2_next[i] = step(
+        s2_state_q[i],
+        s2_value_q[i],
+        s2_state_q[i].pos[3] ? s2_row_q[11] : s2_row_q[3],
+        probe2,
+        4'd4,
+        s2_count,
+        s2_in,
+        1'b1
+      );
+      s3_next[i] = step(
+        s3_state_q[i],
+        s3_value_q[i],
+        s3_row_q[4*s3_state_q[i].pos[3:2]+1],
+        probe3,
+        4'd2,
+        s3_count,
+        s3_in,
+        1'b0
+      );
+      s4_next[i] = step(
+        s4_state_q[i],
+        s4_value_q[i],
+        s4_row_q[2*s4_state_q[i].pos[3:1]],
+        probe4,
+        4'd1,
+        s4_count,
+        s4_op == OpIn,
+        1'b0
+      );
 
       // Slot 15 is never probed, so a full list compares it on its own
       if (s4_count == 5'd16 && s4_value_q[i] == byte_swap(s4_row_q[15])) begin

@@ -109,15 +109,17 @@ module opw_filt_pack
   // Repacking
   // ===========================================================================
 
-  lane_t      [HeldLanes-1:0] held_q;
-  logic       [          2:0] held_count_q;
-  logic                       eop_pending_q;
-  slot_beat_t                 out_q;
-  logic                       out_valid_q;
-  logic                       out_free;
-  logic                       bits_ok;
-  lane_t      [JoinLanes-1:0] joined;
-  logic       [          3:0] total;
+  lane_t [HeldLanes-1:0] held_q;
+  logic  [          2:0] held_count_q;
+  logic                  eop_pending_q;
+  beat_t                 out_data_q;
+  logic  [          2:0] out_lanes_q;
+  logic                  out_eop_q;
+  logic                  out_valid_q;
+  logic                  out_free;
+  logic                  bits_ok;
+  lane_t [JoinLanes-1:0] joined;
+  logic  [          3:0] total;
 
   assign bits_ok = pass_all_i || reject_all_i || (8'(starts) <= bit_count_q);
   assign out_free = !out_valid_q || rec_ready_i;
@@ -145,7 +147,8 @@ module opw_filt_pack
       held_count_q  <= '0;
       eop_pending_q <= 1'b0;
       out_valid_q   <= 1'b0;
-      out_q         <= '0;
+      out_lanes_q   <= '0;
+      out_eop_q     <= 1'b0;
     end else if (flush_i) begin
       lane_pos_q    <= '0;
       keep_q        <= 1'b0;
@@ -156,10 +159,8 @@ module opw_filt_pack
       if (rec_valid_o && rec_ready_i) out_valid_q <= 1'b0;
 
       if (eop_pending_q && out_free) begin
-        out_q.data    <= beat_t'(held_q);
-        out_q.lanes   <= held_count_q;
-        out_q.eos     <= 1'b0;
-        out_q.eop     <= 1'b1;
+        out_lanes_q   <= held_count_q;
+        out_eop_q     <= 1'b1;
         out_valid_q   <= 1'b1;
         held_count_q  <= '0;
         eop_pending_q <= 1'b0;
@@ -169,30 +170,37 @@ module opw_filt_pack
         lane_pos_q <= rec_i.eop ? 3'd0 : next_pos;
         keep_q     <= next_keep;
         if (total >= 4'(LanesPerBeat)) begin
-          out_q.data  <= {joined[3], joined[2], joined[1], joined[0]};
-          out_q.lanes <= 3'(LanesPerBeat);
-          out_q.eos   <= 1'b0;
-          out_q.eop   <= rec_i.eop && (total == 4'(LanesPerBeat));
-          out_valid_q <= 1'b1;
-          for (int j = 0; j < HeldLanes; j++) held_q[j] <= joined[LanesPerBeat+j];
+          out_lanes_q   <= 3'(LanesPerBeat);
+          out_eop_q     <= rec_i.eop && (total == 4'(LanesPerBeat));
+          out_valid_q   <= 1'b1;
           held_count_q  <= 3'(total - 4'(LanesPerBeat));
           eop_pending_q <= rec_i.eop && (total > 4'(LanesPerBeat));
         end else if (rec_i.eop) begin
-          out_q.data   <= {joined[3], joined[2], joined[1], joined[0]};
-          out_q.lanes  <= 3'(total);
-          out_q.eos    <= 1'b0;
-          out_q.eop    <= 1'b1;
+          out_lanes_q  <= 3'(total);
+          out_eop_q    <= 1'b1;
           out_valid_q  <= 1'b1;
           held_count_q <= '0;
         end else begin
-          for (int j = 0; j < HeldLanes; j++) held_q[j] <= joined[j];
           held_count_q <= 3'(total);
         end
       end
     end
   end
 
-  assign rec_o       = out_q;
+  always_ff @(posedge clk_i) begin
+    if (eop_pending_q && out_free) out_data_q <= beat_t'(held_q);
+    if (take) begin
+      if (total >= 4'(LanesPerBeat) || rec_i.eop) begin
+        out_data_q <= {joined[3], joined[2], joined[1], joined[0]};
+      end
+      for (int j = 0; j < HeldLanes; j++) begin
+        if (total >= 4'(LanesPerBeat)) held_q[j] <= joined[LanesPerBeat+j];
+        else held_q[j] <= joined[j];
+      end
+    end
+  end
+
+  assign rec_o       = '{data: out_data_q, lanes: out_lanes_q, eos: 1'b0, eop: out_eop_q};
   assign rec_valid_o = out_valid_q;
   assign pass_end_o  = rec_valid_o && rec_ready_i && rec_o.eop;
 
@@ -212,7 +220,7 @@ module opw_filt_pack
 
   output_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
+      rec_valid_o && !rec_ready_i && !flush_i |=> rec_valid_o && $stable(
       rec_o
   ));
 

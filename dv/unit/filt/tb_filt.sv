@@ -102,6 +102,7 @@ module tb_filt;
 
   int errors = 0;
   int monitor_errors = 0;
+  int read_errors = 0;
   int tests_passed = 0;
   int tests_failed = 0;
 
@@ -549,7 +550,7 @@ module tb_filt;
             int'(rd_req.addr[11:6]) + int'(rd_req.beats) > 64 || rd_req.job != Job ||
             rd_req.pasid != 20'h3A5A5) begin
           $display("ERROR: bad program read %h beats %0d", rd_req.addr, rd_req.beats);
-          monitor_errors <= monitor_errors + 1;
+          read_errors <= read_errors + 1;
         end
         r.addr  = rd_req.addr;
         r.beats = int'(rd_req.beats);
@@ -645,8 +646,8 @@ module tb_filt;
 
   always_ff @(posedge clk) begin
     rec_ready <= rst_n && ($urandom % 100 >= out_stall);
-    if (filt_done_valid) filt_dones.push_back(filt_done);
-    if (rec_valid && rec_ready) begin
+    if (rst_n && filt_done_valid) filt_dones.push_back(filt_done);
+    if (rst_n && rec_valid && rec_ready) begin
       for (int l = 0; l < int'(rec.lanes); l++) begin
         for (int b = 0; b < 16; b++) lanes_seen.push_back(rec.data[8*(16*l+b)+:8]);
       end
@@ -1101,7 +1102,7 @@ module tb_filt;
     status_e status;
     real     rate;
     p            = t.p;
-    start_errors = errors + monitor_errors;
+    start_errors = errors + monitor_errors + read_errors;
     preds        = t.preds;
     bad_beat.delete();
     prepare(p);
@@ -1200,7 +1201,7 @@ module tb_filt;
           id = 0;
           for (int b = 7; b >= 0; b--) id = (id << 8) | lanes_seen[n*slot+slot-8+b];
           if (id != row_ids[expected_rows[n]]) begin
-            if (errors + monitor_errors - start_errors < 5) begin
+            if (errors + monitor_errors + read_errors - start_errors < 5) begin
               $display("ERROR: %s: record %0d has row ID %0d, expected %0d", t.name, n, id,
                        row_ids[expected_rows[n]]);
             end
@@ -1219,9 +1220,9 @@ module tb_filt;
       end
     end
 
-    if (errors + monitor_errors == start_errors) begin
+    if (errors + monitor_errors + read_errors == start_errors) begin
       tests_passed++;
-      $display("PASS %s", t.name);
+      $display("PASS %s (%0d of %0d rows kept)", t.name, expected_rows.size(), p.rows);
     end else begin
       tests_failed++;
       $display("FAIL %s", t.name);
@@ -1251,7 +1252,7 @@ module tb_filt;
     foreach (tests[n]) run_pass(tests[n]);
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
-    if (tests_failed != 0 || errors + monitor_errors != 0) $fatal(1, "filter tests failed");
+    if (tests_failed != 0 || errors + monitor_errors + read_errors != 0) $fatal(1, "filter tests failed");
     $finish;
   end
 
