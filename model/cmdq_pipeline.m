@@ -91,6 +91,9 @@ var
   release_fifo:  array [0..ReleaseSize-1] of pick_stage_t;
   release_count: 0..ReleaseSize;
 
+  -- read-index write between its context read and the write issue
+  read_pending:  pick_stage_t;
+
   -- read client: fetches in flight, answered in order
   fetch_fifo:  array [0..FetchPool-1] of pick_stage_t;
   fetch_count: 0..FetchPool;
@@ -102,6 +105,7 @@ var
   -- inputs latched for the next cycle
   doorbell_in:  pick_stage_t;
   qreg_in:      qreg_op_t;
+  qreg_held:    boolean;   -- a disable waiting to drain, past its context read
   qreg_queue:   queue_t;
   retire_in:    retire_kind_t;
   retire_queue: queue_t;
@@ -186,7 +190,7 @@ function settled(): boolean;
 begin
   return !door_read.valid & !door_check.valid & !fetch_pick.valid
     & !fetch_request.valid & !launch_pick.valid & !launch_output.valid
-    & release_count = 0 & fetch_count = 0 & write_count = 0
+    & release_count = 0 & fetch_count = 0 & write_count = 0 & !read_pending.valid
     & !doorbell_in.valid & qreg_in = OpNone & retire_in = RetireNone
     & (forall q: queue_t do
          !backoff_in[q] & !table[q].backoff & !table[q].in_flight
@@ -208,7 +212,7 @@ function has_work(): boolean;
 begin
   return door_read.valid | door_check.valid | fetch_pick.valid
     | fetch_request.valid | launch_pick.valid | launch_output.valid
-    | release_count > 0 | fetch_count > 0 | write_count > 0
+    | release_count > 0 | fetch_count > 0 | write_count > 0 | read_pending.valid
     | doorbell_in.valid | qreg_in != OpNone | retire_in != RetireNone
     | (exists q: queue_t do
          backoff_in[q] | table[q].read_dirty | table[q].abort_note
@@ -267,6 +271,7 @@ begin
     clear_pick(release_fifo[e]);
   end;
   release_count := 0;
+  clear_pick(read_pending);
   for e: 0..FetchPool-1 do
     clear_pick(fetch_fifo[e]);
   end;
@@ -277,6 +282,7 @@ begin
   write_count := 0;
   clear_pick(doorbell_in);
   qreg_in := OpNone;
+  qreg_held := false;
   undefine qreg_queue;
   retire_in := RetireNone;
   undefine retire_queue;
@@ -440,8 +446,13 @@ ruleset memory: boolean; launch: boolean; wack: boolean do
     launch_taken: boolean;
     launch_queue: queue_t;
     qreg_taken: boolean;
+    context_busy: boolean;
   begin
     old := table;
+
+    -- the shared context copy serves the doorbell read stage, a doorbell or
+    -- register request being taken, and only then a read-index write
+    context_busy := door_read.valid;
 
     -- doorbell check stage: write index, stale and over-range rules
     if door_check.valid then
@@ -476,6 +487,8 @@ ruleset memory: boolean; launch: boolean; wack: boolean do
     if qreg_in != OpNone & !door_read.valid & !door_check.valid then
       qreg_taken := true;
     end;
+    context_busy := context_busy | (qreg_taken & !qreg_held)
+                  | (doorbell_in.valid & qreg_in = OpNone);
     if doorbell_in.valid & qreg_in = OpNone then
       door_read.valid := true;
       door_read.queue := doorbell_in.queue;
@@ -634,8 +647,16 @@ ruleset memory: boolean; launch: boolean; wack: boolean do
       end;
     end;
 
-    -- release: header writes first, then read-index writes
-    if write_count < WriteDepth then
+    -- release: header writes first, then read-index writes, which read the
+    -- context one cycle ahead of their issue and hold off header writes then
+    if read_pending.valid then
+      assert write_count < WriteDepth "read-index write without room";
+      write_fifo[write_count].kind := WriteReadIndex;
+      write_fifo[write_count].queue := read_pending.queue;
+      write_fifo[write_count].value := read_pending.index;
+      write_count := write_count + 1;
+      clear_pick(read_pending);
+    elsif write_count < WriteDepth then
       if release_count > 0 then
         write_fifo[write_count].kind := WriteHeader;
         write_fifo[write_count].queue := release_fifo[0].queue;
@@ -646,15 +667,14 @@ ruleset memory: boolean; launch: boolean; wack: boolean do
         end;
         clear_pick(release_fifo[ReleaseSize - 1]);
         release_count := release_count - 1;
-      else
+      elsif !context_busy then
         picked := false;
         for k: queue_t do
           if !picked & old[k].read_dirty then
             picked := true;
-            write_fifo[write_count].kind := WriteReadIndex;
-            write_fifo[write_count].queue := k;
-            write_fifo[write_count].value := old[k].read_index;
-            write_count := write_count + 1;
+            read_pending.valid := true;
+            read_pending.queue := k;
+            read_pending.index := old[k].read_index;
             table[k].read_writes := table[k].read_writes + 1;
             -- an acknowledgement in the same cycle sets the bit again
             if !(header_ack & entry.queue = k) then
@@ -720,6 +740,7 @@ ruleset memory: boolean; launch: boolean; wack: boolean do
             end;
           else
             qreg_taken := false;
+            qreg_held := true;
           end;
         case OpEnable:
           table[q].state := QueueActive;
@@ -731,6 +752,7 @@ ruleset memory: boolean; launch: boolean; wack: boolean do
       end;
       if qreg_taken then
         qreg_in := OpNone;
+        qreg_held := false;
         undefine qreg_queue;
       end;
     end;
