@@ -229,6 +229,7 @@ module opw_part
       .flush_i      (flush),
       .enable_i     (run),
       .lanes_i      (lanes_q),
+      .single_i     (cmd_q.scatter),
       .rec_i        (rec_i),
       .rec_valid_i  (rec_valid_i && !dropping),
       .rec_ready_o  (align_ready),

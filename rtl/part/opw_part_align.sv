@@ -11,6 +11,7 @@ module opw_part_align
     input  logic       flush_i,
     input  logic       enable_i,
     input  lanes_t     lanes_i,
+    input  logic       single_i,
     input  slot_beat_t rec_i,
     input  logic       rec_valid_i,
     output logic       rec_ready_o,
@@ -19,26 +20,33 @@ module opw_part_align
     input  logic       group_ready_i
 );
 
-  localparam int unsigned BufLanes = 8;
+  // The normalizer and the filter send full beats until the last one, so
+  // records are cut from two whole beats with one lane offset. Only the
+  // older beat is ever partly used.
 
-  lane_t [    BufLanes-1:0] buf_q;
-  lane_t [    BufLanes-1:0] buf_d;
-  lane_t [    BufLanes-1:0] shifted;
-  lane_t [LanesPerBeat-1:0] in_lane;
-  logic  [             3:0] count_q;
-  logic  [             3:0] count_d;
-  logic                     ending_q;
-  logic                     ending_d;
-  logic                     space_q;
-  logic  [             2:0] records;
-  logic  [             3:0] used;
-  logic  [             3:0] consumed;
-  logic  [             3:0] left;
-  logic                     last_group;
-  logic                     take;
-  logic                     accept;
+  lane_t [  LanesPerBeat-1:0] older_q;
+  lane_t [  LanesPerBeat-1:0] newer_q;
+  lane_t [  LanesPerBeat-1:0] in_lane;
+  lane_t [2*LanesPerBeat-1:0] both;
+  logic  [               2:0] older_lanes_q;
+  logic  [               2:0] newer_lanes_q;
+  logic  [               1:0] offset_q;
+  logic                       ending_q;
+  logic                       alive_q;
+  logic  [               3:0] avail;
+  logic  [               2:0] records;
+  logic  [               3:0] used;
+  logic  [               3:0] position;
+  logic                       last_group;
+  logic                       take;
+  logic                       accept;
+  logic                       older_gone;
+  logic                       newer_gone;
+  logic  [               2:0] older_left;
+  logic  [               2:0] newer_left;
 
   assign in_lane = rec_i.data;
+  assign both    = {newer_q, older_q};
 
   // Set boundaries mean nothing to a partition pass
   logic unused_eos;
@@ -48,93 +56,108 @@ module opw_part_align
   // Group on offer
   // ===========================================================================
 
+  assign avail = 4'(older_lanes_q) + 4'(newer_lanes_q) - 4'(offset_q);
+
   always_comb begin
     unique case (lanes_i)
       3'd1: begin
-        records = (count_q >= 4'd4) ? 3'd4 : count_q[2:0];
+        records = (avail >= 4'd4) ? 3'd4 : avail[2:0];
         used    = 4'(records);
       end
       3'd2: begin
-        records = (count_q >= 4'd4) ? 3'd2 : ((count_q >= 4'd2) ? 3'd1 : 3'd0);
+        records = (avail >= 4'd4) ? 3'd2 : ((avail >= 4'd2) ? 3'd1 : 3'd0);
         used    = {records, 1'b0};
       end
       default: begin
-        records = (count_q >= 4'(lanes_i)) ? 3'd1 : 3'd0;
+        records = (avail >= 4'(lanes_i)) ? 3'd1 : 3'd0;
         used    = (records != 3'd0) ? 4'(lanes_i) : 4'd0;
       end
     endcase
+
+    // The scatter pass takes one record a cycle, so its groups hold one
+    if (single_i && records > 3'd1) begin
+      records = 3'd1;
+      used    = 4'(lanes_i);
+    end
   end
 
   // Lanes short of a whole record at the end of the pass are dropped
-  assign last_group    = ending_q && ((count_q - used) < 4'(lanes_i));
+  assign last_group    = ending_q && ((avail - used) < 4'(lanes_i));
   assign group_valid_o = enable_i && ((records != 3'd0) || ending_q);
   assign take          = group_valid_o && group_ready_i;
 
   always_comb begin
-    for (int i = 0; i < WindowLanes; i++) group_o.lane[i] = buf_q[i];
+    for (int i = 0; i < WindowLanes; i++) begin
+      group_o.lane[i] = '0;
+      for (int o = 0; o < LanesPerBeat; o++) begin
+        if (offset_q == 2'(o)) group_o.lane[i] = both[i+o];
+      end
+    end
     group_o.records = records;
     group_o.eop     = last_group;
   end
 
   // ===========================================================================
-  // Lane buffer
+  // Beats
   // ===========================================================================
 
-  assign rec_ready_o = space_q && enable_i;
+  // Position after this cycle's group, counted from lane 0 of the older beat
+  assign position    = 4'(offset_q) + (take ? used : 4'd0);
+  assign older_gone  = (take && last_group) || (position >= 4'(older_lanes_q));
+  assign newer_gone  = (take && last_group) || (position >= 4'(older_lanes_q) + 4'(newer_lanes_q));
+  assign older_left  = older_gone ? (newer_gone ? 3'd0 : newer_lanes_q) : older_lanes_q;
+  assign newer_left  = older_gone ? 3'd0 : newer_lanes_q;
+
+  // A beat is taken into whichever beat register is free after this group
+  assign rec_ready_o = enable_i && alive_q && !ending_q && (newer_left == 3'd0);
   assign accept      = rec_valid_i && rec_ready_o;
-  assign consumed    = take ? used : 4'd0;
-  assign left        = (take && last_group) ? 4'd0 : count_q - consumed;
 
-  always_comb begin
-    for (int i = 0; i < BufLanes; i++) begin
-      shifted[i] = '0;
-      for (int u = 0; u <= WindowLanes; u++) begin
-        if (consumed == 4'(u) && i + u < BufLanes) shifted[i] = buf_q[i+u];
-      end
-    end
-
-    for (int i = 0; i < BufLanes; i++) begin
-      buf_d[i] = shifted[i];
-      for (int l = 0; l < LanesPerBeat; l++) begin
-        if (accept && 3'(l) < rec_i.lanes && left + 4'(l) == 4'(i)) buf_d[i] = in_lane[l];
-      end
-    end
-
-    count_d  = left + (accept ? 4'(rec_i.lanes) : 4'd0);
-    ending_d = (ending_q && !(take && last_group)) || (accept && rec_i.eop);
-  end
-
-  // Ready is taken from the registered count so that it stays off the group path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q  <= '0;
-      ending_q <= 1'b0;
-      space_q  <= 1'b0;
+      alive_q       <= 1'b0;
+      older_lanes_q <= '0;
+      newer_lanes_q <= '0;
+      offset_q      <= '0;
+      ending_q      <= 1'b0;
     end else if (flush_i) begin
-      count_q  <= '0;
-      ending_q <= 1'b0;
-      space_q  <= 1'b1;
+      alive_q       <= 1'b1;
+      older_lanes_q <= '0;
+      newer_lanes_q <= '0;
+      offset_q      <= '0;
+      ending_q      <= 1'b0;
     end else begin
-      count_q  <= count_d;
-      ending_q <= ending_d;
-      space_q  <= (count_d <= 4'(BufLanes - LanesPerBeat)) && !ending_d;
+      alive_q       <= 1'b1;
+      older_lanes_q <= older_left;
+      newer_lanes_q <= newer_left;
+      if (newer_gone) offset_q <= '0;
+      else if (older_gone) offset_q <= 2'(position - 4'(older_lanes_q));
+      else offset_q <= position[1:0];
+      if (accept) begin
+        if (older_left == 3'd0) older_lanes_q <= rec_i.lanes;
+        else newer_lanes_q <= rec_i.lanes;
+      end
+      if (take && last_group) ending_q <= 1'b0;
+      else if (accept && rec_i.eop) ending_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    buf_q <= buf_d;
+    if (older_gone) older_q <= newer_q;
+    if (accept && older_left == 3'd0) older_q <= in_lane;
+    if (accept && older_left != 3'd0) newer_q <= in_lane;
   end
 
 `ifndef SYNTHESIS
-  count_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= 4'(BufLanes));
-
-  lanes_only_with_eop :
+  full_beats_until_eop :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept && rec_i.lanes == 3'd0 |-> rec_i.eop);
+      accept && rec_i.lanes != 3'(LanesPerBeat) |-> rec_i.eop);
+
+  offset_inside_older_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      older_lanes_q != 3'd0 |-> 3'(offset_q) < older_lanes_q);
 
   group_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       group_valid_o && !group_ready_i |=> group_valid_o || !enable_i);
 `endif
 

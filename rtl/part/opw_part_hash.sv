@@ -86,13 +86,14 @@ module opw_part_hash
 
   typedef logic [8*WindowBytes-1:0] window_t;
 
-  // Big-endian word j of a key at byte base, bytes past the key read as zero
+  // Big-endian word j of a key at byte base. The slot pads a key with zeros
+  // up to a whole word, so only words past the key are masked.
   function automatic logic [63:0] key_word(window_t window, int unsigned base, int unsigned j,
-                                           logic [7:0] key_bytes);
+                                           logic [3:0] words);
     logic [63:0] w;
     for (int t = 0; t < 8; t++) begin
       w[63-8*t-:8] = 8'h00;
-      if (base + 8 * j + t < WindowBytes && 8'(8 * j + t) < key_bytes) begin
+      if (base + 8 * j + t < WindowBytes && 4'(j) < words) begin
         w[63-8*t-:8] = window[8*(base+8*j+t)+:8];
       end
     end
@@ -130,7 +131,7 @@ module opw_part_hash
   always_comb begin
     long_fold = '0;
     for (int j = 0; j < LongWords; j++) begin
-      long_fold ^= rotl(key_word(window, 0, j, key_bytes_i), FoldRotate * (LongWords - 1 - j));
+      long_fold ^= rotl(key_word(window, 0, j, words), FoldRotate * (LongWords - 1 - j));
     end
     fold[0] = long_fold;
     for (int m = 1; m <= LongWords; m++) begin
@@ -140,11 +141,10 @@ module opw_part_hash
     mid_fold = '0;
     for (int j = 0; j < MidWords; j++) begin
       if (lanes_i == 3'd1) begin
-        mid_fold ^=
-            rotl(key_word(window, LaneBytes, j, key_bytes_i), FoldRotate * (MidWords - 1 - j));
+        mid_fold ^= rotl(key_word(window, LaneBytes, j, words), FoldRotate * (MidWords - 1 - j));
       end else begin
         mid_fold ^=
-            rotl(key_word(window, 2 * LaneBytes, j, key_bytes_i), FoldRotate * (MidWords - 1 - j));
+            rotl(key_word(window, 2 * LaneBytes, j, words), FoldRotate * (MidWords - 1 - j));
       end
     end
     fold[1] = mid_fold;
@@ -152,8 +152,8 @@ module opw_part_hash
       if (words == 4'(m)) fold[1] = rotl(mid_fold, 64 - FoldRotate * (MidWords - m));
     end
 
-    fold[2]  = key_word(window, 2 * LaneBytes, 0, key_bytes_i);
-    fold[3]  = key_word(window, 3 * LaneBytes, 0, key_bytes_i);
+    fold[2]  = key_word(window, 2 * LaneBytes, 0, words);
+    fold[3]  = key_word(window, 3 * LaneBytes, 0, words);
 
     radix[0] = radix16(window, 0);
     radix[1] = (lanes_i == 3'd1) ? radix16(window, LaneBytes) : radix16(window, 2 * LaneBytes);

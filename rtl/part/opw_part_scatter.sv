@@ -51,62 +51,42 @@ module opw_part_scatter
   // Record pick
   // ===========================================================================
 
-  logic                    b_valid_q;
-  logic                    b_done;
-  logic                    b_accept;
-  logic                    a_group;
-  logic                    a_valid;
-  logic                    move;
-  logic                    pop;
-  logic                    last_record;
-  logic  [            2:0] record_q;
-  logic  [            2:0] offset;
-  part_t                   a_part;
-  lane_t [WindowLanes-1:0] a_lane;
-  logic                    drain_q;
-  part_t                   drain_part_q;
-  logic                    eop_seen_q;
+  // Groups of the scatter pass hold one record, at lane 0
+
+  logic  b_valid_q;
+  logic  b_done;
+  logic  b_accept;
+  logic  a_group;
+  logic  a_valid;
+  logic  move;
+  logic  pop;
+  part_t a_part;
+  logic  drain_q;
+  part_t drain_part_q;
+  logic  eop_seen_q;
 
   assign a_group     = run_i && group_valid_i && !kill_i;
   assign a_valid     = drain_q || (a_group && group_i.records != 3'd0);
   assign b_accept    = !b_valid_q || b_done;
   assign move        = a_valid && b_accept && !kill_i;
-  assign last_record = (record_q == group_i.records - 3'd1);
-  assign pop         = !drain_q && a_group && ((group_i.records == 3'd0) || (move && last_record));
+  assign pop         = !drain_q && a_group && ((group_i.records == 3'd0) || move);
   assign group_pop_o = pop;
-  assign a_part      = drain_q ? drain_part_q : group_part_i.part[record_q[1:0]];
+  assign a_part      = drain_q ? drain_part_q : group_part_i.part[0];
 
   // Record count and end of pass come with the group itself
   logic unused_group_part;
-  assign unused_group_part = ^{group_part_i.records, group_part_i.eop};
-
-  always_comb begin
-    unique case (lanes_i)
-      3'd1:    offset = record_q;
-      3'd2:    offset = {record_q[1:0], 1'b0};
-      default: offset = 3'd0;
-    endcase
-    for (int i = 0; i < WindowLanes; i++) begin
-      a_lane[i] = '0;
-      for (int o = 0; o < GroupRecords; o++) begin
-        if (offset == 3'(o) && i + o < WindowLanes) a_lane[i] = group_i.lane[i+o];
-      end
-    end
-  end
+  assign unused_group_part = ^{group_part_i.part[GroupRecords-1:1], group_part_i.records,
+                               group_part_i.eop};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_q     <= '0;
       drain_q      <= 1'b0;
       drain_part_q <= '0;
       eop_seen_q   <= 1'b0;
     end else if (flush_i) begin
-      record_q   <= '0;
       drain_q    <= 1'b0;
       eop_seen_q <= 1'b0;
     end else begin
-      if (pop) record_q <= '0;
-      else if (move && !drain_q) record_q <= record_q + 3'd1;
       if (pop && group_i.eop) eop_seen_q <= 1'b1;
       if (drain_i) begin
         drain_q      <= 1'b1;
@@ -258,7 +238,7 @@ module opw_part_scatter
 
   always_ff @(posedge clk_i) begin
     if (move) begin
-      b_lane_q  <= a_lane;
+      b_lane_q  <= group_i.lane;
       b_lanes_q <= lanes_i;
       b_part_q  <= a_part;
       b_drain_q <= drain_q;
@@ -337,6 +317,9 @@ module opw_part_scatter
   staged_below_cap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       b_valid_q && !b_drain_q |-> 7'(state.staged) < cap);
+
+  one_record_a_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) a_group |-> group_i.records <= 3'd1);
 
   no_init_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_valid_i |-> !b_valid_q);

@@ -96,7 +96,6 @@ module tb_part;
   int unsigned spm_rd_stall = 0;
   int unsigned aw_stall = 0;
   int unsigned w_stall = 0;
-  bit          partial_beats = 1'b0;
   bit          empty_eop = 1'b0;
 
   function automatic bit chance(int unsigned pct);
@@ -261,7 +260,7 @@ module tb_part;
       if (src_active && !(rec_valid && !rec_fire_q) && !chance(rec_gap)) begin
         int unsigned n;
         slot_beat_t  beat;
-        n = partial_beats ? $urandom_range(1, 4) : 4;
+        n = 4;
         if (n > src_total - src_lane) n = src_total - src_lane;
         beat = '0;
         for (int unsigned l = 0; l < n; l++) beat.data[128*l+:128] = lane_data(src_lane + l);
@@ -635,7 +634,6 @@ module tb_part;
     int unsigned scatter_cycles;
     errors_before = errors;
     set_stalls(0);
-    partial_beats = 1'b0;
     area_lines    = 16384;
     area_base     = 0;
     out_base      = 64'h0000_0000_2000_0000;
@@ -789,9 +787,9 @@ module tb_part;
     run_case("empty input", 0, 8, KeysRandom, 1'b1, 4, 0, 256);
     run_case("second level, hash_skip 10", 2000, 8, KeysRandom, 1'b1, 6, 10, 1024);
     run_case("second level, hash_skip 54", 1000, 20, KeysRandom, 1'b1, 10, 54, 1024);
+    run_case("second level, hash_skip 44", 1000, 8, KeysRandom, 1'b1, 10, 44, 1024);
 
-    partial_beats = 1'b1;
-    run_case("slot 16, key 4, partial beats", 1500, 4, KeysRandom, 1'b1, 5, 0, 512);
+    run_case("slot 16, key 4", 1500, 4, KeysRandom, 1'b1, 5, 0, 512);
     run_case("slot 32, key 12", 1500, 12, KeysRandom, 1'b1, 5, 0, 512);
     run_case("slot 32, key 24", 1500, 24, KeysRandom, 1'b1, 3, 0, 64);
     run_case("slot 48, key 40", 1200, 40, KeysRandom, 1'b1, 4, 0, 256);
@@ -808,7 +806,6 @@ module tb_part;
     run_case("backpressure, one partition, slot 64", 1500, 50, KeysSame, 1'b1, 4, 0, 256);
     set_stalls(60);
     run_case("heavy backpressure, slot 32, p=7", 1500, 20, KeysRandom, 1'b1, 7, 0, 2048);
-    partial_beats = 1'b0;
 
     kill_case("kill early in scatter", 40);
     kill_case("kill late in scatter", 900);
