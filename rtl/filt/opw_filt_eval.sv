@@ -34,24 +34,51 @@ module opw_filt_eval
   // Beat queue
   // ===========================================================================
 
+  // Predicate selection of the column is worked out as the beat is queued,
+  // which keeps it off the path from the queue head to the value windows
+  typedef struct packed {
+    eval_beat_t               beat;
+    logic [MaxPredicates-1:0] preds;
+    logic [2:0]               first;
+    logic                     long_value;
+    logic [6:0]               width;
+  } queued_t;
+
+  queued_t    queued;
+  queued_t    head_q;
   eval_beat_t head;
   logic       head_valid;
   logic       head_pop;
+
+  always_comb begin
+    queued      = '0;
+    queued.beat = beat_i;
+    for (int p = MaxPredicates - 1; p >= 0; p--) begin
+      if (present_i[p] && pred_i[p].column == beat_i.column) begin
+        queued.preds[p]   = 1'b1;
+        queued.first      = 3'(p);
+        queued.long_value = (pred_i[p].chunks != 4'd1);
+        queued.width      = pred_i[p].width;
+      end
+    end
+  end
+
+  assign head = head_q.beat;
 
   // Open outputs of the library FIFOs are not needed here
   /* verilator lint_off PINCONNECTEMPTY */
 
   opw_fifo #(
-      .T    (eval_beat_t),
+      .T    (queued_t),
       .Depth(BeatDepth)
   ) u_beat_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
-      .in_data_i  (beat_i),
+      .in_data_i  (queued),
       .in_valid_i (beat_valid_i),
       .in_ready_o (beat_ready_o),
-      .out_data_o (head),
+      .out_data_o (head_q),
       .out_valid_o(head_valid),
       .out_ready_i(head_pop),
       .count_o    ()
@@ -63,7 +90,6 @@ module opw_filt_eval
 
   logic [         MaxColumns-1:0]      pred_columns;
   logic [      MaxPredicates-1:0]      column_preds;
-  logic [      MaxPredicates-1:0]      long_preds;
   logic                                head_long;
   logic [         MaxColumns-1:0][6:0] column_rows_q;
   logic [         MaxColumns-1:0]      column_done_q;
@@ -79,13 +105,12 @@ module opw_filt_eval
   always_comb begin
     pred_columns = '0;
     for (int p = 0; p < MaxPredicates; p++) begin
-      column_preds[p] = present_i[p] && (pred_i[p].column == head.column);
-      long_preds[p]   = (pred_i[p].chunks != 4'd1);
       if (present_i[p]) pred_columns[pred_i[p].column] = 1'b1;
     end
   end
 
-  assign head_long = |(column_preds & long_preds);
+  assign column_preds = head_q.preds;
+  assign head_long = head_q.long_value;
   assign head_rows = column_rows_q[head.column];
   assign tile_rows = head_rows + head.count;
   assign beat_ends_tile = head.scan_last ||
@@ -129,13 +154,9 @@ module opw_filt_eval
   logic   [  6:0] width;
   logic   [  2:0] head_pred;
 
-  always_comb begin
-    head_pred = '0;
-    for (int p = MaxPredicates - 1; p >= 0; p--) if (column_preds[p]) head_pred = 3'(p);
-  end
-
-  assign width  = pred_i[head_pred].width;
-  assign window = 256'(head.data >> (8 * window_offset));
+  assign head_pred = head_q.first;
+  assign width     = head_q.width;
+  assign window    = 256'(head.data >> (8 * window_offset));
 
   always_comb begin
     for (int i = 0; i < FiltLanes; i++) begin
