@@ -39,6 +39,10 @@ module opw_wr_stream
 
   localparam int unsigned DivSteps = 64;
   localparam int unsigned OutWidth = $clog2(2 * BeatDepth + 1);
+
+  // Bursts close at 16 beats or a page end, so eight descriptors cover the beat
+  // queue. Short bursts at the ends of a region only stall the packer briefly.
+  localparam int unsigned BurstDepth = 8;
   localparam int unsigned BeatAddrWidth = AxiAddrWidth - 6;
 
   // The FIFO counts are not needed: ready covers the space check
@@ -432,7 +436,7 @@ module opw_wr_stream
 
   opw_fifo #(
       .T    (burst_t),
-      .Depth(BeatDepth)
+      .Depth(BurstDepth)
   ) u_bursts (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
