@@ -126,18 +126,34 @@ module opw_filt_pack
   assign rec_ready_o = active_i && !eop_pending_q && out_free && bits_ok;
   assign take = rec_valid_i && rec_ready_o;
 
+  // Kept lanes move to the front first, then go in behind the held lanes.
+  // Two small steps cost far less than placing each lane at a running offset.
+  lane_t [LanesPerBeat-1:0] front;
+  logic  [             2:0] kept;
+
   always_comb begin
-    logic [3:0] fill;
-    joined = '0;
-    for (int j = 0; j < HeldLanes; j++) joined[j] = held_q[j];
-    fill = 4'(held_count_q);
+    logic [LanesPerBeat-1:0][2:0] rank;
+    kept = '0;
     for (int i = 0; i < LanesPerBeat; i++) begin
-      if (keep[i]) begin
-        joined[fill] = rec_i.data[LaneBytes*8*i+:LaneBytes*8];
-        fill         = fill + 4'd1;
+      rank[i] = kept;
+      if (keep[i]) kept = kept + 3'd1;
+    end
+    front = '0;
+    for (int q = 0; q < LanesPerBeat; q++) begin
+      for (int i = LanesPerBeat - 1; i >= q; i--) begin
+        if (keep[i] && rank[i] == 3'(q)) front[q] = rec_i.data[LaneBytes*8*i+:LaneBytes*8];
       end
     end
-    total = fill;
+  end
+
+  always_comb begin
+    unique case (held_count_q)
+      3'd0:    joined = {lane_t'(0), lane_t'(0), lane_t'(0), front};
+      3'd1:    joined = {lane_t'(0), lane_t'(0), front, held_q[0]};
+      3'd2:    joined = {lane_t'(0), front, held_q[1], held_q[0]};
+      default: joined = {front, held_q[2], held_q[1], held_q[0]};
+    endcase
+    total = 4'(held_count_q) + 4'(kept);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
