@@ -483,9 +483,10 @@ module opw_wr
       .count_o    ()
   );
 
+  // Control and completion writes are rare, so two single beats are queued
   opw_fifo #(
       .T    (single_t),
-      .Depth(4)
+      .Depth(2)
   ) u_single (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
