@@ -216,7 +216,11 @@ module opw_part
   logic                              run;
   logic                              dropping;
 
-  assign run      = (state_q == PartRun) && !killed;
+  assign run = (state_q == PartRun) && !killed;
+
+  // The scatter pass takes one record a cycle
+  logic [2:0] max_records;
+  assign max_records = cmd_q.scatter ? 3'd1 : (cmd_q.hash ? 3'(HashLanes) : 3'(GroupRecords));
   assign dropping = (state_q == PartDrop);
 
   // A killed pass drops the rest of its input while the kill is held
@@ -229,7 +233,7 @@ module opw_part
       .flush_i      (flush),
       .enable_i     (run),
       .lanes_i      (lanes_q),
-      .single_i     (cmd_q.scatter),
+      .max_records_i(max_records),
       .rec_i        (rec_i),
       .rec_valid_i  (rec_valid_i && !dropping),
       .rec_ready_o  (align_ready),

@@ -6,18 +6,18 @@ module opw_part_align
   import opw_pkg::*;
   import opw_part_pkg::*;
 (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  logic       flush_i,
-    input  logic       enable_i,
-    input  lanes_t     lanes_i,
-    input  logic       single_i,
-    input  slot_beat_t rec_i,
-    input  logic       rec_valid_i,
-    output logic       rec_ready_o,
-    output group_t     group_o,
-    output logic       group_valid_o,
-    input  logic       group_ready_i
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             flush_i,
+    input  logic             enable_i,
+    input  lanes_t           lanes_i,
+    input  logic       [2:0] max_records_i,
+    input  slot_beat_t       rec_i,
+    input  logic             rec_valid_i,
+    output logic             rec_ready_o,
+    output group_t           group_o,
+    output logic             group_valid_o,
+    input  logic             group_ready_i
 );
 
   // The normalizer and the filter send full beats until the last one, so
@@ -74,10 +74,9 @@ module opw_part_align
       end
     endcase
 
-    // The scatter pass takes one record a cycle, so its groups hold one
-    if (single_i && records > 3'd1) begin
-      records = 3'd1;
-      used    = 4'(lanes_i);
+    if (records > max_records_i) begin
+      records = max_records_i;
+      used    = (lanes_i == 3'd1) ? 4'(records) : {records, 1'b0};
     end
   end
 

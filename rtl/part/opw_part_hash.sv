@@ -201,7 +201,7 @@ module opw_part_hash
 
   logic [63:0] hash[GroupRecords];
 
-  for (genvar r = 0; r < GroupRecords; r++) begin : g_mix
+  for (genvar r = 0; r < HashLanes; r++) begin : g_mix
     logic [63:0] x_q;
     logic [63:0] sum_q;
     logic [63:0] carry_q;
@@ -271,6 +271,11 @@ module opw_part_hash
     end
 
     assign hash[r] = hash_q;
+  end
+
+  // Records past the hash lanes are never sent in hash mode
+  for (genvar r = HashLanes; r < GroupRecords; r++) begin : g_no_mix
+    assign hash[r] = '0;
   end
 
   // ===========================================================================

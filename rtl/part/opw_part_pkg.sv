@@ -23,6 +23,9 @@ package opw_part_pkg;
   localparam int unsigned BeatBufDepth = 32;
   localparam int unsigned HashLatency = 5;
 
+  // Records a cycle that are hashed, each lane holding one 64-bit multiplier
+  localparam int unsigned HashLanes = 4;
+
   typedef logic [LaneWidth-1:0] lane_t;
   typedef logic [MaxPartBits-1:0] part_t;
   typedef logic [CountWidth-1:0] count_t;

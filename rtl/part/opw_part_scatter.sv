@@ -184,15 +184,23 @@ module opw_part_scatter
   assign lanes = b_drain_q ? 4'd0 : (split ? 4'd1 : 4'(b_lanes_q));
   assign total = 4'(state.fill) + lanes;
 
+  // The record is shifted behind the buffered lanes in two steps. Lanes
+  // past the record or the buffer hold stale data, which no write uses.
+  lane_t [VecLanes-1:0] shift_one;
+  lane_t [VecLanes-1:0] shift_two;
+
   always_comb begin
     for (int i = 0; i < VecLanes; i++) begin
-      vec[i] = '0;
-      for (int f = 0; f < 4; f++) begin
-        if (state.fill == 2'(f)) begin
-          if (i < f) vec[i] = wcb[i];
-          else if (i - f < WindowLanes && !b_drain_q) vec[i] = b_lane_q[i-f];
-        end
-      end
+      shift_one[i] = (i < WindowLanes) ? b_lane_q[i] : '0;
+      if (state.fill[0]) shift_one[i] = (i >= 1 && i - 1 < WindowLanes) ? b_lane_q[i-1] : '0;
+    end
+    for (int i = 0; i < VecLanes; i++) begin
+      shift_two[i] = shift_one[i];
+      if (state.fill[1]) shift_two[i] = (i >= 2) ? shift_one[i-2] : '0;
+    end
+    for (int i = 0; i < VecLanes; i++) begin
+      vec[i] = shift_two[i];
+      if (i < 3 && 2'(i) < state.fill) vec[i] = wcb[i];
     end
   end
 
