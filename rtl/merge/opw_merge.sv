@@ -347,46 +347,51 @@ module opw_merge
   // Datapath
   // ===========================================================================
 
-  logic        [   Leaves-1:0]      pool_avail;
-  spm_line_t   [   Leaves-1:0]      pool_line;
-  logic                             pool_pop;
-  leaf_t                            pool_pop_leaf;
-  logic                             store_we;
-  leaf_t                            store_leaf;
-  store_line_t                      store_line;
-  beat_t                            store_data;
-  logic        [   Leaves-1:0][1:0] release_lines;
-  elem_t       [   Leaves-1:0]      leaf_elem;
-  logic        [   Leaves-1:0]      leaf_elem_valid;
-  logic        [   Leaves-1:0]      leaf_elem_ready;
-  elem_t       [RootWidth-1:0]      root_elem;
-  logic        [RootWidth-1:0]      root_mask;
-  logic                             root_end;
-  logic                             root_valid;
-  logic                             root_ready;
-  tie_req_t                         tie_req;
-  logic                             tie_req_valid;
-  logic                             tie_req_ready;
-  logic                             tie_done;
-  leaf_t                            tie_node;
-  leaf_t                            tie_done_node;
-  logic                             tie_a_first;
-  pack_item_t                       item;
-  logic                             item_valid;
-  logic                             item_ready;
-  set_info_t                        set_info;
-  logic                             set_info_valid;
-  logic                             set_info_pop;
-  out_beat_t                        beat;
-  logic                             beat_valid;
-  logic                             beat_ready;
-  spm_req_t                         pool_wr_req;
-  logic                             pool_wr_valid;
-  logic                             pool_wr_ready;
-  spm_req_t                         out_wr_req;
-  logic                             out_wr_valid;
-  logic                             out_wr_ready;
-  logic                             refill_rsp_ready;
+  logic        [      Leaves-1:0]      pool_avail;
+  spm_line_t   [      Leaves-1:0]      pool_line;
+  logic                                pool_pop;
+  leaf_t                               pool_pop_leaf;
+  logic                                store_we;
+  leaf_t                               store_leaf;
+  store_line_t                         store_line;
+  beat_t                               store_data;
+  logic        [      Leaves-1:0][1:0] release_lines;
+  elem_t       [      Leaves-1:0]      leaf_elem;
+  logic        [      Leaves-1:0]      leaf_elem_valid;
+  logic        [      Leaves-1:0]      leaf_elem_ready;
+  elem_t       [   RootWidth-1:0]      root_elem;
+  logic        [   RootWidth-1:0]      root_mask;
+  logic                                root_end;
+  logic                                root_valid;
+  logic                                root_ready;
+  tie_req_t                            tie_req;
+  logic                                tie_req_valid;
+  logic                                tie_req_ready;
+  logic                                tie_done;
+  leaf_t                               tie_node;
+  leaf_t                               tie_done_node;
+  logic                                tie_a_first;
+  code_t                               tie_code;
+  logic        [LanesPerBeat-1:0]      store_start_mask;
+  logic                                store_spill;
+  logic                                store_run_first;
+  code_t       [LanesPerBeat-1:0]      line_codes;
+  pack_item_t                          item;
+  logic                                item_valid;
+  logic                                item_ready;
+  set_info_t                           set_info;
+  logic                                set_info_valid;
+  logic                                set_info_pop;
+  out_beat_t                           beat;
+  logic                                beat_valid;
+  logic                                beat_ready;
+  spm_req_t                            pool_wr_req;
+  logic                                pool_wr_valid;
+  logic                                pool_wr_ready;
+  spm_req_t                            out_wr_req;
+  logic                                out_wr_valid;
+  logic                                out_wr_ready;
+  logic                                refill_rsp_ready;
 
   opw_merge_refill #(
       .Cfg(Cfg)
@@ -423,36 +428,41 @@ module opw_merge
   opw_merge_fetch #(
       .Cfg(Cfg)
   ) u_fetch (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (flush),
-      .from_memory_i  (from_memory),
-      .slot_lanes_i   (slot_lanes),
-      .job_i          (cmd_q.job),
-      .run_i          (fetch_run),
-      .run_leaf_i     (fetch_leaf),
-      .run_valid_i    (fetch_run_valid),
-      .run_ready_o    (fetch_run_ready),
-      .run_done_o     (run_done),
-      .run_done_half_o(run_done_half),
-      .pool_avail_i   (pool_avail),
-      .pool_line_i    (pool_line),
-      .pool_pop_o     (pool_pop),
-      .pool_pop_leaf_o(pool_pop_leaf),
-      .spm_req_o      (spm_rd_req_o),
-      .spm_req_valid_o(spm_rd_req_valid_o),
-      .spm_req_ready_i(spm_rd_req_ready_i),
-      .spm_rsp_i      (spm_rd_rsp_i),
-      .spm_rsp_valid_i(spm_rd_rsp_valid_i),
-      .store_we_o     (store_we),
-      .store_leaf_o   (store_leaf),
-      .store_line_o   (store_line),
-      .store_data_o   (store_data),
-      .release_i      (release_lines),
-      .elem_o         (leaf_elem),
-      .elem_valid_o   (leaf_elem_valid),
-      .elem_ready_i   (leaf_elem_ready),
-      .busy_o         (fetch_busy)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (flush),
+      .from_memory_i     (from_memory),
+      .long_keys_i       (long_keys),
+      .slot_lanes_i      (slot_lanes),
+      .job_i             (cmd_q.job),
+      .run_i             (fetch_run),
+      .run_leaf_i        (fetch_leaf),
+      .run_valid_i       (fetch_run_valid),
+      .run_ready_o       (fetch_run_ready),
+      .run_done_o        (run_done),
+      .run_done_half_o   (run_done_half),
+      .pool_avail_i      (pool_avail),
+      .pool_line_i       (pool_line),
+      .pool_pop_o        (pool_pop),
+      .pool_pop_leaf_o   (pool_pop_leaf),
+      .spm_req_o         (spm_rd_req_o),
+      .spm_req_valid_o   (spm_rd_req_valid_o),
+      .spm_req_ready_i   (spm_rd_req_ready_i),
+      .spm_rsp_i         (spm_rd_rsp_i),
+      .spm_rsp_valid_i   (spm_rd_rsp_valid_i),
+      .store_we_o        (store_we),
+      .store_leaf_o      (store_leaf),
+      .store_line_o      (store_line),
+      .store_data_o      (store_data),
+      .release_i         (release_lines),
+      .store_start_mask_o(store_start_mask),
+      .store_spill_o     (store_spill),
+      .store_run_first_o (store_run_first),
+      .line_codes_i      (line_codes),
+      .elem_o            (leaf_elem),
+      .elem_valid_o      (leaf_elem_valid),
+      .elem_ready_i      (leaf_elem_ready),
+      .busy_o            (fetch_busy)
   );
 
   opw_merge_tree #(
@@ -476,38 +486,44 @@ module opw_merge
       .tie_node_o     (tie_node),
       .tie_done_i     (tie_done),
       .tie_done_node_i(tie_done_node),
-      .tie_a_first_i  (tie_a_first)
+      .tie_a_first_i  (tie_a_first),
+      .tie_code_i     (tie_code)
   );
 
   opw_merge_root #(
       .Cfg(Cfg)
   ) u_root (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (flush),
-      .slot_lanes_i   (slot_lanes),
-      .store_we_i     (store_we),
-      .store_leaf_i   (store_leaf),
-      .store_line_i   (store_line),
-      .store_data_i   (store_data),
-      .release_o      (release_lines),
-      .narrow_i       (long_keys),
-      .elem_i         (root_elem),
-      .mask_i         (root_mask),
-      .end_i          (root_end),
-      .elem_valid_i   (root_valid),
-      .elem_ready_o   (root_ready),
-      .tie_req_i      (tie_req),
-      .tie_req_valid_i(tie_req_valid),
-      .tie_node_i     (tie_node),
-      .tie_req_ready_o(tie_req_ready),
-      .tie_done_o     (tie_done),
-      .tie_done_node_o(tie_done_node),
-      .tie_a_first_o  (tie_a_first),
-      .item_o         (item),
-      .item_valid_o   (item_valid),
-      .item_ready_i   (item_ready),
-      .busy_o         (root_busy)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (flush),
+      .slot_lanes_i      (slot_lanes),
+      .store_we_i        (store_we),
+      .store_leaf_i      (store_leaf),
+      .store_line_i      (store_line),
+      .store_data_i      (store_data),
+      .release_o         (release_lines),
+      .store_start_mask_i(store_start_mask),
+      .store_spill_i     (store_spill),
+      .store_run_first_i (store_run_first),
+      .line_codes_o      (line_codes),
+      .narrow_i          (long_keys),
+      .elem_i            (root_elem),
+      .mask_i            (root_mask),
+      .end_i             (root_end),
+      .elem_valid_i      (root_valid),
+      .elem_ready_o      (root_ready),
+      .tie_req_i         (tie_req),
+      .tie_req_valid_i   (tie_req_valid),
+      .tie_node_i        (tie_node),
+      .tie_req_ready_o   (tie_req_ready),
+      .tie_done_o        (tie_done),
+      .tie_done_node_o   (tie_done_node),
+      .tie_a_first_o     (tie_a_first),
+      .tie_code_o        (tie_code),
+      .item_o            (item),
+      .item_valid_o      (item_valid),
+      .item_ready_i      (item_ready),
+      .busy_o            (root_busy)
   );
 
   // The set builder pushes only with room, so occupancy is not needed

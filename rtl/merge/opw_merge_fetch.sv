@@ -11,41 +11,46 @@ module opw_merge_fetch
     parameter opw_cfg_t Cfg = OpwDefaultCfg
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          flush_i,
-    input  logic                          from_memory_i,
-    input  slot_lanes_t                   slot_lanes_i,
-    input  job_id_t                       job_i,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                flush_i,
+    input  logic                                from_memory_i,
+    input  logic                                long_keys_i,
+    input  slot_lanes_t                         slot_lanes_i,
+    input  job_id_t                             job_i,
     // leaf runs, one a leaf and set
-    input  leaf_run_t                     run_i,
-    input  leaf_t                         run_leaf_i,
-    input  logic                          run_valid_i,
-    output logic                          run_ready_o,
-    output logic        [Leaves-1:0]      run_done_o,
-    output logic        [Leaves-1:0]      run_done_half_o,
+    input  leaf_run_t                           run_i,
+    input  leaf_t                               run_leaf_i,
+    input  logic                                run_valid_i,
+    output logic                                run_ready_o,
+    output logic        [      Leaves-1:0]      run_done_o,
+    output logic        [      Leaves-1:0]      run_done_half_o,
     // staging pool lines
-    input  logic        [Leaves-1:0]      pool_avail_i,
-    input  spm_line_t   [Leaves-1:0]      pool_line_i,
-    output logic                          pool_pop_o,
-    output leaf_t                         pool_pop_leaf_o,
+    input  logic        [      Leaves-1:0]      pool_avail_i,
+    input  spm_line_t   [      Leaves-1:0]      pool_line_i,
+    output logic                                pool_pop_o,
+    output leaf_t                               pool_pop_leaf_o,
     // scratchpad read port
-    output spm_req_t                      spm_req_o,
-    output logic                          spm_req_valid_o,
-    input  logic                          spm_req_ready_i,
-    input  spm_rsp_t                      spm_rsp_i,
-    input  logic                          spm_rsp_valid_i,
+    output spm_req_t                            spm_req_o,
+    output logic                                spm_req_valid_o,
+    input  logic                                spm_req_ready_i,
+    input  spm_rsp_t                            spm_rsp_i,
+    input  logic                                spm_rsp_valid_i,
     // leaf storage
-    output logic                          store_we_o,
-    output leaf_t                         store_leaf_o,
-    output store_line_t                   store_line_o,
-    output beat_t                         store_data_o,
-    input  logic        [Leaves-1:0][1:0] release_i,
+    output logic                                store_we_o,
+    output leaf_t                               store_leaf_o,
+    output store_line_t                         store_line_o,
+    output beat_t                               store_data_o,
+    input  logic        [      Leaves-1:0][1:0] release_i,
+    output logic        [LanesPerBeat-1:0]      store_start_mask_o,
+    output logic                                store_spill_o,
+    output logic                                store_run_first_o,
+    input  code_t       [LanesPerBeat-1:0]      line_codes_i,
     // leaf elements into the tree
-    output elem_t       [Leaves-1:0]      elem_o,
-    output logic        [Leaves-1:0]      elem_valid_o,
-    input  logic        [Leaves-1:0]      elem_ready_i,
-    output logic                          busy_o
+    output elem_t       [      Leaves-1:0]      elem_o,
+    output logic        [      Leaves-1:0]      elem_valid_o,
+    input  logic        [      Leaves-1:0]      elem_ready_i,
+    output logic                                busy_o
 );
 
   localparam int unsigned CodeDepth = 3;
@@ -69,6 +74,7 @@ module opw_merge_fetch
     logic                    spill;
     logic                    set_end;
     logic                    half;
+    logic                    run_first;
   } tag_t;
 
   // Next line of a leaf run, worked out ahead of the pick
@@ -126,6 +132,8 @@ module opw_merge_fetch
 
   spm_req_t                                                 req_q;
   logic                                                     req_valid_q;
+  logic                                                     s1_valid_q;
+  tag_t                                                     s1_tag_q;
 
   // ===========================================================================
   // Line plans
@@ -209,6 +217,7 @@ module opw_merge_fetch
     tag_in.spill      = plan[pick_leaf].spill;
     tag_in.set_end    = plan[pick_leaf].run_end;
     tag_in.half       = cur_half_q[pick_leaf];
+    tag_in.run_first  = cur_first_q[pick_leaf];
   end
 
   assign tag_push = pick_valid;
@@ -301,7 +310,7 @@ module opw_merge_fetch
         if (took) write_line_q[l] <= write_line_q[l] + store_line_t'(1);
         inflight = inflight_q[l];
         if (took) inflight = inflight + 2'd1;
-        if (rsp_take && !draining_q && tag_head.leaf == leaf_t'(l)) inflight = inflight - 2'd1;
+        if (s1_valid_q && s1_tag_q.leaf == leaf_t'(l)) inflight = inflight - 2'd1;
         inflight_q[l] <= inflight;
       end
     end
@@ -371,12 +380,39 @@ module opw_merge_fetch
     end
   end
 
-  assign busy_o = draining_q || req_valid_q || (tag_count != '0);
+  assign busy_o             = draining_q || req_valid_q || (tag_count != '0) || s1_valid_q;
 
-  assign store_we_o = rsp_take && !draining_q;
-  assign store_leaf_o = tag_head.leaf;
-  assign store_line_o = tag_head.line;
-  assign store_data_o = spm_rsp_i.rdata;
+  assign store_we_o         = rsp_take && !draining_q;
+  assign store_leaf_o       = tag_head.leaf;
+  assign store_line_o       = tag_head.line;
+  assign store_data_o       = spm_rsp_i.rdata;
+
+  // ===========================================================================
+  // Key codes
+  // ===========================================================================
+
+  // Codes come one cycle after the line, when its entry is pushed
+  assign store_start_mask_o = tag_head.start_mask;
+  assign store_spill_o      = tag_head.spill;
+  assign store_run_first_o  = tag_head.run_first;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= store_we_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (store_we_o) s1_tag_q <= tag_head;
+  end
+
+  // Halves and run starts are used when the line arrives
+  logic unused_tag;
+  assign unused_tag = s1_tag_q.half ^ s1_tag_q.run_first;
 
   // Scratchpad ECC errors reach the scheduler from opw_spm itself
   logic unused_ecc;
@@ -400,51 +436,63 @@ module opw_merge_fetch
   // ===========================================================================
 
   for (genvar l = 0; l < Leaves; l++) begin : g_leaf
-    logic        [LanesPerBeat-1:0] sent_q;
-    logic        [LanesPerBeat-1:0] remaining;
-    logic        [             1:0] lane;
-    logic                           single;
-    code_entry_t                    head;
+    logic        [  LanesPerBeat-1:0] sent_q;
+    logic        [  LanesPerBeat-1:0] remaining;
+    logic        [               1:0] lane;
+    logic                             single;
+    code_entry_t                      head;
+    code_entry_t [     CodeDepth-1:0] entry_q;
+    logic        [               1:0] read_q;
+    logic        [               1:0] write_q;
+    logic        [               1:0] next_read;
+    logic        [CodeCountWidth-1:0] count_q;
 
     always_comb begin
       code_in[l] = '0;
       if (null_push[l]) begin
         code_in[l].set_end = 1'b1;
       end else begin
-        for (int j = 0; j < LanesPerBeat; j++) begin
-          code_in[l].codes[j] = lane_code(spm_rsp_i.rdata[j*LaneWidth+:LaneWidth]);
-        end
-        code_in[l].start_mask = tag_head.start_mask;
-        code_in[l].last_mask  = tag_head.last_mask;
-        code_in[l].line       = tag_head.line;
-        code_in[l].spill      = tag_head.spill;
-        code_in[l].set_end    = tag_head.set_end;
+        code_in[l].codes      = line_codes_i;
+        code_in[l].start_mask = s1_tag_q.start_mask;
+        code_in[l].last_mask  = s1_tag_q.last_mask;
+        code_in[l].line       = s1_tag_q.line;
+        code_in[l].spill      = s1_tag_q.spill;
+        code_in[l].set_end    = s1_tag_q.set_end;
       end
     end
 
-    assign code_push[l] = null_push[l] || (rsp_take && !draining_q && tag_head.leaf == leaf_t'(l));
+    assign code_push[l] = null_push[l] || (s1_valid_q && s1_tag_q.leaf == leaf_t'(l));
 
-    // The read credit reserves an entry for every line in flight
-    /* verilator lint_off PINCONNECTEMPTY */
-    opw_fifo #(
-        .T    (code_entry_t),
-        .Depth(CodeDepth)
-    ) u_codes (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (flush_i),
-        .in_data_i  (code_in[l]),
-        .in_valid_i (code_push[l]),
-        .in_ready_o (),
-        .out_data_o (code_head[l]),
-        .out_valid_o(code_head_valid[l]),
-        .out_ready_i(code_pop[l]),
-        .count_o    (code_count[l])
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
+    // Entry ring. The read credit reserves an entry for every line in flight.
+    // The second entry is visible, because a record left open at the end of
+    // the head line takes its code from there.
+    assign next_read = (read_q == 2'(CodeDepth - 1)) ? 2'd0 : read_q + 2'd1;
 
-    assign head      = code_head[l];
-    assign remaining = head.start_mask & ~sent_q;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_q  <= '0;
+        write_q <= '0;
+        count_q <= '0;
+      end else if (flush_i) begin
+        read_q  <= '0;
+        write_q <= '0;
+        count_q <= '0;
+      end else begin
+        if (code_push[l]) write_q <= (write_q == 2'(CodeDepth - 1)) ? 2'd0 : write_q + 2'd1;
+        if (code_pop[l]) read_q <= next_read;
+        count_q <= count_q + CodeCountWidth'(code_push[l]) - CodeCountWidth'(code_pop[l]);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (code_push[l]) entry_q[write_q] <= code_in[l];
+    end
+
+    assign code_count[l]      = count_q;
+    assign code_head[l]       = entry_q[read_q];
+    assign code_head_valid[l] = (count_q != '0);
+    assign head               = code_head[l];
+    assign remaining          = head.start_mask & ~sent_q;
 
     always_comb begin
       lane = 2'd0;
@@ -457,7 +505,8 @@ module opw_merge_fetch
     always_comb begin
       elem_o[l] = '0;
       elem_o[l].leaf = leaf_t'(l);
-      elem_o[l].code = head.codes[lane];
+      elem_o[l].code = (long_keys_i && single && head.spill) ? entry_q[next_read].codes[0] :
+          head.codes[lane];
       elem_o[l].lane = {head.line, lane};
       elem_o[l].last = head.last_mask[lane];
       elem_o[l].end_mark = (remaining == '0);

@@ -30,7 +30,8 @@ module opw_merge_node
     output logic     tie_req_valid_o,
     input  logic     tie_req_ready_i,
     input  logic     tie_done_i,
-    input  logic     tie_a_first_i
+    input  logic     tie_a_first_i,
+    input  code_t    tie_code_i
 );
 
   elem_t a_head;
@@ -47,6 +48,13 @@ module opw_merge_node
   logic  code_less;
   logic  code_equal;
   logic  rank_first;
+  code_t a_code;
+  code_t b_code;
+  logic  tie_case;
+  code_t tie_code_q;
+  logic  override_q;
+  logic  override_b_q;
+  code_t override_code_q;
 
   // ===========================================================================
   // Input buffers
@@ -91,9 +99,17 @@ module opw_merge_node
   // Select
   // ===========================================================================
 
-  assign code_less  = a_head.code < b_head.code;
+  // With long keys both heads carry codes against the last output. Only the
+  // loser of a full-key compare needs a new one, which replaces its own.
+  assign a_code     = (override_q && !override_b_q) ? override_code_q : a_head.code;
+  assign b_code     = (override_q && override_b_q) ? override_code_q : b_head.code;
+  assign code_less  = a_code < b_code;
   assign rank_first = rank_of(a_head.leaf) < rank_of(b_head.leaf);
-  assign code_equal = a_head.code == b_head.code;
+  assign code_equal = a_code == b_code;
+
+  // Equal nonzero codes need the full keys. Code 0 is a key equal to the last
+  // output, so two of them are equal keys.
+  assign tie_case   = long_keys_i && code_equal && (a_code != '0);
 
   always_comb begin
     take_a   = 1'b0;
@@ -107,9 +123,9 @@ module opw_merge_node
         take_b = 1'b1;
       end else if (b_head.end_mark) begin
         take_a = 1'b1;
-      end else if (code_less || (code_equal && !long_keys_i && rank_first)) begin
+      end else if (code_less || (code_equal && !tie_case && rank_first)) begin
         take_a = 1'b1;
-      end else if (!code_equal || !long_keys_i) begin
+      end else if (!tie_case) begin
         take_b = 1'b1;
       end else if (tie_known_q) begin
         take_a = tie_a_first_q;
@@ -120,9 +136,12 @@ module opw_merge_node
     end
   end
 
-  assign decided          = take_a || take_b;
-  assign out_valid_o      = decided;
-  assign out_o            = take_a ? a_head : b_head;
+  assign decided     = take_a || take_b;
+  assign out_valid_o = decided;
+  always_comb begin
+    out_o      = take_a ? a_head : b_head;
+    out_o.code = take_a ? a_code : b_code;
+  end
 
   // ===========================================================================
   // Tie requests
@@ -136,20 +155,35 @@ module opw_merge_node
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tie_wait_q    <= 1'b0;
-      tie_known_q   <= 1'b0;
-      tie_a_first_q <= 1'b0;
+      tie_wait_q      <= 1'b0;
+      tie_known_q     <= 1'b0;
+      tie_a_first_q   <= 1'b0;
+      tie_code_q      <= '0;
+      override_q      <= 1'b0;
+      override_b_q    <= 1'b0;
+      override_code_q <= '0;
     end else if (flush_i) begin
       tie_wait_q  <= 1'b0;
       tie_known_q <= 1'b0;
+      override_q  <= 1'b0;
     end else begin
       if (tie_req_valid_o && tie_req_ready_i) tie_wait_q <= 1'b1;
       if (tie_done_i) begin
         tie_wait_q    <= 1'b0;
         tie_known_q   <= 1'b1;
         tie_a_first_q <= tie_a_first_i;
+        tie_code_q    <= tie_code_i;
       end
-      if (decided && out_ready_i) tie_known_q <= 1'b0;
+      if (decided && out_ready_i) begin
+        tie_known_q <= 1'b0;
+        if (tie_case && a_head_valid && b_head_valid && !a_head.end_mark && !b_head.end_mark) begin
+          override_q      <= 1'b1;
+          override_b_q    <= take_a;
+          override_code_q <= tie_code_q;
+        end else if ((take_a && !override_b_q) || (take_b && override_b_q)) begin
+          override_q <= 1'b0;
+        end
+      end
     end
   end
 
@@ -168,7 +202,7 @@ module opw_merge_node
   sorted_out :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && !out_o.end_mark && a_head_valid && !a_head.end_mark &&
-      b_head_valid && !b_head.end_mark |-> out_o.code <= (take_a ? b_head.code : a_head.code));
+      b_head_valid && !b_head.end_mark |-> out_o.code <= (take_a ? b_code : a_code));
 `endif
 
 endmodule

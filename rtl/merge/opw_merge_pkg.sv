@@ -23,6 +23,9 @@ package opw_merge_pkg;
   localparam int unsigned RunWidth = 40;  // lanes and lines of one leaf run
   localparam int unsigned RootWidth = 4;  // codes a round at the root
   localparam int unsigned PackLanes = 5;  // lanes into the packer a cycle
+  localparam int unsigned KeyBytes = MaxSlotBytes - 8;  // key and padding ahead of the row ID
+  localparam int unsigned ChunkBytes = 7;  // value bytes of an offset-value code
+  localparam int unsigned KeyChunks = (KeyBytes + ChunkBytes - 1) / ChunkBytes;
 
   typedef logic [CodeWidth-1:0] code_t;
   typedef logic [LeafWidth-1:0] leaf_t;
@@ -31,6 +34,9 @@ package opw_merge_pkg;
   typedef logic [StoreLineWidth-1:0] store_line_t;
   typedef logic [RunWidth-1:0] run_count_t;
   typedef logic [2:0] slot_lanes_t;  // lanes a record, 1 to 5
+  typedef logic [KeyBytes*8-1:0] key_t;  // byte 0 in bits 7:0
+  typedef logic [ChunkBytes*8-1:0] value_t;
+  typedef logic [$clog2(KeyChunks)-1:0] chunk_index_t;
 
   // ===========================================================================
   // Tree element
@@ -114,6 +120,45 @@ package opw_merge_pkg;
     code_t code;
     for (int b = 0; b < 8; b++) begin
       code[63-8*b-:8] = lane[8*b+:8];
+    end
+    return code;
+  endfunction
+
+  // Key of a record that starts at bit 0, zero from the row ID on
+  function automatic key_t record_key(key_t bytes, slot_lanes_t lanes);
+    key_t key;
+    for (int b = 0; b < int'(KeyBytes); b++) begin
+      key[8*b+:8] = (b + 8 < 16 * int'(lanes)) ? bytes[8*b+:8] : 8'd0;
+    end
+    return key;
+  endfunction
+
+  // Chunk c of a key, first byte most significant
+  function automatic value_t key_chunk(key_t key, int unsigned c);
+    value_t chunk;
+    for (int j = 0; j < int'(ChunkBytes); j++) begin
+      chunk[8*(ChunkBytes-1-j)+:8] = (c * ChunkBytes + j < KeyBytes) ?
+          key[8*(c*ChunkBytes+j)+:8] : 8'd0;
+    end
+    return chunk;
+  endfunction
+
+  // Offset-value code from the chunk index and value. A larger index means a
+  // longer prefix shared with the base and so a smaller key. Code 0 is a key
+  // equal to its base.
+  function automatic code_t chunk_code(chunk_index_t index, value_t value);
+    return {~8'(index), value};
+  endfunction
+
+  // Code of a key against the key before it, or against no key at all at the
+  // start of a run, which differs from every key in chunk 0
+  function automatic code_t offset_code(key_t base, key_t key, logic first);
+    code_t code;
+    code = '0;
+    for (int c = KeyChunks - 1; c >= 0; c--) begin
+      if ((first && c == 0) || (!first && key_chunk(base, c) != key_chunk(key, c))) begin
+        code = chunk_code(chunk_index_t'(c), key_chunk(key, c));
+      end
     end
     return code;
   endfunction

@@ -30,7 +30,8 @@ module opw_merge_tree
     output leaf_t                    tie_node_o,
     input  logic                     tie_done_i,
     input  leaf_t                    tie_done_node_i,
-    input  logic                     tie_a_first_i
+    input  logic                     tie_a_first_i,
+    input  code_t                    tie_code_i
 );
 
   localparam int unsigned Nodes = Leaves - 1;
@@ -105,7 +106,8 @@ module opw_merge_tree
           .tie_req_valid_o(tie_req_valid[i-1]),
           .tie_req_ready_i(tie_req_ready[i-1]),
           .tie_done_i     (tie_done),
-          .tie_a_first_i  (tie_a_first_i)
+          .tie_a_first_i  (tie_a_first_i),
+          .tie_code_i     (tie_code_i)
       );
 
       always_comb begin
@@ -146,7 +148,8 @@ module opw_merge_tree
           .tie_req_valid_o(tie_req_valid[i-1]),
           .tie_req_ready_i(tie_req_ready[i-1]),
           .tie_done_i     (tie_done),
-          .tie_a_first_i  (tie_a_first_i)
+          .tie_a_first_i  (tie_a_first_i),
+          .tie_code_i     (tie_code_i)
       );
 
       always_comb begin

@@ -36,7 +36,8 @@ module opw_merge_wide
     output logic                   tie_req_valid_o,
     input  logic                   tie_req_ready_i,
     input  logic                   tie_done_i,
-    input  logic                   tie_a_first_i
+    input  logic                   tie_a_first_i,
+    input  code_t                  tie_code_i
 );
 
   localparam int unsigned BankDepth = 3;
@@ -165,6 +166,21 @@ module opw_merge_wide
   logic                            tie_wait_q;
   logic                            tie_known_q;
   logic                            tie_a_first_q;
+  code_t                           tie_code_q;
+  code_t  [                   1:0] narrow_code;
+  logic                            tie_case;
+  logic                            override_q;
+  logic                            override_b_q;
+  code_t                           override_code_q;
+
+  // Narrow rounds carry codes against the last output. Only the loser of a
+  // full-key compare needs a new one, which replaces its own.
+  assign narrow_code[0] = (override_q && !override_b_q) ? override_code_q : head[0][0].code;
+  assign narrow_code[1] = (override_q && override_b_q) ? override_code_q : head[1][0].code;
+
+  // Code 0 is a key equal to the last output, so two of them are equal keys
+  assign tie_case = narrow_i && (narrow_code[0] == narrow_code[1]) && (narrow_code[0] != '0) &&
+      !head[0][0].end_mark && !head[1][0].end_mark;
 
   assign room = 32'(out_count) + 32'($countones(stage_valid_q)) < OutDepth;
 
@@ -190,9 +206,9 @@ module opw_merge_wide
       logic  b_end;
       leaf_t a_rank;
       leaf_t b_rank;
-      a_code = head[0][i].code;
+      a_code = narrow_i ? narrow_code[0] : head[0][i].code;
       a_end  = head[0][i].end_mark;
-      b_code = narrow_i ? head[1][0].code : head[1][Width-1-i].code;
+      b_code = narrow_i ? narrow_code[1] : head[1][Width-1-i].code;
       b_end  = narrow_i ? head[1][0].end_mark : head[1][Width-1-i].end_mark;
       a_rank = rank_of(head[0][i].leaf);
       b_rank = rank_of(narrow_i ? head[1][0].leaf : head[1][Width-1-i].leaf);
@@ -203,9 +219,9 @@ module opw_merge_wide
           take_a[i] = 1'b1;
         end else if (a_end) begin
           take_b[i] = 1'b1;
-        end else if (a_code < b_code || (a_code == b_code && !narrow_i && a_rank < b_rank)) begin
+        end else if (a_code < b_code || (a_code == b_code && !tie_case && a_rank < b_rank)) begin
           take_a[i] = 1'b1;
-        end else if (a_code != b_code || !narrow_i) begin
+        end else if (!tie_case) begin
           take_b[i] = 1'b1;
         end else if (tie_known_q) begin
           take_a[i] = tie_a_first_q;
@@ -244,6 +260,7 @@ module opw_merge_wide
         round.mask[i] = take_a[i] || take_b[i];
         round.elem[i] = take_a[i] ? head[0][i] : (narrow_i ? head[1][0] : head[1][Width-1-i]);
       end
+      if (narrow_i) round.elem[0].code = take_a[0] ? narrow_code[0] : narrow_code[1];
     end
   end
 
@@ -259,20 +276,35 @@ module opw_merge_wide
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tie_wait_q    <= 1'b0;
-      tie_known_q   <= 1'b0;
-      tie_a_first_q <= 1'b0;
+      tie_wait_q      <= 1'b0;
+      tie_known_q     <= 1'b0;
+      tie_a_first_q   <= 1'b0;
+      tie_code_q      <= '0;
+      override_q      <= 1'b0;
+      override_b_q    <= 1'b0;
+      override_code_q <= '0;
     end else if (flush_i) begin
       tie_wait_q  <= 1'b0;
       tie_known_q <= 1'b0;
+      override_q  <= 1'b0;
     end else begin
       if (tie_req_valid_o && tie_req_ready_i) tie_wait_q <= 1'b1;
       if (tie_done_i) begin
         tie_wait_q    <= 1'b0;
         tie_known_q   <= 1'b1;
         tie_a_first_q <= tie_a_first_i;
+        tie_code_q    <= tie_code_i;
       end
-      if (fire) tie_known_q <= 1'b0;
+      if (fire) begin
+        tie_known_q <= 1'b0;
+        if (tie_case) begin
+          override_q      <= 1'b1;
+          override_b_q    <= take_a[0];
+          override_code_q <= tie_code_q;
+        end else if (pop[0][0] && !override_b_q || pop[1][0] && override_b_q) begin
+          override_q <= 1'b0;
+        end
+      end
     end
   end
 

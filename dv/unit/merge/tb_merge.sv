@@ -111,6 +111,7 @@ module tb_merge;
   int unsigned lanes_per_rec = 1;
   int unsigned seed = 1;
   int unsigned refill_cap = OpwDefaultCfg.RdRefillCap;  // bursts the read DMA lets one refill hold
+  string       only_test = "";
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -296,8 +297,14 @@ module tb_merge;
     KeysSkewed,
     KeysLongTies,
     KeysSparse,
-    KeysOrdered
+    KeysOrdered,
+    KeysPrefix
   } keys_e;
+
+  // KeysPrefix: every key starts with the same prefix_bytes bytes, and the
+  // rest are drawn from prefix_letters letters, so most codes tie
+  int unsigned prefix_bytes = 8;
+  int unsigned prefix_letters = 2;
 
   longint unsigned leaf_key_base[Ways];  // first key of each leaf with KeysOrdered
 
@@ -310,6 +317,22 @@ module tb_merge;
     run_first[set][l] = recs.size();
     run_count[set][l] = count;
     run_skip[set][l] = 0;
+    if (kind == KeysPrefix) begin
+      key_t sorted_keys[$];
+      for (int unsigned i = 0; i < count; i++) begin
+        key = '0;
+        for (int b = 0; b < int'(key_bytes); b++) begin
+          key[KeyBits-1-8*b-:8] = (b < int'(prefix_bytes)) ? 8'(8'h61 + b) :
+              8'(8'h41 + $urandom_range(prefix_letters - 1));
+        end
+        sorted_keys.push_back(key);
+      end
+      sorted_keys.sort();
+      for (int unsigned i = 0; i < count; i++) begin
+        recs.push_back(make_rec(sorted_keys[i], {8'(set), 8'(l), 48'(i)}));
+      end
+      return;
+    end
     walk = (kind == KeysSkewed) ? 64'(l) << 40 : 64'($urandom_range(1000));
     if (kind == KeysOrdered) walk = leaf_key_base[l];
     tail = 0;
@@ -1006,20 +1029,23 @@ module tb_merge;
         end
         wait_cycles(200);
 
-        // Count leaf 2 among the first eight requests once they flow again
+        // Count the bursts of leaf 2 in the 40 cycles after requests flow again.
+        // One is already waiting for another leaf, and two are guaranteed.
         mark = refill_log.size();
         refill_gate = 1'b0;
-        while (refill_log.size() < mark + 8 && cycle - start < 20000) @(posedge clk);
+        wait_cycles(40);
         first = run_addr(pass_base, 0, 2) & ~64'h3f;
         limit = first + longint'(run_count[0][2] * slot_bytes);
         hits  = 0;
-        for (int r = int'(mark); r < int'(mark) + 8 && r < refill_log.size(); r++) begin
+        for (int r = int'(mark); r < refill_log.size(); r++) begin
           if (refill_log[r] >= first && refill_log[r] < limit) hits++;
         end
-        if (debug) $display("%0d pool choice: leaf 2 got %0d of requests %0d to %0d", cycle, hits, mark,
-                            mark + 7);
+        if (debug) begin
+          $display("%0d pool choice: leaf 2 got %0d of %0d requests", cycle, hits,
+                   refill_log.size() - mark);
+        end
         if (hits < 6) begin
-          $display("  %s: leaf 2 got %0d of the first 8 bursts after it arrived, expected 6 or more",
+          $display("  %s: leaf 2 got %0d bursts in 40 cycles after it arrived, expected 6 or more",
                    name, hits);
           ok = 1'b0;
         end
@@ -1031,6 +1057,47 @@ module tb_merge;
     if (!ok) begin
       passed--;
       failed++;
+    end
+  endtask
+
+  // Keys over 8 bytes that share a prefix, so that nodes compare offset-value
+  // codes and fall back to the full keys on equal codes
+  task automatic run_prefix_tests();
+    int unsigned prefixes[4] = '{8, 9, 32, 63};
+    string       name;
+    stall_pct   = 10;
+    mem_latency = 40;
+    refill_cap  = OpwDefaultCfg.RdRefillCap;
+    prefix_letters = 2;
+    foreach (prefixes[i]) begin
+      name = $sformatf("memory_prefix_%0d", prefixes[i]);
+      prefix_bytes = prefixes[i];
+      if (only_test == "" || only_test == name) begin
+        run_memory_pass(name, KeysPrefix, 64, 2, 40, 32, 1'b1, 1'b0);
+      end
+    end
+    prefix_bytes = 9;
+    if (only_test == "" || only_test == "memory_prefix_key_24b") begin
+      run_memory_pass("memory_prefix_key_24b", KeysPrefix, 24, 2, 40, 32, 1'b1, 1'b0);
+    end
+    prefix_bytes = 17;
+    if (only_test == "" || only_test == "memory_prefix_key_40b") begin
+      run_memory_pass("memory_prefix_key_40b", KeysPrefix, 40, 2, 40, 32, 1'b1, 1'b0);
+    end
+    if (only_test == "" || only_test == "spm_runs_prefix") begin
+      run_spm_pass("spm_runs_prefix", KeysPrefix, 40, 2, 16, MergeToStream, 4);
+    end
+    if (only_test == "" || only_test == "memory_long_equal") begin
+      run_memory_pass("memory_long_equal", KeysEqual, 64, 2, 30, 32, 1'b1, 1'b0);
+    end
+
+    // Rate with tied 8-byte prefixes and random bytes after them
+    stall_pct      = 5;
+    mem_latency    = 300;
+    prefix_bytes   = 8;
+    prefix_letters = 256;
+    if (only_test == "" || only_test == "perf_merge_64b_prefix8") begin
+      run_memory_pass("perf_merge_64b_prefix8", KeysPrefix, 64, 1, 512, 32, 1'b0, 1'b0);
     end
   endtask
 
@@ -1083,7 +1150,6 @@ module tb_merge;
       '{"perf_merge_1m_cap24", 1, MergeToStream, KeysRandom, 8, 1, 32768, 32, 0, 1, 24, 0, 0}
   };
 
-  string only_test = "";
   int unsigned watchdog_cycles = 2000000;
 
   // ===========================================================================
@@ -1125,6 +1191,7 @@ module tb_merge;
     end
 
     if (only_test == "" || only_test == "pool_choice") run_pool_choice("pool_choice");
+    run_prefix_tests();
     if (only_test == "" || only_test == "kill_mid_pass") run_interrupted("kill_mid_pass", 1'b0);
     if (only_test == "" || only_test == "reset_mid_pass") run_interrupted("reset_mid_pass", 1'b1);
 
