@@ -117,7 +117,7 @@ module opw_cmdq
   logic            [    NumQueues-1:0] hold_ok;
   logic            [    NumQueues-1:0] held_barrier;
   logic            [    NumQueues-1:0] disable_pending;
-  status_e         [    NumQueues-1:0] error_code;
+  logic            [    NumQueues-1:0] queue_aborted;
   logic            [    NumQueues-1:0] queue_busy;
   logic            [    NumQueues-1:0] eligible;
   logic            [    NumQueues-1:0] launchable;
@@ -241,7 +241,7 @@ module opw_cmdq
       .hold_ok_o                  (hold_ok),
       .held_barrier_o             (held_barrier),
       .disable_pending_o          (disable_pending),
-      .error_code_o               (error_code),
+      .aborted_o                  (queue_aborted),
       .busy_o                     (queue_busy),
       .fetch_ctx_queue_i          (fetch_ctx_queue),
       .fetch_ctx_read_i           (fetch_ctx_read),
@@ -441,7 +441,7 @@ module opw_cmdq
       .rst_ni            (rst_ni),
       .poll_interval_i   (poll_interval_i),
       .state_i           (state),
-      .error_code_i      (error_code),
+      .aborted_i         (queue_aborted),
       .start_queue_i     (launch_done_queue),
       .start_valid_i     (barrier_start),
       .start_packet_i    (barrier_packet),

@@ -13,7 +13,7 @@ module opw_cmdq_barrier
     input logic [31:0] poll_interval_i,
 
     input queue_state_e [NumQueues-1:0] state_i,
-    input status_e      [NumQueues-1:0] error_code_i,
+    input logic         [NumQueues-1:0] aborted_i,
 
     // start from the launch stage
     input queue_id_t       start_queue_i,
@@ -67,6 +67,9 @@ module opw_cmdq_barrier
   localparam int unsigned QueueSelWidth = (NumQueues > 1) ? $clog2(NumQueues) : 1;
   localparam int unsigned FlightDepth = 2;
   localparam int unsigned FlightCountWidth = $clog2(FlightDepth + 1);
+  localparam int unsigned CodeWidth = 4;
+
+  typedef logic [CodeWidth-1:0] code_t;
 
   typedef logic [NumSignals-1:0] signal_mask_t;
 
@@ -90,7 +93,7 @@ module opw_cmdq_barrier
   logic         [NumQueues-1:0] reading_q;
   logic         [NumQueues-1:0] done_q;
   logic         [NumQueues-1:0] writing_q;
-  status_e      [NumQueues-1:0] status_q;
+  code_t        [NumQueues-1:0] status_q;
 
   // ===========================================================================
   // Poll timer
@@ -213,8 +216,8 @@ module opw_cmdq_barrier
 
   always_comb begin
     record              = '0;
-    record.signal       = signal_value(status_q[stage_queue_q]);
-    record.status       = status_q[stage_queue_q];
+    record.signal       = signal_value(status_e'(16'(status_q[stage_queue_q])));
+    record.status       = status_e'(16'(status_q[stage_queue_q]));
     record.queue_id     = 16'(stage_queue_q);
     record.packet_index = buffer_index_i;
   end
@@ -372,7 +375,7 @@ module opw_cmdq_barrier
       reading_q <= '0;
       done_q    <= '0;
       writing_q <= '0;
-      status_q  <= '{default: StatusOk};
+      status_q  <= '{default: code_t'(StatusOk)};
     end else begin
       // A completion record written anywhere may be a signal of any waiting
       // barrier, so every waiting barrier is read again rather than searching
@@ -393,7 +396,7 @@ module opw_cmdq_barrier
         // queue ended from elsewhere
         if (wait_q[q] && !done_q[q] && !reading_q[q] && state_i[q] != QueueActive) begin
           done_q[q]   <= 1'b1;
-          status_q[q] <= error_code_i[q] == StatusAborted ? StatusAborted : StatusQueueError;
+          status_q[q] <= aborted_i[q] ? code_t'(StatusAborted) : code_t'(StatusQueueError);
         end
       end
 
@@ -410,11 +413,11 @@ module opw_cmdq_barrier
         zero_q[flight_head.queue_id]    <= zero_next;
         if (value_failed) begin
           done_q[flight_head.queue_id] <= 1'b1;
-          status_q[flight_head.queue_id] <= signal_rsp_i.error ? StatusMemoryError
-                                                            : StatusBarrierFailed;
+          status_q[flight_head.queue_id] <= signal_rsp_i.error ? code_t'(StatusMemoryError)
+                                                            : code_t'(StatusBarrierFailed);
         end else if (round_done && satisfied) begin
           done_q[flight_head.queue_id]   <= 1'b1;
-          status_q[flight_head.queue_id] <= StatusOk;
+          status_q[flight_head.queue_id] <= code_t'(StatusOk);
         end
       end
 
@@ -437,7 +440,7 @@ module opw_cmdq_barrier
         reading_q[start_queue_i] <= 1'b0;
         done_q[start_queue_i]    <= start_live == '0;
         writing_q[start_queue_i] <= 1'b0;
-        status_q[start_queue_i]  <= StatusOk;
+        status_q[start_queue_i]  <= code_t'(StatusOk);
       end
     end
   end

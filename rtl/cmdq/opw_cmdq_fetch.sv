@@ -69,10 +69,10 @@ module opw_cmdq_fetch
   localparam int unsigned SlotOffsetWidth = 16 + 6;
 
   typedef struct packed {
-    queue_id_t queue_id;
-    index_t    index;
-    pasid_t    pasid;
-    addr_t     addr;
+    queue_id_t               queue_id;
+    index_t                  index;
+    pasid_t                  pasid;
+    logic [AxiAddrWidth-1:6] slot;
   } flight_t;
 
   typedef struct packed {
@@ -164,7 +164,7 @@ module opw_cmdq_fetch
         request_flight_q.queue_id <= pick_queue_q;
         request_flight_q.index    <= pick_index_q;
         request_flight_q.pasid    <= ctx_pasid_i;
-        request_flight_q.addr     <= slot_addr;
+        request_flight_q.slot     <= slot_addr[AxiAddrWidth-1:6];
       end
       if (issue_valid_o) begin
         pick_valid_q <= 1'b1;
@@ -260,7 +260,7 @@ module opw_cmdq_fetch
   assign buffer_data_o = fetch_rsp_i.data;
   assign buffer_index_o = flight_head.index;
   assign buffer_pasid_o = flight_head.pasid;
-  assign buffer_slot_o = flight_head.addr[AxiAddrWidth-1:6];
+  assign buffer_slot_o = flight_head.slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -275,7 +275,7 @@ module opw_cmdq_fetch
         log_q.queue_id     <= flight_head.queue_id;
         log_q.packet_index <= flight_head.index;
         log_q.code         <= fail_code_o;
-        log_q.addr         <= flight_head.addr;
+        log_q.addr         <= {flight_head.slot, 6'd0};
       end
     end
   end

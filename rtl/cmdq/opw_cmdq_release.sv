@@ -86,6 +86,11 @@ module opw_cmdq_release
   logic                             output_valid_q;
   logic                             output_header_q;
   wr_ctrl_req_t                     output_q;
+  logic         [ AxiAddrWidth-1:6] output_addr_q;
+  pasid_t                           output_pasid_q;
+  queue_id_t                        output_tag_q;
+  index_t                           output_index_q;
+  logic         [              3:0] output_word_q;
   logic                             output_free;
   logic                             read_free;
   logic                             arb_valid;
@@ -144,36 +149,51 @@ module opw_cmdq_release
     end
   end
 
+  // The read index is kept with its word position and placed in the beat at
+  // the output, which saves most of a 512-bit data register.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       output_valid_q  <= 1'b0;
       output_header_q <= 1'b0;
-      output_q        <= '0;
+      output_addr_q   <= '0;
+      output_pasid_q  <= '0;
+      output_tag_q    <= '0;
+      output_index_q  <= '0;
+      output_word_q   <= '0;
     end else begin
       if (req_ready_i) begin
         output_valid_q <= 1'b0;
       end
       if (head_taken) begin
-        output_valid_q     <= 1'b1;
-        output_header_q    <= 1'b1;
-        output_q.addr      <= {head.slot, 6'd0};
-        output_q.data      <= '0;
-        output_q.strb      <= strb_t'(2'b11);
-        output_q.pasid     <= head.pasid;
-        output_q.job       <= '0;
-        output_q.job_write <= 1'b0;
-        output_q.tag       <= head.queue_id;
+        output_valid_q  <= 1'b1;
+        output_header_q <= 1'b1;
+        output_addr_q   <= head.slot;
+        output_pasid_q  <= head.pasid;
+        output_tag_q    <= head.queue_id;
       end else if (read_pending_q) begin
-        output_valid_q     <= 1'b1;
-        output_header_q    <= 1'b0;
-        output_q.addr      <= {ctx_read_addr_i[AxiAddrWidth-1:6], 6'd0};
-        output_q.data      <= beat_t'(read_pending_index_q) << (32 * read_word);
-        output_q.strb      <= strb_t'(4'hF) << (4 * read_word);
-        output_q.pasid     <= ctx_pasid_i;
-        output_q.job       <= '0;
-        output_q.job_write <= 1'b0;
-        output_q.tag       <= read_pending_queue_q;
+        output_valid_q  <= 1'b1;
+        output_header_q <= 1'b0;
+        output_addr_q   <= ctx_read_addr_i[AxiAddrWidth-1:6];
+        output_pasid_q  <= ctx_pasid_i;
+        output_tag_q    <= read_pending_queue_q;
+        output_index_q  <= read_pending_index_q;
+        output_word_q   <= read_word;
       end
+    end
+  end
+
+  always_comb begin
+    output_q           = '0;
+    output_q.addr      = {output_addr_q, 6'd0};
+    output_q.pasid     = output_pasid_q;
+    output_q.tag       = output_tag_q;
+    output_q.job       = '0;
+    output_q.job_write = 1'b0;
+    if (output_header_q) begin
+      output_q.strb = strb_t'(2'b11);
+    end else begin
+      output_q.data = beat_t'(output_index_q) << (32 * output_word_q);
+      output_q.strb = strb_t'(4'hF) << (4 * output_word_q);
     end
   end
 

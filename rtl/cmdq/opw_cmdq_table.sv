@@ -42,7 +42,7 @@ module opw_cmdq_table
     output logic         [NumQueues-1:0] hold_ok_o,
     output logic         [NumQueues-1:0] held_barrier_o,
     output logic         [NumQueues-1:0] disable_pending_o,
-    output status_e      [NumQueues-1:0] error_code_o,
+    output logic         [NumQueues-1:0] aborted_o,
     output logic         [NumQueues-1:0] busy_o,
 
     // context of the fetch address stage, one cycle after the read
@@ -134,6 +134,10 @@ module opw_cmdq_table
 
   localparam int unsigned MaxSizeLog2 = 16;
 
+  // Every status code fits in four bits, so only those are kept per queue
+  localparam int unsigned CodeWidth = 4;
+  typedef logic [CodeWidth-1:0] code_t;
+
   typedef struct packed {
     logic [AxiAddrWidth-1:6] base;
     logic [AxiAddrWidth-1:2] read_addr;
@@ -152,7 +156,7 @@ module opw_cmdq_table
   // ===========================================================================
 
   queue_state_e   [NumQueues-1:0]                 state_q;
-  status_e        [NumQueues-1:0]                 code_q;
+  code_t          [NumQueues-1:0]                 code_q;
   index_t         [NumQueues-1:0]                 write_q;
   index_t         [NumQueues-1:0]                 fetch_q;
   index_t         [NumQueues-1:0]                 read_q;
@@ -376,7 +380,7 @@ module opw_cmdq_table
         WordReadHi:   qreg_rdata = qreg_context.read_addr[63:32];
         WordCtrl:     qreg_rdata = {31'd0, qreg_disabled ? 1'b0 : 1'b1};
         WordStatus: begin
-          qreg_rdata = {code_q[qreg_queue], 8'(jobs_q[qreg_queue]), 6'd0, state_q[qreg_queue]};
+          qreg_rdata = {16'(code_q[qreg_queue]), 8'(jobs_q[qreg_queue]), 6'd0, state_q[qreg_queue]};
         end
         WordWrIndex:  qreg_rdata = write_q[qreg_queue];
         WordRdIndex:  qreg_rdata = read_q[qreg_queue];
@@ -567,7 +571,7 @@ module opw_cmdq_table
       if ((!abort_valid_q || abort_ready_i) && abort_found) begin
         abort_valid_q <= 1'b1;
         abort_queue_q <= abort_pick;
-        abort_code_q  <= (code_q[abort_pick] == StatusAborted) ? StatusAborted : StatusQueueError;
+        abort_code_q  <= (code_q[abort_pick] == code_t'(StatusAborted)) ? StatusAborted : StatusQueueError;
       end
     end
   end
@@ -618,7 +622,7 @@ module opw_cmdq_table
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q        <= '{default: QueueDisabled};
-      code_q         <= '{default: StatusOk};
+      code_q         <= '{default: code_t'(StatusOk)};
       write_q        <= '0;
       fetch_q        <= '0;
       read_q         <= '0;
@@ -706,7 +710,7 @@ module opw_cmdq_table
       for (int q = 0; q < NumQueues; q++) begin
         if (fail_i[q] && state_q[q] == QueueActive) begin
           state_q[q]      <= QueueError;
-          code_q[q]       <= fail_code_i[q];
+          code_q[q]       <= code_t'(fail_code_i[q]);
           abort_note_q[q] <= 1'b1;
           if (buffer_q[q] == BufferHeld && !(launch_pick_valid_i
                                               && launch_pick_queue_i == queue_id_t'(q))) begin
@@ -716,7 +720,7 @@ module opw_cmdq_table
       end
       if (door_check_fail) begin
         state_q[door_check_queue_q]      <= QueueError;
-        code_q[door_check_queue_q]       <= StatusBadDoorbell;
+        code_q[door_check_queue_q]       <= code_t'(StatusBadDoorbell);
         abort_note_q[door_check_queue_q] <= 1'b1;
         if (buffer_q[door_check_queue_q] == BufferHeld
             && !(launch_pick_valid_i && launch_pick_queue_i == door_check_queue_q)) begin
@@ -737,7 +741,7 @@ module opw_cmdq_table
         end
         if (qreg_abort) begin
           state_q[qreg_queue]      <= QueueError;
-          code_q[qreg_queue]       <= StatusAborted;
+          code_q[qreg_queue]       <= code_t'(StatusAborted);
           abort_note_q[qreg_queue] <= 1'b1;
           if (buffer_q[qreg_queue] == BufferHeld
               && !(launch_pick_valid_i && launch_pick_queue_i == qreg_queue)) begin
@@ -746,7 +750,7 @@ module opw_cmdq_table
         end
         if (qreg_enable) begin
           state_q[qreg_queue]   <= QueueActive;
-          code_q[qreg_queue]    <= StatusOk;
+          code_q[qreg_queue]    <= code_t'(StatusOk);
           write_q[qreg_queue]   <= read_q[qreg_queue];
           fetch_q[qreg_queue]   <= read_q[qreg_queue];
           held_q[qreg_queue]    <= '0;
@@ -754,7 +758,7 @@ module opw_cmdq_table
         end
         if (qreg_disable) begin
           state_q[qreg_queue] <= QueueDisabled;
-          code_q[qreg_queue]  <= StatusOk;
+          code_q[qreg_queue]  <= code_t'(StatusOk);
           if (buffer_q[qreg_queue] == BufferHeld) begin
             buffer_q[qreg_queue] <= BufferEmpty;
           end
@@ -774,6 +778,7 @@ module opw_cmdq_table
       barrier_wait_o[q] = buffer_q[q] == BufferBarrier;
       hold_ok_o[q]         = !barrier_bit_q[q]
                            || (jobs_q[q] == '0 && (held_q[q] == '0 || held_q[q][CountWidth-1]));
+      aborted_o[q] = code_q[q] == code_t'(StatusAborted);
       disable_pending_o[q] = qreg_valid_q && qreg_queue == queue_id_t'(q);
       busy_o[q]            = in_flight_q[q] || jobs_q[q] != '0 || releases_q[q] != '0
                            || read_dirty_q[q] || read_writes_q[q] != '0;
@@ -788,7 +793,6 @@ module opw_cmdq_table
   assign in_flight_o    = in_flight_q;
   assign backoff_o      = backoff_q;
   assign read_dirty_o   = read_dirty_q;
-  assign error_code_o   = code_q;
 
   // ===========================================================================
   // Assertions
@@ -820,6 +824,12 @@ module opw_cmdq_table
   writeback_context_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     writeback_ctx_read_i |-> writeback_ctx_grant_o && context_set_q[writeback_ctx_queue_i]);
+
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_code_checks
+    fail_code_fits :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fail_i[q] |-> 16'(fail_code_i[q]) < 16'(1 << CodeWidth));
+  end
 
   fetch_issue_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
