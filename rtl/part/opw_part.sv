@@ -40,6 +40,7 @@ module opw_part
 
   localparam int unsigned GroupDepth = 8;
   localparam int unsigned GroupCountWidth = $clog2(GroupDepth + 1);
+  localparam int unsigned GroupPtrWidth = $clog2(GroupDepth);
 
   typedef enum logic [3:0] {
     PartIdle,
@@ -206,13 +207,15 @@ module opw_part
   logic                              group_ready;
   group_part_t                       hash_part;
   logic                              hash_valid;
-  group_t                            fifo_group;
-  logic                              fifo_group_valid;
   group_part_t                       fifo_part;
   logic                              fifo_part_valid;
   logic                              group_pop;
-  logic                              group_in_ready;
-  logic        [GroupCountWidth-1:0] group_count;
+  logic        [GroupCountWidth-1:0] group_count_q;
+  logic        [  GroupPtrWidth-1:0] group_write_q;
+  logic        [  GroupPtrWidth-1:0] group_read_q;
+  logic                              group_push;
+  logic                              lane_read;
+  lane_t       [    WindowLanes-1:0] group_lane;
   logic                              run;
   logic                              dropping;
 
@@ -242,9 +245,10 @@ module opw_part
       .group_ready_i(group_ready)
   );
 
-  // The group FIFO holds every group inside the hash pipeline as well, so
+  // The group RAM holds every group inside the hash pipeline as well, so
   // the partition FIFO behind it cannot overflow
-  assign group_ready = group_in_ready && (32'(group_count) < GroupDepth);
+  assign group_ready = (32'(group_count_q) < GroupDepth);
+  assign group_push  = group_valid && group_ready;
 
   opw_part_hash u_hash (
       .clk_i        (clk_i),
@@ -256,25 +260,41 @@ module opw_part
       .bits_i       (cmd_q.bits),
       .skip_i       (cmd_q.hash_skip),
       .group_i      (group),
-      .group_valid_i(group_valid && group_ready),
+      .group_valid_i(group_push),
       .part_o       (hash_part),
       .part_valid_o (hash_valid)
   );
 
-  opw_fifo #(
-      .T    (group_t),
-      .Depth(GroupDepth)
-  ) u_groups (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush),
-      .in_data_i  (group),
-      .in_valid_i (group_valid && group_ready),
-      .in_ready_o (group_in_ready),
-      .out_data_o (fifo_group),
-      .out_valid_o(fifo_group_valid),
-      .out_ready_i(group_pop),
-      .count_o    (group_count)
+  // Record lanes wait in a RAM ring while their partitions are computed.
+  // The scatter pass reads a group when its record moves, and the RAM
+  // output then serves as the record register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_count_q <= '0;
+      group_write_q <= '0;
+      group_read_q  <= '0;
+    end else if (flush) begin
+      group_count_q <= '0;
+      group_write_q <= '0;
+      group_read_q  <= '0;
+    end else begin
+      if (group_push) group_write_q <= group_write_q + GroupPtrWidth'(1);
+      if (group_pop) group_read_q <= group_read_q + GroupPtrWidth'(1);
+      group_count_q <= group_count_q + GroupCountWidth'(group_push) - GroupCountWidth'(group_pop);
+    end
+  end
+
+  opw_ram_1r1w #(
+      .Depth(GroupDepth),
+      .Width($bits(group_lane))
+  ) u_group_ram (
+      .clk_i  (clk_i),
+      .we_i   (group_push),
+      .waddr_i(group_write_q),
+      .wdata_i(group.lane),
+      .re_i   (lane_read),
+      .raddr_i(group_read_q),
+      .rdata_o(group_lane)
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -299,7 +319,7 @@ module opw_part
   logic unused_area;
   assign unused_area = ^cmd_q.area_lines;
 
-  assign hist_pop = run && !cmd_q.scatter && fifo_part_valid && fifo_group_valid;
+  assign hist_pop = run && !cmd_q.scatter && fifo_part_valid;
   assign group_pop = hist_pop || scatter_pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -370,9 +390,10 @@ module opw_part
       .area_base_i       (cmd_q.area_base),
       .page_base_i       (cmd_q.out_base[11:6]),
       .run_i             (run && cmd_q.scatter && fifo_part_valid),
-      .group_i           (fifo_group),
       .group_part_i      (fifo_part),
-      .group_valid_i     (fifo_group_valid),
+      .group_valid_i     (fifo_part_valid),
+      .lane_read_o       (lane_read),
+      .lane_i            (group_lane),
       .group_pop_o       (scatter_pop),
       .input_done_o      (input_done),
       .drain_i           (drain),
@@ -451,7 +472,7 @@ module opw_part
       rec_ready_o |-> state_q == PartRun || state_q == PartDrop);
 
   part_fifo_follows_groups :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_part_valid |-> fifo_group_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_part_valid |-> group_count_q != '0);
 `endif
 
 endmodule

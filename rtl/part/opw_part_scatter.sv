@@ -6,39 +6,40 @@ module opw_part_scatter
   import opw_pkg::*;
   import opw_part_pkg::*;
 (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic               flush_i,
-    input  logic               kill_i,
-    input  job_id_t            job_i,
-    input  lanes_t             lanes_i,
-    input  logic        [ 3:0] bits_i,
-    input  logic        [ 2:0] stage_shift_i,
-    input  spm_line_t          area_base_i,
-    input  logic        [ 5:0] page_base_i,
-    input  logic               run_i,
-    input  group_t             group_i,
-    input  group_part_t        group_part_i,
-    input  logic               group_valid_i,
-    output logic               group_pop_o,
-    output logic               input_done_o,
-    input  logic               drain_i,
-    output logic               drain_done_o,
-    output logic        [63:0] records_o,
-    input  logic               init_valid_i,
-    input  part_t              init_part_i,
-    input  part_state_t        init_state_i,
-    output spm_req_t           spm_wr_req_o,
-    output logic               spm_wr_req_valid_o,
-    input  logic               spm_wr_req_ready_i,
-    output flush_t             flush_o,
-    output logic               flush_valid_o,
-    input  logic               flush_ready_i,
-    output part_t              query_part_o,
-    output staged_t            query_slot_o,
-    input  logic               hazard_i,
-    output logic               wr_accept_o,
-    output logic               busy_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          flush_i,
+    input  logic                          kill_i,
+    input  job_id_t                       job_i,
+    input  lanes_t                        lanes_i,
+    input  logic        [            3:0] bits_i,
+    input  logic        [            2:0] stage_shift_i,
+    input  spm_line_t                     area_base_i,
+    input  logic        [            5:0] page_base_i,
+    input  logic                          run_i,
+    input  group_part_t                   group_part_i,
+    input  logic                          group_valid_i,
+    output logic                          group_pop_o,
+    output logic                          lane_read_o,
+    input  lane_t       [WindowLanes-1:0] lane_i,
+    output logic                          input_done_o,
+    input  logic                          drain_i,
+    output logic                          drain_done_o,
+    output logic        [           63:0] records_o,
+    input  logic                          init_valid_i,
+    input  part_t                         init_part_i,
+    input  part_state_t                   init_state_i,
+    output spm_req_t                      spm_wr_req_o,
+    output logic                          spm_wr_req_valid_o,
+    input  logic                          spm_wr_req_ready_i,
+    output flush_t                        flush_o,
+    output logic                          flush_valid_o,
+    input  logic                          flush_ready_i,
+    output part_t                         query_part_o,
+    output staged_t                       query_slot_o,
+    input  logic                          hazard_i,
+    output logic                          wr_accept_o,
+    output logic                          busy_o
 );
 
   localparam int unsigned VecLanes = 8;
@@ -66,17 +67,16 @@ module opw_part_scatter
   logic  eop_seen_q;
 
   assign a_group     = run_i && group_valid_i && !kill_i;
-  assign a_valid     = drain_q || (a_group && group_i.records != 3'd0);
+  assign a_valid     = drain_q || (a_group && group_part_i.records != 3'd0);
   assign b_accept    = !b_valid_q || b_done;
   assign move        = a_valid && b_accept && !kill_i;
-  assign pop         = !drain_q && a_group && ((group_i.records == 3'd0) || move);
+  assign pop         = !drain_q && a_group && ((group_part_i.records == 3'd0) || move);
   assign group_pop_o = pop;
   assign a_part      = drain_q ? drain_part_q : group_part_i.part[0];
 
   // Record count and end of pass come with the group itself
   logic unused_group_part;
-  assign unused_group_part = ^{group_part_i.part[GroupRecords-1:1], group_part_i.records,
-                               group_part_i.eop};
+  assign unused_group_part = ^group_part_i.part[GroupRecords-1:1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -87,7 +87,7 @@ module opw_part_scatter
       drain_q    <= 1'b0;
       eop_seen_q <= 1'b0;
     end else begin
-      if (pop && group_i.eop) eop_seen_q <= 1'b1;
+      if (pop && group_part_i.eop) eop_seen_q <= 1'b1;
       if (drain_i) begin
         drain_q      <= 1'b1;
         drain_part_q <= '0;
@@ -148,7 +148,8 @@ module opw_part_scatter
   // Append
   // ===========================================================================
 
-  lane_t       [WindowLanes-1:0] b_lane_q;
+  lane_t       [WindowLanes-1:0] b_lane;
+  logic                          b_skip_q;
   lanes_t                        b_lanes_q;
   logic                          b_drain_q;
   logic                          b_last_q;
@@ -176,13 +177,24 @@ module opw_part_scatter
   // The RAM returns old data when written in the cycle of the read, so the
   // last update is forwarded to a record of the same partition
   assign state = (forward_valid_q && forward_part_q == b_part_q) ? forward_state_q : state_rdata;
-  assign wcb   = (forward_valid_q && forward_part_q == b_part_q) ? forward_wcb_q : wcb_rdata;
+  assign wcb = (forward_valid_q && forward_part_q == b_part_q) ? forward_wcb_q : wcb_rdata;
 
   // A record of five lanes on a buffer holding three fills two lines. The
   // first lane is taken alone, and the other four follow in the next cycle.
   assign split = !b_drain_q && (4'(state.fill) + 4'(b_lanes_q) == 4'(VecLanes));
   assign lanes = b_drain_q ? 4'd0 : (split ? 4'd1 : 4'(b_lanes_q));
   assign total = 4'(state.fill) + lanes;
+
+  // Record lanes come from the group RAM, which holds its output while no
+  // record moves. After a split the first lane is already in a line.
+  assign lane_read_o = move && !drain_q;
+
+  always_comb begin
+    for (int i = 0; i < WindowLanes; i++) begin
+      b_lane[i] = lane_i[i];
+      if (b_skip_q) b_lane[i] = (i + 1 < WindowLanes) ? lane_i[i+1] : '0;
+    end
+  end
 
   // The record is shifted behind the buffered lanes in two steps. Lanes
   // past the record or the buffer hold stale data, which no write uses.
@@ -191,8 +203,8 @@ module opw_part_scatter
 
   always_comb begin
     for (int i = 0; i < VecLanes; i++) begin
-      shift_one[i] = (i < WindowLanes) ? b_lane_q[i] : '0;
-      if (state.fill[0]) shift_one[i] = (i >= 1 && i - 1 < WindowLanes) ? b_lane_q[i-1] : '0;
+      shift_one[i] = (i < WindowLanes) ? b_lane[i] : '0;
+      if (state.fill[0]) shift_one[i] = (i >= 1 && i - 1 < WindowLanes) ? b_lane[i-1] : '0;
     end
     for (int i = 0; i < VecLanes; i++) begin
       shift_two[i] = shift_one[i];
@@ -246,13 +258,13 @@ module opw_part_scatter
 
   always_ff @(posedge clk_i) begin
     if (move) begin
-      b_lane_q  <= group_i.lane;
+      b_skip_q  <= 1'b0;
       b_lanes_q <= lanes_i;
       b_part_q  <= a_part;
       b_drain_q <= drain_q;
       b_last_q  <= drain_q && (drain_part_q == last_part);
     end else if (b_write && split) begin
-      for (int i = 0; i < WindowLanes - 1; i++) b_lane_q[i] <= b_lane_q[i+1];
+      b_skip_q  <= 1'b1;
       b_lanes_q <= b_lanes_q - lanes_t'(1);
     end
     if (b_write) begin
@@ -327,7 +339,7 @@ module opw_part_scatter
       b_valid_q && !b_drain_q |-> 7'(state.staged) < cap);
 
   one_record_a_group :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) a_group |-> group_i.records <= 3'd1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) a_group |-> group_part_i.records <= 3'd1);
 
   no_init_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_valid_i |-> !b_valid_q);
