@@ -267,16 +267,16 @@ module opw_filt_eval
     else s1_valid_q <= short_issue && !flush_i;
   end
 
+  // Stage data is taken every cycle and used only behind its valid flag,
+  // which keeps the issue decision off a 300-flop enable
   always_ff @(posedge clk_i) begin
-    if (short_issue) begin
-      s1_pred_q     <= issue_pred;
-      s1_raw_q      <= window_lanes;
-      s1_nulls_q    <= 4'(head.nulls >> group_first);
-      s1_lanes_q    <= issue_lanes;
-      s1_base_q     <= 6'(head_rows + group_first);
-      s1_tile_end_q <= short_last && beat_ends_tile;
-      s1_rows_q     <= tile_rows;
-    end
+    s1_pred_q     <= issue_pred;
+    s1_raw_q      <= window_lanes;
+    s1_nulls_q    <= 4'(head.nulls >> group_first);
+    s1_lanes_q    <= issue_lanes;
+    s1_base_q     <= 6'(head_rows + group_first);
+    s1_tile_end_q <= short_last && beat_ends_tile;
+    s1_rows_q     <= tile_rows;
   end
 
   // One search step of every lane against the slot its position selects
