@@ -63,7 +63,15 @@ module opw_hjoin
   logic start_q;
   logic kill;
 
-  assign cmd_ready_o = pass_q == PassIdle;
+  // Ready is held low in reset and in the first cycle after it
+  logic awake_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) awake_q <= 1'b0;
+    else awake_q <= 1'b1;
+  end
+
+  assign cmd_ready_o = pass_q == PassIdle && awake_q;
   assign kill = pass_q != PassIdle && job_kill_i[cmd_q.job];
 
   // ===========================================================================
@@ -126,7 +134,7 @@ module opw_hjoin
       done_valid_o <= 1'b0;
       case (pass_q)
         PassIdle: begin
-          if (cmd_valid_i) begin
+          if (cmd_valid_i && cmd_ready_o) begin
             cmd_q  <= cmd_i;
             pass_q <= PassSetup;
           end
@@ -225,6 +233,7 @@ module opw_hjoin
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .advance_i     (advance),
+        .flush_i       (start_q),
         .half_buckets_i(layout_q.half_buckets),
         .area_base_i   (cmd_q.area_base),
         .in_i          (unpacked[l]),

@@ -47,7 +47,7 @@ module opw_hjoin_build
   localparam int unsigned CreditWidth = $clog2(RspDepth + 1);
   localparam int unsigned CacheLines = 4;
   localparam int unsigned WriteDepth = 3;
-  localparam int unsigned OwedWidth = 4;
+  localparam int unsigned OwedWidth = 6;
 
   /* verilator lint_off PINCONNECTEMPTY */
 

@@ -9,6 +9,7 @@ module opw_hjoin_hash
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        advance_i,
+    input  logic                        flush_i,
     input  logic      [BucketWidth-1:0] half_buckets_i,
     input  spm_line_t                   area_base_i,
     input  hj_rec_t                     in_i,
@@ -30,6 +31,8 @@ module opw_hjoin_hash
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (flush_i) begin
       valid_q <= '0;
     end else if (advance_i) begin
       valid_q <= {valid_q[Stages-2:0], in_valid_i};

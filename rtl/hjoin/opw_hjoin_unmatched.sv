@@ -231,8 +231,17 @@ module opw_hjoin_unmatched
       out_valid_q <= 1'b0;
     end else begin
       if (stream_ready_i) out_valid_q <= 1'b0;
-      if (line_pop && status_q == StatusOk && !line_bad) out_valid_q <= 1'b1;
+      if (line_pop && status_q == StatusOk && !line_bad && unmatched != '0) out_valid_q <= 1'b1;
       if (state_q == ScanEop && out_free) out_valid_q <= 1'b1;
+    end
+  end
+
+  logic [SlotsPerLine-1:0] unmatched;
+
+  always_comb begin
+    for (int s = 0; s < SlotsPerLine; s++) begin
+      unmatched[s] = slot_is_data(get_slot(line_data, s)) &&
+          !rsp_head[1].rdata[pos_fifo_head+BitWidth'(s)];
     end
   end
 
@@ -243,9 +252,7 @@ module opw_hjoin_unmatched
       n = '0;
       if (line_pop) begin
         for (int s = 0; s < SlotsPerLine; s++) begin
-          if (slot_is_data(
-                  get_slot(line_data, s)
-              ) && !rsp_head[1].rdata[pos_fifo_head+BitWidth'(s)]) begin
+          if (unmatched[s]) begin
             out_q.data[n*128+:128] <= {get_slot(line_data, s) [127:64], NoRow};
             n = n + 3'd1;
           end

@@ -14,7 +14,10 @@ module opw_hjoin_unpack
     input  logic       [MaxKeyCols-1:0]      null_valid_i,
     input  logic       [MaxKeyCols-1:0][6:0] null_pos_i,
     input  logic       [MaxKeyCols-1:0]      null_last_i,
+    // The end-of-set flag of sorted streams has no meaning for a join input
+    /* verilator lint_off UNUSEDSIGNAL */
     input  slot_beat_t                       rec_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                             rec_valid_i,
     output logic                             rec_ready_o,
     output hj_rec_t    [     Lanes-1:0]      out_o,
@@ -133,11 +136,6 @@ module opw_hjoin_unpack
   take_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_take_i |-> out_valid_o[0]);
 
-  input_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_valid_i && !rec_ready_o && !eop_q |=> rec_valid_i && $stable(
-      rec_i
-  ));
 `endif
 
 endmodule

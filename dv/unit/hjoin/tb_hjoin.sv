@@ -209,7 +209,8 @@ module tb_hjoin;
 
   always_ff @(posedge clk) begin
     chain_rd_req_ready <= ($urandom % 100) >= mem_stall_pct;
-    chain_wr_req_ready <= ($urandom % 100) >= mem_stall_pct;
+    // opw_wr holds at most four chain writes without a response
+    chain_wr_req_ready <= ($urandom % 100) >= mem_stall_pct && wr_queue.size() < 3;
     if (chain_rd_req_valid && chain_rd_req_ready) begin
       rd_pending_t item;
       item.due = cycle + mem_latency + $urandom % 20;
@@ -269,6 +270,7 @@ module tb_hjoin;
   always_ff @(posedge clk) begin
     stream_ready <= rst_n && (($urandom % 100) >= out_stall_pct);
     if (stream_valid && stream_ready) begin
+      if ($test$plusargs("trace")) $display("%0d beat pass=%0d lanes=%0d eop=%b status=%0d", cycle, dut.pass_q, stream.lanes, stream.eop, dut.u_unmatched.state_q);
       if (eop_seen) $error("record beat after eop");
       for (int l = 0; l < 4; l++) begin
         if (l < int'(stream.lanes)) out_records.push_back(stream.data[l*128+:128]);
@@ -577,10 +579,111 @@ module tb_hjoin;
     @(negedge clk);
   endtask
 
+  // ===========================================================================
+  // Test list
+  // ===========================================================================
+
+  join_type_e kinds[5] = '{JoinInner, JoinLeft, JoinRight, JoinSemi, JoinAnti};
+
+  function automatic void set_stalls(int unsigned pct);
+    bank_stall_pct = pct;
+    out_stall_pct  = pct;
+    in_gap_pct     = pct;
+    mem_stall_pct  = pct;
+  endfunction
+
+  // One pass that must end with the given status
+  task automatic status_case(string name, hjoin_phase_e phase, join_type_e kind,
+                             int unsigned area, longint unsigned chain_bytes, status_e want);
+    status_e status;
+    longint unsigned cycles;
+    eop_seen = 0;
+    run_pass(make_cmd(phase, kind, build_rows.size(), area, chain_bytes), status, cycles);
+    check(name, status == want, $sformatf("status %0d, expected %0d", status, want));
+  endtask
+
+  // Kill the job once the pass has run for the given number of cycles
+  task automatic kill_case(string name, hjoin_phase_e phase, int unsigned after);
+    status_e status;
+    longint unsigned cycles;
+    eop_seen = 0;
+    fork
+      run_pass(make_cmd(phase, JoinInner, build_rows.size(), 0, 64'h10_0000), status, cycles);
+      begin
+        repeat (after) @(negedge clk);
+        job_kill = 16'h0008;
+        @(negedge clk);
+        job_kill = '0;
+      end
+    join
+    check(name, done_job == 4'd3, "no done after kill");
+  endtask
+
+  // Reset in the middle of a pass, checking that no port is active in reset
+  task automatic reset_case(string name, hjoin_phase_e phase, int unsigned after);
+    eop_seen = 0;
+    fork
+      begin
+        @(negedge clk);
+        cmd = make_cmd(phase, JoinInner, build_rows.size(), 1024, 64'h10_0000);
+        cmd_valid = 1'b1;
+        @(negedge clk);
+        cmd_valid = 1'b0;
+        send_rows(phase == HjoinProbe);
+      end
+      begin
+        repeat (after) @(negedge clk);
+      end
+    join_any
+    disable fork;
+    rec_valid = 1'b0;
+    rst_n = 1'b0;
+    #1;
+    check({name, "_ports_idle"}, !rec_ready && !cmd_ready && !stream_valid && !spm_wr_valid &&
+          spm_rd_valid == '0 && !chain_rd_req_valid && !chain_wr_req_valid, "port active in reset");
+    repeat (2) @(negedge clk);
+    check({name, "_ports_held"}, !rec_ready && !cmd_ready, "port ready in reset");
+    rst_n = 1'b1;
+  endtask
+
+  // Uniform or skewed probe side against 8-byte keys, probes a cycle printed
+  task automatic rate_case(string name, int unsigned builds, int unsigned probes, bit skewed);
+    status_e status;
+    longint unsigned build_cycles;
+    longint unsigned probe_cycles;
+    real rate;
+    build_rows.delete();
+    probe_rows.delete();
+    for (int unsigned i = 0; i < builds; i++) begin
+      build_rows.push_back(make_row({$urandom, $urandom}, 64'(i), 0));
+    end
+    for (int unsigned i = 0; i < probes; i++) begin
+      int unsigned pick;
+      if (skewed) begin
+        // Zipf-like with exponent 1: log-uniform rank
+        real u;
+        u = real'($urandom) / 4294967296.0;
+        pick = int'($floor($pow(real'(builds), u))) - 1;
+      end else begin
+        pick = $urandom % builds;
+      end
+      probe_rows.push_back(make_row(0, 64'(i) + 64'h4000_0000, 0));
+      probe_rows[i].key = build_rows[pick].key;
+    end
+    set_stalls(0);
+    run_pass(make_cmd(HjoinBuild, JoinInner, builds, 0, 64'h100_0000), status, build_cycles);
+    out_records.delete();
+    eop_seen = 0;
+    run_pass(make_cmd(HjoinProbe, JoinInner, builds, 0, 64'h100_0000), status, probe_cycles);
+    rate = real'(probes) / real'(probe_cycles);
+    $display("PERF %s build %0d tuples in %0d cycles, %0d probes in %0d cycles, %.2f probes a cycle",
+             name, builds, build_cycles, probes, probe_cycles, rate);
+    check(name, status == StatusOk && out_records.size() >= probes, "rate run did not complete");
+  endtask
+
   initial begin
     logic [127:0] order_a[$];
     logic [127:0] order_b[$];
-    join_type_e kinds[5] = '{JoinInner, JoinLeft, JoinRight, JoinSemi, JoinAnti};
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -591,47 +694,126 @@ module tb_hjoin;
     job_kill = '0;
     reset_dut();
 
-    // directed small join
+    // Directed small join
     key_bytes = 8;
     fill(40, 60, 30);
     join_case("inner_small", JoinInner, 0, 64'h10_0000, order_a);
 
-    // every join type, random sizes, with backpressure
+    // Every join type, random sizes, with backpressure on every port
     foreach (kinds[k]) begin
-      bank_stall_pct = 20;
-      out_stall_pct = 30;
-      in_gap_pct = 20;
+      set_stalls(25);
       fill(300 + $urandom % 300, 500, 400);
-      join_case($sformatf("random_type_%0d", kinds[k]), kinds[k], 0, 64'h10_0000, order_a);
+      join_case($sformatf("random_%s", kinds[k].name()), kinds[k], 0, 64'h10_0000, order_a);
+    end
+
+    // Duplicates on both sides
+    foreach (kinds[k]) begin
+      set_stalls(10);
+      fill(120, 120, 6);
+      join_case($sformatf("duplicates_%s", kinds[k].name()), kinds[k], 0, 64'h10_0000, order_a);
+    end
+
+    // Inserts back to back into one bucket pair, chains on chip
+    set_stalls(0);
+    fill(64, 40, 1);
+    join_case("hammer_one_bucket", JoinInner, 0, 64'h10_0000, order_a);
+    set_stalls(30);
+    fill(200, 50, 2);
+    join_case("hammer_two_keys_stalled", JoinLeft, 0, 64'h10_0000, order_a);
+
+    // All build keys equal, so the chain spills from the overflow area to memory
+    foreach (kinds[k]) begin
+      set_stalls(15);
+      fill(150, 40, 1);
+      for (int i = 0; i < 10; i++) probe_rows[i].key = key_of(64'hDEAD);
+      join_case($sformatf("chain_spill_%s", kinds[k].name()), kinds[k], 80, 64'h10_0000,
+                order_a);
+    end
+    check("chain_spill_used_memory", chain_writes != 0 && chain_reads != 0, "no chain traffic");
+
+    // Empty sides
+    foreach (kinds[k]) begin
+      set_stalls(10);
+      fill(0, 50, 10);
+      join_case($sformatf("empty_build_%s", kinds[k].name()), kinds[k], 1024, 64'h10_0000,
+                order_a);
+      fill(50, 0, 10);
+      join_case($sformatf("empty_probe_%s", kinds[k].name()), kinds[k], 0, 64'h10_0000, order_a);
+    end
+
+    // Null keys on both sides, nulls first (0x00 marks a null)
+    nullable  = 1;
+    key_bytes = 5;
+    foreach (kinds[k]) begin
+      set_stalls(10);
+      fill(200, 200, 40, 20);
+      join_case($sformatf("null_keys_%s", kinds[k].name()), kinds[k], 0, 64'h10_0000, order_a);
+    end
+    nullable  = 0;
+
+    // Four-byte keys with zero padding
+    key_bytes = 4;
+    set_stalls(10);
+    fill(300, 300, 200);
+    join_case("key_4_bytes", JoinInner, 0, 64'h10_0000, order_a);
+    key_bytes = 8;
+
+    // Output order depends only on the input, never on stalls
+    set_stalls(0);
+    fill(400, 400, 60);
+    join_case("order_fast", JoinLeft, 0, 64'h10_0000, order_a);
+    set_stalls(40);
+    join_case("order_stalled", JoinLeft, 0, 64'h10_0000, order_b);
+    check("order_deterministic", order_a == order_b, "record order changed with stalls");
+
+    // Chain area in memory too small
+    set_stalls(0);
+    fill(150, 10, 1);
+    status_case("scratch_overflow", HjoinBuild, JoinInner, 80, 64'd256, StatusScratchOverflow);
+
+    // Uncorrectable bucket line seen by the probe
+    fill(100, 100, 50);
+    join_case("before_ecc", JoinInner, 0, 64'h10_0000, order_a);
+    for (int unsigned l = 4096; l < 4096 + 64; l++) spm_bad[l] = 1;
+    status_case("probe_ecc_error", HjoinProbe, JoinInner, 0, 64'h10_0000, StatusEccError);
+    spm_bad.delete();
+
+    // Error response on a chain line in memory
+    fill(150, 20, 1);
+    join_case("before_memory_error", JoinInner, 80, 64'h10_0000, order_a);
+    foreach (chain_mem[a]) chain_bad[a] = 1;
+    status_case("probe_memory_error", HjoinProbe, JoinInner, 80, 64'h10_0000, StatusMemoryError);
+    chain_bad.delete();
+
+    // Kill in mid-build and mid-probe, then a clean join
+    set_stalls(20);
+    fill(400, 400, 100);
+    kill_case("kill_mid_build", HjoinBuild, 200);
+    fill(300, 300, 100);
+    join_case("after_kill_build", JoinInner, 0, 64'h10_0000, order_a);
+    kill_case("kill_mid_probe", HjoinProbe, 60);
+    fill(300, 300, 100);
+    join_case("after_kill_probe", JoinRight, 0, 64'h10_0000, order_a);
+
+    // Reset in mid-build and mid-probe, then a clean join
+    fill(400, 400, 100);
+    reset_case("reset_mid_build", HjoinBuild, 150);
+    join_case("after_reset_build", JoinInner, 0, 64'h10_0000, order_a);
+    reset_case("reset_mid_probe", HjoinProbe, 40);
+    join_case("after_reset_probe", JoinAnti, 0, 64'h10_0000, order_a);
+
+    // Probe rate, 8-byte keys, uniform and Zipf-like
+    if ($test$plusargs("rate")) begin
+      rate_case("rate_uniform", 65536, 65536, 0);
+      rate_case("rate_zipf", 65536, 65536, 1);
+    end else begin
+      rate_case("rate_uniform_small", 8192, 8192, 0);
+      rate_case("rate_zipf_small", 8192, 8192, 1);
     end
 
     $display("%0d passed, %0d failed", passes, failures);
     if (failures != 0) $fatal(1, "hjoin unit tests failed");
     $finish;
-  end
-
-  initial begin
-    if ($test$plusargs("debug")) begin
-      forever begin
-        #20000;
-        $display("%0d pass=%0d rec_v=%b rec_r=%b build_phase=%0d issue=%0d done=%0d pend=%b rsp=%b wc=%0d init=%0d",
-                 cycle, dut.pass_q, rec_valid, rec_ready, dut.u_build.phase_q, dut.u_build.issue_seq_q,
-                 dut.u_build.done_seq_q, dut.u_build.pend_valid, dut.u_build.rsp_head_valid,
-                 dut.u_build.write_count, dut.u_build.init_count_q);
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if ($test$plusargs("trace") && dut.u_build.modify) begin
-      $display("%0d mod seq=%0d win=%0d l1=%0d l2=%0d h1=%h h2=%h wb=%b wc=%b bl=%0d key=%h push=%b ovf=%b",
-        cycle, dut.u_build.pend_head.seq, dut.u_build.pend_head.window, dut.u_build.pend_head.line1,
-        dut.u_build.pend_head.line2, dut.u_build.table_find(dut.u_build.pend_head.line1, dut.u_build.pend_head.seq, dut.u_build.pend_head.window, dut.u_build.table_valid_q, dut.u_build.table_line_q),
-        dut.u_build.table_find(dut.u_build.pend_head.line2, dut.u_build.pend_head.seq, dut.u_build.pend_head.window, dut.u_build.table_valid_q, dut.u_build.table_line_q),
-        dut.u_build.write_new.has_bucket, dut.u_build.write_new.has_chain, dut.u_build.write_new.bucket_line,
-        dut.u_build.pend_head.rec.key, dut.u_build.write_push, dut.u_build.overflow);
-    end
-    if ($test$plusargs("trace") && spm_wr_valid && spm_wr_ready && cycle > 40) $display("%0d   spm write line %0d", cycle, spm_wr_req.line);
   end
 
   initial begin
