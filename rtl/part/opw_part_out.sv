@@ -381,23 +381,50 @@ module opw_part_out
   logic                      w_fire;
   logic      [OwedWidth-1:0] owed_q;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  opw_fifo #(
-      .T    (out_beat_t),
-      .Depth(BeatBufDepth)
+  // The beat RAM output register drives W directly. The next beat is read
+  // in the cycle the current one is taken, so W runs at one beat a cycle.
+  localparam int unsigned BeatPtrWidth = $clog2(BeatBufDepth);
+
+  logic [ BeatPtrWidth-1:0] beat_write_q;
+  logic [ BeatPtrWidth-1:0] beat_read_q;
+  logic [BufCountWidth-1:0] beat_stored_q;
+  logic                     beat_read;
+
+  assign beat_read  = (beat_stored_q != '0) && (!beat_out_valid || w_fire);
+  assign beat_count = beat_stored_q + BufCountWidth'(beat_out_valid);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_write_q   <= '0;
+      beat_read_q    <= '0;
+      beat_stored_q  <= '0;
+      beat_out_valid <= 1'b0;
+    end else if (flush_i) begin
+      beat_write_q   <= '0;
+      beat_read_q    <= '0;
+      beat_stored_q  <= '0;
+      beat_out_valid <= 1'b0;
+    end else begin
+      if (beat_push) beat_write_q <= beat_write_q + BeatPtrWidth'(1);
+      if (beat_read) beat_read_q <= beat_read_q + BeatPtrWidth'(1);
+      beat_stored_q <= beat_stored_q + BufCountWidth'(beat_push) - BufCountWidth'(beat_read);
+      if (beat_read) beat_out_valid <= 1'b1;
+      else if (w_fire) beat_out_valid <= 1'b0;
+    end
+  end
+
+  opw_ram_1r1w #(
+      .Depth(BeatBufDepth),
+      .Width($bits(out_beat_t))
   ) u_beats (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .in_data_i  (beat_push_data),
-      .in_valid_i (beat_push),
-      .in_ready_o (),
-      .out_data_o (beat_out),
-      .out_valid_o(beat_out_valid),
-      .out_ready_i(wr_w_ready_i && (owed_q != '0)),
-      .count_o    (beat_count)
+      .clk_i  (clk_i),
+      .we_i   (beat_push),
+      .waddr_i(beat_write_q),
+      .wdata_i(beat_push_data),
+      .re_i   (beat_read),
+      .raddr_i(beat_read_q),
+      .rdata_o(beat_out)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   opw_fifo #(
       .T    (wr_burst_t),
