@@ -497,18 +497,33 @@ module opw_filt_eval
   logic                            long_first;
   logic                            long_emit;
 
+  // A new beat starts its first value in the cycle it is seen, so the
+  // current value and predicate come from the head until the first step
+  logic                            fresh;
+  logic                            starting;
+  logic        [              2:0] cur_pred;
+  logic        [MaxPredicates-1:0] cur_left;
+  logic        [              2:0] cur_value;
+  logic        [              5:0] cur_offset;
+
   assign long_busy = (long_state_q != LIdle);
-  assign long_op = pred_i[long_pred_q].op;
-  assign long_count = pred_i[long_pred_q].count;
-  assign long_width = pred_i[long_pred_q].width;
-  assign long_chunks = pred_i[long_pred_q].chunks;
-  assign long_negate = pred_i[long_pred_q].negate;
-  assign long_remaining = long_left_q & ~(MaxPredicates'(1) << long_pred_q);
-  assign long_last = (long_remaining == '0) && (7'(value_q) + 7'd1 == head.count);
-  assign long_tile_end = long_last && beat_ends_tile;
-  assign long_is_null = head.nulls[6'(value_q)];
   assign long_first     = head_valid && !empty_beat && head_long && !long_busy &&
       !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q;
+  assign fresh = long_first;
+  assign starting = fresh || (long_state_q == LStart);
+  assign cur_pred = fresh ? head_pred : long_pred_q;
+  assign cur_left = fresh ? column_preds : long_left_q;
+  assign cur_value = fresh ? '0 : value_q;
+  assign cur_offset = fresh ? '0 : value_offset_q;
+  assign long_op = pred_i[cur_pred].op;
+  assign long_count = pred_i[cur_pred].count;
+  assign long_width = pred_i[cur_pred].width;
+  assign long_chunks = pred_i[cur_pred].chunks;
+  assign long_negate = pred_i[cur_pred].negate;
+  assign long_remaining = cur_left & ~(MaxPredicates'(1) << cur_pred);
+  assign long_last = (long_remaining == '0) && (7'(cur_value) + 7'd1 == head.count);
+  assign long_tile_end = long_last && beat_ends_tile;
+  assign long_is_null = head.nulls[6'(cur_value)];
 
   always_comb begin
     long_next_pred = '0;
@@ -564,7 +579,7 @@ module opw_filt_eval
     long_result = 1'b0;
     next_read   = 1'b0;
     next_chunk  = '0;
-    if (long_state_q == LStart) begin
+    if (starting) begin
       if (long_is_null) begin
         long_done = 1'b1;
       end else begin
@@ -591,7 +606,7 @@ module opw_filt_eval
   end
 
   assign word_re_o      = next_read;
-  assign word_raddr_o   = {long_pred_q, 7'(next_probe) * 7'(long_chunks) + 7'(next_chunk)};
+  assign word_raddr_o   = {cur_pred, 7'(next_probe) * 7'(long_chunks) + 7'(next_chunk)};
   assign long_pop       = long_emit && long_last;
 
   // The last value of a tile waits for a mask slot before it starts
@@ -599,7 +614,7 @@ module opw_filt_eval
 
   always_comb begin
     window_offset = group_offset_q;
-    if (head_long) window_offset = value_offset_q + {next_chunk, 3'b000};
+    if (head_long) window_offset = cur_offset + {next_chunk, 3'b000};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -619,17 +634,14 @@ module opw_filt_eval
       value_q      <= '0;
     end else begin
       unique case (long_state_q)
-        LIdle: begin
-          if (long_first) begin
-            long_state_q   <= LStart;
+        LIdle, LStart: begin
+          if (fresh) begin
             value_q        <= '0;
             value_offset_q <= '0;
             long_left_q    <= column_preds;
             long_pred_q    <= head_pred;
+            long_state_q   <= LStart;
           end
-        end
-
-        LStart: begin
           long_state_s <= '0;
           step_q       <= '0;
           if (long_can_start) begin
@@ -656,7 +668,7 @@ module opw_filt_eval
       endcase
 
       // Next predicate, next value or the next beat
-      if (long_done && (long_state_q != LStart || long_can_start)) begin
+      if (long_done && (!starting || long_can_start)) begin
         if (long_remaining != '0) begin
           long_left_q  <= long_remaining;
           long_pred_q  <= long_next_pred;
@@ -664,8 +676,8 @@ module opw_filt_eval
         end else if (!long_last) begin
           long_left_q    <= column_preds;
           long_pred_q    <= head_pred;
-          value_q        <= value_q + 3'd1;
-          value_offset_q <= value_offset_q + 6'(width);
+          value_q        <= cur_value + 3'd1;
+          value_offset_q <= cur_offset + 6'(width);
           long_state_q   <= LStart;
         end else begin
           long_state_q <= LIdle;
@@ -696,9 +708,9 @@ module opw_filt_eval
   logic                                   complete_q;
   logic [              6:0]               complete_rows_q;
 
-  assign long_emit = long_done && (long_state_q != LStart || long_can_start);
+  assign long_emit = long_done && (!starting || long_can_start);
   assign tile_reserve = (short_issue && short_last && beat_ends_tile) ||
-      (long_state_q == LStart && long_can_start && long_last && beat_ends_tile);
+      (starting && long_can_start && long_last && beat_ends_tile);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -735,9 +747,9 @@ module opw_filt_eval
       res_base_q <= s4_tag_q.base;
       res_rows_q <= s4_tag_q.rows;
     end else if (long_emit) begin
-      res_pred_q <= long_pred_q;
+      res_pred_q <= cur_pred;
       res_bits_q <= {3'b000, long_result && !long_is_null};
-      res_base_q <= 6'(head_rows + 7'(value_q));
+      res_base_q <= 6'(head_rows + 7'(cur_value));
       res_rows_q <= tile_rows;
     end
   end
