@@ -189,6 +189,7 @@ module opw_hjoin_unmatched
   logic out_free;
   slot_beat_t out_q;
   logic out_valid_q;
+  logic [SlotsPerLine-1:0] unmatched;
 
   assign line_data = tag_chip ? rsp_head[0].rdata : chain_rd_data_i;
   assign line_ready = tag_valid && rsp_valid[1] && (tag_chip ? rsp_valid[0] : chain_rd_rsp_valid_i);
@@ -235,8 +236,6 @@ module opw_hjoin_unmatched
       if (state_q == ScanEop && out_free) out_valid_q <= 1'b1;
     end
   end
-
-  logic [SlotsPerLine-1:0] unmatched;
 
   always_comb begin
     for (int s = 0; s < SlotsPerLine; s++) begin
