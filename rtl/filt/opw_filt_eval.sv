@@ -195,7 +195,7 @@ module opw_filt_eval
   always_comb begin
     issue_pred = '0;
     for (int p = MaxPredicates - 1; p >= 0; p--) if (remaining[p]) issue_pred = 3'(p);
-    last_pred = ((remaining & ~(MaxPredicates'(1) << issue_pred)) == '0);
+    last_pred = ((remaining & (remaining - 1'b1)) == '0);
     for (int i = 0; i < FiltLanes; i++) issue_lanes[i] = (group_first + 7'(i) < head.count);
   end
 
