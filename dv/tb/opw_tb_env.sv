@@ -452,7 +452,9 @@ package opw_tb_env_pkg;
 
     task finish_test();
       int errors;
-      wait_quiet();
+
+      // A failed test skips the wait, because what it left in flight may never drain
+      if (failures == 0) wait_quiet();
       errors = tb_final();
       failures += errors;
       $display("completions checked: %0d, scoreboard errors: %0d", tb_completions(), errors);
