@@ -21,12 +21,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/opw_csr.sv" -match "*'addr'[1:0]*"
 // write, so the doorbell bit of the opw_cmdq event pulses is not used
 lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/opw_csr.sv" -match "*'perf_i'[0]*"
 
-// opw_part, opw_hjoin and opw_filt are not built yet. Their scratchpad ports,
-// write streams and chain clients are tied off in opw_top, and merge1 output
-// tokens have no consumer because merge1 always writes to the stream.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/opw_top.sv" -match "*'chain_*"
+// The partitioner writes through the burst client, so the partition stream
+// is never ready-checked. Write-only scratchpad ports return no data, and
+// merge1 output tokens have no consumer because merge1 always writes to the
+// stream.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/opw_top.sv" -match "*'merge1_token*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/opw_top.sv" -match "*'stream_ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/opw_top.sv" -match "*'spm_req_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/opw_top.sv" -match "*'spm_rsp'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/opw_top.sv" -match "*'spm_rsp_valid'*"

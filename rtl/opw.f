@@ -21,6 +21,8 @@ rtl/sched/opw_sched_leaves.sv
 rtl/sched/opw_sched_plan.sv
 rtl/sched/opw_sched_res.sv
 rtl/sched/opw_sched_table.sv
+rtl/sched/opw_sched_rdmux.sv
+rtl/sched/opw_sched_route.sv
 rtl/rd/opw_rd.sv
 rtl/rd/opw_rd_ar.sv
 rtl/rd/opw_rd_client.sv

@@ -57,6 +57,31 @@ module opw_sched
     input  logic                            bsort_cmd_ready_i,
     input  engine_done_t                    bsort_done_i,
     input  logic                            bsort_done_valid_i,
+    // opw_filt
+    output filt_cmd_t                       filt_cmd_o,
+    output logic                            filt_cmd_valid_o,
+    input  logic                            filt_cmd_ready_i,
+    input  engine_done_t                    filt_done_i,
+    input  logic                            filt_done_valid_i,
+    input  rd_ctrl_req_t                    filt_rd_req_i,
+    input  logic                            filt_rd_req_valid_i,
+    output logic                            filt_rd_req_ready_o,
+    output rd_ctrl_rsp_t                    filt_rd_rsp_o,
+    output logic                            filt_rd_rsp_valid_o,
+    input  logic                            filt_rd_rsp_ready_i,
+    output rec_dest_e                       rec_dest_o,
+    // opw_part
+    output part_cmd_t                       part_cmd_o,
+    output logic                            part_cmd_valid_o,
+    input  logic                            part_cmd_ready_i,
+    input  part_done_t                      part_done_i,
+    input  logic                            part_done_valid_i,
+    // opw_hjoin
+    output hjoin_cmd_t                      hjoin_cmd_o,
+    output logic                            hjoin_cmd_valid_o,
+    input  logic                            hjoin_cmd_ready_i,
+    input  engine_done_t                    hjoin_done_i,
+    input  logic                            hjoin_done_valid_i,
     // merge0 and merge1
     output merge_cmd_t     [           1:0] merge_cmd_o,
     output logic           [           1:0] merge_cmd_valid_o,
@@ -96,7 +121,9 @@ module opw_sched
     SeqRunGen,
     SeqMergeCalc,
     SeqMergeIssue,
+    SeqIssue,
     SeqPassDone,
+    SeqRecount,
     SeqSuspend,
     SeqComplete,
     SeqRetire,
@@ -108,36 +135,42 @@ module opw_sched
   // Job table
   // ===========================================================================
 
-  phase_e    [ MaxJobs-1:0] phase;
-  pkt_type_e [ MaxJobs-1:0] kind;
-  status_e   [ MaxJobs-1:0] status;
-  job_mask_t                resume;
-  job_mask_t                cont_ok;
-  job_mask_t                killed;
-  job_mask_t                merge_next;
-  job_mask_t                out_pass;
-  job_mask_t                wide;
-  job_mask_t                tree;
-  job_mask_t                running;
-  job_mask_t                service;
-  job_mask_t                pick;
-  job_mask_t                free_onehot;
-  addr_t     [ MaxJobs-1:0] err_addr;
-  err_src_e  [ MaxJobs-1:0] err_src;
-  logic                     ready;
-  logic                     front_mbox;
-  logic      [NumTrees-1:0] merge_mbox;
-  logic                     wr_mbox;
-  logic                     cmpl_mbox;
-  logic                     retire_mbox;
-  logic                     front_free;
-  logic      [NumTrees-1:0] tree_free;
-  logic                     pool_fit;
-  logic                     narrow_fit;
-  logic                     wide_fit;
-  spm_line_t                rungen_line;
-  spm_line_t                pool_line;
-  job_mask_t                pass_complete;
+  phase_e    [      MaxJobs-1:0] phase;
+  pkt_type_e [      MaxJobs-1:0] kind;
+  status_e   [      MaxJobs-1:0] status;
+  job_mask_t                     resume;
+  job_mask_t                     cont_ok;
+  job_mask_t                     killed;
+  job_mask_t                     merge_next;
+  pass_e     [      MaxJobs-1:0] pass;
+  job_mask_t                     out_pass;
+  job_mask_t                     wide;
+  job_mask_t                     tree;
+  job_mask_t                     running;
+  job_mask_t                     service;
+  job_mask_t                     pick;
+  job_mask_t                     free_onehot;
+  addr_t     [      MaxJobs-1:0] err_addr;
+  err_src_e  [      MaxJobs-1:0] err_src;
+  logic                          ready;
+  logic                          front_mbox;
+  logic      [     NumTrees-1:0] merge_mbox;
+  logic                          wr_mbox;
+  logic                          cmpl_mbox;
+  logic                          retire_mbox;
+  logic                          front_free;
+  logic      [     NumTrees-1:0] tree_free;
+  logic                          pool_fit;
+  logic                          narrow_fit;
+  logic                          wide_fit;
+  spm_line_t                     rungen_line;
+  spm_line_t                     pool_line;
+  job_mask_t                     pass_complete;
+  logic      [NumSegClasses-1:0] class_fit;
+  logic                          hjoin_free;
+  logic                          join_stream_free;
+  spm_line_t                     class_line;
+  spm_line_t                     hjoin_line;
 
   // Ready outputs stay low while in reset
   assign abort_ready_o   = ready;
@@ -150,56 +183,114 @@ module opw_sched
   // Sequencer
   // ===========================================================================
 
-  seq_e                            seq_q;
-  logic                            settle_q;
-  job_id_t                         sel_q;
-  phase_e                          routine_q;
-  logic        [              2:0] load_q;
-  job_ctx_t                        ctx_q;
-  beat_t                           stage_q          [4];
-  logic                            tree_sel_q;
-  logic        [              7:0] level_shift_q;
-  logic        [             63:0] level_runs_q;
-  logic        [              2:0] beat_q;
+  seq_e                             seq_q;
+  logic                             settle_q;
+  job_id_t                          sel_q;
+  phase_e                           routine_q;
+  logic         [              2:0] load_q;
+  job_ctx_t                         ctx_q;
+  beat_t                            stage_q            [7];
+  logic                             tree_sel_q;
+  logic         [              7:0] level_shift_q;
+  logic         [             63:0] level_runs_q;
+  logic         [              2:0] beat_q;
+  logic                             job_end_q;
+  logic                             recount_q;
+  logic         [             63:0] part_records_q;
+  logic         [             63:0] part_required_q;
+  rec_dest_e                        rec_dest_q;
+  logic         [             63:0] plan_rows;
+  logic         [             63:0] join_rows;
 
-  logic                            ctx_re;
-  logic                            ctx_we;
-  job_ctx_t                        ctx_rdata;
-  logic                            desc_re;
-  logic        [DescAddrWidth-1:0] desc_raddr;
-  beat_t                           desc_rdata;
+  logic                             ctx_re;
+  logic                             ctx_we;
+  job_ctx_t                         ctx_rdata;
+  logic                             desc_re;
+  logic         [DescAddrWidth-1:0] desc_raddr;
+  beat_t                            desc_rdata;
 
-  fetch_cmd_t                      fetch_cmd;
-  logic                            fetch_cmd_valid;
-  logic                            fetch_cmd_ready;
-  fetch_done_t                     fetch_done;
-  logic                            fetch_done_valid;
+  fetch_cmd_t                       fetch_cmd;
+  logic                             fetch_cmd_valid;
+  logic                             fetch_cmd_ready;
+  fetch_done_t                      fetch_done;
+  logic                             fetch_done_valid;
+  rd_ctrl_req_t                     fetch_rd_req;
+  logic                             fetch_rd_req_valid;
+  logic                             fetch_rd_req_ready;
+  rd_ctrl_rsp_t                     fetch_rd_rsp;
+  logic                             fetch_rd_rsp_valid;
+  logic                             fetch_rd_rsp_ready;
+  addr_t                            filt_addr;
 
-  plan_t                           plan;
-  logic                            plan_start;
-  logic                            plan_done;
+  plan_t                            plan;
+  logic                             plan_start;
+  logic                             plan_done;
 
-  logic                            launch_take;
-  logic                            cont_good;
-  logic                            launch_bad;
-  logic                            launch_fetch;
-  job_id_t                         launch_job;
-  job_ctx_t                        launch_ctx;
+  logic                             launch_take;
+  logic                             cont_good;
+  logic                             launch_bad;
+  logic                             launch_fetch;
+  job_id_t                          launch_job;
+  job_ctx_t                         launch_ctx;
 
   // Phase and flag writes from the sequencer
-  logic                            seq_phase_we;
-  phase_e                          seq_phase;
-  logic                            seq_status_we;
-  status_e                         seq_status;
+  logic                             seq_phase_we;
+  phase_e                           seq_phase;
+  logic                             seq_status_we;
+  status_e                          seq_status;
+  logic                             seq_pass_we;
+  pass_e                            seq_pass;
 
-  leaf_plan_t                      leaves_plan;
-  logic                            rungen_issue;
-  logic                            merge_issue;
-  logic                            cont_push;
-  logic                            cont_response;
+  leaf_plan_t                       leaves_plan;
+  logic                             rungen_issue;
+  logic                             merge_issue;
+  logic                             check_issue;
+  logic                             part_issue;
+  logic                             build_issue;
+  logic                             probe_issue;
+  logic                             unmatched_issue;
+  logic                             cont_push;
+  logic                             cont_response;
+  logic         [             31:0] cont_kind;
+  // Only the op, join type and filter count of the job beat are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_job_t                        stage_job;
+  /* verilator lint_on UNUSEDSIGNAL */
 
+  assign stage_job = job_of(stage_q[0]);
   assign rungen_issue = (seq_q == SeqRunGen);
   assign merge_issue = (seq_q == SeqMergeIssue);
+  assign check_issue = (seq_q == SeqIssue) && (pass[sel_q] == PassCheck);
+  assign part_issue = (seq_q == SeqIssue) && (pass[sel_q] inside {PassHistogram, PassScatter});
+  assign build_issue = (seq_q == SeqIssue) && (pass[sel_q] == PassBuild);
+  assign probe_issue = (seq_q == SeqIssue) && (pass[sel_q] == PassProbe);
+  assign unmatched_issue = (seq_q == SeqIssue) && (pass[sel_q] == PassUnmatched);
+
+  always_comb begin
+    unique case (pass[sel_q])
+      PassHistogram: cont_kind = ContPassPartition;
+      PassProbe:     cont_kind = ContPassProbe;
+      PassUnmatched: cont_kind = ContPassUnmatched;
+      default:       cont_kind = merge_next[sel_q] ? ContPassMerge : ContPassRunGen;
+    endcase
+  end
+
+  // Records written to the region by the join so far, this pass included
+  assign join_rows = ctx_q.rows_written + stream_status_i[StreamJoin].rows;
+
+  // The merge level of a resumed SORT counts the records its runs hold
+  assign plan_rows = recount_q ? ctx_q.rows :
+      (resume[sel_q] && merge_next[sel_q]) ? ctx_q.cursor : table_of(
+      stage_q[1]
+  ).row_count;
+
+  function automatic pass_e first_pass(pkt_type_e op);
+    unique case (op)
+      PktPartition: return PassHistogram;
+      PktJoin:      return PassBuild;
+      default:      return PassSort;
+    endcase
+  endfunction
   assign cont_push     = (seq_q == SeqSuspend) && !killed[sel_q] &&
       (ctx_q.continuation_addr != '0) && (!wr_mbox || wr_req_ready_i);
   assign cont_response = wr_rsp_valid_i && ready;
@@ -252,13 +343,13 @@ module opw_sched
 
   // Continuation check: the fields for software, then the private ones
   assign cont_good = (stage_q[0][31:0] == ContMagic) && (stage_q[0][63:32] < 32'(MaxQueues)) &&
-      (stage_q[0][95:64] <= ContPassMerge) && (stage_q[0][127:96] < 32'd32);
+      (stage_q[0][95:64] <= ContPassPartition) && (stage_q[0][127:96] < 32'd32);
 
   // Context and descriptor reads
 
   always_comb begin
     ctx_re     = (seq_q == SeqIdle) && (service != '0);
-    desc_re    = (seq_q == SeqLoad) && (load_q < 3'd4);
+    desc_re    = (seq_q == SeqLoad) && (load_q < 3'd7);
     desc_raddr = {sel_q, (routine_q == PhContDone) ? ContBeat : load_q};
   end
 
@@ -302,10 +393,20 @@ module opw_sched
       plan_start    <= 1'b0;
       settle_q      <= 1'b0;
       ctx_q         <= '0;
+      seq_pass_we   <= 1'b0;
+      seq_pass      <= PassSort;
+      job_end_q     <= 1'b0;
+      recount_q     <= 1'b0;
+      rec_dest_q    <= RecToBsort;
     end else begin
       seq_phase_we  <= 1'b0;
       seq_status_we <= 1'b0;
+      seq_pass_we   <= 1'b0;
       plan_start    <= 1'b0;
+      job_end_q     <= 1'b0;
+      if (rungen_issue) rec_dest_q <= RecToBsort;
+      if (part_issue) rec_dest_q <= RecToPart;
+      if (build_issue || probe_issue) rec_dest_q <= RecToHjoin;
       unique case (seq_q)
         SeqIdle: begin
           if (service != '0) begin
@@ -325,8 +426,10 @@ module opw_sched
           if (load_q == 3'd0) ctx_q <= ctx_rdata;
           if (load_q == 3'd1 && routine_q == PhContDone) begin
             seq_q <= SeqCont;
-          end else if (load_q == 3'd4 || routine_q != PhContDone &&
-                       !(routine_q == PhDescDone || routine_q == PhReady && !merge_next[sel_q])) begin
+          end else if (load_q == 3'd7 ||
+                       !(routine_q inside {PhContDone, PhDescDone, PhPassDone}) &&
+                       !(routine_q == PhReady && !(pass[sel_q] == PassSort && merge_next[sel_q])))
+          begin
             seq_q <= SeqSettle;
             unique case (routine_q)
               PhDescDone: begin
@@ -342,6 +445,9 @@ module opw_sched
                 if (killed[sel_q]) begin
                   seq_phase    <= PhDrain;
                   seq_phase_we <= 1'b1;
+                  job_end_q    <= 1'b1;
+                end else if (pass[sel_q] != PassSort) begin
+                  seq_q <= SeqIssue;
                 end else if (merge_next[sel_q]) begin
                   seq_q <= SeqMergeCalc;
                 end else begin
@@ -376,6 +482,9 @@ module opw_sched
             ctx_q.origin_queue <= queue_id_t'(stage_q[0][63:32]);
             ctx_q.level        <= RunLevelWidth'(stage_q[0][127:96]);
             ctx_q.skip         <= stage_q[0][191:128];
+            ctx_q.cursor       <= stage_q[0][255:192];
+            ctx_q.probe_muted  <= (stage_q[0][95:64] == ContPassUnmatched);
+            ctx_q.cont_pass    <= stage_q[0][66:64];
             seq_phase          <= PhFetch;
             seq_phase_we       <= 1'b1;
             seq_q              <= SeqWrite;
@@ -387,21 +496,26 @@ module opw_sched
             seq_phase_we       <= 1'b1;
             seq_q              <= SeqWrite;
             ctx_q.scratch_base <= job_of(stage_q[0]).scratch_base;
-            if (plan.status != StatusOk || !plan.is_sort) begin
-              seq_status    <= (plan.status != StatusOk) ? plan.status : StatusInvalidDescriptor;
+            if (plan.status != StatusOk) begin
+              seq_status    <= plan.status;
               seq_status_we <= 1'b1;
               seq_phase     <= PhComplete;
             end else begin
               seq_phase        <= PhReady;
-              ctx_q.rows       <= table_of(stage_q[1]).row_count;
+              seq_pass         <= plan.filtered ? PassCheck : first_pass(plan.op);
+              seq_pass_we      <= 1'b1;
+              ctx_q.rows       <= plan_rows;
+              ctx_q.seg_class  <= plan.seg_class;
               ctx_q.shape      <= plan.shape;
               ctx_q.out_bytes  <= plan.out_bytes;
               ctx_q.blocks     <= plan.blocks;
               ctx_q.runs       <= plan.runs;
               ctx_q.area_bytes <= plan.area_bytes;
               if (!resume[sel_q]) begin
-                ctx_q.level <= '0;
-                ctx_q.skip  <= '0;
+                ctx_q.level       <= '0;
+                ctx_q.skip        <= '0;
+                ctx_q.cursor      <= '0;
+                ctx_q.probe_muted <= 1'b0;
               end
             end
           end
@@ -425,23 +539,111 @@ module opw_sched
           seq_q        <= SeqSettle;
         end
 
+        SeqIssue: begin
+          seq_phase    <= PhRunning;
+          seq_phase_we <= 1'b1;
+          seq_q        <= SeqSettle;
+        end
+
+        // Next pass, or the end of the job
         SeqPassDone: begin
           seq_phase_we <= 1'b1;
           seq_q        <= SeqWrite;
+          job_end_q    <= 1'b1;
           if (killed[sel_q]) begin
             seq_phase <= PhDrain;
-          end else if (out_pass[sel_q]) begin
-            ctx_q.rows_written  <= stream_status_i[tree_sel_q].rows;
-            ctx_q.bytes_written <= stream_status_i[tree_sel_q].bytes;
-            if (stream_status_i[tree_sel_q].full) begin
-              ctx_q.skip <= ctx_q.skip + stream_status_i[tree_sel_q].rows;
-              seq_phase  <= PhSuspend;
-            end else begin
-              seq_phase <= PhComplete;
-            end
           end else begin
-            ctx_q.level <= merge_next[sel_q] ? ctx_q.level + RunLevelWidth'(1) : '0;
-            seq_phase   <= PhReady;
+            unique case (pass[sel_q])
+              PassCheck: begin
+                seq_pass    <= first_pass(stage_job.op);
+                seq_pass_we <= 1'b1;
+                seq_phase   <= PhReady;
+              end
+
+              // The region is checked against the histogram before any output write
+              PassHistogram: begin
+                ctx_q.required_bytes <= part_required_q;
+                if (part_required_q > ctx_q.output_size) begin
+                  ctx_q.rows_written  <= '0;
+                  ctx_q.bytes_written <= '0;
+                  seq_phase           <= PhSuspend;
+                end else begin
+                  seq_pass    <= PassScatter;
+                  seq_pass_we <= 1'b1;
+                  seq_phase   <= PhReady;
+                end
+              end
+
+              PassScatter: begin
+                ctx_q.rows_written   <= part_records_q;
+                ctx_q.bytes_written  <= ctx_q.required_bytes;
+                ctx_q.required_bytes <= '0;
+                seq_phase            <= PhComplete;
+              end
+
+              PassBuild: begin
+                seq_pass    <= PassProbe;
+                seq_pass_we <= 1'b1;
+                seq_phase   <= PhReady;
+                job_end_q   <= 1'b0;
+              end
+
+              PassProbe, PassUnmatched: begin
+                ctx_q.rows_written  <= join_rows;
+                ctx_q.bytes_written <= ctx_q.bytes_written + stream_status_i[StreamJoin].bytes;
+                if (stream_status_i[StreamJoin].full) begin
+                  ctx_q.skip <= ctx_q.skip + join_rows;
+                  if (pass[sel_q] == PassUnmatched) begin
+                    ctx_q.cursor <= ctx_q.cursor + stream_status_i[StreamJoin].rows;
+                  end
+                  seq_phase <= PhSuspend;
+                end else if (pass[sel_q] == PassProbe && stage_job.join_type == JoinRight) begin
+                  seq_pass    <= PassUnmatched;
+                  seq_pass_we <= 1'b1;
+                  seq_phase   <= PhReady;
+                  job_end_q   <= 1'b0;
+                end else begin
+                  seq_phase <= PhComplete;
+                end
+              end
+
+              default: begin
+                if (out_pass[sel_q]) begin
+                  ctx_q.rows_written  <= stream_status_i[tree_sel_q].rows;
+                  ctx_q.bytes_written <= stream_status_i[tree_sel_q].bytes;
+                  ctx_q.cursor        <= ctx_q.rows;
+                  if (stream_status_i[tree_sel_q].full) begin
+                    ctx_q.skip <= ctx_q.skip + stream_status_i[tree_sel_q].rows;
+                    seq_phase  <= PhSuspend;
+                  end else begin
+                    seq_phase <= PhComplete;
+                  end
+                end else begin
+                  ctx_q.level <= merge_next[sel_q] ? ctx_q.level + RunLevelWidth'(1) : '0;
+                  seq_phase   <= PhReady;
+
+                  // Filtered runs hold only the surviving rows, so they are counted again
+                  if (!merge_next[sel_q] && stage_job.num_predicates != '0) begin
+                    ctx_q.rows   <= stream_status_i[RunGenTree].rows;
+                    seq_phase_we <= 1'b0;
+                    recount_q    <= 1'b1;
+                    plan_start   <= 1'b1;
+                    seq_q        <= SeqRecount;
+                  end
+                end
+              end
+            endcase
+          end
+        end
+
+        // Runs left after the filter, and none means nothing to merge
+        SeqRecount: begin
+          if (plan_done) begin
+            recount_q    <= 1'b0;
+            ctx_q.runs   <= plan.runs;
+            seq_phase    <= (ctx_q.rows == '0) ? PhComplete : PhReady;
+            seq_phase_we <= 1'b1;
+            seq_q        <= SeqWrite;
           end
         end
 
@@ -502,10 +704,23 @@ module opw_sched
     return desc_job_t'(beat[$bits(desc_job_t)-1:0]);
   endfunction
 
+  // Partition counts of the last histogram or scatter pass, read at its end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_records_q  <= '0;
+      part_required_q <= '0;
+    end else if (part_done_valid_i) begin
+      part_records_q  <= part_done_i.records;
+      part_required_q <= part_done_i.required_bytes;
+    end
+  end
+
+  assign rec_dest_o = rec_dest_q;
+
   // Descriptor beats arrive one cycle after their read
   always_ff @(posedge clk_i) begin
     if (seq_q == SeqLoad && load_q != 3'd0) begin
-      stage_q[(routine_q==PhContDone)?2'd0 : 2'(load_q-3'd1)] <= desc_rdata;
+      stage_q[(routine_q==PhContDone)?3'd0 : load_q-3'd1] <= desc_rdata;
     end
   end
 
@@ -559,6 +774,9 @@ module opw_sched
       .cont_merge_i      (stage_q[0][95:64] == ContPassMerge),
       .plan_write_i      (seq_q == SeqPlan && plan_done),
       .plan_wide_i       (plan.wide_rungen),
+      .plan_class_i      (plan.seg_class),
+      .pass_write_i      (seq_pass_we),
+      .pass_i            (seq_pass),
       .rungen_issue_i    (rungen_issue),
       .rungen_output_i   (ctx_q.runs <= 64'd1),
       .merge_issue_i     (merge_issue),
@@ -572,6 +790,9 @@ module opw_sched
       .pool_fit_i        (pool_fit),
       .narrow_fit_i      (narrow_fit),
       .wide_fit_i        (wide_fit),
+      .class_fit_i       (class_fit),
+      .hjoin_free_i      (hjoin_free),
+      .join_stream_free_i(join_stream_free),
       .pass_complete_i   (pass_complete),
       .wr_mbox_i         (wr_mbox),
       .cmpl_mbox_i       (cmpl_mbox),
@@ -596,6 +817,13 @@ module opw_sched
       .bsort_done_valid_i(bsort_done_valid_i),
       .merge_done_i      (merge_done_i),
       .merge_done_valid_i(merge_done_valid_i),
+      .filt_done_i       (filt_done_i),
+      .filt_done_valid_i (filt_done_valid_i),
+      .filt_addr_i       (filt_addr),
+      .part_done_i       (part_done_i),
+      .part_done_valid_i (part_done_valid_i),
+      .hjoin_done_i      (hjoin_done_i),
+      .hjoin_done_valid_i(hjoin_done_valid_i),
       .cont_response_i   (cont_response),
       .wr_rsp_i          (wr_rsp_i),
       .cmpl_rsp_i        (cmpl_rsp_i),
@@ -609,6 +837,7 @@ module opw_sched
       .cont_ok_o         (cont_ok),
       .killed_o          (killed),
       .merge_next_o      (merge_next),
+      .pass_o            (pass),
       .out_pass_o        (out_pass),
       .wide_o            (wide),
       .tree_o            (tree),
@@ -632,12 +861,36 @@ module opw_sched
       .desc_re_i     (desc_re),
       .desc_raddr_i  (desc_raddr),
       .desc_rdata_o  (desc_rdata),
-      .rd_req_o      (rd_req_o),
-      .rd_req_valid_o(rd_req_valid_o),
-      .rd_req_ready_i(rd_req_ready_i),
-      .rd_rsp_i      (rd_rsp_i),
-      .rd_rsp_valid_i(rd_rsp_valid_i),
-      .rd_rsp_ready_o(rd_rsp_ready_o)
+      .rd_req_o      (fetch_rd_req),
+      .rd_req_valid_o(fetch_rd_req_valid),
+      .rd_req_ready_i(fetch_rd_req_ready),
+      .rd_rsp_i      (fetch_rd_rsp),
+      .rd_rsp_valid_i(fetch_rd_rsp_valid),
+      .rd_rsp_ready_o(fetch_rd_rsp_ready)
+  );
+
+  opw_sched_rdmux u_rdmux (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .fetch_req_i      (fetch_rd_req),
+      .fetch_req_valid_i(fetch_rd_req_valid),
+      .fetch_req_ready_o(fetch_rd_req_ready),
+      .fetch_rsp_o      (fetch_rd_rsp),
+      .fetch_rsp_valid_o(fetch_rd_rsp_valid),
+      .fetch_rsp_ready_i(fetch_rd_rsp_ready),
+      .filt_req_i       (filt_rd_req_i),
+      .filt_req_valid_i (filt_rd_req_valid_i),
+      .filt_req_ready_o (filt_rd_req_ready_o),
+      .filt_rsp_o       (filt_rd_rsp_o),
+      .filt_rsp_valid_o (filt_rd_rsp_valid_o),
+      .filt_rsp_ready_i (filt_rd_rsp_ready_i),
+      .filt_addr_o      (filt_addr),
+      .rd_req_o         (rd_req_o),
+      .rd_req_valid_o   (rd_req_valid_o),
+      .rd_req_ready_i   (rd_req_ready_i),
+      .rd_rsp_i         (rd_rsp_i),
+      .rd_rsp_valid_i   (rd_rsp_valid_i),
+      .rd_rsp_ready_o   (rd_rsp_ready_o)
   );
 
   opw_sched_res #(
@@ -650,7 +903,14 @@ module opw_sched
       .wide_i            (wide[sel_q]),
       .rungen_issue_i    (rungen_issue),
       .merge_issue_i     (merge_issue),
+      .check_issue_i     (check_issue),
+      .part_issue_i      (part_issue),
+      .build_issue_i     (build_issue),
+      .probe_issue_i     (probe_issue),
+      .unmatched_issue_i (unmatched_issue),
+      .class_i           (ctx_q.seg_class),
       .release_i         (seq_q == SeqPassDone),
+      .job_end_i         (job_end_q),
       .leaf_plan_i       (leaves_plan),
       .killed_i          (killed),
       .running_i         (running),
@@ -661,12 +921,21 @@ module opw_sched
       .pool_fit_o        (pool_fit),
       .narrow_fit_o      (narrow_fit),
       .wide_fit_o        (wide_fit),
+      .class_fit_o       (class_fit),
+      .hjoin_free_o      (hjoin_free),
+      .join_stream_free_o(join_stream_free),
+      .class_line_o      (class_line),
+      .hjoin_line_o      (hjoin_line),
       .rungen_line_o     (rungen_line),
       .pool_line_o       (pool_line),
       .pass_complete_o   (pass_complete),
       .scan_done_i       (scan_done_valid_i),
       .norm_done_i       (norm_done_valid_i),
       .bsort_done_i      (bsort_done_valid_i),
+      .filt_done_i       (filt_done_valid_i),
+      .part_done_i       (part_done_valid_i),
+      .hjoin_done_i      (hjoin_done_valid_i),
+      .join_stream_done_i(stream_status_i[StreamJoin].done),
       .merge_done_i      (merge_done_valid_i),
       .stream_done_i     ({stream_status_i[StreamMerge1].done, stream_status_i[StreamMerge0].done}),
       .merge_leaf_o      (merge_leaf_o),
@@ -675,57 +944,76 @@ module opw_sched
   );
 
   opw_sched_cmd u_cmd (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .sel_i             (sel_q),
-      .tree_i            (tree_sel_q),
-      .ctx_i             (ctx_q),
-      .stage_i           ({stage_q[3], stage_q[2], stage_q[1], stage_q[0]}),
-      .rungen_issue_i    (rungen_issue),
-      .merge_issue_i     (merge_issue),
-      .cont_push_i       (cont_push),
-      .complete_i        (seq_q == SeqComplete),
-      .retire_i          (seq_q == SeqRetire),
-      .rungen_line_i     (rungen_line),
-      .pool_line_i       (pool_line),
-      .merge_ways_i      (merge_ways),
-      .merge_sets_i      (merge_sets),
-      .merge_to_output_i (merge_to_output),
-      .merge_out_base_i  (merge_out_base),
-      .cont_beat_i       (beat_q),
-      .merge_pass_i      (merge_next[sel_q]),
-      .status_i          (status[sel_q]),
-      .err_addr_i        (err_addr[sel_q]),
-      .err_src_i         (err_src[sel_q]),
-      .resume_i          (resume[sel_q] && cont_ok[sel_q]),
-      .front_mbox_o      (front_mbox),
-      .merge_mbox_o      (merge_mbox),
-      .wr_mbox_o         (wr_mbox),
-      .cmpl_mbox_o       (cmpl_mbox),
-      .retire_mbox_o     (retire_mbox),
-      .scan_cmd_o        (scan_cmd_o),
-      .scan_cmd_valid_o  (scan_cmd_valid_o),
-      .scan_cmd_ready_i  (scan_cmd_ready_i),
-      .norm_cmd_o        (norm_cmd_o),
-      .norm_cmd_valid_o  (norm_cmd_valid_o),
-      .norm_cmd_ready_i  (norm_cmd_ready_i),
-      .bsort_cmd_o       (bsort_cmd_o),
-      .bsort_cmd_valid_o (bsort_cmd_valid_o),
-      .bsort_cmd_ready_i (bsort_cmd_ready_i),
-      .merge_cmd_o       (merge_cmd_o),
-      .merge_cmd_valid_o (merge_cmd_valid_o),
-      .merge_cmd_ready_i (merge_cmd_ready_i),
-      .stream_cfg_o      (stream_cfg_o),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .sel_i(sel_q),
+      .tree_i(tree_sel_q),
+      .ctx_i(ctx_q),
+      .stage_i({
+        stage_q[6], stage_q[5], stage_q[4], stage_q[3], stage_q[2], stage_q[1], stage_q[0]
+      }),
+      .rungen_issue_i(rungen_issue),
+      .merge_issue_i(merge_issue),
+      .check_issue_i(check_issue),
+      .part_issue_i(part_issue),
+      .scatter_i(pass[sel_q] == PassScatter),
+      .build_issue_i(build_issue),
+      .probe_issue_i(probe_issue),
+      .unmatched_issue_i(unmatched_issue),
+      .class_line_i(class_line),
+      .hjoin_line_i(hjoin_line),
+      .cont_push_i(cont_push),
+      .complete_i(seq_q == SeqComplete),
+      .retire_i(seq_q == SeqRetire),
+      .rungen_line_i(rungen_line),
+      .pool_line_i(pool_line),
+      .merge_ways_i(merge_ways),
+      .merge_sets_i(merge_sets),
+      .merge_to_output_i(merge_to_output),
+      .merge_out_base_i(merge_out_base),
+      .cont_beat_i(beat_q),
+      .cont_kind_i(cont_kind),
+      .status_i(status[sel_q]),
+      .err_addr_i(err_addr[sel_q]),
+      .err_src_i(err_src[sel_q]),
+      .resume_i(resume[sel_q] && cont_ok[sel_q]),
+      .front_mbox_o(front_mbox),
+      .merge_mbox_o(merge_mbox),
+      .wr_mbox_o(wr_mbox),
+      .cmpl_mbox_o(cmpl_mbox),
+      .retire_mbox_o(retire_mbox),
+      .scan_cmd_o(scan_cmd_o),
+      .scan_cmd_valid_o(scan_cmd_valid_o),
+      .scan_cmd_ready_i(scan_cmd_ready_i),
+      .norm_cmd_o(norm_cmd_o),
+      .norm_cmd_valid_o(norm_cmd_valid_o),
+      .norm_cmd_ready_i(norm_cmd_ready_i),
+      .bsort_cmd_o(bsort_cmd_o),
+      .bsort_cmd_valid_o(bsort_cmd_valid_o),
+      .bsort_cmd_ready_i(bsort_cmd_ready_i),
+      .filt_cmd_o(filt_cmd_o),
+      .filt_cmd_valid_o(filt_cmd_valid_o),
+      .filt_cmd_ready_i(filt_cmd_ready_i),
+      .part_cmd_o(part_cmd_o),
+      .part_cmd_valid_o(part_cmd_valid_o),
+      .part_cmd_ready_i(part_cmd_ready_i),
+      .hjoin_cmd_o(hjoin_cmd_o),
+      .hjoin_cmd_valid_o(hjoin_cmd_valid_o),
+      .hjoin_cmd_ready_i(hjoin_cmd_ready_i),
+      .merge_cmd_o(merge_cmd_o),
+      .merge_cmd_valid_o(merge_cmd_valid_o),
+      .merge_cmd_ready_i(merge_cmd_ready_i),
+      .stream_cfg_o(stream_cfg_o),
       .stream_cfg_valid_o(stream_cfg_valid_o),
-      .wr_req_o          (wr_req_o),
-      .wr_req_valid_o    (wr_req_valid_o),
-      .wr_req_ready_i    (wr_req_ready_i),
-      .cmpl_req_o        (cmpl_req_o),
-      .cmpl_req_valid_o  (cmpl_req_valid_o),
-      .cmpl_req_ready_i  (cmpl_req_ready_i),
-      .retire_o          (retire_o),
-      .retire_valid_o    (retire_valid_o),
-      .retire_ready_i    (retire_ready_i)
+      .wr_req_o(wr_req_o),
+      .wr_req_valid_o(wr_req_valid_o),
+      .wr_req_ready_i(wr_req_ready_i),
+      .cmpl_req_o(cmpl_req_o),
+      .cmpl_req_valid_o(cmpl_req_valid_o),
+      .cmpl_req_ready_i(cmpl_req_ready_i),
+      .retire_o(retire_o),
+      .retire_valid_o(retire_valid_o),
+      .retire_ready_i(retire_ready_i)
   );
 
   opw_sched_plan #(
@@ -734,15 +1022,22 @@ module opw_sched
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(plan_start),
+      .recount_i(recount_q),
+      .rows_i(plan_rows),
       .kind_i(kind[sel_q]),
       .resume_i(resume[sel_q]),
-      .cont_pass_i(merge_next[sel_q] ? ContPassMerge : ContPassRunGen),
+      .cont_pass_i(32'(ctx_q.cont_pass)),
       .cont_level_i(ctx_q.level),
       .job_i(job_of(stage_q[0])),
       .table_i(table_of(stage_q[1])),
       .cols_i({
         desc_cols_t'(stage_q[3][$bits(desc_cols_t)-1:0]),
         desc_cols_t'(stage_q[2][$bits(desc_cols_t)-1:0])
+      }),
+      .probe_table_i(table_of(stage_q[4])),
+      .probe_cols_i({
+        desc_cols_t'(stage_q[6][$bits(desc_cols_t)-1:0]),
+        desc_cols_t'(stage_q[5][$bits(desc_cols_t)-1:0])
       }),
       .plan_o(plan),
       .done_o(plan_done)

@@ -12,9 +12,17 @@ module opw_sched_cmd
     input  job_id_t                       sel_i,
     input  logic                          tree_i,
     input  job_ctx_t                      ctx_i,
-    input  beat_t        [           3:0] stage_i,             // descriptor beats 0 to 3
+    input  beat_t        [           6:0] stage_i,             // descriptor beats 0 to 6
     input  logic                          rungen_issue_i,
     input  logic                          merge_issue_i,
+    input  logic                          check_issue_i,
+    input  logic                          part_issue_i,
+    input  logic                          scatter_i,
+    input  logic                          build_issue_i,
+    input  logic                          probe_issue_i,
+    input  logic                          unmatched_issue_i,
+    input  spm_line_t                     class_line_i,
+    input  spm_line_t                     hjoin_line_i,
     input  logic                          cont_push_i,
     input  logic                          complete_i,
     input  logic                          retire_i,
@@ -25,7 +33,7 @@ module opw_sched_cmd
     input  logic                          merge_to_output_i,
     input  addr_t                         merge_out_base_i,
     input  logic         [           2:0] cont_beat_i,
-    input  logic                          merge_pass_i,
+    input  logic         [          31:0] cont_kind_i,
     input  status_e                       status_i,
     input  addr_t                         err_addr_i,
     input  err_src_e                      err_src_i,
@@ -45,6 +53,15 @@ module opw_sched_cmd
     output bsort_cmd_t                    bsort_cmd_o,
     output logic                          bsort_cmd_valid_o,
     input  logic                          bsort_cmd_ready_i,
+    output filt_cmd_t                     filt_cmd_o,
+    output logic                          filt_cmd_valid_o,
+    input  logic                          filt_cmd_ready_i,
+    output part_cmd_t                     part_cmd_o,
+    output logic                          part_cmd_valid_o,
+    input  logic                          part_cmd_ready_i,
+    output hjoin_cmd_t                    hjoin_cmd_o,
+    output logic                          hjoin_cmd_valid_o,
+    input  logic                          hjoin_cmd_ready_i,
     output merge_cmd_t   [  NumTrees-1:0] merge_cmd_o,
     output logic         [  NumTrees-1:0] merge_cmd_valid_o,
     input  logic         [  NumTrees-1:0] merge_cmd_ready_i,
@@ -62,16 +79,24 @@ module opw_sched_cmd
     input  logic                          retire_ready_i
 );
 
-  desc_job_t         desc_job;
-  desc_table_t       desc_table;
-  desc_cols_t  [1:0] desc_cols;
+  desc_job_t              desc_job;
+  desc_table_t [1:0]      desc_table;
+  desc_cols_t  [1:0][1:0] desc_cols;
+  logic                   scan_issue;
+  logic                   probe_side;
 
   assign desc_job = desc_job_t'(stage_i[0][$bits(desc_job_t)-1:0]);
-  assign desc_table = desc_table_t'(stage_i[1][$bits(desc_table_t)-1:0]);
-  assign desc_cols = {
-    desc_cols_t'(stage_i[3][$bits(desc_cols_t)-1:0]),
-    desc_cols_t'(stage_i[2][$bits(desc_cols_t)-1:0])
-  };
+  for (genvar t = 0; t < 2; t++) begin : g_table
+    assign desc_table[t] = desc_table_t'(stage_i[1+3*t][$bits(desc_table_t)-1:0]);
+    assign desc_cols[t] = {
+      desc_cols_t'(stage_i[3+3*t][$bits(desc_cols_t)-1:0]),
+      desc_cols_t'(stage_i[2+3*t][$bits(desc_cols_t)-1:0])
+    };
+  end
+
+  // Every scan-fed pass takes the scan, opw_norm and opw_filt
+  assign scan_issue = rungen_issue_i || part_issue_i || build_issue_i || probe_issue_i;
+  assign probe_side = probe_issue_i;
 
   // ===========================================================================
   // Mailbox valids
@@ -80,6 +105,9 @@ module opw_sched_cmd
   logic                scan_mbox_q;
   logic                norm_mbox_q;
   logic                bsort_mbox_q;
+  logic                filt_mbox_q;
+  logic                part_mbox_q;
+  logic                hjoin_mbox_q;
   logic [NumTrees-1:0] merge_mbox_q;
   logic                wr_mbox_q;
   logic                cmpl_mbox_q;
@@ -90,6 +118,9 @@ module opw_sched_cmd
       scan_mbox_q   <= 1'b0;
       norm_mbox_q   <= 1'b0;
       bsort_mbox_q  <= 1'b0;
+      filt_mbox_q   <= 1'b0;
+      part_mbox_q   <= 1'b0;
+      hjoin_mbox_q  <= 1'b0;
       merge_mbox_q  <= '0;
       wr_mbox_q     <= 1'b0;
       cmpl_mbox_q   <= 1'b0;
@@ -105,12 +136,21 @@ module opw_sched_cmd
       if (cmpl_req_ready_i) cmpl_mbox_q <= 1'b0;
       if (retire_ready_i) retire_mbox_q <= 1'b0;
 
+      if (filt_cmd_ready_i) filt_mbox_q <= 1'b0;
+      if (part_cmd_ready_i) part_mbox_q <= 1'b0;
+      if (hjoin_cmd_ready_i) hjoin_mbox_q <= 1'b0;
+
+      if (scan_issue) begin
+        scan_mbox_q <= 1'b1;
+        norm_mbox_q <= 1'b1;
+      end
+      if (scan_issue || check_issue_i) filt_mbox_q <= 1'b1;
       if (rungen_issue_i) begin
-        scan_mbox_q  <= 1'b1;
-        norm_mbox_q  <= 1'b1;
         bsort_mbox_q <= 1'b1;
         merge_mbox_q <= '1;
       end
+      if (part_issue_i) part_mbox_q <= 1'b1;
+      if (build_issue_i || probe_issue_i || unmatched_issue_i) hjoin_mbox_q <= 1'b1;
       if (merge_issue_i) merge_mbox_q[tree_i] <= 1'b1;
       if (cont_push_i) wr_mbox_q <= 1'b1;
       if (complete_i) cmpl_mbox_q <= 1'b1;
@@ -118,27 +158,55 @@ module opw_sched_cmd
     end
   end
 
-  assign scan_cmd_valid_o  = scan_mbox_q;
-  assign norm_cmd_valid_o  = norm_mbox_q;
+  assign scan_cmd_valid_o = scan_mbox_q;
+  assign norm_cmd_valid_o = norm_mbox_q;
   assign bsort_cmd_valid_o = bsort_mbox_q;
+  assign filt_cmd_valid_o = filt_mbox_q;
+  assign part_cmd_valid_o = part_mbox_q;
+  assign hjoin_cmd_valid_o = hjoin_mbox_q;
   assign merge_cmd_valid_o = merge_mbox_q;
-  assign wr_req_valid_o    = wr_mbox_q;
-  assign cmpl_req_valid_o  = cmpl_mbox_q;
-  assign retire_valid_o    = retire_mbox_q;
-  assign front_mbox_o      = scan_mbox_q || norm_mbox_q || bsort_mbox_q;
-  assign merge_mbox_o      = merge_mbox_q;
-  assign wr_mbox_o         = wr_mbox_q;
-  assign cmpl_mbox_o       = cmpl_mbox_q;
-  assign retire_mbox_o     = retire_mbox_q;
+  assign wr_req_valid_o = wr_mbox_q;
+  assign cmpl_req_valid_o = cmpl_mbox_q;
+  assign retire_valid_o = retire_mbox_q;
+  assign front_mbox_o = scan_mbox_q || norm_mbox_q || bsort_mbox_q || filt_mbox_q || part_mbox_q;
+  assign merge_mbox_o = merge_mbox_q;
+  assign wr_mbox_o = wr_mbox_q;
+  assign cmpl_mbox_o = cmpl_mbox_q;
+  assign retire_mbox_o = retire_mbox_q;
 
   // ===========================================================================
   // Engine commands
   // ===========================================================================
 
   always_ff @(posedge clk_i) begin
+    if (scan_issue) begin
+      scan_cmd_o <= build_scan(
+          sel_i, ctx_i, desc_job, desc_table[probe_side], desc_cols[probe_side], probe_side
+      );
+      norm_cmd_o <= build_norm(sel_i, ctx_i, desc_job, desc_table, probe_side);
+    end
+    if (scan_issue || check_issue_i) begin
+      filt_cmd_o <=
+          build_filt(sel_i, ctx_i, desc_job, desc_table, desc_cols, check_issue_i, probe_side);
+    end
+    if (part_issue_i) begin
+      part_cmd_o <= build_part(sel_i, ctx_i, desc_job, scatter_i, class_line_i);
+    end
+    if (build_issue_i) begin
+      hjoin_cmd_o <= build_hjoin(sel_i, ctx_i, desc_job, desc_table, HjoinBuild, class_line_i);
+    end
+    if (probe_issue_i || unmatched_issue_i) begin
+      hjoin_cmd_o <= build_hjoin(
+          sel_i,
+          ctx_i,
+          desc_job,
+          desc_table,
+          probe_issue_i ? HjoinProbe : HjoinUnmatched,
+          hjoin_line_i
+      );
+    end
+
     if (rungen_issue_i) begin
-      scan_cmd_o     <= build_scan(sel_i, ctx_i, desc_job, desc_table, desc_cols);
-      norm_cmd_o     <= build_norm(sel_i, ctx_i, desc_job, desc_table);
       bsort_cmd_o    <= build_bsort(sel_i, ctx_i, rungen_line_i);
       merge_cmd_o[0] <= build_rungen_merge(1'b0, sel_i, ctx_i, rungen_line_i);
       merge_cmd_o[1] <= build_rungen_merge(1'b1, sel_i, ctx_i, rungen_line_i);
@@ -211,9 +279,25 @@ module opw_sched_cmd
     end
   end
 
-  // Join and partition streams are not driven by this scheduler yet
-  assign stream_cfg_o       = {stream_cfg_t'('0), stream_cfg_t'('0), stream_cfg_q};
-  assign stream_cfg_valid_o = {2'b00, stream_load_q};
+  // A muted probe only sets the match bits for the unmatched pass it resumes
+  stream_cfg_t join_cfg_q;
+  logic        join_load_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) join_load_q <= 1'b0;
+    else join_load_q <= probe_issue_i || unmatched_issue_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (probe_issue_i) begin
+      join_cfg_q <= build_join_stream(sel_i, ctx_i, desc_job, ctx_i.probe_muted ? '1 : ctx_i.skip);
+    end
+    if (unmatched_issue_i) join_cfg_q <= build_join_stream(sel_i, ctx_i, desc_job, ctx_i.cursor);
+  end
+
+  // Partition output goes through the burst write client, not a stream
+  assign stream_cfg_o       = {stream_cfg_t'('0), join_cfg_q, stream_cfg_q};
+  assign stream_cfg_valid_o = {1'b0, join_load_q, stream_load_q};
 
   // ===========================================================================
   // Continuation, completion and retire
@@ -246,7 +330,7 @@ module opw_sched_cmd
     if (cont_push_i) begin
       wr_req_o           <= '0;
       wr_req_o.addr      <= ctx_i.continuation_addr + addr_t'({cont_beat_i, 6'd0});
-      wr_req_o.data      <= (cont_beat_i == '0) ? build_continuation(ctx_i, merge_pass_i) : '0;
+      wr_req_o.data      <= (cont_beat_i == '0) ? build_continuation(ctx_i, cont_kind_i) : '0;
       wr_req_o.strb      <= '1;
       wr_req_o.pasid     <= ctx_i.pasid;
       wr_req_o.job       <= sel_i;
@@ -304,6 +388,8 @@ module opw_sched_cmd
   no_overwrite :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (rungen_issue_i |-> !front_mbox_o && merge_mbox_q == '0) and
+      (scan_issue || check_issue_i |-> !front_mbox_o) and
+      (build_issue_i || probe_issue_i || unmatched_issue_i |-> !hjoin_mbox_q) and
       (merge_issue_i |-> !merge_mbox_q[tree_i]) and
       (cont_push_i |-> !wr_mbox_q || wr_req_ready_i) and
       (complete_i |-> !cmpl_mbox_q) and (retire_i |-> !retire_mbox_q));

@@ -14,6 +14,25 @@ package opw_sched_pkg;
   // Pass kinds as written to the continuation
   localparam logic [31:0] ContPassRunGen = 32'd0;
   localparam logic [31:0] ContPassMerge = 32'd1;
+  localparam logic [31:0] ContPassProbe = 32'd2;
+  localparam logic [31:0] ContPassUnmatched = 32'd3;
+  localparam logic [31:0] ContPassPartition = 32'd4;
+
+  // Scratchpad segments are given out in aligned powers of two, 2^class
+  localparam int unsigned SegClassWidth = 3;
+  localparam int unsigned NumSegClasses = 6;
+  localparam int unsigned SegWeightBytes = 40960;  // 64 KiB * 5 / 8
+
+  // Next pass of a job
+  typedef enum logic [2:0] {
+    PassCheck,      // filter program load and check
+    PassSort,       // run generation or a merge pass
+    PassHistogram,
+    PassScatter,
+    PassBuild,
+    PassProbe,
+    PassUnmatched
+  } pass_e;
 
   // Life of a job-table entry
   typedef enum logic [3:0] {
@@ -64,6 +83,11 @@ package opw_sched_pkg;
     logic [63:0]              area_bytes;         // N*S, area B follows area A
     logic [RunLevelWidth-1:0] level;              // merge level of the next pass
     logic [63:0]              skip;               // records already emitted
+    logic [63:0]              cursor;             // pass-private resume position
+    logic                     probe_muted;        // probe only sets match bits
+    logic [2:0]               cont_pass;          // pass kind of the continuation
+    logic [SegClassWidth-1:0] seg_class;          // partition or hash-table segments
+    logic [63:0]              required_bytes;
     logic [63:0]              rows_written;
     logic [63:0]              bytes_written;
     logic                     cont_written;
@@ -96,14 +120,16 @@ package opw_sched_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    status_e     status;
-    logic        is_sort;      // a SORT without a filter, other jobs are not built
-    rec_shape_t  shape;
-    logic [7:0]  out_bytes;
-    logic [5:0]  blocks;
-    logic [63:0] runs;
-    logic [63:0] area_bytes;
-    logic        wide_rungen;  // run generation needs the larger allocation
+    status_e                  status;
+    pkt_type_e                op;
+    logic                     filtered;
+    logic [SegClassWidth-1:0] seg_class;
+    rec_shape_t               shape;
+    logic [7:0]               out_bytes;
+    logic [5:0]               blocks;
+    logic [63:0]              runs;
+    logic [63:0]              area_bytes;
+    logic                     wide_rungen;  // run generation needs the larger allocation
   } plan_t;
 
   // Leaf generator start
@@ -148,20 +174,35 @@ package opw_sched_pkg;
     return (blocks == '0) ? 16'd1 : blocks[15:0];
   endfunction
 
-  // The scan reads only the key columns, key i arriving as column i
+  // Without a filter the scan reads only the key columns, key i arriving as
+  // column i. A filtered scan reads every column under its own index, because
+  // the predicates may name any of them.
   function automatic scan_cmd_t build_scan(job_id_t job, job_ctx_t ctx, desc_job_t desc,
-                                           desc_table_t tbl, desc_cols_t [1:0] cols);
+                                           desc_table_t tbl, desc_cols_t [1:0] cols,
+                                           logic probe_side);
     scan_cmd_t cmd;
     cmd             = '0;
     cmd.job         = job;
     cmd.pasid       = ctx.pasid;
     cmd.mode        = (tbl.rowid_list != '0) ? ScanGather : ScanColumns;
-    cmd.row_count   = ctx.rows;
+    cmd.row_count   = tbl.row_count;
     cmd.rowid_list  = tbl.rowid_list;
     cmd.num_columns = desc.num_keys[3:0];
+    if (desc.num_predicates != '0) begin
+      cmd.num_columns = tbl.num_columns[3:0];
+      for (int c = 0; c < MaxColumns; c++) begin
+        if (4'(c) < tbl.num_columns[3:0]) begin
+          cmd.col[c].base   = cols[c/4].col[c%4].base;
+          cmd.col[c].stride = tbl.shape[c].stride;
+          cmd.col[c].width  = tbl.shape[c].width;
+          if (tbl.shape[c].has_nulls) cmd.col[c].null_bitmap = cols[c/4].col[c%4].null_bitmap;
+        end
+      end
+      return cmd;
+    end
     for (int k = 0; k < MaxKeyCols; k++) begin
       logic [2:0] column;
-      column = desc.key[k].column[2:0];
+      column = probe_side ? desc.key[k].probe_column[2:0] : desc.key[k].column[2:0];
       if (3'(k) < desc.num_keys[2:0]) begin
         cmd.col[k].base   = cols[column[2]].col[column[1:0]].base;
         cmd.col[k].stride = tbl.shape[column].stride;
@@ -174,25 +215,138 @@ package opw_sched_pkg;
     return cmd;
   endfunction
 
+  // Key column i of a JOIN is nullable when either side has nulls
+  function automatic logic key_nullable(desc_job_t desc, desc_table_t [1:0] tables, int k);
+    logic build_nulls;
+    logic probe_nulls;
+    build_nulls = tables[0].shape[desc.key[k].column[2:0]].has_nulls;
+    probe_nulls = tables[1].shape[desc.key[k].probe_column[2:0]].has_nulls;
+    return build_nulls || (desc.op == PktJoin) && probe_nulls;
+  endfunction
+
   function automatic norm_cmd_t build_norm(job_id_t job, job_ctx_t ctx, desc_job_t desc,
-                                           desc_table_t tbl);
+                                           desc_table_t [1:0] tables, logic probe_side);
     norm_cmd_t cmd;
     cmd           = '0;
     cmd.job       = job;
     cmd.num_keys  = desc.num_keys[2:0];
     cmd.shape     = ctx.shape;
-    cmd.row_count = ctx.rows;
+    cmd.row_count = tables[probe_side].row_count;
     for (int k = 0; k < MaxKeyCols; k++) begin
       if (3'(k) < desc.num_keys[2:0]) begin
-        cmd.key[k].column     = 8'(k);
+        cmd.key[k].column = 8'(k);
+        if (desc.num_predicates != '0) begin
+          cmd.key[k].column = probe_side ? desc.key[k].probe_column : desc.key[k].column;
+        end
         cmd.key[k].kind       = desc.key[k].kind;
         cmd.key[k].width      = desc.key[k].width;
-        cmd.key[k].nullable   = tbl.shape[desc.key[k].column[2:0]].has_nulls;
+        cmd.key[k].nullable   = key_nullable(desc, tables, k);
         cmd.key[k].descending = desc.key[k].descending;
         cmd.key[k].nulls_last = desc.key[k].nulls_last;
       end
     end
     return cmd;
+  endfunction
+
+  // Column facts the filter checks predicates against
+  function automatic filt_cmd_t build_filt(job_id_t job, job_ctx_t ctx, desc_job_t desc,
+                                           desc_table_t [1:0] tables, desc_cols_t [1:0][1:0] cols,
+                                           logic check_only, logic probe_side);
+    filt_cmd_t cmd;
+    cmd = '0;
+    cmd.job = job;
+    cmd.pasid = ctx.pasid;
+    cmd.program_addr = desc.filter_addr;
+    cmd.num_predicates = (desc.num_predicates > 8'(MaxPredicates)) ? 4'(MaxPredicates) :
+        desc.num_predicates[3:0];
+    cmd.tree = desc.filter_tree;
+    cmd.is_join = (desc.op == PktJoin);
+    cmd.table_sel = probe_side;
+    cmd.check_only = check_only;
+    cmd.slot_bytes = ctx.shape.slot_bytes;
+    for (int t = 0; t < 2; t++) begin
+      if (t == 0 || cmd.is_join) begin
+        cmd.num_columns[t] = (tables[t].num_columns > 8'(MaxColumns)) ? 4'(MaxColumns) :
+            tables[t].num_columns[3:0];
+      end
+      for (int c = 0; c < MaxColumns; c++) begin
+        col_shape_t       shape;
+        col_addr_t        addr;
+        logic       [6:0] mask;
+        shape = tables[t].shape[c];
+        addr = cols[t][c/4].col[c%4];
+        mask = 7'(shape.width - 8'd1);
+        cmd.col[t][c].width = shape.width;
+        cmd.col[t][c].basic_ok    = (shape.stride >= 16'(shape.width)) &&
+            !(shape.has_nulls && addr.null_bitmap == '0);
+        cmd.col[t][c].aligned     = ((addr.base[6:0] & mask) == '0) &&
+            ((shape.stride[6:0] & mask) == '0);
+      end
+    end
+    return cmd;
+  endfunction
+
+  function automatic part_cmd_t build_part(job_id_t job, job_ctx_t ctx, desc_job_t desc,
+                                           logic scatter, spm_line_t area);
+    part_cmd_t cmd;
+    cmd            = '0;
+    cmd.job        = job;
+    cmd.pasid      = ctx.pasid;
+    cmd.scatter    = scatter;
+    cmd.hash       = desc.partition_mode[0];
+    cmd.bits       = desc.partition_bits[3:0];
+    cmd.shape      = ctx.shape;
+    cmd.out_base   = ctx.output_base;
+    cmd.area_base  = area;
+    cmd.area_lines = (SpmLineWidth + 1)'(SpmSegLines) << ctx.seg_class;
+    return cmd;
+  endfunction
+
+  function automatic hjoin_cmd_t build_hjoin(job_id_t job, job_ctx_t ctx, desc_job_t desc,
+                                             desc_table_t [1:0] tables, hjoin_phase_e phase,
+                                             spm_line_t area);
+    hjoin_cmd_t cmd;
+    logic [6:0] offset;
+    cmd             = '0;
+    cmd.job         = job;
+    cmd.pasid       = ctx.pasid;
+    cmd.phase       = phase;
+    cmd.join_type   = desc.join_type;
+    cmd.shape       = ctx.shape;
+    cmd.build_rows  = tables[0].row_count;
+    cmd.area_base   = area;
+    cmd.area_lines  = (SpmLineWidth + 1)'(SpmSegLines) << ctx.seg_class;
+    cmd.chain_base  = desc.scratch_base;
+    cmd.chain_bytes = desc.scratch_size;
+    offset          = '0;
+    for (int k = 0; k < MaxKeyCols; k++) begin
+      if (3'(k) < desc.num_keys[2:0]) begin
+        cmd.null_valid[k] = key_nullable(desc, tables, k);
+        cmd.null_pos[k]   = offset;
+        cmd.null_last[k]  = desc.key[k].nulls_last;
+        offset            = offset + 7'(desc.key[k].width) + 7'(cmd.null_valid[k]);
+      end
+    end
+    return cmd;
+  endfunction
+
+  // Pairs are two row IDs, semi and anti joins emit the probe row ID alone
+  function automatic stream_cfg_t build_join_stream(job_id_t job, job_ctx_t ctx, desc_job_t desc,
+                                                    logic [63:0] skip);
+    stream_cfg_t cfg;
+    logic        single;
+    single               = (desc.join_type == JoinSemi) || (desc.join_type == JoinAnti);
+    cfg                  = '0;
+    cfg.job              = job;
+    cfg.pasid            = ctx.pasid;
+    cfg.base             = ctx.output_base + ctx.bytes_written;
+    cfg.limit_bytes      = ctx.output_size - ctx.bytes_written;
+    cfg.compact          = 1'b1;
+    cfg.shape.key_bytes  = single ? 8'd0 : 8'd8;
+    cfg.shape.slot_bytes = 8'd16;
+    cfg.out_bytes        = single ? 8'd8 : 8'd16;
+    cfg.skip_records     = skip;
+    return cfg;
   endfunction
 
   function automatic bsort_cmd_t build_bsort(job_id_t job, job_ctx_t ctx, spm_line_t base);
@@ -238,14 +392,15 @@ package opw_sched_pkg;
     return cmd;
   endfunction
 
-  function automatic beat_t build_continuation(job_ctx_t ctx, logic merge_pass);
+  function automatic beat_t build_continuation(job_ctx_t ctx, logic [31:0] pass_kind);
     beat_t beat;
     beat          = '0;
     beat[31:0]    = ContMagic;
     beat[63:32]   = 32'(ctx.origin_queue);
-    beat[95:64]   = merge_pass ? ContPassMerge : ContPassRunGen;
+    beat[95:64]   = pass_kind;
     beat[127:96]  = 32'(ctx.level);
     beat[191:128] = ctx.skip;
+    beat[255:192] = ctx.cursor;
     return beat;
   endfunction
 
@@ -261,6 +416,7 @@ package opw_sched_pkg;
       record.bytes_written     = ctx.bytes_written;
       record.continuation_addr = ctx.cont_written ? ctx.continuation_addr : '0;
     end
+    if (status == StatusSuspended) record.required_bytes = ctx.required_bytes;
     return record;
   endfunction
 

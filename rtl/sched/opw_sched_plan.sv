@@ -11,15 +11,19 @@ module opw_sched_plan
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            start_i,
-    input  pkt_type_e                       kind_i,        // packet type
+    input  logic                            recount_i,      // runs of rows_i only
+    input  logic        [             63:0] rows_i,         // records that form the runs
+    input  pkt_type_e                       kind_i,         // packet type
     input  logic                            resume_i,
-    input  logic        [             31:0] cont_pass_i,   // from the continuation
+    input  logic        [             31:0] cont_pass_i,    // from the continuation
     input  logic        [RunLevelWidth-1:0] cont_level_i,
     // Descriptor beats come whole and only the checked fields are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  desc_job_t                       job_i,
     input  desc_table_t                     table_i,
     input  desc_cols_t  [              1:0] cols_i,
+    input  desc_table_t                     probe_table_i,
+    input  desc_cols_t  [              1:0] probe_cols_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output plan_t                           plan_o,
     output logic                            done_o
@@ -29,12 +33,14 @@ module opw_sched_plan
   localparam int unsigned NarrowRunGenSegments = 17;
   localparam int unsigned WideRunGenSegments = 18;
   localparam int unsigned DivSteps = 64;
+  localparam int unsigned MaxSegClass = $clog2(TotalSegments);
 
   typedef enum logic [2:0] {
     PlanIdle,
     PlanCheck,
     PlanDivide,
     PlanArea,
+    PlanWeight,
     PlanResume,
     PlanDone
   } plan_state_e;
@@ -47,7 +53,33 @@ module opw_sched_plan
 
   logic [MaxKeyCols-1:0] key_used;
   logic [MaxKeyCols-1:0] key_ok;
+  logic [MaxKeyCols-1:0] probe_ok;
   logic [MaxKeyCols-1:0][7:0] key_encoded;
+  logic is_join;
+
+  assign is_join = (job_i.op == PktJoin);
+
+  // Check 5 of a column used by a key, reading only the fields it checks
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic column_ok(desc_table_t tbl, desc_cols_t [1:0] cols, logic [7:0] column,
+                                     key_def_t key);
+    col_shape_t       shape;
+    col_addr_t        addr;
+    logic       [6:0] align_mask;
+    shape      = tbl.shape[column[2:0]];
+    addr       = cols[column[2]].col[column[1:0]];
+    align_mask = (key.kind == KeyString) ? 7'd0 : 7'(key.width - 8'd1);
+    return (column < tbl.num_columns) && (shape.width == key.width) &&
+        (shape.stride >= 16'(key.width)) && ((addr.base[6:0] & align_mask) == '0) &&
+        ((shape.stride[6:0] & align_mask) == '0) && !(shape.has_nulls && addr.null_bitmap == '0);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int k = 0; k < MaxKeyCols; k++) begin
+      probe_ok[k] = column_ok(probe_table_i, probe_cols_i, job_i.key[k].probe_column, job_i.key[k]);
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < MaxKeyCols; k++) begin
@@ -93,7 +125,8 @@ module opw_sched_plan
       align_mask = numeric ? 7'(key.width - 8'd1) : 7'd0;
 
       key_used[k] = (3'(k) < job_i.num_keys[2:0]);
-      key_encoded[k] = key.width + 8'(shape.has_nulls);
+      key_encoded[k] = key.width + 8'(shape.has_nulls ||
+          is_join && probe_table_i.shape[key.probe_column[2:0]].has_nulls);
       key_ok[k] = width_ok && (key.column < table_i.num_columns) && (shape.width == key.width) &&
           (shape.stride >= 16'(key.width)) && ((base[6:0] & align_mask) == '0) &&
           ((shape.stride[6:0] & align_mask) == '0) && !(shape.has_nulls && null_bitmap == '0);
@@ -123,7 +156,10 @@ module opw_sched_plan
         (job_i.join_type <= JoinAnti) && (table_i.rowid_list[2:0] == '0) &&
         (job_i.scratch_base[5:0] == '0) && (job_i.num_predicates <= 8'(MaxPredicates)) &&
         ((job_i.num_predicates == '0) ||
-         ((job_i.filter_addr != '0) && (job_i.filter_addr[5:0] == '0)));
+         ((job_i.filter_addr != '0) && (job_i.filter_addr[5:0] == '0))) &&
+        (!is_join || (probe_table_i.num_columns >= 8'd1) &&
+         (probe_table_i.num_columns <= 8'(MaxColumns)) &&
+         (probe_table_i.rowid_list[2:0] == '0) && (&(probe_ok | ~key_used)));
   end
 
   // ===========================================================================
@@ -152,16 +188,19 @@ module opw_sched_plan
   // ===========================================================================
 
   logic [63:0] dividend_q;
-  logic [ 6:0] remainder_q;
-  logic [ 6:0] remainder_shift;
+  logic [6:0] remainder_q;
+  logic [6:0] remainder_shift;
   logic [63:0] quotient_q;
-  logic [ 6:0] step_q;
+  logic [6:0] step_q;
   logic [63:0] runs_q;
   logic [63:0] times_units_q;
   logic [63:0] required_q;
   logic [63:0] level_runs;
   logic [63:0] level_round;
-  logic [ 7:0] level_shift;
+  logic [7:0] level_shift;
+  logic [63:0] weight_q;
+  logic [SegClassWidth-1:0] join_class;
+  logic [SegClassWidth-1:0] part_class;
 
   assign remainder_shift = {remainder_q[5:0], dividend_q[63]};
   assign level_shift     = 8'(cont_level_i) * 8'd5;
@@ -184,20 +223,19 @@ module opw_sched_plan
 
         // Check, shape and run count setup
         PlanCheck: begin
-          plan_o                  <= '0;
-          plan_o.status           <= desc_ok ? StatusOk : StatusInvalidDescriptor;
-          plan_o.is_sort          <= (job_i.op == PktSort) && (job_i.num_predicates == '0);
-          plan_o.shape.key_bytes  <= key_bytes[7:0];
-          plan_o.shape.slot_bytes <= {1'b0, slot_units, 4'd0};
-          plan_o.out_bytes        <= key_bytes[7:0] + 8'd8;
-          plan_o.blocks           <= blocks;
-          plan_o.wide_rungen      <= (slot_units >= 3'd4);
-          step_q                  <= '0;
-          if (!desc_ok || job_i.op != PktSort || job_i.num_predicates != '0) begin
-            state_q <= PlanDone;
-          end else begin
-            state_q <= PlanDivide;
+          if (!recount_i) begin
+            plan_o                  <= '0;
+            plan_o.status           <= desc_ok ? StatusOk : StatusInvalidDescriptor;
+            plan_o.op               <= job_i.op;
+            plan_o.filtered         <= (job_i.num_predicates != '0);
+            plan_o.shape.key_bytes  <= key_bytes[7:0];
+            plan_o.shape.slot_bytes <= {1'b0, slot_units, 4'd0};
+            plan_o.out_bytes        <= key_bytes[7:0] + 8'd8;
+            plan_o.blocks           <= blocks;
+            plan_o.wide_rungen      <= (slot_units >= 3'd4);
           end
+          step_q  <= '0;
+          state_q <= desc_ok ? PlanDivide : PlanDone;
         end
 
         // Runs = ceil(ceil(N / 1024) / B), one quotient bit a cycle
@@ -210,30 +248,59 @@ module opw_sched_plan
         end
 
         PlanArea: begin
-          plan_o.runs       <= runs_q;
-          plan_o.area_bytes <= times_units_q << 4;
-          state_q           <= PlanResume;
+          plan_o.runs <= runs_q;
+          if (!recount_i) plan_o.area_bytes <= times_units_q << 4;
+          state_q <= recount_i ? PlanDone : PlanWeight;
         end
 
+        PlanWeight: state_q <= PlanResume;
+
         PlanResume: begin
-          if ((runs_q <= 64'd1) ? 1'b0 : (runs_q <= 64'd32) ? (required_q > job_i.scratch_size) :
-              ({required_q, 1'b0} > {1'b0, job_i.scratch_size})) begin
-            plan_o.status <= StatusScratchOverflow;
-          end
-          if ((plan_o.wide_rungen ? WideRunGenSegments : NarrowRunGenSegments) > TotalSegments) begin
-            plan_o.status <= StatusScratchOverflow;
-          end
-          if (resume_i) begin
-            if (cont_pass_i == ContPassRunGen) begin
-              if (runs_q > 64'd1) plan_o.status <= StatusInvalidDescriptor;
-            end else if (cont_pass_i == ContPassMerge) begin
-              if (level_runs <= 64'd1 || level_runs > 64'd32 || level_shift >= 8'd64) begin
+          unique case (job_i.op)
+            PktPartition: begin
+              plan_o.seg_class <= part_class;
+              if (resume_i && cont_pass_i != ContPassPartition) begin
                 plan_o.status <= StatusInvalidDescriptor;
               end
-            end else begin
-              plan_o.status <= StatusInvalidDescriptor;
             end
-          end
+
+            // The partitioned join of a large build side is not built
+            PktJoin: begin
+              plan_o.seg_class <= join_class;
+              if (weight_q > 64'(TotalSegments) * 64'(SegWeightBytes)) begin
+                plan_o.status <= StatusInvalidDescriptor;
+              end else if (required_q > job_i.scratch_size) begin
+                plan_o.status <= StatusScratchOverflow;
+              end
+              if (resume_i && !(cont_pass_i inside {ContPassProbe, ContPassUnmatched})) begin
+                plan_o.status <= StatusInvalidDescriptor;
+              end
+            end
+
+            default: begin
+              if ((runs_q <= 64'd1) ? 1'b0 : (runs_q <= 64'd32) ?
+                  (required_q > job_i.scratch_size) :
+                  ({required_q, 1'b0} > {1'b0, job_i.scratch_size})) begin
+                plan_o.status <= StatusScratchOverflow;
+              end
+              if ((plan_o.wide_rungen ? WideRunGenSegments : NarrowRunGenSegments) >
+                  TotalSegments) begin
+                plan_o.status <= StatusScratchOverflow;
+              end
+              if (resume_i) begin
+                if (cont_pass_i == ContPassRunGen) begin
+                  if (runs_q > 64'd1) plan_o.status <= StatusInvalidDescriptor;
+                end else if (cont_pass_i == ContPassMerge) begin
+                  // A filtered SORT can be left with one run to merge
+                  if (level_runs == '0 || level_runs > 64'd32 || level_shift >= 8'd64) begin
+                    plan_o.status <= StatusInvalidDescriptor;
+                  end
+                end else begin
+                  plan_o.status <= StatusInvalidDescriptor;
+                end
+              end
+            end
+          endcase
           state_q <= PlanDone;
         end
 
@@ -250,7 +317,7 @@ module opw_sched_plan
   // Divider and area datapath
   always_ff @(posedge clk_i) begin
     if (state_q == PlanCheck) begin
-      dividend_q <= (table_i.row_count >> 10) + 64'(table_i.row_count[9:0] != '0);
+      dividend_q <= (rows_i >> 10) + 64'(rows_i[9:0] != '0);
       remainder_q <= '0;
       quotient_q <= '0;
       times_units_q <= (slot_units[0] ? table_i.row_count : 64'd0) +
@@ -263,6 +330,34 @@ module opw_sched_plan
           remainder_shift - {1'b0, plan_o.blocks} : remainder_shift;
       if (step_q == '0) times_units_q <= times_units_q + required_q;
       if (step_q == 7'd1) required_q <= times_units_q << 4;
+    end
+  end
+
+  // Hash-table weight Nb (20 + T), with T = S for keys longer than 8 bytes
+  always_ff @(posedge clk_i) begin
+    if (state_q == PlanArea) begin
+      weight_q <= (table_i.row_count << 4) + (table_i.row_count << 2);
+    end else if (state_q == PlanWeight && plan_o.shape.key_bytes > 8'd8) begin
+      weight_q <= weight_q + required_q;
+    end
+  end
+
+  // Smallest aligned allocation of at least Nb (20 + T) 8/5 bytes
+  always_comb begin
+    join_class = SegClassWidth'(MaxSegClass);
+    for (int m = MaxSegClass; m >= 0; m--) begin
+      if (weight_q <= (64'(SegWeightBytes) << m)) join_class = SegClassWidth'(m);
+    end
+  end
+
+  // 1 KiB of staging a partition, at most the whole scratchpad
+  always_comb begin
+    if (job_i.partition_bits <= 8'd6) begin
+      part_class = '0;
+    end else if (job_i.partition_bits - 8'd6 > 8'(MaxSegClass)) begin
+      part_class = SegClassWidth'(MaxSegClass);
+    end else begin
+      part_class = SegClassWidth'(job_i.partition_bits - 8'd6);
     end
   end
 

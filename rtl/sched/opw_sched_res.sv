@@ -8,37 +8,53 @@ module opw_sched_res
 #(
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // sequencer
-    input  job_id_t                    sel_i,
-    input  logic                       tree_i,              // tree of a merge pass
-    input  logic                       wide_i,              // run generation needs 18 segments
-    input  logic                       rungen_issue_i,
-    input  logic                       merge_issue_i,
-    input  logic                       release_i,           // end of the pass of sel_i
-    input  leaf_plan_t                 leaf_plan_i,
-    input  job_mask_t                  killed_i,
-    input  job_mask_t                  running_i,
-    input  logic                       front_mbox_i,        // a front-end command is waiting
-    input  logic        [NumTrees-1:0] merge_mbox_i,
-    output logic                       front_free_o,
-    output logic        [NumTrees-1:0] tree_free_o,
-    output logic                       pool_fit_o,
-    output logic                       narrow_fit_o,
-    output logic                       wide_fit_o,
-    output spm_line_t                  rungen_line_o,
-    output spm_line_t                  pool_line_o,
-    output job_mask_t                  pass_complete_o,
+    input  job_id_t                         sel_i,
+    input  logic                            tree_i,              // tree of a merge pass
+    input  logic                            wide_i,              // run generation needs 18 segments
+    input  logic                            rungen_issue_i,
+    input  logic                            merge_issue_i,
+    input  logic                            check_issue_i,       // filter program check
+    input  logic                            part_issue_i,        // histogram or scatter
+    input  logic                            build_issue_i,
+    input  logic                            probe_issue_i,
+    input  logic                            unmatched_issue_i,
+    input  logic        [SegClassWidth-1:0] class_i,             // segments of a partition or build
+    input  logic                            release_i,           // end of the pass of sel_i
+    input  logic                            job_end_i,           // sel_i gives up the hash table
+    input  leaf_plan_t                      leaf_plan_i,
+    input  job_mask_t                       killed_i,
+    input  job_mask_t                       running_i,
+    input  logic                            front_mbox_i,        // a front-end command is waiting
+    input  logic        [     NumTrees-1:0] merge_mbox_i,
+    output logic                            front_free_o,
+    output logic        [     NumTrees-1:0] tree_free_o,
+    output logic                            pool_fit_o,
+    output logic                            narrow_fit_o,
+    output logic                            wide_fit_o,
+    output logic        [NumSegClasses-1:0] class_fit_o,
+    output logic                            hjoin_free_o,
+    output logic                            join_stream_free_o,
+    output spm_line_t                       class_line_o,
+    output spm_line_t                       hjoin_line_o,
+    output spm_line_t                       rungen_line_o,
+    output spm_line_t                       pool_line_o,
+    output job_mask_t                       pass_complete_o,
     // engines
-    input  logic                       scan_done_i,
-    input  logic                       norm_done_i,
-    input  logic                       bsort_done_i,
-    input  logic        [NumTrees-1:0] merge_done_i,
-    input  logic        [NumTrees-1:0] stream_done_i,
-    output merge_leaf_t [NumTrees-1:0] merge_leaf_o,
-    output logic        [NumTrees-1:0] merge_leaf_valid_o,
-    input  logic        [NumTrees-1:0] merge_leaf_ready_i
+    input  logic                            scan_done_i,
+    input  logic                            norm_done_i,
+    input  logic                            bsort_done_i,
+    input  logic                            filt_done_i,
+    input  logic                            part_done_i,
+    input  logic                            hjoin_done_i,
+    input  logic                            join_stream_done_i,
+    input  logic        [     NumTrees-1:0] merge_done_i,
+    input  logic        [     NumTrees-1:0] stream_done_i,
+    output merge_leaf_t [     NumTrees-1:0] merge_leaf_o,
+    output logic        [     NumTrees-1:0] merge_leaf_valid_o,
+    input  logic        [     NumTrees-1:0] merge_leaf_ready_i
 );
 
   localparam int unsigned TotalSegments = SpmBanks * Cfg.SpmBankLines / SpmSegLines;
@@ -59,6 +75,15 @@ module opw_sched_res
   logic                     scan_pend_q;
   logic                     norm_pend_q;
   logic                     bsort_pend_q;
+  logic                     filt_pend_q;
+  logic                     part_pend_q;
+  logic                     hjoin_busy_q;
+  job_id_t                  hjoin_owner_q;
+  logic                     hjoin_pend_q;
+  logic                     join_pend_q;
+  logic                     join_clear_q;
+  seg_mask_t                hjoin_seg_q;
+  spm_line_t                hjoin_line_q;
   logic      [NumTrees-1:0] merge_pend_q;
   logic      [NumTrees-1:0] stream_pend_q;
   logic      [NumTrees-1:0] stream_clear_q;  // done seen low since the load
@@ -73,8 +98,9 @@ module opw_sched_res
       logic front_open;
       logic tree_open;
       front_open = front_busy_q && (front_owner_q == job_id_t'(j)) &&
-          (scan_pend_q || norm_pend_q || bsort_pend_q);
-      tree_open = 1'b0;
+          (scan_pend_q || norm_pend_q || bsort_pend_q || filt_pend_q || part_pend_q);
+      tree_open = hjoin_busy_q && (hjoin_owner_q == job_id_t'(j)) &&
+          (hjoin_pend_q || join_pend_q && !killed_i[j]);
       for (int t = 0; t < NumTrees; t++) begin
         if (tree_busy_q[t] && tree_owner_q[t] == job_id_t'(j)) begin
           tree_open |= merge_pend_q[t] || ((stream_pend_q[t] || leaves_busy[t]) && !killed_i[j]);
@@ -85,6 +111,9 @@ module opw_sched_res
   end
 
   assign front_free_o = !front_busy_q && !front_mbox_i;
+  assign hjoin_free_o = !hjoin_busy_q;
+  assign join_stream_free_o = !join_pend_q;
+  assign hjoin_line_o = hjoin_line_q;
 
   always_comb begin
     for (int t = 0; t < NumTrees; t++) begin
@@ -144,6 +173,30 @@ module opw_sched_res
   assign rungen_line_o = seg_line(wide_i ? wide_fit[SpmSegments-1:0] : narrow_fit[SpmSegments-1:0]);
   assign pool_line_o = seg_line(pool_fit[SpmSegments-1:0]);
 
+  // Lowest free aligned block of 2^m segments, for every class m
+  logic      [NumSegClasses-1:0][SpmSegments-1:0] class_base;
+  logic      [NumSegClasses-1:0][SpmSegments-1:0] class_block;
+  seg_mask_t                                      class_span;
+
+  always_comb begin
+    for (int m = 0; m < NumSegClasses; m++) begin
+      seg_mask_t block;
+      block          = (SpmSegments'(1) << (1 << m)) - SpmSegments'(1);
+      class_base[m]  = '0;
+      class_block[m] = '0;
+      class_fit_o[m] = 1'b0;
+      for (int s = SpmSegments - (1 << m); s >= 0; s -= (1 << m)) begin
+        if ((32'(s) + (1 << m) <= TotalSegments) && ((seg_used_q & (block << s)) == '0)) begin
+          class_base[m]  = SpmSegments'(1) << s;
+          class_block[m] = block << s;
+          class_fit_o[m] = 1'b1;
+        end
+      end
+    end
+    class_span   = class_block[class_i];
+    class_line_o = seg_line(class_base[class_i]);
+  end
+
   // ===========================================================================
   // Ownership updates
   // ===========================================================================
@@ -157,6 +210,15 @@ module opw_sched_res
       scan_pend_q    <= 1'b0;
       norm_pend_q    <= 1'b0;
       bsort_pend_q   <= 1'b0;
+      filt_pend_q    <= 1'b0;
+      part_pend_q    <= 1'b0;
+      hjoin_busy_q   <= 1'b0;
+      hjoin_owner_q  <= '0;
+      hjoin_pend_q   <= 1'b0;
+      join_pend_q    <= 1'b0;
+      join_clear_q   <= 1'b0;
+      hjoin_seg_q    <= '0;
+      hjoin_line_q   <= '0;
       merge_pend_q   <= '0;
       stream_pend_q  <= '0;
       stream_clear_q <= '0;
@@ -166,6 +228,11 @@ module opw_sched_res
       if (scan_done_i) scan_pend_q <= 1'b0;
       if (norm_done_i) norm_pend_q <= 1'b0;
       if (bsort_done_i) bsort_pend_q <= 1'b0;
+      if (filt_done_i) filt_pend_q <= 1'b0;
+      if (part_done_i) part_pend_q <= 1'b0;
+      if (hjoin_done_i) hjoin_pend_q <= 1'b0;
+      if (!join_stream_done_i) join_clear_q <= 1'b1;
+      if (join_clear_q && join_stream_done_i) join_pend_q <= 1'b0;
       for (int t = 0; t < NumTrees; t++) begin
         if (merge_done_i[t]) merge_pend_q[t] <= 1'b0;
         if (!stream_done_i[t]) stream_clear_q[t] <= 1'b1;
@@ -182,6 +249,39 @@ module opw_sched_res
         seg_owned_q[sel_i] <= '0;
       end
 
+      // The hash table lives from the build to the job's last join pass
+      if (job_end_i && hjoin_busy_q && hjoin_owner_q == sel_i) begin
+        hjoin_busy_q <= 1'b0;
+        seg_used_q   <= (release_i ? seg_used_q & ~seg_owned_q[sel_i] : seg_used_q) & ~hjoin_seg_q;
+        hjoin_seg_q  <= '0;
+      end
+
+      // Front-end passes of partition and join, and the filter check
+      if (check_issue_i || part_issue_i || build_issue_i || probe_issue_i) begin
+        front_busy_q  <= 1'b1;
+        front_owner_q <= sel_i;
+        filt_pend_q   <= 1'b1;
+        scan_pend_q   <= !check_issue_i;
+        norm_pend_q   <= !check_issue_i;
+      end
+      if (part_issue_i) begin
+        part_pend_q        <= 1'b1;
+        seg_used_q         <= seg_used_q | class_span;
+        seg_owned_q[sel_i] <= class_span;
+      end
+      if (build_issue_i) begin
+        hjoin_busy_q  <= 1'b1;
+        hjoin_owner_q <= sel_i;
+        hjoin_seg_q   <= class_span;
+        hjoin_line_q  <= class_line_o;
+        seg_used_q    <= seg_used_q | class_span;
+      end
+      if (build_issue_i || probe_issue_i || unmatched_issue_i) hjoin_pend_q <= 1'b1;
+      if (probe_issue_i || unmatched_issue_i) begin
+        join_pend_q  <= 1'b1;
+        join_clear_q <= 1'b0;
+      end
+
       // Run generation takes the front end and both trees
       if (rungen_issue_i) begin
         front_busy_q               <= 1'b1;
@@ -191,6 +291,7 @@ module opw_sched_res
         scan_pend_q                <= 1'b1;
         norm_pend_q                <= 1'b1;
         bsort_pend_q               <= 1'b1;
+        filt_pend_q                <= 1'b1;
         merge_pend_q               <= '1;
         stream_pend_q[RunGenTree]  <= 1'b1;
         stream_clear_q[RunGenTree] <= 1'b0;

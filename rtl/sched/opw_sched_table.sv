@@ -8,92 +8,109 @@ module opw_sched_table
 #(
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    output logic                        ready_o,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    output logic                             ready_o,
     // launch
-    input  logic                        launch_take_i,
-    input  job_id_t                     launch_job_i,
-    input  logic                        launch_bad_i,
-    input  pkt_type_e                   launch_kind_i,
-    input  queue_id_t                   launch_queue_i,
+    input  logic                             launch_take_i,
+    input  job_id_t                          launch_job_i,
+    input  logic                             launch_bad_i,
+    input  pkt_type_e                        launch_kind_i,
+    input  queue_id_t                        launch_queue_i,
     // sequencer
-    input  job_id_t                     sel_i,
-    input  logic                        seq_phase_we_i,
-    input  phase_e                      seq_phase_i,
-    input  logic                        seq_status_we_i,
-    input  status_e                     seq_status_i,
-    input  logic                        cont_checked_i,
-    input  logic                        cont_accept_i,
-    input  logic                        cont_merge_i,
-    input  logic                        plan_write_i,
-    input  logic                        plan_wide_i,
-    input  logic                        rungen_issue_i,
-    input  logic                        rungen_output_i,
-    input  logic                        merge_issue_i,
-    input  logic                        merge_output_i,
-    input  logic                        tree_i,
-    input  logic                        pass_release_i,
-    input  logic                        cont_push_i,
-    input  logic                        record_build_i,
+    input  job_id_t                          sel_i,
+    input  logic                             seq_phase_we_i,
+    input  phase_e                           seq_phase_i,
+    input  logic                             seq_status_we_i,
+    input  status_e                          seq_status_i,
+    input  logic                             cont_checked_i,
+    input  logic                             cont_accept_i,
+    input  logic                             cont_merge_i,
+    input  logic                             plan_write_i,
+    input  logic                             plan_wide_i,
+    input  logic         [SegClassWidth-1:0] plan_class_i,
+    input  logic                             pass_write_i,
+    input  pass_e                            pass_i,
+    input  logic                             rungen_issue_i,
+    input  logic                             rungen_output_i,
+    input  logic                             merge_issue_i,
+    input  logic                             merge_output_i,
+    input  logic                             tree_i,
+    input  logic                             pass_release_i,
+    input  logic                             cont_push_i,
+    input  logic                             record_build_i,
     // resources
-    input  logic                        front_free_i,
-    input  logic         [NumTrees-1:0] tree_free_i,
-    input  logic                        pool_fit_i,
-    input  logic                        narrow_fit_i,
-    input  logic                        wide_fit_i,
-    input  job_mask_t                   pass_complete_i,
-    input  logic                        wr_mbox_i,
-    input  logic                        cmpl_mbox_i,
-    input  logic                        retire_mbox_i,
-    input  job_mask_t                   wr_busy_i,
+    input  logic                             front_free_i,
+    input  logic         [     NumTrees-1:0] tree_free_i,
+    input  logic                             pool_fit_i,
+    input  logic                             narrow_fit_i,
+    input  logic                             wide_fit_i,
+    input  logic         [NumSegClasses-1:0] class_fit_i,
+    input  logic                             hjoin_free_i,
+    input  logic                             join_stream_free_i,
+    input  job_mask_t                        pass_complete_i,
+    input  logic                             wr_mbox_i,
+    input  logic                             cmpl_mbox_i,
+    input  logic                             retire_mbox_i,
+    input  job_mask_t                        wr_busy_i,
     // events
-    input  queue_id_t                   abort_queue_i,
-    input  status_e                     abort_code_i,
-    input  logic                        abort_valid_i,
-    input  job_err_t                    rd_err_i,
-    input  logic                        rd_err_valid_i,
-    input  job_err_t                    wr_err_i,
-    input  logic                        wr_err_valid_i,
+    input  queue_id_t                        abort_queue_i,
+    input  status_e                          abort_code_i,
+    input  logic                             abort_valid_i,
+    input  job_err_t                         rd_err_i,
+    input  logic                             rd_err_valid_i,
+    input  job_err_t                         wr_err_i,
+    input  logic                             wr_err_valid_i,
     // The scratchpad error is logged without an address
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_err_t                    spm_err_i,
+    input  job_err_t                         spm_err_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                        spm_err_valid_i,
-    input  fetch_done_t                 fetch_done_i,
-    input  logic                        fetch_done_valid_i,
-    input  engine_done_t                scan_done_i,
-    input  logic                        scan_done_valid_i,
-    input  engine_done_t                norm_done_i,
-    input  logic                        norm_done_valid_i,
-    input  engine_done_t                bsort_done_i,
-    input  logic                        bsort_done_valid_i,
-    input  engine_done_t [NumTrees-1:0] merge_done_i,
-    input  logic         [NumTrees-1:0] merge_done_valid_i,
-    input  logic                        cont_response_i,
-    input  wr_ctrl_rsp_t                wr_rsp_i,
-    input  cmpl_rsp_t                   cmpl_rsp_i,
-    input  logic                        cmpl_rsp_valid_i,
-    input  logic                        retire_take_i,
-    input  job_id_t                     retire_job_i,
+    input  logic                             spm_err_valid_i,
+    input  fetch_done_t                      fetch_done_i,
+    input  logic                             fetch_done_valid_i,
+    input  engine_done_t                     scan_done_i,
+    input  logic                             scan_done_valid_i,
+    input  engine_done_t                     norm_done_i,
+    input  logic                             norm_done_valid_i,
+    input  engine_done_t                     bsort_done_i,
+    input  logic                             bsort_done_valid_i,
+    input  engine_done_t [     NumTrees-1:0] merge_done_i,
+    input  logic         [     NumTrees-1:0] merge_done_valid_i,
+    input  engine_done_t                     filt_done_i,
+    input  logic                             filt_done_valid_i,
+    input  addr_t                            filt_addr_i,
+    // The counts of a partition pass are read by the sequencer
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  part_done_t                       part_done_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                             part_done_valid_i,
+    input  engine_done_t                     hjoin_done_i,
+    input  logic                             hjoin_done_valid_i,
+    input  logic                             cont_response_i,
+    input  wr_ctrl_rsp_t                     wr_rsp_i,
+    input  cmpl_rsp_t                        cmpl_rsp_i,
+    input  logic                             cmpl_rsp_valid_i,
+    input  logic                             retire_take_i,
+    input  job_id_t                          retire_job_i,
     // state seen by the sequencer
-    output phase_e       [ MaxJobs-1:0] phase_o,
-    output pkt_type_e    [ MaxJobs-1:0] kind_o,
-    output status_e      [ MaxJobs-1:0] status_o,
-    output job_mask_t                   resume_o,
-    output job_mask_t                   cont_ok_o,
-    output job_mask_t                   killed_o,
-    output job_mask_t                   merge_next_o,
-    output job_mask_t                   out_pass_o,
-    output job_mask_t                   wide_o,
-    output job_mask_t                   tree_o,
-    output job_mask_t                   running_o,
-    output job_mask_t                   service_o,
-    output job_mask_t                   pick_o,
-    output job_mask_t                   free_o,
-    output addr_t        [ MaxJobs-1:0] err_addr_o,
-    output err_src_e     [ MaxJobs-1:0] err_src_o,
-    output job_mask_t                   job_kill_o
+    output phase_e       [      MaxJobs-1:0] phase_o,
+    output pkt_type_e    [      MaxJobs-1:0] kind_o,
+    output status_e      [      MaxJobs-1:0] status_o,
+    output job_mask_t                        resume_o,
+    output job_mask_t                        cont_ok_o,
+    output job_mask_t                        killed_o,
+    output job_mask_t                        merge_next_o,
+    output pass_e        [      MaxJobs-1:0] pass_o,
+    output job_mask_t                        out_pass_o,
+    output job_mask_t                        wide_o,
+    output job_mask_t                        tree_o,
+    output job_mask_t                        running_o,
+    output job_mask_t                        service_o,
+    output job_mask_t                        pick_o,
+    output job_mask_t                        free_o,
+    output addr_t        [      MaxJobs-1:0] err_addr_o,
+    output err_src_e     [      MaxJobs-1:0] err_src_o,
+    output job_mask_t                        job_kill_o
 );
 
   localparam int unsigned NumJobs = (Cfg.NumJobs < MaxJobs) ? Cfg.NumJobs : MaxJobs;
@@ -112,6 +129,8 @@ module opw_sched_table
   logic [MaxJobs-1:0] merge_next_q;  // next or current pass is a merge
   logic [MaxJobs-1:0] out_pass_q;  // current pass writes the output region
   logic [MaxJobs-1:0] wide_q;
+  pass_e pass_q[MaxJobs];
+  logic [SegClassWidth-1:0] class_q[MaxJobs];
   logic [MaxJobs-1:0] cont_error_q;
   logic [3:0] cont_count_q[MaxJobs];
   addr_t err_addr_q[MaxJobs];
@@ -144,27 +163,46 @@ module opw_sched_table
   // Service requests
   // ===========================================================================
 
-  logic [MaxJobs-1:0] wants_rungen;
+  logic [MaxJobs-1:0] wants_front;
   logic [MaxJobs-1:0] service;
   logic [MaxJobs-1:0] service_q;
   logic [MaxJobs-1:0] tree_q;
 
+  // A build counts as waiting only while the hash-join engine is free, so that
+  // a job holding the engine between its passes is never held back by it
   always_comb begin
     for (int j = 0; j < MaxJobs; j++) begin
-      wants_rungen[j] = (phase_q[j] == PhReady) && !killed_q[j] && !merge_next_q[j];
+      unique case (pass_q[j])
+        PassSort:      wants_front[j] = !merge_next_q[j];
+        PassBuild:     wants_front[j] = hjoin_free_i;
+        PassUnmatched: wants_front[j] = 1'b0;
+        default:       wants_front[j] = 1'b1;
+      endcase
+      wants_front[j] &= (phase_q[j] == PhReady) && !killed_q[j];
     end
 
-    // An older job waiting for run generation holds back every younger pass,
+    // An older job waiting for the front end holds back every younger pass,
     // so that merge passes of later jobs cannot starve it
     for (int j = 0; j < MaxJobs; j++) begin
       logic blocked;
       logic startable;
-      blocked = |(wants_rungen & older_q_column(job_id_t'(j)));
-      if (merge_next_q[j]) begin
-        startable = (|tree_free_i) && pool_fit_i && !wr_busy_i[j];
-      end else begin
-        startable = front_free_i && (&tree_free_i) && (wide_q[j] ? wide_fit_i : narrow_fit_i);
-      end
+      logic fit;
+      blocked = |(wants_front & older_q_column(job_id_t'(j)));
+      fit     = class_fit_i[class_q[j]];
+      unique case (pass_q[j])
+        PassCheck:                  startable = front_free_i;
+        PassHistogram, PassScatter: startable = front_free_i && fit;
+        PassBuild:                  startable = front_free_i && hjoin_free_i && fit;
+        PassProbe:                  startable = front_free_i && !wr_busy_i[j];
+        PassUnmatched:              startable = join_stream_free_i && !wr_busy_i[j];
+        default: begin
+          if (merge_next_q[j]) begin
+            startable = (|tree_free_i) && pool_fit_i && !wr_busy_i[j];
+          end else begin
+            startable = front_free_i && (&tree_free_i) && (wide_q[j] ? wide_fit_i : narrow_fit_i);
+          end
+        end
+      endcase
       unique case (phase_q[j])
         PhContDone, PhDescDone, PhPassDone: service[j] = 1'b1;
         PhReady:    service[j] = killed_q[j] || (startable && !blocked);
@@ -280,6 +318,24 @@ module opw_sched_table
         kill_status[j] = bsort_done_i.status;
         kill_addr[j]   = '0;
       end
+      if (filt_done_valid_i && filt_done_i.status != StatusOk &&
+          filt_done_i.job == job_id_t'(j)) begin
+        kill[j]        = 1'b1;
+        kill_status[j] = filt_done_i.status;
+        kill_addr[j]   = filt_addr_i;
+      end
+      if (part_done_valid_i && part_done_i.status != StatusOk &&
+          part_done_i.job == job_id_t'(j)) begin
+        kill[j]        = 1'b1;
+        kill_status[j] = part_done_i.status;
+        kill_addr[j]   = '0;
+      end
+      if (hjoin_done_valid_i && hjoin_done_i.status != StatusOk &&
+          hjoin_done_i.job == job_id_t'(j)) begin
+        kill[j]        = 1'b1;
+        kill_status[j] = hjoin_done_i.status;
+        kill_addr[j]   = '0;
+      end
     end
   end
 
@@ -293,6 +349,8 @@ module opw_sched_table
         cont_count_q[j] <= '0;
         err_addr_q[j]   <= '0;
         err_src_q[j]    <= ErrFromStatus;
+        pass_q[j]       <= PassSort;
+        class_q[j]      <= '0;
       end
       resume_q     <= '0;
       cont_ok_q    <= '0;
@@ -395,8 +453,10 @@ module opw_sched_table
       if (cont_accept_i) begin
         merge_next_q[sel_i] <= cont_merge_i;
       end
+      if (pass_write_i) pass_q[sel_i] <= pass_i;
       if (plan_write_i) begin
-        wide_q[sel_i] <= plan_wide_i;
+        wide_q[sel_i]  <= plan_wide_i;
+        class_q[sel_i] <= plan_class_i;
         if (!resume_q[sel_i]) merge_next_q[sel_i] <= 1'b0;
       end
       if (rungen_issue_i) begin
@@ -407,7 +467,7 @@ module opw_sched_table
         out_pass_q[sel_i] <= merge_output_i;
         tree_q[sel_i]     <= tree_i;
       end
-      if (pass_release_i) begin
+      if (pass_release_i && pass_q[sel_i] == PassSort) begin
         if (!killed_q[sel_i] && !out_pass_q[sel_i]) merge_next_q[sel_i] <= 1'b1;
       end
     end
@@ -430,6 +490,7 @@ module opw_sched_table
       kind_o[j]     = kind_q[j];
       status_o[j]   = status_q[j];
       err_addr_o[j] = err_addr_q[j];
+      pass_o[j]     = pass_q[j];
       err_src_o[j]  = err_src_q[j];
     end
   end

@@ -252,13 +252,70 @@ module opw_top
   spm_req_t                         bsort_spm_req;
   logic                             bsort_spm_req_valid;
 
-  // unused chain clients
-  rd_bulk_rsp_t                     chain_rd_rsp;
+  // filter
+  filt_cmd_t                        filt_cmd;
+  logic                             filt_cmd_valid;
+  logic                             filt_cmd_ready;
+  engine_done_t                     filt_done;
+  logic                             filt_done_valid;
+  rd_ctrl_req_t                     filt_rd_req;
+  logic                             filt_rd_req_valid;
+  logic                             filt_rd_req_ready;
+  rd_ctrl_rsp_t                     filt_rd_rsp;
+  logic                             filt_rd_rsp_valid;
+  logic                             filt_rd_rsp_ready;
+  col_beat_t                        norm_col;
+  logic                             norm_col_valid;
+  logic                             norm_col_ready;
+  slot_beat_t                       kept;
+  logic                             kept_valid;
+  logic                             kept_ready;
+  rec_dest_e                        rec_dest;
+  slot_beat_t                       engine_rec;
+  logic           [            2:0] engine_rec_valid;
+  logic           [            2:0] engine_rec_ready;
+
+  // partitioner
+  part_cmd_t                        part_cmd;
+  logic                             part_cmd_valid;
+  logic                             part_cmd_ready;
+  part_done_t                       part_done;
+  logic                             part_done_valid;
+  spm_req_t                         part_rd_req;
+  logic                             part_rd_req_valid;
+  spm_req_t                         part_wr_req;
+  logic                             part_wr_req_valid;
+  wr_burst_t                        part_aw;
+  logic                             part_aw_valid;
+  logic                             part_aw_ready;
+  wr_beat_t                         part_w;
+  logic                             part_w_valid;
+  logic                             part_w_ready;
+
+  // hash join
+  hjoin_cmd_t                       hjoin_cmd;
+  logic                             hjoin_cmd_valid;
+  logic                             hjoin_cmd_ready;
+  engine_done_t                     hjoin_done;
+  logic                             hjoin_done_valid;
+  slot_beat_t                       join_stream;
+  logic                             join_stream_valid;
+  spm_req_t                         hjoin_wr_req;
+  logic                             hjoin_wr_req_valid;
+  spm_req_t       [            7:0] hjoin_rd_req;
+  logic           [            7:0] hjoin_rd_req_valid;
+  rd_bulk_req_t                     chain_rd_req;
+  logic                             chain_rd_req_valid;
   logic                             chain_rd_req_ready;
+  rd_bulk_rsp_t                     chain_rd_rsp;
   logic                             chain_rd_rsp_valid;
-  wr_ctrl_rsp_t                     chain_wr_rsp;
+  logic                             chain_rd_rsp_ready;
+  wr_ctrl_req_t                     chain_wr_req;
+  logic                             chain_wr_req_valid;
   logic                             chain_wr_req_ready;
+  wr_ctrl_rsp_t                     chain_wr_rsp;
   logic                             chain_wr_rsp_valid;
+  logic                             chain_wr_rsp_ready;
 
   // AXI4 channels
   axi_ax_t                          ar;
@@ -384,80 +441,100 @@ module opw_top
   opw_sched #(
       .Cfg(Cfg)
   ) u_sched (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .launch_i          (launch),
-      .launch_valid_i    (launch_valid),
-      .launch_ready_o    (launch_ready),
-      .retire_o          (retire),
-      .retire_valid_o    (retire_valid),
-      .retire_ready_i    (retire_ready),
-      .abort_queue_i     (abort_queue),
-      .abort_code_i      (abort_code),
-      .abort_valid_i     (abort_valid),
-      .abort_ready_o     (abort_ready),
-      .job_kill_o        (job_kill),
-      .rd_req_o          (sched_rd_req),
-      .rd_req_valid_o    (sched_rd_req_valid),
-      .rd_req_ready_i    (sched_rd_req_ready),
-      .rd_rsp_i          (sched_rd_rsp),
-      .rd_rsp_valid_i    (sched_rd_rsp_valid),
-      .rd_rsp_ready_o    (sched_rd_rsp_ready),
-      .scan_cmd_o        (scan_cmd),
-      .scan_cmd_valid_o  (scan_cmd_valid),
-      .scan_cmd_ready_i  (scan_cmd_ready),
-      .scan_done_i       (scan_done),
-      .scan_done_valid_i (scan_done_valid),
-      .rd_err_i          (rd_err),
-      .rd_err_valid_i    (rd_err_valid),
-      .rd_err_ready_o    (rd_err_ready),
-      .wr_err_i          (wr_err),
-      .wr_err_valid_i    (wr_err_valid),
-      .wr_err_ready_o    (wr_err_ready),
-      .spm_err_i         (spm_err),
-      .spm_err_valid_i   (spm_err_valid),
-      .spm_err_ready_o   (spm_err_ready),
-      .norm_cmd_o        (norm_cmd),
-      .norm_cmd_valid_o  (norm_cmd_valid),
-      .norm_cmd_ready_i  (norm_cmd_ready),
-      .norm_done_i       (norm_done),
-      .norm_done_valid_i (norm_done_valid),
-      .bsort_cmd_o       (bsort_cmd),
-      .bsort_cmd_valid_o (bsort_cmd_valid),
-      .bsort_cmd_ready_i (bsort_cmd_ready),
-      .bsort_done_i      (bsort_done),
-      .bsort_done_valid_i(bsort_done_valid),
-      .merge_cmd_o       (merge_cmd),
-      .merge_cmd_valid_o (merge_cmd_valid),
-      .merge_cmd_ready_i (merge_cmd_ready),
-      .merge_leaf_o      (merge_leaf),
-      .merge_leaf_valid_o(merge_leaf_valid),
-      .merge_leaf_ready_i(merge_leaf_ready),
-      .merge_done_i      (merge_done),
-      .merge_done_valid_i(merge_done_valid),
-      .stream_cfg_o      (stream_cfg),
-      .stream_cfg_valid_o(stream_cfg_valid),
-      .stream_status_i   (stream_status),
-      .wr_req_o          (sched_wr_req),
-      .wr_req_valid_o    (sched_wr_req_valid),
-      .wr_req_ready_i    (sched_wr_req_ready),
-      .wr_rsp_i          (sched_wr_rsp),
-      .wr_rsp_valid_i    (sched_wr_rsp_valid),
-      .wr_rsp_ready_o    (sched_wr_rsp_ready),
-      .cmpl_req_o        (cmpl_req),
-      .cmpl_req_valid_o  (cmpl_req_valid),
-      .cmpl_req_ready_i  (cmpl_req_ready),
-      .cmpl_rsp_i        (cmpl_rsp),
-      .cmpl_rsp_valid_i  (cmpl_rsp_valid),
-      .wr_busy_i         (wr_busy)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .launch_i           (launch),
+      .launch_valid_i     (launch_valid),
+      .launch_ready_o     (launch_ready),
+      .retire_o           (retire),
+      .retire_valid_o     (retire_valid),
+      .retire_ready_i     (retire_ready),
+      .abort_queue_i      (abort_queue),
+      .abort_code_i       (abort_code),
+      .abort_valid_i      (abort_valid),
+      .abort_ready_o      (abort_ready),
+      .job_kill_o         (job_kill),
+      .rd_req_o           (sched_rd_req),
+      .rd_req_valid_o     (sched_rd_req_valid),
+      .rd_req_ready_i     (sched_rd_req_ready),
+      .rd_rsp_i           (sched_rd_rsp),
+      .rd_rsp_valid_i     (sched_rd_rsp_valid),
+      .rd_rsp_ready_o     (sched_rd_rsp_ready),
+      .scan_cmd_o         (scan_cmd),
+      .scan_cmd_valid_o   (scan_cmd_valid),
+      .scan_cmd_ready_i   (scan_cmd_ready),
+      .scan_done_i        (scan_done),
+      .scan_done_valid_i  (scan_done_valid),
+      .rd_err_i           (rd_err),
+      .rd_err_valid_i     (rd_err_valid),
+      .rd_err_ready_o     (rd_err_ready),
+      .wr_err_i           (wr_err),
+      .wr_err_valid_i     (wr_err_valid),
+      .wr_err_ready_o     (wr_err_ready),
+      .spm_err_i          (spm_err),
+      .spm_err_valid_i    (spm_err_valid),
+      .spm_err_ready_o    (spm_err_ready),
+      .norm_cmd_o         (norm_cmd),
+      .norm_cmd_valid_o   (norm_cmd_valid),
+      .norm_cmd_ready_i   (norm_cmd_ready),
+      .norm_done_i        (norm_done),
+      .norm_done_valid_i  (norm_done_valid),
+      .bsort_cmd_o        (bsort_cmd),
+      .bsort_cmd_valid_o  (bsort_cmd_valid),
+      .bsort_cmd_ready_i  (bsort_cmd_ready),
+      .bsort_done_i       (bsort_done),
+      .bsort_done_valid_i (bsort_done_valid),
+      .filt_cmd_o         (filt_cmd),
+      .filt_cmd_valid_o   (filt_cmd_valid),
+      .filt_cmd_ready_i   (filt_cmd_ready),
+      .filt_done_i        (filt_done),
+      .filt_done_valid_i  (filt_done_valid),
+      .filt_rd_req_i      (filt_rd_req),
+      .filt_rd_req_valid_i(filt_rd_req_valid),
+      .filt_rd_req_ready_o(filt_rd_req_ready),
+      .filt_rd_rsp_o      (filt_rd_rsp),
+      .filt_rd_rsp_valid_o(filt_rd_rsp_valid),
+      .filt_rd_rsp_ready_i(filt_rd_rsp_ready),
+      .rec_dest_o         (rec_dest),
+      .part_cmd_o         (part_cmd),
+      .part_cmd_valid_o   (part_cmd_valid),
+      .part_cmd_ready_i   (part_cmd_ready),
+      .part_done_i        (part_done),
+      .part_done_valid_i  (part_done_valid),
+      .hjoin_cmd_o        (hjoin_cmd),
+      .hjoin_cmd_valid_o  (hjoin_cmd_valid),
+      .hjoin_cmd_ready_i  (hjoin_cmd_ready),
+      .hjoin_done_i       (hjoin_done),
+      .hjoin_done_valid_i (hjoin_done_valid),
+      .merge_cmd_o        (merge_cmd),
+      .merge_cmd_valid_o  (merge_cmd_valid),
+      .merge_cmd_ready_i  (merge_cmd_ready),
+      .merge_leaf_o       (merge_leaf),
+      .merge_leaf_valid_o (merge_leaf_valid),
+      .merge_leaf_ready_i (merge_leaf_ready),
+      .merge_done_i       (merge_done),
+      .merge_done_valid_i (merge_done_valid),
+      .stream_cfg_o       (stream_cfg),
+      .stream_cfg_valid_o (stream_cfg_valid),
+      .stream_status_i    (stream_status),
+      .wr_req_o           (sched_wr_req),
+      .wr_req_valid_o     (sched_wr_req_valid),
+      .wr_req_ready_i     (sched_wr_req_ready),
+      .wr_rsp_i           (sched_wr_rsp),
+      .wr_rsp_valid_i     (sched_wr_rsp_valid),
+      .wr_rsp_ready_o     (sched_wr_rsp_ready),
+      .cmpl_req_o         (cmpl_req),
+      .cmpl_req_valid_o   (cmpl_req_valid),
+      .cmpl_req_ready_i   (cmpl_req_ready),
+      .cmpl_rsp_i         (cmpl_rsp),
+      .cmpl_rsp_valid_i   (cmpl_rsp_valid),
+      .wr_busy_i          (wr_busy)
   );
 
   // ===========================================================================
   // Read and write DMA
   // ===========================================================================
 
-  // The hash-join chain reader and chain writer are not built, so their
-  // clients stay idle and never block a response
   opw_rd #(
       .Cfg(Cfg)
   ) u_rd (
@@ -501,12 +578,12 @@ module opw_top
       .refill_rsp_o      (refill_rsp),
       .refill_rsp_valid_o(refill_rsp_valid),
       .refill_rsp_ready_i(refill_rsp_ready),
-      .chain_req_i       ('0),
-      .chain_req_valid_i (1'b0),
+      .chain_req_i       (chain_rd_req),
+      .chain_req_valid_i (chain_rd_req_valid),
       .chain_req_ready_o (chain_rd_req_ready),
       .chain_rsp_o       (chain_rd_rsp),
       .chain_rsp_valid_o (chain_rd_rsp_valid),
-      .chain_rsp_ready_i (1'b1),
+      .chain_rsp_ready_i (chain_rd_rsp_ready),
       .err_o             (rd_err),
       .err_valid_o       (rd_err_valid),
       .err_ready_i       (rd_err_ready),
@@ -514,7 +591,7 @@ module opw_top
       .beat_o            (rd_beat)
   );
 
-  // The join and partition streams have no producer yet
+  // Partition output goes through the burst client, so its stream stays idle
   always_comb begin
     stream                     = '0;
     stream_valid               = '0;
@@ -522,6 +599,8 @@ module opw_top
     stream_valid[StreamMerge0] = merge0_stream_valid;
     stream[StreamMerge1]       = merge1_stream;
     stream_valid[StreamMerge1] = merge1_stream_valid;
+    stream[StreamJoin]         = join_stream;
+    stream_valid[StreamJoin]   = join_stream_valid;
   end
 
   opw_wr #(
@@ -556,21 +635,18 @@ module opw_top
       .sched_rsp_o        (sched_wr_rsp),
       .sched_rsp_valid_o  (sched_wr_rsp_valid),
       .sched_rsp_ready_i  (sched_wr_rsp_ready),
-      .chain_req_i        ('0),
-      .chain_req_valid_i  (1'b0),
+      .chain_req_i        (chain_wr_req),
+      .chain_req_valid_i  (chain_wr_req_valid),
       .chain_req_ready_o  (chain_wr_req_ready),
       .chain_rsp_o        (chain_wr_rsp),
       .chain_rsp_valid_o  (chain_wr_rsp_valid),
-      .chain_rsp_ready_i  (1'b1),
-      // Burst write client tied off until opw_part is connected
-      /* verilator lint_off PINCONNECTEMPTY */
-      .part_aw_i          ('0),
-      .part_aw_valid_i    (1'b0),
-      .part_aw_ready_o    (),
-      .part_w_i           ('0),
-      .part_w_valid_i     (1'b0),
-      .part_w_ready_o     (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .chain_rsp_ready_i  (chain_wr_rsp_ready),
+      .part_aw_i          (part_aw),
+      .part_aw_valid_i    (part_aw_valid),
+      .part_aw_ready_o    (part_aw_ready),
+      .part_w_i           (part_w),
+      .part_w_valid_i     (part_w_valid),
+      .part_w_ready_o     (part_w_ready),
       .cmpl_req_i         (cmpl_req),
       .cmpl_req_valid_i   (cmpl_req_valid),
       .cmpl_req_ready_o   (cmpl_req_ready),
@@ -620,7 +696,6 @@ module opw_top
   // Scratchpad
   // ===========================================================================
 
-  // Partition and hash-join ports have no user yet and stay idle
   always_comb begin
     for (int port = 0; port < NumSpmPorts; port++) spm_req[port] = '0;
     spm_req_valid             = '0;
@@ -634,6 +709,16 @@ module opw_top
     spm_req_valid[SpmMerge1R] = merge1_rd_req_valid;
     spm_req[SpmMerge1W]       = merge1_wr_req;
     spm_req_valid[SpmMerge1W] = merge1_wr_req_valid;
+    spm_req[SpmPartR]         = part_rd_req;
+    spm_req_valid[SpmPartR]   = part_rd_req_valid;
+    spm_req[SpmPartW]         = part_wr_req;
+    spm_req_valid[SpmPartW]   = part_wr_req_valid;
+    spm_req[SpmHjoinW]        = hjoin_wr_req;
+    spm_req_valid[SpmHjoinW]  = hjoin_wr_req_valid;
+    for (int port = 0; port < 8; port++) begin
+      spm_req[SpmHjoinR0+port]       = hjoin_rd_req[port];
+      spm_req_valid[SpmHjoinR0+port] = hjoin_rd_req_valid[port];
+    end
   end
 
   opw_spm #(
@@ -666,13 +751,56 @@ module opw_top
       .cmd_ready_o (norm_cmd_ready),
       .done_o      (norm_done),
       .done_valid_o(norm_done_valid),
-      .col_i       (col),
-      .col_valid_i (col_valid),
-      .col_ready_o (col_ready),
+      .col_i       (norm_col),
+      .col_valid_i (norm_col_valid),
+      .col_ready_o (norm_col_ready),
       .rec_o       (rec),
       .rec_valid_o (rec_valid),
       .rec_ready_i (rec_ready),
       .job_kill_i  (job_kill)
+  );
+
+  opw_filt #(
+      .Cfg(Cfg)
+  ) u_filt (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cmd_i         (filt_cmd),
+      .cmd_valid_i   (filt_cmd_valid),
+      .cmd_ready_o   (filt_cmd_ready),
+      .done_o        (filt_done),
+      .done_valid_o  (filt_done_valid),
+      .rd_req_o      (filt_rd_req),
+      .rd_req_valid_o(filt_rd_req_valid),
+      .rd_req_ready_i(filt_rd_req_ready),
+      .rd_rsp_i      (filt_rd_rsp),
+      .rd_rsp_valid_i(filt_rd_rsp_valid),
+      .rd_rsp_ready_o(filt_rd_rsp_ready),
+      .col_i         (col),
+      .col_valid_i   (col_valid),
+      .col_ready_o   (col_ready),
+      .col_o         (norm_col),
+      .col_valid_o   (norm_col_valid),
+      .col_ready_i   (norm_col_ready),
+      .rec_i         (rec),
+      .rec_valid_i   (rec_valid),
+      .rec_ready_o   (rec_ready),
+      .rec_o         (kept),
+      .rec_valid_o   (kept_valid),
+      .rec_ready_i   (kept_ready),
+      .job_kill_i    (job_kill)
+  );
+
+  opw_sched_route u_route (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .dest_i     (rec_dest),
+      .rec_i      (kept),
+      .rec_valid_i(kept_valid),
+      .rec_ready_o(kept_ready),
+      .rec_o      (engine_rec),
+      .rec_valid_o(engine_rec_valid),
+      .rec_ready_i(engine_rec_ready)
   );
 
   opw_bsort #(
@@ -685,9 +813,9 @@ module opw_top
       .cmd_ready_o    (bsort_cmd_ready),
       .done_o         (bsort_done),
       .done_valid_o   (bsort_done_valid),
-      .rec_i          (rec),
-      .rec_valid_i    (rec_valid),
-      .rec_ready_o    (rec_ready),
+      .rec_i          (engine_rec),
+      .rec_valid_i    (engine_rec_valid[RecToBsort]),
+      .rec_ready_o    (engine_rec_ready[RecToBsort]),
       .spm_req_o      (bsort_spm_req),
       .spm_req_valid_o(bsort_spm_req_valid),
       .spm_req_ready_i(spm_req_ready[SpmBsortW]),
@@ -784,6 +912,79 @@ module opw_top
       .stream_valid_o    (merge1_stream_valid),
       .stream_ready_i    (stream_ready[StreamMerge1]),
       .job_kill_i        (job_kill)
+  );
+
+  // ===========================================================================
+  // Partitioner and hash join
+  // ===========================================================================
+
+  opw_part #(
+      .Cfg(Cfg)
+  ) u_part (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .cmd_i             (part_cmd),
+      .cmd_valid_i       (part_cmd_valid),
+      .cmd_ready_o       (part_cmd_ready),
+      .done_o            (part_done),
+      .done_valid_o      (part_done_valid),
+      .rec_i             (engine_rec),
+      .rec_valid_i       (engine_rec_valid[RecToPart]),
+      .rec_ready_o       (engine_rec_ready[RecToPart]),
+      .spm_wr_req_o      (part_wr_req),
+      .spm_wr_req_valid_o(part_wr_req_valid),
+      .spm_wr_req_ready_i(spm_req_ready[SpmPartW]),
+      .spm_rd_req_o      (part_rd_req),
+      .spm_rd_req_valid_o(part_rd_req_valid),
+      .spm_rd_req_ready_i(spm_req_ready[SpmPartR]),
+      .spm_rd_rsp_i      (spm_rsp[SpmPartR]),
+      .spm_rd_rsp_valid_i(spm_rsp_valid[SpmPartR]),
+      .wr_aw_o           (part_aw),
+      .wr_aw_valid_o     (part_aw_valid),
+      .wr_aw_ready_i     (part_aw_ready),
+      .wr_w_o            (part_w),
+      .wr_w_valid_o      (part_w_valid),
+      .wr_w_ready_i      (part_w_ready),
+      .job_kill_i        (job_kill)
+  );
+
+  opw_hjoin #(
+      .Cfg(Cfg)
+  ) u_hjoin (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .cmd_i               (hjoin_cmd),
+      .cmd_valid_i         (hjoin_cmd_valid),
+      .cmd_ready_o         (hjoin_cmd_ready),
+      .done_o              (hjoin_done),
+      .done_valid_o        (hjoin_done_valid),
+      .rec_i               (engine_rec),
+      .rec_valid_i         (engine_rec_valid[RecToHjoin]),
+      .rec_ready_o         (engine_rec_ready[RecToHjoin]),
+      .stream_o            (join_stream),
+      .stream_valid_o      (join_stream_valid),
+      .stream_ready_i      (stream_ready[StreamJoin]),
+      .spm_wr_req_o        (hjoin_wr_req),
+      .spm_wr_req_valid_o  (hjoin_wr_req_valid),
+      .spm_wr_req_ready_i  (spm_req_ready[SpmHjoinW]),
+      .spm_rd_req_o        (hjoin_rd_req),
+      .spm_rd_req_valid_o  (hjoin_rd_req_valid),
+      .spm_rd_req_ready_i  (spm_req_ready[SpmHjoinR0+:8]),
+      .spm_rd_rsp_i        (spm_rsp[SpmHjoinR0+:8]),
+      .spm_rd_rsp_valid_i  (spm_rsp_valid[SpmHjoinR0+:8]),
+      .chain_rd_req_o      (chain_rd_req),
+      .chain_rd_req_valid_o(chain_rd_req_valid),
+      .chain_rd_req_ready_i(chain_rd_req_ready),
+      .chain_rd_rsp_i      (chain_rd_rsp),
+      .chain_rd_rsp_valid_i(chain_rd_rsp_valid),
+      .chain_rd_rsp_ready_o(chain_rd_rsp_ready),
+      .chain_wr_req_o      (chain_wr_req),
+      .chain_wr_req_valid_o(chain_wr_req_valid),
+      .chain_wr_req_ready_i(chain_wr_req_ready),
+      .chain_wr_rsp_i      (chain_wr_rsp),
+      .chain_wr_rsp_valid_i(chain_wr_rsp_valid),
+      .chain_wr_rsp_ready_o(chain_wr_rsp_ready),
+      .job_kill_i          (job_kill)
   );
 
 endmodule

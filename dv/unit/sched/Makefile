@@ -11,7 +11,7 @@ SEEDS     ?= 1 2 3
 SOURCES := rtl/lint_waivers.vlt -f rtl/opw_lib.f \
            rtl/sched/opw_sched_pkg.sv rtl/sched/opw_sched_fetch.sv rtl/sched/opw_sched_plan.sv \
            rtl/sched/opw_sched_leaves.sv rtl/sched/opw_sched_res.sv rtl/sched/opw_sched_cmd.sv \
-           rtl/sched/opw_sched_table.sv \
+           rtl/sched/opw_sched_table.sv rtl/sched/opw_sched_rdmux.sv \
            rtl/sched/opw_sched.sv dv/unit/sched/tb_sched.sv
 VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
            +incdir+dv/unit/sched --top-module tb_sched -o sim

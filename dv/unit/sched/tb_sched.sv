@@ -79,76 +79,120 @@ module tb_sched;
   cmpl_rsp_t                       cmpl_rsp;
   logic                            cmpl_rsp_valid;
   job_mask_t                       wr_busy;
+  filt_cmd_t                       filt_cmd;
+  logic                            filt_cmd_valid;
+  logic                            filt_cmd_ready;
+  engine_done_t                    filt_done;
+  logic                            filt_done_valid;
+  rd_ctrl_req_t                    filt_rd_req;
+  logic                            filt_rd_req_valid;
+  logic                            filt_rd_req_ready;
+  rd_ctrl_rsp_t                    filt_rd_rsp;
+  logic                            filt_rd_rsp_valid;
+  logic                            filt_rd_rsp_ready;
+  rec_dest_e                       rec_dest;
+  part_cmd_t                       part_cmd;
+  logic                            part_cmd_valid;
+  logic                            part_cmd_ready;
+  part_done_t                      part_done;
+  logic                            part_done_valid;
+  hjoin_cmd_t                      hjoin_cmd;
+  logic                            hjoin_cmd_valid;
+  logic                            hjoin_cmd_ready;
+  engine_done_t                    hjoin_done;
+  logic                            hjoin_done_valid;
 
   opw_sched #(
       .Cfg(OpwDefaultCfg)
   ) dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .launch_i          (launch),
-      .launch_valid_i    (launch_valid),
-      .launch_ready_o    (launch_ready),
-      .retire_o          (retire),
-      .retire_valid_o    (retire_valid),
-      .retire_ready_i    (retire_ready),
-      .abort_queue_i     (abort_queue),
-      .abort_code_i      (abort_code),
-      .abort_valid_i     (abort_valid),
-      .abort_ready_o     (abort_ready),
-      .job_kill_o        (job_kill),
-      .rd_req_o          (rd_req),
-      .rd_req_valid_o    (rd_req_valid),
-      .rd_req_ready_i    (rd_req_ready),
-      .rd_rsp_i          (rd_rsp),
-      .rd_rsp_valid_i    (rd_rsp_valid),
-      .rd_rsp_ready_o    (rd_rsp_ready),
-      .scan_cmd_o        (scan_cmd),
-      .scan_cmd_valid_o  (scan_cmd_valid),
-      .scan_cmd_ready_i  (scan_cmd_ready),
-      .scan_done_i       (scan_done),
-      .scan_done_valid_i (scan_done_valid),
-      .rd_err_i          (rd_err),
-      .rd_err_valid_i    (rd_err_valid),
-      .rd_err_ready_o    (rd_err_ready),
-      .wr_err_i          (wr_err),
-      .wr_err_valid_i    (wr_err_valid),
-      .wr_err_ready_o    (wr_err_ready),
-      .spm_err_i         (spm_err),
-      .spm_err_valid_i   (spm_err_valid),
-      .spm_err_ready_o   (spm_err_ready),
-      .norm_cmd_o        (norm_cmd),
-      .norm_cmd_valid_o  (norm_cmd_valid),
-      .norm_cmd_ready_i  (norm_cmd_ready),
-      .norm_done_i       (norm_done),
-      .norm_done_valid_i (norm_done_valid),
-      .bsort_cmd_o       (bsort_cmd),
-      .bsort_cmd_valid_o (bsort_cmd_valid),
-      .bsort_cmd_ready_i (bsort_cmd_ready),
-      .bsort_done_i      (bsort_done),
-      .bsort_done_valid_i(bsort_done_valid),
-      .merge_cmd_o       (merge_cmd),
-      .merge_cmd_valid_o (merge_cmd_valid),
-      .merge_cmd_ready_i (merge_cmd_ready),
-      .merge_leaf_o      (merge_leaf),
-      .merge_leaf_valid_o(merge_leaf_valid),
-      .merge_leaf_ready_i(merge_leaf_ready),
-      .merge_done_i      (merge_done),
-      .merge_done_valid_i(merge_done_valid),
-      .stream_cfg_o      (stream_cfg),
-      .stream_cfg_valid_o(stream_cfg_valid),
-      .stream_status_i   (stream_status),
-      .wr_req_o          (wr_req),
-      .wr_req_valid_o    (wr_req_valid),
-      .wr_req_ready_i    (wr_req_ready),
-      .wr_rsp_i          (wr_rsp),
-      .wr_rsp_valid_i    (wr_rsp_valid),
-      .wr_rsp_ready_o    (wr_rsp_ready),
-      .cmpl_req_o        (cmpl_req),
-      .cmpl_req_valid_o  (cmpl_req_valid),
-      .cmpl_req_ready_i  (cmpl_req_ready),
-      .cmpl_rsp_i        (cmpl_rsp),
-      .cmpl_rsp_valid_i  (cmpl_rsp_valid),
-      .wr_busy_i         (wr_busy)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .launch_i           (launch),
+      .launch_valid_i     (launch_valid),
+      .launch_ready_o     (launch_ready),
+      .retire_o           (retire),
+      .retire_valid_o     (retire_valid),
+      .retire_ready_i     (retire_ready),
+      .abort_queue_i      (abort_queue),
+      .abort_code_i       (abort_code),
+      .abort_valid_i      (abort_valid),
+      .abort_ready_o      (abort_ready),
+      .job_kill_o         (job_kill),
+      .rd_req_o           (rd_req),
+      .rd_req_valid_o     (rd_req_valid),
+      .rd_req_ready_i     (rd_req_ready),
+      .rd_rsp_i           (rd_rsp),
+      .rd_rsp_valid_i     (rd_rsp_valid),
+      .rd_rsp_ready_o     (rd_rsp_ready),
+      .scan_cmd_o         (scan_cmd),
+      .scan_cmd_valid_o   (scan_cmd_valid),
+      .scan_cmd_ready_i   (scan_cmd_ready),
+      .scan_done_i        (scan_done),
+      .scan_done_valid_i  (scan_done_valid),
+      .rd_err_i           (rd_err),
+      .rd_err_valid_i     (rd_err_valid),
+      .rd_err_ready_o     (rd_err_ready),
+      .wr_err_i           (wr_err),
+      .wr_err_valid_i     (wr_err_valid),
+      .wr_err_ready_o     (wr_err_ready),
+      .spm_err_i          (spm_err),
+      .spm_err_valid_i    (spm_err_valid),
+      .spm_err_ready_o    (spm_err_ready),
+      .norm_cmd_o         (norm_cmd),
+      .norm_cmd_valid_o   (norm_cmd_valid),
+      .norm_cmd_ready_i   (norm_cmd_ready),
+      .norm_done_i        (norm_done),
+      .norm_done_valid_i  (norm_done_valid),
+      .bsort_cmd_o        (bsort_cmd),
+      .bsort_cmd_valid_o  (bsort_cmd_valid),
+      .bsort_cmd_ready_i  (bsort_cmd_ready),
+      .bsort_done_i       (bsort_done),
+      .bsort_done_valid_i (bsort_done_valid),
+      .filt_cmd_o         (filt_cmd),
+      .filt_cmd_valid_o   (filt_cmd_valid),
+      .filt_cmd_ready_i   (filt_cmd_ready),
+      .filt_done_i        (filt_done),
+      .filt_done_valid_i  (filt_done_valid),
+      .filt_rd_req_i      (filt_rd_req),
+      .filt_rd_req_valid_i(filt_rd_req_valid),
+      .filt_rd_req_ready_o(filt_rd_req_ready),
+      .filt_rd_rsp_o      (filt_rd_rsp),
+      .filt_rd_rsp_valid_o(filt_rd_rsp_valid),
+      .filt_rd_rsp_ready_i(filt_rd_rsp_ready),
+      .rec_dest_o         (rec_dest),
+      .part_cmd_o         (part_cmd),
+      .part_cmd_valid_o   (part_cmd_valid),
+      .part_cmd_ready_i   (part_cmd_ready),
+      .part_done_i        (part_done),
+      .part_done_valid_i  (part_done_valid),
+      .hjoin_cmd_o        (hjoin_cmd),
+      .hjoin_cmd_valid_o  (hjoin_cmd_valid),
+      .hjoin_cmd_ready_i  (hjoin_cmd_ready),
+      .hjoin_done_i       (hjoin_done),
+      .hjoin_done_valid_i (hjoin_done_valid),
+      .merge_cmd_o        (merge_cmd),
+      .merge_cmd_valid_o  (merge_cmd_valid),
+      .merge_cmd_ready_i  (merge_cmd_ready),
+      .merge_leaf_o       (merge_leaf),
+      .merge_leaf_valid_o (merge_leaf_valid),
+      .merge_leaf_ready_i (merge_leaf_ready),
+      .merge_done_i       (merge_done),
+      .merge_done_valid_i (merge_done_valid),
+      .stream_cfg_o       (stream_cfg),
+      .stream_cfg_valid_o (stream_cfg_valid),
+      .stream_status_i    (stream_status),
+      .wr_req_o           (wr_req),
+      .wr_req_valid_o     (wr_req_valid),
+      .wr_req_ready_i     (wr_req_ready),
+      .wr_rsp_i           (wr_rsp),
+      .wr_rsp_valid_i     (wr_rsp_valid),
+      .wr_rsp_ready_o     (wr_rsp_ready),
+      .cmpl_req_o         (cmpl_req),
+      .cmpl_req_valid_o   (cmpl_req_valid),
+      .cmpl_req_ready_i   (cmpl_req_ready),
+      .cmpl_rsp_i         (cmpl_rsp),
+      .cmpl_rsp_valid_i   (cmpl_rsp_valid),
+      .wr_busy_i          (wr_busy)
   );
 
   // ===========================================================================
@@ -240,51 +284,155 @@ module tb_sched;
   longint       cycle = 0;
   always_ff @(posedge clk) cycle <= cycle + 1;
 
-  // Front end: one command of each, done when all three were taken
-  int front_timer;
-  logic scan_taken, norm_taken, bsort_taken;
-  job_id_t front_job;
-  logic front_hold;  // test hook: engines never finish
+  // Front end: each engine reports done some cycles after taking its command
+  filt_cmd_t       filt_log                                       [$];
+  part_cmd_t       part_log                                       [$];
+  hjoin_cmd_t      hjoin_log                                      [$];
+  rec_dest_e       dest_log                                       [$];
+  logic            front_hold;  // test hook: engines never finish
+  status_e         filt_check_status = StatusOk;
+  longint unsigned part_required = 0;
+
+  typedef struct {
+    logic    busy;
+    job_id_t job;
+    int      timer;
+    logic    check;
+  } engine_t;
+
+  engine_t scan_engine, norm_engine, bsort_engine, filt_engine, part_engine, hjoin_engine;
+
+  function automatic logic engine_due(engine_t engine, int delay);
+    return engine.busy && !front_hold &&
+        (engine.timer >= delay || job_kill[engine.job] && engine.timer > 3);
+  endfunction
 
   always_ff @(posedge clk) begin
-    scan_cmd_ready   <= rst_n && ($urandom % 3 != 0);
-    norm_cmd_ready   <= rst_n && ($urandom % 3 != 0);
-    bsort_cmd_ready  <= rst_n && ($urandom % 3 != 0);
+    scan_cmd_ready   <= rst_n && !scan_engine.busy && ($urandom % 3 != 0);
+    norm_cmd_ready   <= rst_n && !norm_engine.busy && ($urandom % 3 != 0);
+    bsort_cmd_ready  <= rst_n && !bsort_engine.busy && ($urandom % 3 != 0);
+    filt_cmd_ready   <= rst_n && !filt_engine.busy && ($urandom % 3 != 0);
+    part_cmd_ready   <= rst_n && !part_engine.busy && ($urandom % 3 != 0);
+    hjoin_cmd_ready  <= rst_n && !hjoin_engine.busy && ($urandom % 3 != 0);
     scan_done_valid  <= 1'b0;
     norm_done_valid  <= 1'b0;
     bsort_done_valid <= 1'b0;
+    filt_done_valid  <= 1'b0;
+    part_done_valid  <= 1'b0;
+    hjoin_done_valid <= 1'b0;
     if (!rst_n) begin
-      scan_taken  <= 1'b0;
-      norm_taken  <= 1'b0;
-      bsort_taken <= 1'b0;
-      front_timer <= 0;
+      scan_engine.busy  <= 1'b0;
+      norm_engine.busy  <= 1'b0;
+      bsort_engine.busy <= 1'b0;
+      filt_engine.busy  <= 1'b0;
+      part_engine.busy  <= 1'b0;
+      hjoin_engine.busy <= 1'b0;
     end else begin
+      if (scan_engine.busy) scan_engine.timer <= scan_engine.timer + 1;
+      if (norm_engine.busy) norm_engine.timer <= norm_engine.timer + 1;
+      if (bsort_engine.busy) bsort_engine.timer <= bsort_engine.timer + 1;
+      if (filt_engine.busy) filt_engine.timer <= filt_engine.timer + 1;
+      if (part_engine.busy) part_engine.timer <= part_engine.timer + 1;
+      if (hjoin_engine.busy) hjoin_engine.timer <= hjoin_engine.timer + 1;
       if (scan_cmd_valid && scan_cmd_ready) begin
         scan_log.push_back(scan_cmd);
-        scan_taken <= 1'b1;
-        front_job  <= scan_cmd.job;
+        dest_log.push_back(rec_dest);
+        scan_engine <= '{busy: 1'b1, job: scan_cmd.job, timer: 0, check: 1'b0};
       end
       if (norm_cmd_valid && norm_cmd_ready) begin
         norm_log.push_back(norm_cmd);
-        norm_taken <= 1'b1;
+        norm_engine <= '{busy: 1'b1, job: norm_cmd.job, timer: 0, check: 1'b0};
       end
       if (bsort_cmd_valid && bsort_cmd_ready) begin
         bsort_log.push_back(bsort_cmd);
-        bsort_taken <= 1'b1;
+        bsort_engine <= '{busy: 1'b1, job: bsort_cmd.job, timer: 0, check: 1'b0};
       end
-      if (scan_taken && norm_taken && bsort_taken && !front_hold) begin
-        front_timer <= front_timer + 1;
-        if (front_timer == 30 || job_kill[front_job] && front_timer > 3) begin
-          scan_done_valid  <= 1'b1;
-          scan_done        <= '{job: front_job, status: StatusOk};
-          norm_done_valid  <= 1'b1;
-          norm_done        <= '{job: front_job, status: StatusOk};
-          bsort_done_valid <= 1'b1;
-          bsort_done       <= '{job: front_job, status: StatusOk};
-          scan_taken       <= 1'b0;
-          norm_taken       <= 1'b0;
-          bsort_taken      <= 1'b0;
-          front_timer      <= 0;
+      if (filt_cmd_valid && filt_cmd_ready) begin
+        filt_log.push_back(filt_cmd);
+        filt_engine <= '{busy: 1'b1, job: filt_cmd.job, timer: 0, check: filt_cmd.check_only};
+      end
+      if (part_cmd_valid && part_cmd_ready) begin
+        part_log.push_back(part_cmd);
+        part_engine <= '{busy: 1'b1, job: part_cmd.job, timer: 0, check: part_cmd.scatter};
+      end
+      if (hjoin_cmd_valid && hjoin_cmd_ready) begin
+        hjoin_log.push_back(hjoin_cmd);
+        hjoin_engine <= '{busy: 1'b1, job: hjoin_cmd.job, timer: 0, check: 1'b0};
+      end
+      if (engine_due(scan_engine, 30)) begin
+        scan_done_valid  <= 1'b1;
+        scan_done        <= '{job: scan_engine.job, status: StatusOk};
+        scan_engine.busy <= 1'b0;
+      end
+      if (engine_due(norm_engine, 30)) begin
+        norm_done_valid  <= 1'b1;
+        norm_done        <= '{job: norm_engine.job, status: StatusOk};
+        norm_engine.busy <= 1'b0;
+      end
+      if (engine_due(bsort_engine, 30)) begin
+        bsort_done_valid  <= 1'b1;
+        bsort_done        <= '{job: bsort_engine.job, status: StatusOk};
+        bsort_engine.busy <= 1'b0;
+      end
+      if (engine_due(filt_engine, filt_engine.check ? 12 : 31) && filt_read_done) begin
+        filt_done_valid <= 1'b1;
+        filt_done <= '{
+            job: filt_engine.job,
+            status: filt_engine.check ? filt_check_status : StatusOk
+        };
+        filt_engine.busy <= 1'b0;
+      end
+      if (engine_due(part_engine, 33)) begin
+        part_done_valid <= 1'b1;
+        part_done <= '{
+            job: part_engine.job,
+            status: StatusOk,
+            records: total_rows[part_engine.job],
+            required_bytes: part_required
+        };
+        part_engine.busy <= 1'b0;
+      end
+      if (engine_due(hjoin_engine, 35)) begin
+        hjoin_done_valid  <= 1'b1;
+        hjoin_done        <= '{job: hjoin_engine.job, status: StatusOk};
+        hjoin_engine.busy <= 1'b0;
+      end
+    end
+  end
+
+  // A check reads the first beat of the program through the shared client
+  logic filt_read_done;
+  int   filt_reads = 0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      filt_rd_req_valid <= 1'b0;
+      filt_read_done    <= 1'b0;
+      filt_rd_rsp_ready <= 1'b0;
+    end else begin
+      filt_rd_rsp_ready <= ($urandom % 4 != 0);
+      if (filt_cmd_valid && filt_cmd_ready) begin
+        filt_read_done <= !filt_cmd.check_only;
+        if (filt_cmd.check_only) begin
+          filt_rd_req_valid <= 1'b1;
+          filt_rd_req <= '{
+              addr: filt_cmd.program_addr,
+              beats: 5'd1,
+              pasid: filt_cmd.pasid,
+              job: filt_cmd.job,
+              tag: 6'h0A
+          };
+        end
+      end
+      if (filt_rd_req_valid && filt_rd_req_ready) filt_rd_req_valid <= 1'b0;
+      if (filt_rd_rsp_valid && filt_rd_rsp_ready) begin
+        filt_reads++;
+        filt_read_done <= 1'b1;
+        if (filt_rd_rsp.tag != 6'h0A || !filt_rd_rsp.last || filt_rd_rsp.data != mem_read(
+                filt_log[$].program_addr
+            )) begin
+          $display("ERROR: filter program read returned wrong data or tag");
+          errors++;
         end
       end
     end
@@ -374,7 +522,41 @@ module tb_sched;
     end
   end
 
-  assign stream_status[2] = '0;
+  // Join stream: the probe or unmatched pass emits the test's record count
+  longint unsigned probe_records = 0;
+  longint unsigned unmatched_records = 0;
+  stream_cfg_t     join_cfg;
+  logic            join_active;
+  int              join_timer;
+  stream_cfg_t     join_log              [$];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      join_active      <= 1'b0;
+      stream_status[2] <= '0;
+    end else if (stream_cfg_valid[2]) begin
+      join_log.push_back(stream_cfg[2]);
+      join_cfg         <= stream_cfg[2];
+      join_active      <= 1'b1;
+      join_timer       <= 0;
+      stream_status[2] <= '0;
+    end else if (join_active && !hjoin_engine.busy && !hjoin_cmd_valid) begin
+      join_timer <= join_timer + 1;
+      if (join_timer == 10) begin
+        longint unsigned total, room, fit, rows;
+        total = (hjoin_log[$].phase == HjoinUnmatched) ? unmatched_records : probe_records;
+        room  = (join_cfg.skip_records >= total) ? 0 : total - join_cfg.skip_records;
+        fit   = join_cfg.limit_bytes / join_cfg.out_bytes;
+        rows  = (room > fit) ? fit : room;
+        stream_status[2].full  <= (room > fit);
+        stream_status[2].rows  <= rows;
+        stream_status[2].bytes <= rows * join_cfg.out_bytes;
+        stream_status[2].done  <= 1'b1;
+        join_active            <= 1'b0;
+      end
+    end
+  end
+
   assign stream_status[3] = '0;
 
   // Write busy: raised while a stream of the job runs and for a while after
@@ -385,6 +567,11 @@ module tb_sched;
       streaming = 1'b0;
       for (int t = 0; t < 2; t++) begin
         if (stream_active[t] && scfg[t].job == job_id_t'(j)) streaming = 1'b1;
+      end
+      if (join_active && join_cfg.job == job_id_t'(j)) streaming = 1'b1;
+      if (hjoin_engine.busy && hjoin_engine.job == job_id_t'(j)) streaming = 1'b1;
+      if (part_engine.busy && part_engine.check && part_engine.job == job_id_t'(j)) begin
+        streaming = 1'b1;
       end
       if (!rst_n) begin
         busy_timer[j] <= 0;
@@ -440,6 +627,17 @@ module tb_sched;
         $display("ERROR: merge pass of job %0d issued while its writes are busy", merge_cmd[t].job);
         errors++;
       end
+    end
+  end
+
+  // A probe or unmatched pass reads chains, so it waits for the build's writes
+  always_ff @(posedge clk) begin
+    if (rst_n && hjoin_cmd_valid && hjoin_cmd.phase != HjoinBuild && wr_busy[hjoin_cmd.job] &&
+        !$past(
+            hjoin_cmd_valid
+        )) begin
+      $display("ERROR: join pass of job %0d issued while its writes are busy", hjoin_cmd.job);
+      errors++;
     end
   end
 
@@ -539,6 +737,11 @@ module tb_sched;
   task automatic clear_logs();
     scan_log.delete();
     norm_log.delete();
+    filt_log.delete();
+    part_log.delete();
+    hjoin_log.delete();
+    dest_log.delete();
+    join_log.delete();
     bsort_log.delete();
     for (int t = 0; t < 2; t++) begin
       merge_log[t].delete();
@@ -572,6 +775,36 @@ module tb_sched;
     if (blocks > 32) blocks = 32;
     run = 1024 * blocks;
     return (s.rows + run - 1) / run;
+  endfunction
+
+  // A join descriptor: key k pairs column num_keys-k of table 0 with column
+  // k of table 1
+  function automatic void put_join_descriptor(longint unsigned addr, sort_t s, longint probe_rows,
+                                              logic probe_nulls, join_type_e join_type);
+    desc_table_t probe;
+    desc_cols_t  probe_cols[2];
+    desc_job_t   job;
+    s.op = PktJoin;
+    put_descriptor(addr, s);
+    job               = desc_job_t'(memory[addr>>6]);
+    job.join_type     = join_type;
+    probe             = '0;
+    probe_cols[0]     = '0;
+    probe_cols[1]     = '0;
+    probe.row_count   = probe_rows;
+    probe.num_columns = 8'(s.num_keys);
+    for (int k = 0; k < s.num_keys; k++) begin
+      job.key[k].probe_column              = 8'(k);
+      probe.shape[k].width                 = 8'(s.width[k]);
+      probe.shape[k].stride                = 16'(s.width[k] * 4);
+      probe.shape[k].has_nulls             = probe_nulls;
+      probe_cols[k/4].col[k%4].base        = 64'h5000_0000 + 64'h100_0000 * k;
+      probe_cols[k/4].col[k%4].null_bitmap = 64'h6000_0000 + 64'h100_0000 * k;
+    end
+    memory[addr>>6]     = beat_t'(job);
+    memory[(addr>>6)+4] = beat_t'(probe);
+    memory[(addr>>6)+5] = beat_t'(probe_cols[0]);
+    memory[(addr>>6)+6] = beat_t'(probe_cols[1]);
   endfunction
 
   `include "tb_sched_tests.svh"

@@ -603,9 +603,9 @@ task automatic test_unused_keys();
   clear_logs();
   s = plain_sort(100);
   put_descriptor(64'hB1000, s);
-  job                 = desc_job_t'(memory[64'hB1000>>6]);
-  job.key[1]          = job.key[0];
-  job.key[2]          = job.key[0];
+  job                  = desc_job_t'(memory[64'hB1000>>6]);
+  job.key[1]           = job.key[0];
+  job.key[2]           = job.key[0];
   memory[64'hB1000>>6] = beat_t'(job);
   for (int j = 0; j < 16; j++) total_rows[j] = 100;
   send_launch(PktSort, 6'd3, 40, 64'hB1000, 64'h8000_0000, 64'h100000, 0, 64'h9000);
@@ -619,6 +619,324 @@ task automatic test_unused_keys();
   end
   check_completion(StatusOk, 100, 1600, 6'd3, 40, 64'h9000);
   finish_test("test_unused_keys", start_errors);
+endtask
+
+// ---------------------------------------------------------------------------
+// PARTITION: histogram, region check, scatter
+// ---------------------------------------------------------------------------
+task automatic put_partition(longint unsigned addr, int bits, int mode);
+  sort_t     s;
+  desc_job_t job;
+  s = plain_sort(5000);
+  s.op = PktPartition;
+  s.scratch_size = 0;
+  put_descriptor(addr, s);
+  job                = desc_job_t'(memory[addr>>6]);
+  job.partition_bits = 8'(bits);
+  job.partition_mode = 8'(mode);
+  memory[addr>>6]    = beat_t'(job);
+endtask
+
+task automatic test_partition();
+  int start_errors;
+  start_errors = errors;
+  clear_logs();
+  put_partition(64'hC0000, 10, 1);
+  for (int j = 0; j < 16; j++) total_rows[j] = 5000;
+  part_required = 16 * 1024 + 5000 * 16 + 1024 * 64;
+  send_launch(PktPartition, 6'd11, 3, 64'hC0000, 64'hE000_0000, part_required, 0, 64'hC400);
+  wait_retires(1);
+  check(part_log.size() == 2, $sformatf("histogram and scatter, saw %0d", part_log.size()));
+  if (part_log.size() == 2) begin
+    check(!part_log[0].scatter && part_log[1].scatter, "histogram first");
+    check(part_log[0].bits == 10 && part_log[0].hash, "partition function");
+    check(part_log[1].out_base == 64'hE000_0000, "scatter into the output region");
+    check(part_log[0].area_lines == 16 * 1024, "1 KiB of staging a partition");
+    check(part_log[0].area_base % (16 * 1024) == 0, "staging area aligned to its size");
+    check(part_log[0].shape.key_bytes == 8 && part_log[0].shape.slot_bytes == 16, "record shape");
+  end
+  check(scan_log.size() == 2 && filt_log.size() == 2, "both passes are scan-fed and filtered");
+  foreach (dest_log[i]) check(dest_log[i] == RecToPart, "records go to the partitioner");
+  foreach (filt_log[i])
+    check(
+        !filt_log[i].check_only && filt_log[i].num_predicates == 0 && filt_log[i].slot_bytes == 16,
+        "pass-through filter command");
+  check(bsort_log.size() == 0 && merge_log[0].size() == 0 && merge_log[1].size() == 0,
+        "no sort engine in a partition");
+  check_completion(StatusOk, 5000, part_required, 6'd11, 3, 64'hC400);
+  check(cmpl_log.size() != 0 && cmpl_log[$].record.required_bytes == 0, "no required size on OK");
+  finish_test("test_partition", start_errors);
+endtask
+
+task automatic test_partition_region_small();
+  int    start_errors;
+  beat_t cont;
+  start_errors = errors;
+  clear_logs();
+  put_partition(64'hC1000, 6, 0);
+  for (int j = 0; j < 16; j++) total_rows[j] = 5000;
+  part_required = 1024 + 5000 * 16 + 64 * 64;
+  send_launch(PktPartition, 6'd12, 4, 64'hC1000, 64'hE100_0000, 50000, 64'hC800, 64'hC440);
+  wait_retires(1);
+  check(part_log.size() == 1 && !part_log[0].scatter, "no scatter into a small region");
+  check_completion(StatusSuspended, 0, 0, 6'd12, 4, 64'hC440);
+  check(cmpl_log.size() != 0 && cmpl_log[$].record.required_bytes == part_required,
+        "required size in the completion record");
+  cont = mem_read(64'hC800);
+  check(cont[31:0] == 32'h4F50574E && cont[63:32] == 12, "partition continuation");
+
+  clear_logs();
+  send_launch(PktResume, 6'd13, 5, 64'hC1000, 64'hE200_0000, part_required, 64'hC800, 64'hC480);
+  wait_retires(1);
+  check(part_log.size() == 2, "resume performs the whole partition");
+  if (part_log.size() == 2) check(part_log[1].out_base == 64'hE200_0000, "into the new region");
+  check_completion(StatusOk, 5000, part_required, 6'd13, 5, 64'hC480);
+  check(retire_log.size() != 0 && retire_log[$].resume && retire_log[$].origin_queue == 12,
+        "partition resume retire");
+  finish_test("test_partition_region_small", start_errors);
+endtask
+
+// ---------------------------------------------------------------------------
+// JOIN with the build side on chip
+// ---------------------------------------------------------------------------
+task automatic test_join_inner();
+  int    start_errors;
+  sort_t s;
+  start_errors = errors;
+  clear_logs();
+  s              = plain_sort(1000);
+  s.num_keys     = 2;
+  s.width        = '{4, 2, 0, 0};
+  s.nulls        = '{1'b0, 1'b0, 1'b0, 1'b0};
+  s.scratch_size = 1000 * 16;
+  put_join_descriptor(64'hD0000, s, 3000, 1'b1, JoinInner);
+  probe_records = 4200;
+  send_launch(PktJoin, 6'd14, 6, 64'hD0000, 64'hE300_0000, 64'h100000, 0, 64'hC4C0);
+  wait_retires(1);
+  check(hjoin_log.size() == 2, $sformatf("build and probe, saw %0d", hjoin_log.size()));
+  if (hjoin_log.size() == 2) begin
+    check(hjoin_log[0].phase == HjoinBuild && hjoin_log[1].phase == HjoinProbe, "join passes");
+    check(hjoin_log[0].build_rows == 1000, "build rows");
+    check(hjoin_log[0].chain_base == s.scratch_base && hjoin_log[0].chain_bytes == 1000 * 16,
+          "chains in the scratch region");
+    // Both key columns nullable by the probe side: 5 + 3 bytes, 16-byte slot
+    check(hjoin_log[0].shape.key_bytes == 8 && hjoin_log[0].shape.slot_bytes == 16, "key shape");
+    check(hjoin_log[0].null_valid == 4'b0011, "null bytes of both key columns");
+    check(hjoin_log[0].null_pos[0] == 0 && hjoin_log[0].null_pos[1] == 5, "null byte positions");
+    check(hjoin_log[0].area_lines == 1024, "one segment holds 1000 build tuples");
+    check(hjoin_log[1].area_base == hjoin_log[0].area_base, "probe uses the built table");
+  end
+  check(scan_log.size() == 2, "one scan a side");
+  if (scan_log.size() == 2) begin
+    check(scan_log[0].row_count == 1000 && scan_log[1].row_count == 3000, "scan rows");
+    check(scan_log[0].col[0].base == 64'h3000_0000, "build key column");
+    check(scan_log[1].col[0].base == 64'h5000_0000 && scan_log[1].col[0].stride == 16,
+          "probe key column");
+    check(scan_log[1].col[1].null_bitmap == 64'h6100_0000, "probe null bitmap");
+  end
+  check(norm_log.size() == 2 && norm_log[0].key[0].nullable && norm_log[1].key[1].nullable,
+        "join nullable rule on both sides");
+  check(filt_log.size() == 2 && !filt_log[0].table_sel && filt_log[1].table_sel,
+        "filter table of each side");
+  foreach (dest_log[i]) check(dest_log[i] == RecToHjoin, "records go to the hash join");
+  check(join_log.size() == 1, "one join stream load");
+  if (join_log.size() == 1) begin
+    check(join_log[0].compact && join_log[0].out_bytes == 16 && join_log[0].shape.key_bytes == 8,
+          "pair output format");
+    check(join_log[0].base == 64'hE300_0000 && join_log[0].skip_records == 0, "join region");
+  end
+  check_completion(StatusOk, 4200, 4200 * 16, 6'd14, 6, 64'hC4C0);
+  finish_test("test_join_inner", start_errors);
+endtask
+
+task automatic test_join_semi_scratch();
+  int    start_errors;
+  sort_t s;
+  start_errors = errors;
+  clear_logs();
+  s              = plain_sort(50000);
+  s.scratch_size = 50000 * 16;
+  put_join_descriptor(64'hD1000, s, 100, 1'b0, JoinSemi);
+  probe_records = 70;
+  send_launch(PktJoin, 6'd15, 7, 64'hD1000, 64'hE400_0000, 64'h100000, 0, 64'hC500);
+  wait_retires(1);
+  check(hjoin_log.size() == 2 && hjoin_log[0].area_lines == 32 * 1024,
+        "50,000 build tuples take the whole scratchpad");
+  check(join_log.size() == 1 && join_log[0].out_bytes == 8 && join_log[0].shape.key_bytes == 0,
+        "probe row ID output format");
+  check_completion(StatusOk, 70, 70 * 8, 6'd15, 7, 64'hC500);
+
+  // One byte short of Nb S
+  clear_logs();
+  s.scratch_size = 50000 * 16 - 1;
+  put_join_descriptor(64'hD1400, s, 100, 1'b0, JoinSemi);
+  send_launch(PktJoin, 6'd15, 8, 64'hD1400, 64'hE400_0000, 64'h100000, 0, 64'hC500);
+  wait_retires(1);
+  check(scan_log.size() == 0 && hjoin_log.size() == 0, "no pass before a scratch overflow");
+  check_completion(StatusScratchOverflow, 0, 0, 6'd15, 8, 64'hC500);
+  check(retire_log.size() != 0 && retire_log[$].err_addr == s.scratch_base,
+        "scratch overflow logs the scratch base");
+  finish_test("test_join_semi_scratch", start_errors);
+endtask
+
+// Right outer: the unmatched pass fills the region, RESUME sets the match
+// bits again with a muted probe and skips what the unmatched pass emitted
+task automatic test_join_right_suspend();
+  int    start_errors;
+  sort_t s;
+  beat_t cont;
+  start_errors = errors;
+  clear_logs();
+  s              = plain_sort(2000);
+  s.scratch_size = 2000 * 16;
+  put_join_descriptor(64'hD2000, s, 3000, 1'b0, JoinRight);
+  probe_records     = 500;
+  unmatched_records = 300;
+  send_launch(PktJoin, 6'd16, 9, 64'hD2000, 64'hE500_0000, 600 * 16 + 8, 64'hCC00, 64'hC540);
+  wait_retires(1);
+  check(hjoin_log.size() == 3 && hjoin_log[2].phase == HjoinUnmatched, "unmatched pass");
+  check(join_log.size() == 2, "a stream load a pass");
+  if (join_log.size() == 2) begin
+    check(join_log[1].base == 64'hE500_0000 + 500 * 16, "unmatched records follow the pairs");
+    check(join_log[1].limit_bytes == 100 * 16 + 8 && join_log[1].skip_records == 0,
+          "rest of the region");
+  end
+  check_completion(StatusSuspended, 600, 600 * 16, 6'd16, 9, 64'hC540);
+  cont = mem_read(64'hCC00);
+  check(cont[191:128] == 600, "every record emitted so far");
+
+  clear_logs();
+  send_launch(PktResume, 6'd17, 1, 64'hD2000, 64'hE600_0000, 64'h100000, 64'hCC00, 64'hC580);
+  wait_retires(1);
+  check(hjoin_log.size() == 3, "resume builds, probes and walks again");
+  check(join_log.size() == 2, "two stream loads on resume");
+  if (join_log.size() == 2) begin
+    check(join_log[0].skip_records == '1, "the probe writes nothing");
+    check(join_log[1].skip_records == 100 && join_log[1].base == 64'hE600_0000,
+          "unmatched records already emitted are skipped");
+  end
+  check_completion(StatusOk, 200, 200 * 16, 6'd17, 1, 64'hC580);
+  finish_test("test_join_right_suspend", start_errors);
+endtask
+
+task automatic test_join_probe_suspend();
+  int    start_errors;
+  sort_t s;
+  start_errors = errors;
+  clear_logs();
+  s              = plain_sort(2000);
+  s.scratch_size = 2000 * 16;
+  put_join_descriptor(64'hD3000, s, 3000, 1'b0, JoinLeft);
+  probe_records = 5000;
+  send_launch(PktJoin, 6'd18, 2, 64'hD3000, 64'hE700_0000, 2000 * 16, 64'hCC40, 64'hC5C0);
+  wait_retires(1);
+  check_completion(StatusSuspended, 2000, 2000 * 16, 6'd18, 2, 64'hC5C0);
+  clear_logs();
+  send_launch(PktResume, 6'd18, 3, 64'hD3000, 64'hE800_0000, 2000 * 16, 64'hCC40, 64'hC600);
+  wait_retires(1);
+  check(join_log.size() == 1 && join_log[0].skip_records == 2000, "second region skips 2000");
+  check_completion(StatusSuspended, 2000, 2000 * 16, 6'd18, 3, 64'hC600);
+  clear_logs();
+  send_launch(PktResume, 6'd18, 4, 64'hD3000, 64'hE900_0000, 64'h100000, 64'hCC40, 64'hC640);
+  wait_retires(1);
+  check(join_log.size() == 1 && join_log[0].skip_records == 4000, "third region skips 4000");
+  check_completion(StatusOk, 1000, 1000 * 16, 6'd18, 4, 64'hC640);
+  finish_test("test_join_probe_suspend", start_errors);
+endtask
+
+// ---------------------------------------------------------------------------
+// Filter: program check first, then one command a scan-fed pass
+// ---------------------------------------------------------------------------
+task automatic put_filter(longint unsigned addr, int predicates);
+  desc_job_t job;
+  job                        = desc_job_t'(memory[addr>>6]);
+  job.num_predicates         = 8'(predicates);
+  job.filter_tree            = 8'h01;
+  job.filter_addr            = 64'hF000 + addr[19:10] * 64'h400;
+  memory[addr>>6]            = beat_t'(job);
+  memory[job.filter_addr>>6] = {8{64'h0123_4567_89AB_CDEF ^ addr}};
+endtask
+
+task automatic test_filter_check();
+  int    start_errors;
+  sort_t s;
+  start_errors = errors;
+  clear_logs();
+  s = plain_sort(1000);
+  s.num_keys = 2;
+  s.width = '{4, 4, 0, 0};
+  put_descriptor(64'hD4000, s);
+  put_filter(64'hD4000, 2);
+  for (int j = 0; j < 16; j++) total_rows[j] = 900;
+  filt_check_status = StatusOk;
+  filt_reads        = 0;
+  send_launch(PktSort, 6'd19, 5, 64'hD4000, 64'hEA00_0000, 64'h100000, 0, 64'hC680);
+  wait_retires(1);
+  check(filt_log.size() == 2 && filt_log[0].check_only && !filt_log[1].check_only, $sformatf(
+        "program check before the first pass, saw %0d filter commands", filt_log.size()));
+  check(filt_reads == 1, "the check read the program through the shared client");
+  if (filt_log.size() == 2) begin
+    check(filt_log[0].num_predicates == 2 && filt_log[0].tree == 8'h01, "filter program fields");
+    check(filt_log[0].program_addr == 64'hF000 + 64'hD4000 % 64'h100000 / 64'h400 * 64'h400,
+          "program address");
+    check(
+        filt_log[0].num_columns[0] == 3 && filt_log[0].col[0][2].width == 4 &&
+          filt_log[0].col[0][2].basic_ok && filt_log[0].col[0][2].aligned,
+        "column facts for the checks");
+  end
+  check(scan_log.size() == 1 && scan_log[0].num_columns == 3, "a filtered scan reads every column");
+  if (scan_log.size() == 1) begin
+    check(scan_log[0].col[2].base == 64'h3000_0000 && scan_log[0].col[0].base == 0,
+          "columns keep their own index");
+  end
+  check(norm_log.size() == 1 && norm_log[0].key[0].column == 2 && norm_log[0].key[1].column == 1,
+        "keys name their table columns");
+  check_completion(StatusOk, 900, 900 * 16, 6'd19, 5, 64'hC680);
+
+  // A failing check ends the job before any pass
+  clear_logs();
+  put_descriptor(64'hD4400, s);
+  put_filter(64'hD4400, 3);
+  filt_check_status = StatusInvalidDescriptor;
+  send_launch(PktSort, 6'd19, 6, 64'hD4400, 64'hEA00_0000, 64'h100000, 0, 64'hC680);
+  wait_retires(1);
+  filt_check_status = StatusOk;
+  check(scan_log.size() == 0 && filt_log.size() == 1, "no pass after a failed program check");
+  check_completion(StatusInvalidDescriptor, 0, 0, 6'd19, 6, 64'hC680);
+  check(retire_log.size() != 0 && retire_log[$].err_addr == 64'hD4400,
+        "failed program check logs the descriptor address");
+  finish_test("test_filter_check", start_errors);
+endtask
+
+// Runs of a filtered SORT are counted again from the surviving rows
+task automatic test_filter_recount();
+  int    start_errors;
+  sort_t s;
+  start_errors = errors;
+  clear_logs();
+  s              = plain_sort(3 * 32768 + 5);
+  s.scratch_size = s.rows * 16;
+  put_descriptor(64'hD5000, s);
+  put_filter(64'hD5000, 1);
+  for (int j = 0; j < 16; j++) total_rows[j] = 40000;
+  send_launch(PktSort, 6'd20, 7, 64'hD5000, 64'hEB00_0000, 64'h1000_0000, 0, 64'hC6C0);
+  wait_retires(1);
+  check(leaf_all.size() == 2, $sformatf("two runs survive, saw %0d leaves", leaf_all.size()));
+  if (leaf_all.size() == 2) begin
+    check(leaf_all[0].records == 32768 && leaf_all[1].records == 40000 - 32768, "leaf records");
+  end
+  check_completion(StatusOk, 40000, 40000 * 16, 6'd20, 7, 64'hC6C0);
+
+  // Every row dropped: OK with zero rows and no merge pass
+  clear_logs();
+  put_descriptor(64'hD5400, s);
+  put_filter(64'hD5400, 1);
+  for (int j = 0; j < 16; j++) total_rows[j] = 0;
+  send_launch(PktSort, 6'd20, 8, 64'hD5400, 64'hEB00_0000, 64'h1000_0000, 0, 64'hC6C0);
+  wait_retires(1);
+  check(leaf_all.size() == 0, "nothing to merge");
+  check_completion(StatusOk, 0, 0, 6'd20, 8, 64'hC6C0);
+  finish_test("test_filter_recount", start_errors);
 endtask
 
 task automatic run_tests();
@@ -635,5 +953,13 @@ task automatic run_tests();
   test_resume_merge_level();
   test_table_full();
   test_unused_keys();
+  test_partition();
+  test_partition_region_small();
+  test_join_inner();
+  test_join_semi_scratch();
+  test_join_right_suspend();
+  test_join_probe_suspend();
+  test_filter_check();
+  test_filter_recount();
   test_reset_mid_job();
 endtask
