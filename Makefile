@@ -19,7 +19,7 @@ UNIT_SV    = $(filter-out $(shell cat $(LIB_LIST)), \
                $(sort $(wildcard rtl/$(UNIT)/*_pkg.sv)) \
                $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(UNIT)/*.sv))))
 
-.PHONY: lint lint-default lint-layout lint-macros lint-unit elab test model mutants synth pnr
+.PHONY: lint lint-default lint-layout lint-macros lint-unit elab test model mutants synth synth-unit pnr
 
 # =============================================================================
 # Lint
@@ -79,5 +79,5 @@ model:
 mutants:
 	dv/mutants/run
 
-synth pnr:
+synth synth-unit pnr:
 	$(MAKE) -f syn/syn.mk $@
