@@ -213,6 +213,7 @@ module opw_rd_scan
   logic      [          63:0]       seg_last_q;
   logic      [           5:0]       nb_offset_q;
   logic      [          63:0]       list_q;
+  logic                             first_tile_q;
   logic      [           5:0]       j_q;
   logic      [           5:0]       pos_q;
   logic      [           5:0]       ob_first_q;
@@ -644,6 +645,7 @@ module opw_rd_scan
       stripe_last_tile_q <= 1'b0;
       stripe_last_col_q  <= 1'b0;
       stripe_span2_q     <= 1'b0;
+      first_tile_q       <= 1'b0;
     end else begin
       state_q      <= state_d;
       done_valid_o <= 1'b0;
@@ -677,7 +679,9 @@ module opw_rd_scan
       if (state_q == STile) begin
         col_q        <= '0;
         list_phase_q <= (cmd_q.mode == ScanGather);
+        first_tile_q <= 1'b0;
       end
+      if (accept) first_tile_q <= 1'b1;
       if (accept) begin
         n_q <= (cmd_i.row_count >= 64'(TileRows)) ? 7'(TileRows) : 7'(cmd_i.row_count);
       end
@@ -758,7 +762,7 @@ module opw_rd_scan
     if (accept) begin
       rows_left_q <= cmd_i.row_count;
       tile_row_q  <= cmd_i.row_start;
-      list_q      <= cmd_i.rowid_list + {cmd_i.row_start[60:0], 3'd0};
+      list_q      <= cmd_i.rowid_list;
       for (int c = 0; c < MaxColumns; c++) col_addr_q[c] <= cmd_i.col[c].base;
     end
 
@@ -868,6 +872,11 @@ module opw_rd_scan
       rows_left_q <= rows_after;
       tile_row_q  <= tile_row_q + 64'(TileRows);
       list_q      <= list_q + 64'(TileRows * 8);
+    end
+
+    // The first list offset is added after acceptance, off the command input path
+    if (state_q == STile && first_tile_q) begin
+      list_q <= list_q + {cmd_q.row_start[60:0], 3'd0};
     end
 
   end
