@@ -38,11 +38,14 @@ R2    A probe on an all-equal build side waits    Critical  The fetch, signal, c
       hangs, and every queue's fetches stop.
       A doorbell under a merge pass also
       misses its 16 cycles.
-R3    Probes p0 to p3 enter together, p0          Critical  Probes carry sequence numbers in a window   test_join_probe_suspend
-      follows a chain while p1 and p2 emit,                 of 64 and emit their matches in a fixed     (not built yet)
-      and the output region fills. One cursor               order. The continuation keeps the oldest
-      cannot describe what was emitted, so a                unfinished probe and a count per probe
-      resume duplicates or loses matches.                   (section 13).
+R3    Probes p0 to p3 enter together, p0          Critical  Probes retire in input order through a      test_join_probe_suspend
+      follows a chain while p1 and p2 emit,                 window of 64 sequence numbers and emit
+      and the output region fills. One cursor               their matches in a fixed order, so the
+      cannot describe what was emitted, so a                output order of a probe pass depends only
+      resume duplicates or loses matches.                   on the data. The continuation keeps the
+                                                            count of records emitted, and a RESUME
+                                                            builds and probes again and skips them
+                                                            (section 13).
 R4    A partition of 1 Mi records into a          Critical  The region is checked against the           test_partition_region_small
       900 Ki region suspends at the first                   histogram total before the scatter, which   (not built yet)
       record past the end while other                       never suspends (section 11.3).
@@ -150,3 +153,48 @@ M3    An abort reaches opw_sched before the       Minor     abort_queue is not s
 
 M2 and M3 were decisions taken while writing the pipeline model rather than
 counterexamples of a run, and the model checks the rule that each one states.
+
+===============================
+4. Review of the engine changes
+===============================
+
+The record path behind the scan, the filter program loads, the burst write
+client of the partitioner, the on-chip JOIN passes and the resume of a probe
+pass were reviewed before they were built, by a reviewer who had no part in
+them and worked concrete cases through each change. The findings are listed
+below with their outcome.
+
+====  ==========================================  ========  ==========================================  ==============================
+ID    Failing case                                Severity  Fix or reason for none                      Test or run
+====  ==========================================  ========  ==========================================  ==============================
+F1    A SORT with a RANGE predicate on its key    Major     None yet. Each predicate slot needs its     Known issue (README)
+      and an EQ predicate on another column                 own four-lane evaluator so that
+      gets two predicate evaluations of four                predicates on different columns overlap.
+      rows a cycle, so opw_bsort receives 2.0
+      records a cycle, and eight predicates
+      give 0.5.
+F2    A JOIN fails its filter check and the       Minor     None yet. The retire interface carries      Known issue (README)
+      write of its completion record returns                one status and one address, so the
+      SLVERR. Two log entries are expected,                 completion write error replaces the job
+      but only the completion error is logged.              error.
+F3    Two program bursts of a filter are in       Minor     None yet. The program read multiplexer      Known issue (README)
+      flight and the first returns SLVERR. The              needs a queue of burst addresses.
+      log shows the address of the second.
+F4    The input of a PARTITION changes between    Minor     Software must leave the descriptor,         Rule (section 13.1)
+      its histogram and scatter passes, so the              tables and filter program unchanged until
+      scatter finds more records for a                      the completion record (section 13.1).
+      partition than were counted.
+F5    A filter on a non-key column of the build   Minor     Only passes that scan the input tables      Partitioned JOIN not built
+      side of a partitioned JOIN reaches the                are filtered, and record scans of
+      per-partition build pass, whose record                partitions get a pass-all command.
+      scan has no such column.
+F6    A memory chain line is written twice        Minor     Writes with one AWID are performed in       test_join_build_same_bucket
+      while the first write awaits its B                    issue order, and the chain writer uses
+      response. A memory that reorders them                 one AWID (section 16.2).
+      loses a tuple.
+F7    The continuation of a probe pass was        Minor     The rule and finding R3 now describe the    test_join_probe_suspend
+      described with a count per probe of the               emitted count with a deterministic probe
+      window, which the built scheme does not               order.
+      keep.
+====  ==========================================  ========  ==========================================  ==============================
+

@@ -1079,9 +1079,11 @@ all its writes, and then writes its completion record with status SUSPENDED,
 signal 2 and continuation_addr set. It then frees its job-table entry, and no
 later pass of the job runs.
 
-The scratch region of a suspended job holds state that its RESUME needs.
-Software must leave the descriptor, the input tables, the filter program and the
-scratch region unchanged until the RESUME completes.
+Software must leave the descriptor, the input tables and the filter program
+unchanged from the submission of a packet until its completion record, and, for
+a job that suspends, until its last RESUME completes. A PARTITION reads its
+input twice and a JOIN may read its build side again on a RESUME, so a table
+changed in between gives an undefined result.
 
 13.2 Resume
 -----------
@@ -1272,7 +1274,11 @@ ARID      Client                 Use
 
 The fetch, signal, control and chain clients keep their IDs for themselves, so
 a stalled bulk consumer never blocks them. AWID values are chosen by the block, and the memory may return B
-responses of different IDs in any order.
+responses of different IDs in any order. Writes with the same AWID must be
+performed by the memory in issue order. The block relies on this for the
+overflow chains of a hash join, because the chain writer uses one AWID and may
+write a chain line again while the B response of its previous write is still
+outstanding.
 
 =====================
 17. Performance
