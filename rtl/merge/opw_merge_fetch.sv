@@ -134,6 +134,7 @@ module opw_merge_fetch
   logic                                                     req_valid_q;
   logic                                                     s1_valid_q;
   tag_t                                                     s1_tag_q;
+  logic                                                     direct_push;
 
   // ===========================================================================
   // Line plans
@@ -310,6 +311,7 @@ module opw_merge_fetch
         if (took) write_line_q[l] <= write_line_q[l] + store_line_t'(1);
         inflight = inflight_q[l];
         if (took) inflight = inflight + 2'd1;
+        if (direct_push && tag_head.leaf == leaf_t'(l)) inflight = inflight - 2'd1;
         if (s1_valid_q && s1_tag_q.leaf == leaf_t'(l)) inflight = inflight - 2'd1;
         inflight_q[l] <= inflight;
       end
@@ -391,7 +393,9 @@ module opw_merge_fetch
   // Key codes
   // ===========================================================================
 
-  // Codes come one cycle after the line, when its entry is pushed
+  // Short-key codes are the first key bytes and go in with the line. Long-key
+  // codes come from the leaf storage one cycle later, and the entry waits.
+  assign direct_push        = store_we_o && !long_keys_i;
   assign store_start_mask_o = tag_head.start_mask;
   assign store_spill_o      = tag_head.spill;
   assign store_run_first_o  = tag_head.run_first;
@@ -402,12 +406,12 @@ module opw_merge_fetch
     end else if (flush_i) begin
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= store_we_o;
+      s1_valid_q <= store_we_o && long_keys_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (store_we_o) s1_tag_q <= tag_head;
+    if (store_we_o && long_keys_i) s1_tag_q <= tag_head;
   end
 
   // Halves and run starts are used when the line arrives
@@ -451,6 +455,15 @@ module opw_merge_fetch
       code_in[l] = '0;
       if (null_push[l]) begin
         code_in[l].set_end = 1'b1;
+      end else if (!long_keys_i) begin
+        for (int j = 0; j < LanesPerBeat; j++) begin
+          code_in[l].codes[j] = lane_code(spm_rsp_i.rdata[j*LaneWidth+:LaneWidth]);
+        end
+        code_in[l].start_mask = tag_head.start_mask;
+        code_in[l].last_mask  = tag_head.last_mask;
+        code_in[l].line       = tag_head.line;
+        code_in[l].spill      = tag_head.spill;
+        code_in[l].set_end    = tag_head.set_end;
       end else begin
         code_in[l].codes      = line_codes_i;
         code_in[l].start_mask = s1_tag_q.start_mask;
@@ -461,7 +474,8 @@ module opw_merge_fetch
       end
     end
 
-    assign code_push[l] = null_push[l] || (s1_valid_q && s1_tag_q.leaf == leaf_t'(l));
+    assign code_push[l] = null_push[l] || (direct_push && tag_head.leaf == leaf_t'(l)) ||
+        (s1_valid_q && s1_tag_q.leaf == leaf_t'(l));
 
     // Entry ring. The read credit reserves an entry for every line in flight.
     // The second entry is visible, because a record left open at the end of

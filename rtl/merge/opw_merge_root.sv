@@ -184,12 +184,12 @@ module opw_merge_root
     end else if (flush_i) begin
       code_valid_q <= 1'b0;
     end else begin
-      code_valid_q <= store_we_i;
+      code_valid_q <= store_we_i && narrow_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (store_we_i) begin
+    if (store_we_i && narrow_i) begin
       code_leaf_q       <= store_leaf_i;
       code_data_q       <= store_data_i;
       code_start_mask_q <= store_start_mask_i;
@@ -284,20 +284,18 @@ module opw_merge_root
     end
   end
 
-  // Short keys use the first eight key bytes. The code of the record left
-  // open goes in lane 0, which that record covers, so it is never a start.
+  // The code of the record left open goes in lane 0, which that record
+  // covers, so it is never a start
   always_comb begin
     line_codes_o = '0;
     for (int j = 0; j < LanesPerBeat; j++) begin
-      if (!narrow_i) begin
-        line_codes_o[j] = lane_code(code_data_q[j*LaneWidth+:LaneWidth]);
-      end else if (first_valid && first_lane == 3'(LanesPerBeat + j)) begin
+      if (first_valid && first_lane == 3'(LanesPerBeat + j)) begin
         line_codes_o[j] = first_code;
       end else if (second_valid && second_lane == 3'(LanesPerBeat + j)) begin
         line_codes_o[j] = second_code;
       end
     end
-    if (narrow_i && code_open_q) line_codes_o[0] = first_code;
+    if (code_open_q) line_codes_o[0] = first_code;
   end
 
   logic line_odd_q;
