@@ -275,8 +275,25 @@ module opw_sched
     endcase
   end
 
-  // Records written to the region by the join so far, this pass included
-  assign join_rows = ctx_q.rows_written + stream_status_i[StreamJoin].rows;
+  // The join stream counts are registered to keep the port off the two adds
+  // below. They have settled long before the job's pass end is served.
+  logic [63:0] join_count_q;
+  logic [63:0] join_bytes_q;
+  logic        join_full_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      join_count_q <= '0;
+      join_bytes_q <= '0;
+      join_full_q  <= 1'b0;
+    end else begin
+      join_count_q <= stream_status_i[StreamJoin].rows;
+      join_bytes_q <= stream_status_i[StreamJoin].bytes;
+      join_full_q  <= stream_status_i[StreamJoin].full;
+    end
+  end
+
+  assign join_rows = ctx_q.rows_written + join_count_q;
 
   // The merge level of a resumed SORT counts the records its runs hold
   assign plan_rows = recount_q ? ctx_q.rows :
@@ -590,11 +607,11 @@ module opw_sched
 
               PassProbe, PassUnmatched: begin
                 ctx_q.rows_written  <= join_rows;
-                ctx_q.bytes_written <= ctx_q.bytes_written + stream_status_i[StreamJoin].bytes;
-                if (stream_status_i[StreamJoin].full) begin
+                ctx_q.bytes_written <= ctx_q.bytes_written + join_bytes_q;
+                if (join_full_q) begin
                   ctx_q.skip <= ctx_q.skip + join_rows;
                   if (pass[sel_q] == PassUnmatched) begin
-                    ctx_q.cursor <= ctx_q.cursor + stream_status_i[StreamJoin].rows;
+                    ctx_q.cursor <= ctx_q.cursor + join_count_q;
                   end
                   seq_phase <= PhSuspend;
                 end else if (pass[sel_q] == PassProbe && stage_job.join_type == JoinRight) begin
