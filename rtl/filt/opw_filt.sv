@@ -62,6 +62,7 @@ module opw_filt
   logic                          flush;
   logic                          pass_end;
   logic                          load_start;
+  logic                          load_pending_q;
   logic                          load_busy;
   logic                          load_done;
   status_e                       load_status;
@@ -73,7 +74,9 @@ module opw_filt
   assign cmd_take    = cmd_valid_i && cmd_ready_o;
   assign kill        = (state_q != SIdle) && job_kill_i[cmd_q.job];
   assign flush       = kill || cmd_take;
-  assign load_start  = cmd_take && (cmd_i.num_predicates != '0);
+  // The load starts a cycle after the command, from the held copy, which
+  // keeps the command port off the paths into the constant RAMs
+  assign load_start  = load_pending_q && (state_q == SLoad) && !kill;
 
   always_comb begin
     pred_columns = '0;
@@ -85,18 +88,20 @@ module opw_filt
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q       <= 1'b0;
-      state_q       <= SIdle;
-      cmd_q         <= '0;
-      column_open_q <= 1'b0;
-      pass_all_q    <= 1'b0;
-      reject_all_q  <= 1'b0;
-      pass_status_q <= StatusOk;
-      done_valid_o  <= 1'b0;
-      done_o        <= '0;
+      ready_q        <= 1'b0;
+      load_pending_q <= 1'b0;
+      state_q        <= SIdle;
+      cmd_q          <= '0;
+      column_open_q  <= 1'b0;
+      pass_all_q     <= 1'b0;
+      reject_all_q   <= 1'b0;
+      pass_status_q  <= StatusOk;
+      done_valid_o   <= 1'b0;
+      done_o         <= '0;
     end else begin
-      ready_q      <= 1'b1;
-      done_valid_o <= 1'b0;
+      ready_q        <= 1'b1;
+      load_pending_q <= cmd_take && (cmd_i.num_predicates != '0);
+      done_valid_o   <= 1'b0;
 
       unique case (state_q)
         SIdle: begin
@@ -183,7 +188,7 @@ module opw_filt
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (load_start),
-      .cmd_i         (cmd_take ? cmd_i : cmd_q),
+      .cmd_i         (cmd_q),
       .abort_i       (kill),
       .busy_o        (load_busy),
       .done_o        (load_done),
