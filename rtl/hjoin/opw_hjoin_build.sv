@@ -224,6 +224,7 @@ module opw_hjoin_build
   write_t write_new;
   logic take_overflow;
   logic take_memory;
+  logic allocate;
   logic cache_hit;
   logic [$clog2(CacheLines)-1:0] cache_index;
 
@@ -258,6 +259,7 @@ module opw_hjoin_build
     link_t head;
     link_t fresh;
     logic placed;
+    logic [15:0] new_tag;
 
     modify = pend_valid && (&rsp_head_valid) && write_count < 2'(WriteDepth);
     hit1 =
@@ -275,6 +277,7 @@ module opw_hjoin_build
     bucket = second ? data2 : data1;
     line = second ? pend_head.line2 : pend_head.line1;
     tuple = {pend_head.rec.row_id, pend_head.rec.key};
+    new_tag = 16'(1) << key_tag(pend_head.rec.key);
     head = slot_link(get_slot(bucket, 3));
 
     // Chain line for a full bucket
@@ -284,6 +287,7 @@ module opw_hjoin_build
         link: 1'b1,
         memory: !take_overflow,
         reserved: '0,
+        keys: '0,
         line:
         take_overflow
         ?
@@ -295,13 +299,15 @@ module opw_hjoin_build
     cache_hit = 1'b0;
     cache_index = cache_next_q;
     for (int c = 0; c < CacheLines; c++) begin
-      if (cache_valid_q[c] && cache_link_q[c] == head) begin
+      if (cache_valid_q[c] && cache_link_q[c].memory == head.memory &&
+          cache_link_q[c].line == head.line) begin
         cache_hit   = 1'b1;
         cache_index = c[$clog2(CacheLines)-1:0];
       end
     end
 
     write_new = '0;
+    allocate  = 1'b0;
     overflow  = 1'b0;
     placed    = 1'b0;
     if ((second ? occ2 : occ1) < 3'd4) begin
@@ -317,6 +323,8 @@ module opw_hjoin_build
       overflow = !take_overflow && !take_memory;
       write_new.has_bucket = 1'b1;
       write_new.bucket_line = line;
+      allocate = 1'b1;
+      fresh.keys = 16'(1) << key_tag(get_slot(bucket, 3) [63:0]) | new_tag;
       write_new.bucket_data = put_slot(bucket, 3, link_slot(fresh));
       write_new.has_chain = 1'b1;
       write_new.chain_link = fresh;
@@ -333,7 +341,26 @@ module opw_hjoin_build
       write_new.has_chain = 1'b1;
       if (placed) begin
         write_new.chain_link = head;
+        // A new tag in the chain is recorded in the bucket link too
+        if ((head.keys & new_tag) == '0) begin
+          write_new.has_bucket = 1'b1;
+          write_new.bucket_line = line;
+          write_new.bucket_data = put_slot(
+            bucket,
+            3,
+            link_slot(
+              '{
+                  link: 1'b1,
+                  memory: head.memory,
+                  reserved: '0,
+                  keys: head.keys | new_tag,
+                  line: head.line
+              })
+          );
+        end
       end else begin
+        allocate = 1'b1;
+        fresh.keys = head.keys | new_tag;
         overflow = !take_overflow && !take_memory;
         write_new.has_bucket = 1'b1;
         write_new.bucket_line = line;
@@ -370,7 +397,7 @@ module opw_hjoin_build
         cache_valid_q[cache_hit?cache_index : cache_next_q] <= 1'b1;
         if (!cache_hit) cache_next_q <= cache_next_q + 1'b1;
       end
-      if (write_push && write_new.has_chain && write_new.has_bucket) begin
+      if (write_push && allocate) begin
         if (take_overflow) overflow_used_q <= overflow_used_q + 1'b1;
         else memory_used_q <= memory_used_q + 1'b1;
       end

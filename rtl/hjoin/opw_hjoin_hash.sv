@@ -67,7 +67,7 @@ module opw_hjoin_hash
   logic [Chunks-1:0][63:0] part_q;
   logic [3:0][63:0] pair_q;
   logic [1:0][63:0] quad_q;
-  // The top byte of H selects the partition and is equal within a table
+  // The top bits of H select the partition and are equal within a table
   /* verilator lint_off UNUSEDSIGNAL */
   logic [63:0] hash_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -114,7 +114,7 @@ module opw_hjoin_hash
     if (advance_i) begin
       bucket1_q   <= scaled1;
       bucket2_q   <= scaled2;
-      bloom_mid_q <= hash_q[2*HashBits+:BloomWidth];
+      bloom_mid_q <= hash_q[BloomWidth-1:0] ^ hash_q[HashBits+:BloomWidth];
       line1_q    <= bucket_line(area_base_i, bucket1_q, 1'b0);
       line2_q    <= bucket_line(area_base_i, bucket2_q, 1'b1);
       bloom_out_q <= bloom_mid_q;

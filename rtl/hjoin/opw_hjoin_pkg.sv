@@ -46,7 +46,8 @@ package opw_hjoin_pkg;
   typedef struct packed {
     logic        link;
     logic        memory;    // line number in the chain area in memory
-    logic [29:0] reserved;
+    logic [13:0] reserved;
+    logic [15:0] keys;      // key tags of the whole chain
     ptr_t        line;
   } link_t;
 
@@ -66,6 +67,14 @@ package opw_hjoin_pkg;
 
   function automatic link_t slot_link(slot_t slot);
     return link_t'(slot[63:0]);
+  endfunction
+
+  // A chain is walked only when the tag of the probe key is among its tags
+  function automatic logic [3:0] key_tag(logic [63:0] key);
+    logic [3:0] tag;
+    tag = '0;
+    for (int n = 0; n < 16; n++) tag = tag ^ key[4*n+:4];
+    return tag;
   endfunction
 
   function automatic slot_t link_slot(link_t link);

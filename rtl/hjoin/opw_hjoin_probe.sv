@@ -271,6 +271,7 @@ module opw_hjoin_probe
   logic [Ports-1:0][Lanes-1:0][SlotsPerLine-1:0] port_match;
   logic [Lanes-1:0][2*SlotsPerLine-1:0] lane_match;
   link_t [Ports-1:0] port_link;
+  logic [Lanes-1:0][1:0] lane_walk;
   logic head_ready;
   logic head_ecc;
 
@@ -292,6 +293,12 @@ module opw_hjoin_probe
         lane_match[l] = {port_match[head.src[2*l+1]][l], port_match[head.src[2*l]][l]};
       end
     end
+    for (int l = 0; l < Lanes; l++) begin
+      for (int k = 0; k < 2; k++) begin
+        lane_walk[l][k] = port_link[head.src[2*l+k]].link &&
+            port_link[head.src[2*l+k]].keys[key_tag(head.rec[l].key)];
+      end
+    end
     head_ready = head_valid;
     head_ecc   = 1'b0;
     for (int p = 0; p < Ports; p++) begin
@@ -311,6 +318,8 @@ module opw_hjoin_probe
   logic [Ports-1:0][PortWidth-1:0] src_q;
   logic [Ports-1:0][SlotsPerLine-1:0][63:0] row_q;
   link_t [Ports-1:0] link_q;
+  logic [Lanes-1:0][1:0] walk_q;
+  link_t [1:0] walk_links;
   spm_line_t [Ports-1:0] line_q;
   logic walk_active_q;
   logic [1:0] walk_lane_q;
@@ -394,6 +403,13 @@ module opw_hjoin_probe
     chain_first = items_q != '0 && allowed == '0;
   end
 
+  always_comb begin
+    walk_links[0] = link_q[src_q[2*chain_lane]];
+    walk_links[1] = link_q[src_q[2*chain_lane+1]];
+    walk_links[0].link = walk_q[chain_lane][0];
+    walk_links[1].link = walk_q[chain_lane][1];
+  end
+
   assign walk_start = chain_first && !walk_active_q && !walk_busy && !stop_q;
   assign walk_take  = walk_match_valid && (stop_q || !emit_pairs || emit_free);
 
@@ -407,7 +423,7 @@ module opw_hjoin_probe
       .area_lines_i        (area_lines_i),
       .start_i             (walk_start),
       .key_i               (key_q[chain_lane]),
-      .links_i             ({link_q[src_q[2*chain_lane+1]], link_q[src_q[2*chain_lane]]}),
+      .links_i             (walk_links),
       .busy_o              (walk_busy),
       .found_o             (walk_found),
       .done_o              (walk_done),
@@ -474,10 +490,10 @@ module opw_hjoin_probe
           logic any;
           logic chain;
           any = lane_match[l] != '0;
-          chain = head.need[l] && (port_link[head.src[2*l]].link ||
-                                   port_link[head.src[2*l+1]].link) &&
-              !(fallback_any && any) && !(join_type_i == JoinAnti && any);
-          any_q[l] <= any;
+          chain = head.need[l] && lane_walk[l] != '0 && !(fallback_any && any) &&
+              !(join_type_i == JoinAnti && any);
+          walk_q[l] <= lane_walk[l];
+          any_q[l]  <= any;
           next_items[l*LaneItems+:2*SlotsPerLine] = emit_pairs ? lane_match[l] : '0;
           next_items[l*LaneItems+ChainItem] = chain;
           next_items[l*LaneItems+FallbackItem] = head.valid[l] && !chain &&

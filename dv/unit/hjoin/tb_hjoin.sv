@@ -326,6 +326,7 @@ module tb_hjoin;
   // ===========================================================================
 
   logic [7:0] key_bytes = 8'd8;
+  spm_line_t area_base = 15'd4096;
   bit nullable = 0;
 
   task automatic send_rows(bit probe_side);
@@ -371,7 +372,7 @@ module tb_hjoin;
     c.join_type = kind;
     c.shape = '{key_bytes: key_bytes, slot_bytes: 8'd16};
     c.build_rows = 64'(rows);
-    c.area_base = 15'd4096;
+    c.area_base = area_base;
     c.area_lines = 16'(area_lines);
     c.chain_base = 64'h1_0000_0000;
     c.chain_bytes = 64'(chain_bytes);
@@ -455,7 +456,7 @@ module tb_hjoin;
     int unsigned base;
     half = ((build_rows.size() * 5 + 255) / 256) * 8;
     if (half < 8) half = 8;
-    base = 4096;
+    base = area_base;
     for (int unsigned b = 0; b < 2 * half; b++) begin
       beat_t line;
       int unsigned hops;
@@ -651,6 +652,7 @@ module tb_hjoin;
     status_e status;
     longint unsigned build_cycles;
     longint unsigned probe_cycles;
+    int unsigned area;
     real rate;
     build_rows.delete();
     probe_rows.delete();
@@ -671,29 +673,22 @@ module tb_hjoin;
       probe_rows[i].key = build_rows[pick].key;
     end
     set_stalls(0);
-    run_pass(make_cmd(HjoinBuild, JoinInner, builds, 0, 64'h100_0000), status, build_cycles);
+    area = ((builds * 32 + 65535) / 65536) * 1024;
+    area_base = 0;
+    run_pass(make_cmd(HjoinBuild, JoinInner, builds, area, 64'h100_0000), status, build_cycles);
     out_records.delete();
     eop_seen = 0;
-    run_pass(make_cmd(HjoinProbe, JoinInner, builds, 0, 64'h100_0000), status, probe_cycles);
+    run_pass(make_cmd(HjoinProbe, JoinInner, builds, area, 64'h100_0000), status, probe_cycles);
+    area_base = 4096;
     rate = real'(probes) / real'(probe_cycles);
     $display("PERF %s build %0d tuples in %0d cycles, %0d probes in %0d cycles, %.2f probes a cycle",
              name, builds, build_cycles, probes, probe_cycles, rate);
     check(name, status == StatusOk && out_records.size() >= probes, "rate run did not complete");
   endtask
 
-  initial begin
+  task automatic functional_tests();
     logic [127:0] order_a[$];
     logic [127:0] order_b[$];
-    int unsigned seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    cmd_valid = 1'b0;
-    rec_valid = 1'b0;
-    rec = '0;
-    cmd = '0;
-    job_kill = '0;
-    reset_dut();
-
     // Directed small join
     key_bytes = 8;
     fill(40, 60, 30);
@@ -802,8 +797,24 @@ module tb_hjoin;
     reset_case("reset_mid_probe", HjoinProbe, 40);
     join_case("after_reset_probe", JoinAnti, 0, 64'h10_0000, order_a);
 
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cmd_valid = 1'b0;
+    rec_valid = 1'b0;
+    rec = '0;
+    cmd = '0;
+    job_kill = '0;
+    reset_dut();
+
+    // A rate run alone skips the functional tests
+    if (!$test$plusargs("perf_only")) functional_tests();
+
     // Probe rate, 8-byte keys, uniform and Zipf-like
-    if ($test$plusargs("rate")) begin
+    if ($test$plusargs("perf_full")) begin
       rate_case("rate_uniform", 65536, 65536, 0);
       rate_case("rate_zipf", 65536, 65536, 1);
     end else begin
