@@ -50,6 +50,7 @@ module opw_hjoin_unmatched
     ScanLines,
     ScanDrain,
     ScanEop,
+    ScanLast,
     ScanDone
   } scan_e;
 
@@ -312,12 +313,18 @@ module opw_hjoin_unmatched
             end
           end
           ScanEop: begin
-            if (out_free) state_q <= ScanDone;
+            if (out_free) state_q <= ScanLast;
+          end
+          // Done once the end-of-pass beat has been taken
+          ScanLast: begin
+            if (stream_ready_i) begin
+              state_q <= ScanDone;
+              done_o  <= 1'b1;
+            end
           end
           default: begin
           end
         endcase
-        if (state_q == ScanEop && out_free) done_o <= 1'b1;
       end
     end
   end

@@ -520,7 +520,7 @@ module tb_hjoin;
       run_pass(make_cmd(HjoinUnmatched, kind, build_rows.size(), area, chain_bytes), status,
                cycles);
       if (status != StatusOk || !eop_seen) begin
-        check(name, 0, "unmatched pass");
+        check(name, 0, $sformatf("unmatched pass status %0d eop %0d", status, eop_seen));
         return;
       end
     end
