@@ -78,11 +78,21 @@ module opw_filt
   // keeps the command port off the paths into the constant RAMs
   assign load_start  = load_pending_q && (state_q == SLoad) && !kill;
 
-  always_comb begin
-    pred_columns = '0;
-    for (int p = 0; p < MaxPredicates; p++) begin
-      present[p] = (4'(p) < cmd_q.num_predicates) && (pred[p].table_sel == cmd_q.table_sel);
-      if (present[p]) pred_columns[pred[p].column] = 1'b1;
+  // Presence only changes between passes, so it is held in flops to keep
+  // the command copy off the column paths
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      present      <= '0;
+      pred_columns <= '0;
+    end else begin
+      present      <= '0;
+      pred_columns <= '0;
+      for (int p = 0; p < MaxPredicates; p++) begin
+        if ((4'(p) < cmd_q.num_predicates) && (pred[p].table_sel == cmd_q.table_sel)) begin
+          present[p]                   <= 1'b1;
+          pred_columns[pred[p].column] <= 1'b1;
+        end
+      end
     end
   end
 
