@@ -139,39 +139,74 @@ the reset is therefore timed on data pins only.
 4. Results
 =====================
 
-The synthesis runs made so far are listed in the table below. Every run took
-the committed RTL at the layout configuration. The slack is the worst setup
+4.1 Synthesis
+-------------
+
+The synthesis runs are listed in the table below. Every run took the RTL at
+the layout configuration through ``make synth-unit UNIT=<module>`` (the same
+target as ``make -f syn/syn.mk synth-unit``). The slack is the worst setup
 slack at the slow corner (WC) as synthesized, with ideal clocks, no wires and
-no buffering of high fanout nets. The library cells were run before the
-SEC-DED decoder lost its ``$onehot`` call (section 5.4), with that call
-replaced by the equivalent power-of-two test in a copy of the RTL.
+no buffering of high fanout nets, so a negative figure that comes from one
+unbuffered net can change after placement. The commit column names the RTL
+that was run where it predates the tree.
 
-================  ========  ===========  ==========================  ===========  ===================================
-Unit              Cells     Cell area    Macros                      WC slack     Run
-================  ========  ===========  ==========================  ===========  ===================================
-opw_lib_layout    1,509     208 um2      2, 3,668 um2                +807.8 ps    ``make synth-unit``
-opw_csr           13,354    1,867 um2    none                        +967.5 ps    ``make synth-unit``
-opw_spm_bank      25,682    3,015 um2    32 (256x32), 11,236 um2     +314.3 ps    ``make synth-unit``
-opw_spm_xbar      see 5.1   \-           none                        \-           ``make synth-unit``, stopped
-opw_cmdq          see 5.3   \-           \-                          \-           ``make synth-unit``, not finished
-opw_bsort         see 5.3   \-           \-                          \-           ``make synth-unit``, not finished
-================  ========  ===========  ==========================  ===========  ===================================
+========================  ========  ===========================  ===========  ==================================
+Module                    Cells     Macros                       WC slack     Run
+========================  ========  ===========================  ===========  ==================================
+opw_lib_layout            1,509     2                            +807.8 ps    synth-unit
+opw_csr                   13,354    none                         +967.5 ps    synth-unit
+opw_spm_bank              15,775    32 (256x32), 11,236 um2      +336.9 ps    synth-unit
+opw_spm_return            6,697     none                         +1,119.0 ps  synth-unit (one read port slice)
+opw_spm_request_layout    208       none                         +1,343.2 ps  synth-unit (one bank slice with
+                                                                              port flops)
+opw_cmdq                  148,552   15                           -79.3 ps     synth-unit
+opw_sched                 94,323    30                           -166.1 ps    synth-unit, before the stream
+                                                                              count registers were added
+opw_rd                    258,993   80                           -2,708.0 ps  synth-unit
+opw_rd_scan               143,864   8                            -364.6 ps    synth-unit
+opw_wr                    192,501   54                           +429.2 ps    synth-unit
+opw_wr_stream             34,383    13                           +486.2 ps    synth-unit
+opw_merge_tree            203,601   none                         -26.2 ps     synth-unit, before the short-key
+                                                                              leaf change
+opw_part                  65,947    114                          -558.5 ps    synth-unit
+opw_filt                  57,208    31                           -602.9 ps    synth-unit, before the predicate
+                                                                              presence flops
+opw_merge                 not run   \-                           \-           synth-unit stopped by the kernel
+                                                                              after 42 minutes at 3.1 GB
+opw_norm                  not run   \-                           \-           synth-unit not finished (145,474
+                                                                              generic gates into mapping)
+opw_hjoin                 not run   \-                           \-           synth-unit stopped in ABC after
+                                                                              25 minutes
+opw_bsort                 not run   \-                           \-           not started
+========================  ========  ===========================  ===========  ==================================
 
-The worst setup path of ``opw_csr`` runs from ``doorbell_ready_i`` through nine
-cells to ``perf_doorbells_q``. The worst path of ``opw_spm_bank`` runs from
-``req_valid_i`` through 16 cells to ``req_ready_o``. The bank was timed with an
-earlier form of the port constraint (a virtual clock 100 ps late), which makes
-that port path 100 ps worse than the constraint file gives now. Its worst flop
-to flop path (``access_row_q`` to ``macro_line_q``, +329.1 ps) owes most of its
-delay to one unbuffered inverter with 33 loads, which placement buffers. No
-negative setup slack was found in any finished run.
+The full-size ``make synth`` has not been run. Only ``opw_csr``, the scratchpad
+slices, ``opw_wr_stream`` and the library are under the 40,000-cell limit of a
+layout unit. The failing paths are listed below.
+
+* ``opw_cmdq``: ``enable_i`` through the barrier read arbiter into the barrier
+  remain counts, 30 logic levels. About 89,000 generic gates of the unit are
+  the queue table, 60,000 of them multiplexers around about 8,800 flops of
+  indexes, counters and flags.
+* ``opw_rd``: the reorder-buffer read-out loop (scan state, order head, count
+  lookup, pick, read address and count update), and at the slow corner mostly
+  unbuffered fanout from the R channel into the per-ID beat counts.
+* ``opw_rd_scan``: the 64-bit row add into the chunk RAM.
+* ``opw_part``: one unbuffered net that drives the scratchpad RAM read address
+  to 57 macro pins.
+* ``opw_sched``: the stream status into the context through two chained 64-bit
+  adds, which was registered after the run and has not been timed again.
+* ``opw_merge_tree``: ``long_keys_i`` through the node tie logic to
+  ``tie_req_o``, an input-to-output path that a register at the tree boundary
+  removes.
+
+4.2 Layout
+----------
 
 The layout runs are listed in the table below. ``opw_lib_layout`` was taken
 through every stage with ``make pnr`` and routed with no router DRC violation.
 Its slacks come from extracted parasitics with propagated clocks, and the hold
-figures include reset removal. The ``opw_csr`` layout had passed global
-routing with no setup or hold violation and was in detailed routing when this
-document was written.
+figures include reset removal.
 
 ================  ========  ===========  ===========  ===========  ===========  =====
 Unit              Cells     WC setup     WC hold      BC setup     BC hold      DRC
@@ -179,18 +214,11 @@ Unit              Cells     WC setup     WC hold      BC setup     BC hold      
 opw_lib_layout    2,240     +581.7 ps    +30.0 ps     +848.6 ps    +20.7 ps     0
 ================  ========  ===========  ===========  ===========  ===========  =====
 
-``opw_rd`` and ``opw_wr`` were synthesized with ``make synth-unit`` at the
-layout configuration, before placement repair. ``opw_rd`` gave 343,415 cells
-and 80 macros with a worst setup slack of -4.4 ns, on a path from ``rst_ni``
-into a scan flag that lacked a reset value. That flag has since been reset, and
-an earlier run's worst flop to flop path (-2.82 ns, 41 logic levels through
-the reorder-buffer read-out) has been shortened, but neither change has been
-timed again. ``opw_wr`` gave 227,282 cells and 52 macros with +278 ps of setup
-slack. ``opw_sched``, ``opw_norm`` and ``opw_merge`` have not been
-synthesized.
-
-The full-size ``make synth`` has not been run. No unit over 20,000 cells has
-been placed.
+``make pnr UNIT=opw_spm_bank`` was started on the bank slice. Its first run
+stopped at pin placement, because the slice has about 9,100 pins and needs a
+die perimeter of about 870 um, which the 40 percent core utilization did not
+give. ``syn/config.mk`` therefore sets a utilization of 25 percent for this
+unit. The second run is reported in section 5.5.
 
 =====================
 5. Findings
@@ -199,19 +227,14 @@ been placed.
 5.1 Scratchpad size
 -------------------
 
-One bank slice (``opw_spm_bank``) synthesizes to about 25,700 cells, so the
-16 banks come to about 410,000 cells. Most of a bank is the 16-way request
-multiplexer of 532-bit requests and the 1,648 flops of its pipeline. The
-crossbar (``opw_spm_xbar``) synthesized alone is even larger. Its response
-return is an AND-OR of 16 banks into every read port, 514 bits wide, and the
-generic netlist held 265,600 gates before mapping. The run was stopped after
-30 minutes in technology mapping to free the machine for other builds.
-Synthesized alone, ``WritePorts`` keeps its default of no write ports, so
-all 16 ports get responses. Inside ``opw_spm`` only 11 do, which still leaves
-about 180,000 gates. Neither fits one layout run. The bank is under 40,000
-cells and can be laid out on its own. The crossbar must be split further,
-for example into one response slice a read port (16 banks into 514 bits, about
-16,000 cells), each a layout unit.
+The scratchpad is split into three kinds of layout unit: the bank slice
+``opw_spm_bank`` (macros, ECC and bank arbiter, 16 instances), the request
+slice ``opw_spm_request`` (one per bank, the grant among the ports that can
+reach it) and the response slice ``opw_spm_return`` (one per read port, the
+selection of the bank that answers). The request slice has no flops, so it is
+synthesized inside ``opw_spm_request_layout``, which adds port flops so that the
+shared constraint file can time it. Every slice is under 16,000 cells. The
+earlier single crossbar held 265,600 generic gates and did not finish mapping.
 
 5.2 Hold at the ports
 ---------------------
@@ -226,15 +249,14 @@ flop clock pin (section 3.1) the same unit needed 332 hold buffers and passed.
 5.3 Control units
 -----------------
 
-The generic netlists handed to technology mapping held about 218,000 gates
-for ``opw_cmdq`` and 138,600 for ``opw_bsort``. Mapping had not finished when
-this document was written, so no cell counts are given. At these sizes both
-are likely to exceed 40,000 cells. In ``opw_cmdq`` every queue context (base,
-read-index address, PASID, ring size and three indexes, about 270 bits for
-each of 64 queues) is held in flops, and every access selects among all 64.
-The context words that are written only while a queue is disabled can move
-into an ``opw_ram_1r1w`` of 64 entries, which maps to register-file macros and
-leaves the indexes and per-queue flags in flops.
+The queue contexts of ``opw_cmdq`` that are written only while a queue is
+disabled (base, ring size, PASID and read-index address) are held in two
+64-entry register-file RAMs that take the same writes. One copy serves the
+fetch address stage and the other the doorbells, register accesses and the
+read-index write-back. This took the unit from about 218,000 generic gates to
+148,552 cells. The rest is the per-queue index and flag table, which is still
+in flops and still selected among 64 entries, and the barrier engine. Both
+need the same treatment before the unit fits one layout run.
 
 5.4 Synthesis front end
 -----------------------

@@ -103,7 +103,8 @@ Each rule firing of ``clock`` is one cycle. Every stage reads the tables as
 they were at the start of the cycle, and all writes of the cycle are merged
 as in the RTL. The stages are the two doorbell stages, the fetch arbiter, the
 address stage and the request register, the launch arbiter and launch
-register, the release FIFO and the write issue. Inputs that software and
+register, the release FIFO, the context read ahead of each read-index write
+and the write issue. Inputs that software and
 opw_sched present are latched by separate rules and consumed by the next
 cycle, so any combination can meet in one cycle.
 
@@ -160,10 +161,16 @@ compiles, took 5 minutes 47 seconds.
 Model                   States      Rules fired    Time      Result
 ======================  ==========  =============  ========  =======
 queue_protocol          2,402,267   13,402,856     107 s     Passed
-cmdq_pipeline           6,758,276   22,293,325     240 s     Passed
+cmdq_pipeline           7,826,279   25,468,565     1,339 s   Passed, over the limit
 ======================  ==========  =============  ========  =======
 
-Note that cmdq_pipeline runs close to the 5-minute limit on a loaded machine.
+The cmdq_pipeline figures are those of the model after the queue contexts of
+opw_cmdq moved into RAM, which added a context read stage ahead of each
+read-index write. That run was made at a load average of 30 to 40, where
+``make model`` stopped both models at its 5-minute limit. The model passed
+when it was run alone without the limit, but it grew by 16 percent in states,
+so it is listed as a known issue until it is cut down or shown to finish
+within the limit on an unloaded machine.
 Earlier versions that gave queue 1 of the protocol model two packets, let the
 pipeline model abort either queue, or checked liveness ran past the limit and
 were cut down to the sizes above.
