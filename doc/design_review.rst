@@ -18,8 +18,8 @@ case were reported. Each finding was fixed in the plan before the RTL was
 written, and the fixes are stated as rules in the Opuwo-DBA Interface
 Specification.
 
-The findings are listed below. A test marked "not built yet" is named in the
-test list but waits for the unit it exercises.
+The findings are listed below. A test marked "known issue" runs in the test
+list but still fails, and dv/tests/known_issues.list gives its reason.
 
 ====  ==========================================  ========  ==========================================  ==============================
 ID    Failing case                                Severity  Fix                                         Test or run
@@ -42,22 +42,23 @@ R3    Probes p0 to p3 enter together, p0          Critical  Probes retire in inp
       follows a chain while p1 and p2 emit,                 window of 64 sequence numbers and emit
       and the output region fills. One cursor               their matches in a fixed order, so the
       cannot describe what was emitted, so a                output order of a probe pass depends only
-      resume duplicates or loses matches.                   on the data. The continuation keeps the
+      resume duplicates or loses matches.                   on the data. The continuation keeps the     (known issue)
                                                             count of records emitted, and a RESUME
                                                             builds and probes again and skips them
                                                             (section 13).
 R4    A partition of 1 Mi records into a          Critical  The region is checked against the           test_partition_region_small
-      900 Ki region suspends at the first                   histogram total before the scatter, which   (not built yet)
+      900 Ki region suspends at the first                   histogram total before the scatter, which
       record past the end while other                       never suspends (section 11.3).
       partitions still sit in staging, so
       records are lost or split.
-R5    Four probes a cycle need eight bucket       Major     Eight read ports, two per probe lane,       perf_join_probe
-      reads, but four read ports cap the probe              candidate buckets in opposite bank          (not built yet)
-      at about 1.8 a cycle against 2.5.                     halves, reads of one line combined.
+R5    Four probes a cycle need eight bucket       Major     Eight read ports, two per probe lane,       perf_join_probe (known
+      reads, but four read ports cap the probe              candidate buckets in opposite bank          issue), hash-join unit
+      at about 1.8 a cycle against 2.5.                     halves, reads of one line combined.         testbench rate
 R6    Build rows 5 and 6 share a bucket. Row 6    Critical  In-flight bucket lines are forwarded to     test_spm_order (opw_spm unit
       reads the line before row 5's write                   later inserts, and the scratchpad           test),
       lands, both take slot 0 and a tuple is                performs a bank's accesses in grant         test_join_build_same_bucket
-      lost.                                                 order (section 15.1).                       (not built yet)
+      lost.                                                 order (section 15.1).                       (known issue), hash-join
+                                                                                                        unit testbench
 R7    A nullable 64-byte string key needs 65      Major     Keys hold up to 64 value bytes and up to    test_sort_long_nullable_key
       bytes, and four nullable 16-byte                      68 bytes with null bytes, within the
       columns need 68, beyond a 64-byte key.                80-byte slot (section 8).
@@ -67,7 +68,7 @@ R8    A sorted or low-cardinality input drains    Major     A 128 KiB staging po
       latency, so the pass runs near 0.8                    key is smallest.
       records a cycle.
 R9    At 80 percent occupancy with two choices    Major     Overflow chains use an on-chip overflow     perf_join_probe
-      about 4 percent of buckets overflow, so               area first and continue in memory only      (not built yet)
+      about 4 percent of buckets overflow, so               area first and continue in memory only      (known issue)
       about 8 percent of probes wait 300                    when it is full.
       cycles on a chain in memory.
 R10   A 64-byte merge node compares two 64-byte   Critical  Nodes carry a 64-bit key code and the       perf_sort_long_keys
@@ -75,11 +76,12 @@ R10   A 64-byte merge node compares two 64-byte   Critical  Nodes carry a 64-bit
       misses 1876 ps, and 31 such nodes exceed              FIFOs, and equal codes fall back to a
       the cell budget.                                      multi-cycle full compare.
 R11   512 equality comparators for in-lists of    Critical  8-byte comparators, longer strings at 8     opw_filt synthesis
-      up to 65 bytes come to about 350,000                  bytes a cycle, in-lists sorted and          (not built yet)
-      cells.                                                searched in four pipelined steps
+      up to 65 bytes come to about 350,000                  bytes a cycle, in-lists sorted and          (57,208 cells, known
+      cells.                                                searched in four pipelined steps            issue)
                                                             (section 9).
-R12   The scratchpad crossbar, ECC and            Critical  The bank slice and the crossbar are         make pnr (not run yet)
-      pipeline come to about 95,000 cells,                  separate layout units.
+R12   The scratchpad crossbar, ECC and            Critical  The bank slice and the crossbar are         make synth-unit of each
+      pipeline come to about 95,000 cells,                  separate layout units.                      slice, make pnr of the
+                                                                                                        bank slice
       beyond one layout run in 24 GB, and the
       256 KiB setting only shrinks bank depth.
 ====  ==========================================  ========  ==========================================  ==============================
@@ -94,8 +96,8 @@ rule of the Interface Specification, listed below.
 ====  ==========================================  ========  ==========================================  ==============================
 Case  Failing case                                Severity  Rule                                        Test or run
 ====  ==========================================  ========  ==========================================  ==============================
-1     A join key is nullable on the build side    Critical  A key column pair is nullable when either   test_join_nullable_key (rule
-      only. The build keys carry a null byte                side has nulls, and then both sides carry   specified, join not built)
+1     A join key is nullable on the build side    Critical  A key column pair is nullable when either   test_join_nullable_key (known
+      only. The build keys carry a null byte                side has nulls, and then both sides carry   issue)
       and the probe keys do not, so equal                   the null byte for hashing, partitioning
       values never match.                                   and comparison (section 8.2).
 2     Two producers claim slots 4 and 5 and       Major     A doorbell that does not move the write     test_doorbell_out_of_order
@@ -109,8 +111,8 @@ Case  Failing case                                Severity  Rule                
       flight and launches before the resumed                RESUME must go through another queue when
       work has finished.                                    a barrier-bit packet follows (section
                                                             13.3).
-4     A build side of billions of rows is         Major     Both sides are partitioned by hash, an      Rule specified, join not built
-      partitioned once, and a large partition               oversized partition is partitioned again
+4     A build side of billions of rows is         Major     Both sides are partitioned by hash, an      test_join_large_build (known
+      partitioned once, and a large partition               oversized partition is partitioned again    issue)
       spills into long memory chains that each              with fresh hash bits, and chains remain
       cost 300 cycles a hop.                                only for duplicates that hashing cannot
                                                             separate (section 12.3).

@@ -212,11 +212,11 @@ opw_cmdq unit testbench.
 ==  ==================================================  =====================================  ===========================
 1   Packet 0 of queue 0 completes SUSPENDED, software   HELD made signed, the barrier bit      resume_retires_first
     submits its RESUME through queue 1, and the         waits for HELD of 0 or less
-    RESUME retires before the suspended retire reaches
-    the block. HELD would be decremented at 0, and with
-    a decrement at 0 ignored it would stay 1 after the
-    suspension retires, so the barrier-bit packet
-    behind it would never launch.
+    RESUME retires before the suspended retire
+    reaches the block. HELD would be decremented at
+    0, and with a decrement at 0 ignored it would
+    stay 1 after the suspension retires, so the
+    barrier-bit packet behind it would never launch.
 ==  ==================================================  =====================================  ===========================
 
 The other failures seen while the models were written were faults of the
