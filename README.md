@@ -159,6 +159,7 @@ test` and are listed in dv/tests/known_issues.list.
 | test_join_build_same_bucket does not finish within its cycle watchdog | 300 equal build keys against 3,000 equal probe keys give 900,000 pairs, which need more than the 200,000 cycles of the test at one pair a cycle |
 | Join probe at 1.71 probes a cycle on uniform keys against 2.5, measured in the unit testbench only | Chain walks, long keys and match-bit updates are handled one at a time, and the Bloom filter has 4 Ki bits. perf_join_probe and perf_join_probe_zipf have not been run at the top level |
 | A job ended by a queue error can write its completion record before its output bursts have their B responses (test_random_mix_1 to 3) | Found by the random mix on seed 22, where a SORT ended with QUEUE_ERROR had its record written while its output bursts still awaited B. The cause has not been located. The random mix also did not finish within its time-out on a loaded machine |
+| test_filter_kinds does not finish within its 400 s limit | Not yet located. Its long string predicates run at 0.34 rows a cycle in the unit testbench |
 | The filter evaluates one predicate a cycle for four rows, so two predicates give 1.92 rows a cycle and 64-byte strings 0.34 | One evaluation pipeline is shared by the predicates of a pass |
 | The partitioner scatters one record a cycle (4.00 in the histogram pass) | The scatter pass handles one record a cycle to its write-combining buffers |
 | An error log entry is lost when a job error is followed by an error on its completion record write, and a filter program read error logs the last program address rather than that of the failing burst | The retire interface carries one status and one address, and the program read multiplexer keeps no queue of burst addresses |
