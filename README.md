@@ -171,7 +171,7 @@ test` and are listed in dv/tests/known_issues.list.
 | Most units are over the 40,000-cell layout limit: opw_rd (258,993 cells), opw_merge_tree (203,601), opw_wr (192,501), opw_cmdq (148,552), opw_rd_scan (143,864), opw_sched (94,323), opw_part (65,947), opw_filt (57,208), and opw_merge, opw_norm, opw_bsort and opw_hjoin without a finished run | Flop-based index tables, queues and node buffers, and wide multiplexers. Only opw_csr, the scratchpad slices, opw_wr_stream and the library fit |
 | Negative setup slack after synthesis in opw_rd (-2,708 ps), opw_filt (-603 ps), opw_part (-559 ps), opw_rd_scan (-365 ps), opw_sched (-166 ps), opw_cmdq (-79 ps) and opw_merge_tree (-26 ps) | The paths are listed in doc/implementation.rst. The full-size `make synth` has not been run |
 | Gathers with random row IDs run at 0.051 rows a cycle | One burst per gathered row under the scan's cap of 20 read IDs, and one row-ID list read per 64-row tile |
-| opw_rd.sv, opw_rd_scan.sv and opw_wr.sv hold about 700 lines each | Split from about 900, not yet to 600 |
+| opw_sched.sv holds about 1,080 lines, and opw_rd.sv, opw_rd_scan.sv and opw_wr.sv about 700 each | The scheduler grew with the PARTITION and JOIN passes, and the DMA files were split from about 900 but not yet to 600 |
 | The opw_cmdq pipeline model took 1,339 s, over the 5-minute limit of `make model` | The context read stage added for the RAM-based queue contexts grew the model by 16 percent. The run was made on a loaded machine |
 | The mutant rows of opw_merge, opw_sched, opw_wr, opw_hjoin, opw_part and opw_filt do not run in CI | The merge rows did not finish within the 15-minute limit of a mutant run on a loaded machine. M31, M33, M34, M35 and M39 of the new units survive their unit tests. Of the sched and wr rows, M16, M20 and M29 were killed by new unit tests when applied by hand, M03 and M08 were killed through `make mutants`, M25 is waived as equivalent, and M21 and M26 have not been run through the runner's new line tracing |
 | ECC counters and the ECC interrupt causes are checked only to stay at zero at the top level | The specification gives no means to inject a scratchpad bit error |
