@@ -218,7 +218,11 @@ opw_lib_layout    2,240     +581.7 ps    +30.0 ps     +848.6 ps    +20.7 ps     
 stopped at pin placement, because the slice has about 9,100 pins and needs a
 die perimeter of about 870 um, which the 40 percent core utilization did not
 give. ``syn/config.mk`` therefore sets a utilization of 25 percent for this
-unit. The second run is reported in section 5.5.
+unit. In the second run, after clock tree synthesis, the hold repair inserted
+1,020 buffers and met hold, and the setup repair left one path at -11.35 ps
+(total -11.35 ps) at the slow corner, ending at a data pin of a bank macro.
+Global routing was still running its overflow iterations when this document
+was written, so no routed result, DRC count or final slack is given.
 
 =====================
 5. Findings
