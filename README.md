@@ -173,6 +173,6 @@ test` and are listed in dv/tests/known_issues.list.
 | Gathers with random row IDs run at 0.051 rows a cycle | One burst per gathered row under the scan's cap of 20 read IDs, and one row-ID list read per 64-row tile |
 | opw_sched.sv holds about 1,080 lines, and opw_rd.sv, opw_rd_scan.sv and opw_wr.sv about 700 each | The scheduler grew with the PARTITION and JOIN passes, and the DMA files were split from about 900 but not yet to 600 |
 | The opw_cmdq pipeline model took 1,339 s, over the 5-minute limit of `make model` | The context read stage added for the RAM-based queue contexts grew the model by 16 percent. The run was made on a loaded machine |
-| The mutant rows of opw_merge, opw_sched, opw_wr, opw_hjoin, opw_part and opw_filt do not run in CI | The merge rows did not finish within the 15-minute limit of a mutant run on a loaded machine. M31, M33, M34, M35 and M39 of the new units survive their unit tests. Of the sched and wr rows, M16, M20 and M29 were killed by new unit tests when applied by hand, M03 and M08 were killed through `make mutants`, M25 is waived as equivalent, and M21 and M26 have not been run through the runner's new line tracing |
+| The mutant rows of opw_merge, opw_sched, opw_hjoin, opw_part and opw_filt do not run in CI | The merge rows did not finish within the 15-minute limit of a mutant run on a loaded machine. M21 of opw_sched survives its unit tests, and so do M31, M33, M34, M35 and M39 of the new units. The rows of the library, opw_bsort, opw_norm, opw_rd and opw_wr run in CI with every mutant killed except M18 and M25, which are waived as equivalent |
 | ECC counters and the ECC interrupt causes are checked only to stay at zero at the top level | The specification gives no means to inject a scratchpad bit error |
 | Coverage and formal targets are not provided | They join CI once every unit runs at the top level |
