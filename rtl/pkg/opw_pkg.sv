@@ -749,6 +749,25 @@ package opw_pkg;
   // Helpers
   // ===========================================================================
 
+  // Round-robin pick among eight requesters, first above the last grant
+  function automatic logic [2:0] pick_rr8(input logic [7:0] req, input logic [2:0] last);
+    logic found;
+    pick_rr8 = '0;
+    found = 1'b0;
+    for (int i = 0; i < 8; i++) begin
+      if (!found && req[i] && (3'(i) > last)) begin
+        pick_rr8 = 3'(i);
+        found = 1'b1;
+      end
+    end
+    for (int i = 0; i < 8; i++) begin
+      if (!found && req[i]) begin
+        pick_rr8 = 3'(i);
+        found = 1'b1;
+      end
+    end
+  endfunction
+
   function automatic logic [63:0] signal_value(status_e status);
     case (status)
       StatusOk:        return 64'd0;

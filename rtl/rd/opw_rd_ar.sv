@@ -45,24 +45,6 @@ module opw_rd_ar
 
   localparam int unsigned IdFetch = 0;
 
-  function automatic logic [2:0] pick_rr(input logic [7:0] req, input logic [2:0] last);
-    logic found;
-    pick_rr = '0;
-    found   = 1'b0;
-    for (int i = 0; i < 8; i++) begin
-      if (!found && req[i] && (3'(i) > last)) begin
-        pick_rr = 3'(i);
-        found   = 1'b1;
-      end
-    end
-    for (int i = 0; i < 8; i++) begin
-      if (!found && req[i]) begin
-        pick_rr = 3'(i);
-        found   = 1'b1;
-      end
-    end
-  endfunction
-
   // ===========================================================================
   // Eligibility
   // ===========================================================================
@@ -103,8 +85,8 @@ module opw_rd_ar
   // Pick and AR register
   // ===========================================================================
 
-  assign ctrl_pick_o = pick_rr(8'(ctrl_ok), ctrl_last_q);
-  assign bulk_pick_o = pick_rr(8'(bulk_ok), bulk_last_q);
+  assign ctrl_pick_o = pick_rr8(8'(ctrl_ok), ctrl_last_q);
+  assign bulk_pick_o = pick_rr8(8'(bulk_ok), bulk_last_q);
   assign ar_load = !ar_valid_q || ar_ready_i;
   assign grant_ctrl_o = ar_load && (ctrl_ok != '0);
   assign grant_bulk_o = ar_load && (ctrl_ok == '0) && (bulk_ok != '0);

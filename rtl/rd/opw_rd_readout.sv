@@ -56,24 +56,6 @@ module opw_rd_readout
     return (client < 3) ? CtrlRspDepth : RspDepth;
   endfunction
 
-  function automatic logic [2:0] pick_rr(input logic [7:0] req, input logic [2:0] last);
-    logic found;
-    pick_rr = '0;
-    found   = 1'b0;
-    for (int i = 0; i < 8; i++) begin
-      if (!found && req[i] && (3'(i) > last)) begin
-        pick_rr = 3'(i);
-        found   = 1'b1;
-      end
-    end
-    for (int i = 0; i < 8; i++) begin
-      if (!found && req[i]) begin
-        pick_rr = 3'(i);
-        found   = 1'b1;
-      end
-    end
-  endfunction
-
   logic     [       NumRc-1:0]      rc_req;
   axi_id_t  [       NumRc-1:0]      rc_slot;
   logic     [       NumRc-1:0]      rc_pending_q;
@@ -122,7 +104,7 @@ module opw_rd_readout
     rc_req[RcScan]      = rc_req[RcScan] && order_valid_i[BulkScan];
   end
 
-  assign rc_pick      = pick_rr(8'(rc_req), rc_last_q);
+  assign rc_pick      = pick_rr8(8'(rc_req), rc_last_q);
   assign rob_re       = (rc_req != '0);
   assign rd_slot      = rc_slot[rc_pick];
   assign rd_beat      = rc_beat[rc_pick];
