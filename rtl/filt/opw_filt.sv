@@ -50,25 +50,25 @@ module opw_filt
   // Command
   // ===========================================================================
 
-  state_e                        state_q;
-  filt_cmd_t                     cmd_q;
-  logic                          ready_q;
-  logic                          column_open_q;
-  logic                          pass_all_q;
-  logic                          reject_all_q;
-  status_e                       pass_status_q;
-  logic                          cmd_take;
-  logic                          kill;
-  logic                          flush;
-  logic                          pass_end;
-  logic                          load_start;
-  logic                          load_pending_q;
-  logic                          load_busy;
-  logic                          load_done;
-  status_e                       load_status;
-  pred_t     [MaxPredicates-1:0] pred;
-  logic      [MaxPredicates-1:0] present;
-  logic      [   MaxColumns-1:0] pred_columns;
+  state_e                                           state_q;
+  filt_cmd_t                                        cmd_q;
+  logic                                             ready_q;
+  logic                                             column_open_q;
+  logic                                             pass_all_q;
+  logic                                             reject_all_q;
+  status_e                                          pass_status_q;
+  logic                                             cmd_take;
+  logic                                             kill;
+  logic                                             flush;
+  logic                                             pass_end;
+  logic                                             load_start;
+  logic                                             load_pending_q;
+  logic                                             load_busy;
+  logic                                             load_done;
+  status_e                                          load_status;
+  pred_t     [MaxPredicates-1:0]                    pred;
+  logic      [MaxPredicates-1:0]                    present;
+  logic      [   MaxColumns-1:0][MaxPredicates-1:0] column_preds;
 
   assign cmd_ready_o = ready_q && (state_q == SIdle);
   assign cmd_take    = cmd_valid_i && cmd_ready_o;
@@ -83,14 +83,14 @@ module opw_filt
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       present      <= '0;
-      pred_columns <= '0;
+      column_preds <= '0;
     end else begin
       present      <= '0;
-      pred_columns <= '0;
+      column_preds <= '0;
       for (int p = 0; p < MaxPredicates; p++) begin
         if ((4'(p) < cmd_q.num_predicates) && (pred[p].table_sel == cmd_q.table_sel)) begin
-          present[p]                   <= 1'b1;
-          pred_columns[pred[p].column] <= 1'b1;
+          present[p]                      <= 1'b1;
+          column_preds[pred[p].column][p] <= 1'b1;
         end
       end
     end
@@ -184,15 +184,11 @@ module opw_filt
   word_t                          load_word_wdata;
   logic                           load_word_re;
   logic       [WordAddrWidth-1:0] load_word_raddr;
-  logic                           eval_word_re;
-  logic       [WordAddrWidth-1:0] eval_word_raddr;
-  word_t                          word_rdata;
+  word_t                          load_word_rdata;
+  logic       [  PredIdWidth-1:0] load_read_pred_q;
   logic                           row_we;
   logic       [  PredIdWidth-1:0] row_waddr;
   const_row_t                     row_wdata;
-  logic                           row_re;
-  logic       [  PredIdWidth-1:0] row_raddr;
-  const_row_t                     row_rdata;
 
   opw_filt_load u_load (
       .clk_i         (clk_i),
@@ -215,97 +211,172 @@ module opw_filt
       .word_wdata_o  (load_word_wdata),
       .word_re_o     (load_word_re),
       .word_raddr_o  (load_word_raddr),
-      .word_rdata_i  (word_rdata),
+      .word_rdata_i  (load_word_rdata),
       .row_we_o      (row_we),
       .row_waddr_o   (row_waddr),
       .row_wdata_o   (row_wdata)
-  );
-
-  opw_ram_1r1w #(
-      .Depth(MaxPredicates * PredWords),
-      .Width(64)
-  ) u_word_ram (
-      .clk_i  (clk_i),
-      .we_i   (load_word_we),
-      .waddr_i(load_word_waddr),
-      .wdata_i(load_word_wdata),
-      .re_i   (load_word_re || eval_word_re),
-      .raddr_i(load_busy ? load_word_raddr : eval_word_raddr),
-      .rdata_o(word_rdata)
-  );
-
-  opw_ram_1r1w #(
-      .Depth(MaxPredicates),
-      .Width($bits(const_row_t))
-  ) u_row_ram (
-      .clk_i  (clk_i),
-      .we_i   (row_we),
-      .waddr_i(row_waddr),
-      .wdata_i(row_wdata),
-      .re_i   (row_re),
-      .raddr_i(row_raddr),
-      .rdata_o(row_rdata)
   );
 
   // ===========================================================================
   // Column stream
   // ===========================================================================
 
-  eval_beat_t eval_beat;
-  logic       eval_ready;
-  logic       col_drop;
-  logic       col_ours;
-  logic       col_eval;
-  logic       col_pass;
+  logic [MaxPredicates-1:0] targets;
+  logic [MaxPredicates-1:0] eval_ready;
+  logic                     all_ready;
+  logic                     col_drop;
+  logic                     col_ours;
+  logic                     col_eval;
+  logic                     col_pass;
 
+  assign targets = col_i.column[3] ? '0 : column_preds[col_i.column[2:0]];
+  assign all_ready = ((targets & ~eval_ready) == '0);
   assign col_drop = job_kill_i[col_i.job];
   assign col_ours = (state_q == SPass) && column_open_q && (col_i.job == cmd_q.job) && !col_drop;
-  assign col_eval = !pass_all_q && !reject_all_q && !col_i.column[3] &&
-      pred_columns[col_i.column[2:0]];
-  assign col_pass = col_ours && (!col_eval || eval_ready);
+  assign col_eval = !pass_all_q && !reject_all_q && (targets != '0);
+  assign col_pass = col_ours && (!col_eval || all_ready);
 
   assign col_o = col_i;
   assign col_valid_o = col_valid_i && col_pass;
   assign col_ready_o = ready_q && (col_drop || (col_pass && col_ready_i));
 
+  // ===========================================================================
+  // Evaluators
+  // ===========================================================================
+
+  eval_beat_t                     eval_beat;
+  tile_mask_t [MaxPredicates-1:0] pred_mask;
+  logic       [MaxPredicates-1:0] pred_mask_valid;
+  logic                           tile_fire;
+  logic                           mask_ready;
+  logic                           pack_ready;
+  word_t      [MaxPredicates-1:0] word_rdata;
+
   assign eval_beat = '{
           data: col_i.data,
           nulls: col_i.nulls,
           count: col_i.count,
-          column: col_i.column[2:0],
           tile_last: col_i.tile_last,
           scan_last: col_i.scan_last
       };
 
+  for (genvar p = 0; p < MaxPredicates; p++) begin : g_eval
+    opw_filt_eval u_eval (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .flush_i(flush),
+        .pred_i(pred[p]),
+        .beat_i(eval_beat),
+        .beat_valid_i(col_valid_i && col_ours && col_eval && col_ready_i && all_ready && targets[p]),
+        .beat_ready_o(eval_ready[p]),
+        .mask_o(pred_mask[p]),
+        .mask_valid_o(pred_mask_valid[p]),
+        .mask_ready_i(tile_fire && present[p]),
+        .row_we_i(row_we && (row_waddr == PredIdWidth'(p))),
+        .row_wdata_i(row_wdata),
+        .word_we_i(load_word_we && (load_word_waddr[9:7] == PredIdWidth'(p))),
+        .word_waddr_i(load_word_waddr[PredWordWidth-1:0]),
+        .word_wdata_i(load_word_wdata),
+        .load_re_i(load_word_re && (load_word_raddr[9:7] == PredIdWidth'(p))),
+        .load_raddr_i(load_word_raddr[PredWordWidth-1:0]),
+        .word_rdata_o(word_rdata[p])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) load_read_pred_q <= '0;
+    else if (load_word_re) load_read_pred_q <= load_word_raddr[9:7];
+  end
+
+  assign load_word_rdata = word_rdata[load_read_pred_q];
+
   // ===========================================================================
-  // Evaluation and records
+  // AND/OR tree
   // ===========================================================================
 
-  tile_mask_t mask;
-  logic       mask_valid;
-  logic       mask_ready;
-  logic       pack_ready;
+  typedef struct packed {
+    logic [TileRows-1:0] rows;
+    logic                absent;
+  } node_t;
 
-  opw_filt_eval u_eval (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (flush),
-      .pred_i      (pred),
-      .present_i   (present),
-      .tree_i      (cmd_q.tree),
-      .beat_i      (eval_beat),
-      .beat_valid_i(col_valid_i && col_ours && col_eval && col_ready_i),
-      .beat_ready_o(eval_ready),
-      .mask_o      (mask),
-      .mask_valid_o(mask_valid),
-      .mask_ready_i(mask_ready),
-      .row_re_o    (row_re),
-      .row_raddr_o (row_raddr),
-      .row_rdata_i (row_rdata),
-      .word_re_o   (eval_word_re),
-      .word_raddr_o(eval_word_raddr),
-      .word_rdata_i(word_rdata)
+  function automatic node_t combine(node_t a, node_t b, logic is_or);
+    node_t result;
+    result.absent = a.absent && b.absent;
+    if (a.absent) result.rows = b.rows;
+    else if (b.absent) result.rows = a.rows;
+    else if (is_or) result.rows = a.rows | b.rows;
+    else result.rows = a.rows & b.rows;
+    return result;
+  endfunction
+
+  node_t      [MaxPredicates-1:0] leaf;
+  node_t      [              3:0] level1;
+  node_t      [              1:0] level2;
+  node_t                          root;
+  logic       [              6:0] tile_rows;
+  tile_mask_t                     mask;
+  logic                           mask_valid;
+  logic                           tile_ready;
+
+  // Every present predicate has the mask of the same tile at its head
+  assign tile_fire = (present != '0) && ((present & ~pred_mask_valid) == '0) && tile_ready;
+
+  always_comb begin
+    tile_rows = '0;
+    for (int p = MaxPredicates - 1; p >= 0; p--) if (present[p]) tile_rows = pred_mask[p].rows;
+    for (int p = 0; p < MaxPredicates; p++)
+    leaf[p] = '{rows: pred_mask[p].bits, absent: !present[p]};
+    for (int n = 0; n < 4; n++) level1[n] = combine(leaf[2*n], leaf[2*n+1], cmd_q.tree[n]);
+    for (int n = 0; n < 2; n++) level2[n] = combine(level1[2*n], level1[2*n+1], cmd_q.tree[4+n]);
+    root = combine(level2[0], level2[1], cmd_q.tree[6]);
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  opw_fifo #(
+      .T    (tile_mask_t),
+      .Depth(2)
+  ) u_tile_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush),
+      .in_data_i  ('{bits: root.rows, rows: tile_rows}),
+      .in_valid_i (tile_fire),
+      .in_ready_o (tile_ready),
+      .out_data_o (mask),
+      .out_valid_o(mask_valid),
+      .out_ready_i(mask_ready),
+      .count_o    ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ===========================================================================
+  // Records
+  // ===========================================================================
+
+  // The mask of a tile can come a tile or more after its records, because
+  // a late column of the tile starts its evaluation only when it arrives.
+  // The queue keeps the normalizer moving meanwhile.
+  slot_beat_t queued_rec;
+  logic       queued_rec_valid;
+  logic       rec_queue_ready;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  opw_fifo #(
+      .T    (slot_beat_t),
+      .Depth(RecordDepth)
+  ) u_rec_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush),
+      .in_data_i  (rec_i),
+      .in_valid_i (rec_valid_i),
+      .in_ready_o (rec_queue_ready),
+      .out_data_o (queued_rec),
+      .out_valid_o(queued_rec_valid),
+      .out_ready_i(pack_ready),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   opw_filt_pack u_pack (
       .clk_i         (clk_i),
@@ -318,8 +389,8 @@ module opw_filt
       .mask_i        (mask),
       .mask_valid_i  (mask_valid),
       .mask_ready_o  (mask_ready),
-      .rec_i         (rec_i),
-      .rec_valid_i   (rec_valid_i),
+      .rec_i         (queued_rec),
+      .rec_valid_i   (queued_rec_valid),
       .rec_ready_o   (pack_ready),
       .rec_o         (rec_o),
       .rec_valid_o   (rec_valid_o),
@@ -328,7 +399,7 @@ module opw_filt
   );
 
   // Records of a killed pass are taken and dropped until the pass closes
-  assign rec_ready_o = ready_q && (kill || pack_ready);
+  assign rec_ready_o = ready_q && (kill || (rec_queue_ready && state_q == SPass));
 
   // ===========================================================================
   // Assertions
@@ -348,6 +419,9 @@ module opw_filt
 
   records_in_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid_o |-> state_q == SPass);
+
+  tile_has_predicate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tile_fire |-> !root.absent);
 
   slot_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

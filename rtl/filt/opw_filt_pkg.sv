@@ -15,9 +15,15 @@ package opw_filt_pkg;
   localparam int unsigned InSlots = 16;
   localparam int unsigned MaxChunks = 8;
   localparam int unsigned PredWords = InSlots * MaxChunks;
+  localparam int unsigned PredWordWidth = 7;
   localparam int unsigned WordAddrWidth = 10;  // predicate and word of its constants
   localparam int unsigned PredIdWidth = 3;
   localparam int unsigned MaskDepth = 4;
+
+  // Beats queued at each evaluator. Five hold the part of a tile of 8-byte
+  // values that arrives while the evaluator is still on the first half.
+  localparam int unsigned BeatDepth = 5;
+  localparam int unsigned RecordDepth = 32;
 
   // Slots of the short-constant row read by the first two search steps.
   // A compare keeps c0 in the first and a RANGE keeps c1 in the second.
@@ -56,7 +62,6 @@ package opw_filt_pkg;
     beat_t       data;
     logic [63:0] nulls;
     logic [6:0]  count;
-    logic [2:0]  column;
     logic        tile_last;
     logic        scan_last;
   } eval_beat_t;

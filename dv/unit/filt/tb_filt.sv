@@ -792,6 +792,7 @@ module tb_filt;
   } test_t;
 
   test_t tests[$];
+  int    rate_sizes[4] = '{1, 2, 4, 8};
 
   function automatic void add(string name, pass_t p, int fault = 0, int special = SpecialNone,
                               real min_rate = 0.0, bit report = 1'b0);
@@ -958,8 +959,49 @@ module tb_filt;
     end
   endfunction
 
+  // k predicates of mixed operators on 8-byte columns, either all on the
+  // key column or one a column. The scan bound is one beat a cycle.
+  function automatic void add_rate(int k, bit same_column);
+    pass_t p;
+    int    ops[8] = '{5, 0, 6, 2, 4, 6, 1, 3};
+    real   bound;
+    p                = base_pass(4096);
+    p.in_gap         = 0;
+    p.out_stall      = 0;
+    p.num_columns[0] = same_column ? 1 : k;
+    p.num_predicates = k;
+    p.tree           = 8'hAA;
+    clear_preds();
+    for (int i = 0; i < k; i++) begin
+      set_pred(i, same_column ? 0 : i, 0, ops[i], 1'(i % 3 == 2), 16);
+    end
+    bound = 8.0 / real'(p.num_columns[0]);
+    if (bound > 4.0) bound = 4.0;
+    add($sformatf("rate_%0d_predicates_%s", k, same_column ? "same_column" : "own_columns"), p,
+        0, SpecialNone, 0.9 * bound, 1'b1);
+  endfunction
+
   function automatic void build_list();
     pass_t p;
+
+    // Rates of 1, 2, 4 and 8 predicates against the bound of the scan
+    foreach (rate_sizes[n]) begin
+      add_rate(rate_sizes[n], 1'b1);
+      add_rate(rate_sizes[n], 1'b0);
+    end
+
+    // Eight predicates on the key and seven 1-byte columns, 15 beats a tile
+    p                = base_pass(4096);
+    p.in_gap         = 0;
+    p.out_stall      = 0;
+    p.num_columns[0] = 8;
+    for (int k = 1; k < 8; k++) p.col[0][k] = plain_column(k % 2, 1, 1'b1);
+    p.num_predicates = 8;
+    p.tree           = 8'h35;
+    clear_preds();
+    set_pred(0, 0, 0, 5);
+    for (int i = 1; i < 8; i++) set_pred(i, i, i % 2, (i * 3) % 7, 1'(i % 2), 1 + i * 2);
+    add("rate_8_predicates_narrow_columns", p, 0, SpecialNone, 3.5, 1'b1);
 
     // Rates: no program, one predicate, two predicates, a long string
     p           = base_pass(4096);
