@@ -88,7 +88,8 @@ module opw_part
   logic               reads_idle;
   logic               out_idle;
   logic               out_quiet;
-  logic               scatter_pop;
+  logic               scatter_part_pop;
+  logic               scatter_group_done;
   logic               hist_pop;
 
   assign cmd_ready_o = alive_q && (state_q == PartIdle);
@@ -210,6 +211,7 @@ module opw_part
   group_part_t                       fifo_part;
   logic                              fifo_part_valid;
   logic                              group_pop;
+  logic                              group_done;
   logic        [GroupCountWidth-1:0] group_count_q;
   logic        [  GroupPtrWidth-1:0] group_write_q;
   logic        [  GroupPtrWidth-1:0] group_read_q;
@@ -279,8 +281,8 @@ module opw_part
       group_read_q  <= '0;
     end else begin
       if (group_push) group_write_q <= group_write_q + GroupPtrWidth'(1);
-      if (group_pop) group_read_q <= group_read_q + GroupPtrWidth'(1);
-      group_count_q <= group_count_q + GroupCountWidth'(group_push) - GroupCountWidth'(group_pop);
+      if (group_done) group_read_q <= group_read_q + GroupPtrWidth'(1);
+      group_count_q <= group_count_q + GroupCountWidth'(group_push) - GroupCountWidth'(group_done);
     end
   end
 
@@ -320,7 +322,8 @@ module opw_part
   assign unused_area = ^cmd_q.area_lines;
 
   assign hist_pop = run && !cmd_q.scatter && fifo_part_valid;
-  assign group_pop = hist_pop || scatter_pop;
+  assign group_pop = hist_pop || scatter_part_pop;
+  assign group_done = hist_pop || scatter_group_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -394,7 +397,8 @@ module opw_part
       .group_valid_i     (fifo_part_valid),
       .lane_read_o       (lane_read),
       .lane_i            (group_lane),
-      .group_pop_o       (scatter_pop),
+      .part_pop_o        (scatter_part_pop),
+      .group_done_o      (scatter_group_done),
       .input_done_o      (input_done),
       .drain_i           (drain),
       .drain_done_o      (drain_done),

@@ -19,7 +19,8 @@ module opw_part_scatter
     input  logic                          run_i,
     input  group_part_t                   group_part_i,
     input  logic                          group_valid_i,
-    output logic                          group_pop_o,
+    output logic                          part_pop_o,
+    output logic                          group_done_o,
     output logic                          lane_read_o,
     input  lane_t       [WindowLanes-1:0] lane_i,
     output logic                          input_done_o,
@@ -52,27 +53,36 @@ module opw_part_scatter
   // Record pick
   // ===========================================================================
 
-  // Groups of the scatter pass hold one record, at lane 0
+  // Groups of the scatter pass hold one record, at lane 0. The next record
+  // or drained partition waits in a register, so the buffer RAMs take their
+  // read address straight from a flop.
 
   logic  b_valid_q;
   logic  b_done;
   logic  b_accept;
-  logic  a_group;
-  logic  a_valid;
+  logic  a_valid_q;
+  part_t a_part_q;
+  logic  a_empty_q;
+  logic  a_eop_q;
+  logic  a_drain_q;
+  logic  a_last_q;
+  logic  a_skip;
+  logic  a_free;
+  logic  part_take;
+  logic  drain_take;
   logic  move;
-  logic  pop;
-  part_t a_part;
   logic  drain_q;
   part_t drain_part_q;
   logic  eop_seen_q;
 
-  assign a_group     = run_i && group_valid_i && !kill_i;
-  assign a_valid     = drain_q || (a_group && group_part_i.records != 3'd0);
-  assign b_accept    = !b_valid_q || b_done;
-  assign move        = a_valid && b_accept && !kill_i;
-  assign pop         = !drain_q && a_group && ((group_part_i.records == 3'd0) || move);
-  assign group_pop_o = pop;
-  assign a_part      = drain_q ? drain_part_q : group_part_i.part[0];
+  assign b_accept     = !b_valid_q || b_done;
+  assign move         = a_valid_q && !a_empty_q && b_accept && !kill_i;
+  assign a_skip       = a_valid_q && a_empty_q && !kill_i;
+  assign a_free       = !a_valid_q || move || a_skip;
+  assign part_take    = a_free && !drain_q && run_i && group_valid_i && !kill_i;
+  assign drain_take   = a_free && drain_q && !kill_i;
+  assign part_pop_o   = part_take;
+  assign group_done_o = (move && !a_drain_q) || a_skip;
 
   // Record count and end of pass come with the group itself
   logic unused_group_part;
@@ -83,22 +93,46 @@ module opw_part_scatter
       drain_q      <= 1'b0;
       drain_part_q <= '0;
       eop_seen_q   <= 1'b0;
+      a_valid_q    <= 1'b0;
+      a_part_q     <= '0;
+      a_empty_q    <= 1'b0;
+      a_eop_q      <= 1'b0;
+      a_drain_q    <= 1'b0;
+      a_last_q     <= 1'b0;
     end else if (flush_i) begin
       drain_q    <= 1'b0;
       eop_seen_q <= 1'b0;
+      a_valid_q  <= 1'b0;
     end else begin
-      if (pop && group_part_i.eop) eop_seen_q <= 1'b1;
+      if (group_done_o && a_eop_q) eop_seen_q <= 1'b1;
       if (drain_i) begin
         drain_q      <= 1'b1;
         drain_part_q <= '0;
-      end else if (move && drain_q) begin
+      end else if (drain_take) begin
         drain_part_q <= drain_part_q + part_t'(1);
         if (drain_part_q == last_part) drain_q <= 1'b0;
+      end
+
+      if (part_take || drain_take) a_valid_q <= 1'b1;
+      else if (move || a_skip) a_valid_q <= 1'b0;
+
+      if (part_take) begin
+        a_part_q  <= group_part_i.part[0];
+        a_empty_q <= (group_part_i.records == 3'd0);
+        a_eop_q   <= group_part_i.eop;
+        a_drain_q <= 1'b0;
+        a_last_q  <= 1'b0;
+      end else if (drain_take) begin
+        a_part_q  <= drain_part_q;
+        a_empty_q <= 1'b0;
+        a_eop_q   <= 1'b0;
+        a_drain_q <= 1'b1;
+        a_last_q  <= (drain_part_q == last_part);
       end
     end
   end
 
-  assign input_done_o = eop_seen_q && !b_valid_q;
+  assign input_done_o = eop_seen_q && !b_valid_q && !a_valid_q;
 
   // ===========================================================================
   // Partition state and buffers
@@ -127,7 +161,7 @@ module opw_part_scatter
       .waddr_i(state_waddr),
       .wdata_i(state_wdata),
       .re_i   (move),
-      .raddr_i(a_part),
+      .raddr_i(a_part_q),
       .rdata_o(state_rdata)
   );
 
@@ -140,7 +174,7 @@ module opw_part_scatter
       .waddr_i(b_part_q),
       .wdata_i(next_wcb),
       .re_i   (move),
-      .raddr_i(a_part),
+      .raddr_i(a_part_q),
       .rdata_o(wcb_rdata)
   );
 
@@ -187,7 +221,7 @@ module opw_part_scatter
 
   // Record lanes come from the group RAM, which holds its output while no
   // record moves. After a split the first lane is already in a line.
-  assign lane_read_o = move && !drain_q;
+  assign lane_read_o = move && !a_drain_q;
 
   always_comb begin
     for (int i = 0; i < WindowLanes; i++) begin
@@ -260,9 +294,9 @@ module opw_part_scatter
     if (move) begin
       b_skip_q  <= 1'b0;
       b_lanes_q <= lanes_i;
-      b_part_q  <= a_part;
-      b_drain_q <= drain_q;
-      b_last_q  <= drain_q && (drain_part_q == last_part);
+      b_part_q  <= a_part_q;
+      b_drain_q <= a_drain_q;
+      b_last_q  <= a_last_q;
     end else if (b_write && split) begin
       b_skip_q  <= 1'b1;
       b_lanes_q <= b_lanes_q - lanes_t'(1);
@@ -321,7 +355,7 @@ module opw_part_scatter
   end
 
   assign flush_valid_o = b_valid_q && flush && !kill_i && !(line_out && (hazard_i || wr_busy));
-  assign busy_o        = b_valid_q || wr_valid_q || drain_q;
+  assign busy_o        = a_valid_q || b_valid_q || wr_valid_q || drain_q;
 
 `ifndef SYNTHESIS
   write_stable :
@@ -339,7 +373,8 @@ module opw_part_scatter
       b_valid_q && !b_drain_q |-> 7'(state.staged) < cap);
 
   one_record_a_group :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) a_group |-> group_part_i.records <= 3'd1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      part_take |-> group_part_i.records <= 3'd1);
 
   no_init_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_valid_i |-> !b_valid_q);
