@@ -138,9 +138,6 @@ module opw_part_scatter
   // Partition state and buffers
   // ===========================================================================
 
-  logic        state_we;
-  part_t       state_waddr;
-  part_state_t state_wdata;
   part_state_t state_rdata;
   wcb_t        wcb_rdata;
   logic        b_write;
@@ -148,35 +145,72 @@ module opw_part_scatter
   part_state_t next_state;
   wcb_t        next_wcb;
 
-  assign state_we    = init_valid_i || b_write;
-  assign state_waddr = init_valid_i ? init_part_i : b_part_q;
-  assign state_wdata = init_valid_i ? init_state_i : next_state;
+  // The buffers are split in four banks by the low partition bits, and each
+  // bank keeps its own read and write address flops. One address net then
+  // reaches 14 macros rather than 56.
+  localparam int unsigned Banks = 4;
+  localparam int unsigned BankBits = 2;
+  localparam int unsigned BankDepth = MaxParts / Banks;
 
-  opw_ram_1r1w #(
-      .Depth(MaxParts),
-      .Width($bits(part_state_t))
-  ) u_state (
-      .clk_i  (clk_i),
-      .we_i   (state_we),
-      .waddr_i(state_waddr),
-      .wdata_i(state_wdata),
-      .re_i   (move),
-      .raddr_i(a_part_q),
-      .rdata_o(state_rdata)
-  );
+  typedef logic [MaxPartBits-BankBits-1:0] bank_addr_t;
 
-  opw_ram_1r1w #(
-      .Depth(MaxParts),
-      .Width($bits(wcb_t))
-  ) u_wcb (
-      .clk_i  (clk_i),
-      .we_i   (b_write),
-      .waddr_i(b_part_q),
-      .wdata_i(next_wcb),
-      .re_i   (move),
-      .raddr_i(a_part_q),
-      .rdata_o(wcb_rdata)
-  );
+  logic        [BankBits-1:0] read_bank;
+  logic        [BankBits-1:0] b_bank;
+  part_t                      next_pick;
+  bank_addr_t  [   Banks-1:0] read_addr_q;
+  bank_addr_t  [   Banks-1:0] write_addr_q;
+  part_state_t [   Banks-1:0] bank_state;
+  wcb_t        [   Banks-1:0] bank_wcb;
+
+  assign next_pick = part_take ? group_part_i.part[0] : drain_part_q;
+  assign read_bank = a_part_q[BankBits-1:0];
+  assign b_bank    = b_part_q[BankBits-1:0];
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < Banks; k++) begin
+      if ((part_take || drain_take) && next_pick[BankBits-1:0] == BankBits'(k)) begin
+        read_addr_q[k] <= next_pick[MaxPartBits-1:BankBits];
+      end
+      if (move && read_bank == BankBits'(k)) write_addr_q[k] <= a_part_q[MaxPartBits-1:BankBits];
+    end
+  end
+
+  for (genvar k = 0; k < Banks; k++) begin : g_bank
+    logic init_here;
+    logic write_here;
+
+    assign init_here  = init_valid_i && init_part_i[BankBits-1:0] == BankBits'(k);
+    assign write_here = b_write && b_bank == BankBits'(k);
+
+    opw_ram_1r1w #(
+        .Depth(BankDepth),
+        .Width($bits(part_state_t))
+    ) u_state (
+        .clk_i  (clk_i),
+        .we_i   (init_here || write_here),
+        .waddr_i(init_valid_i ? init_part_i[MaxPartBits-1:BankBits] : write_addr_q[k]),
+        .wdata_i(init_valid_i ? init_state_i : next_state),
+        .re_i   (move && read_bank == BankBits'(k)),
+        .raddr_i(read_addr_q[k]),
+        .rdata_o(bank_state[k])
+    );
+
+    opw_ram_1r1w #(
+        .Depth(BankDepth),
+        .Width($bits(wcb_t))
+    ) u_wcb (
+        .clk_i  (clk_i),
+        .we_i   (write_here),
+        .waddr_i(write_addr_q[k]),
+        .wdata_i(next_wcb),
+        .re_i   (move && read_bank == BankBits'(k)),
+        .raddr_i(read_addr_q[k]),
+        .rdata_o(bank_wcb[k])
+    );
+  end
+
+  assign state_rdata = bank_state[b_bank];
+  assign wcb_rdata   = bank_wcb[b_bank];
 
   // ===========================================================================
   // Append
