@@ -83,5 +83,6 @@ rtl/filt/opw_filt_pkg.sv
 rtl/filt/opw_filt_load.sv
 rtl/filt/opw_filt_eval.sv
 rtl/filt/opw_filt_pack.sv
+rtl/filt/opw_filt_front.sv
 rtl/filt/opw_filt.sv
 rtl/top/opw_top.sv

@@ -39,394 +39,110 @@ module opw_filt
     input  job_mask_t    job_kill_i
 );
 
-  typedef enum logic [1:0] {
-    SIdle,
-    SLoad,
-    SPass,
-    SDrain
-  } state_e;
-
-  // ===========================================================================
-  // Command
-  // ===========================================================================
-
-  state_e                                           state_q;
-  filt_cmd_t                                        cmd_q;
-  logic                                             ready_q;
-  logic                                             column_open_q;
-  logic                                             pass_all_q;
-  logic                                             reject_all_q;
-  status_e                                          pass_status_q;
-  logic                                             cmd_take;
-  logic                                             kill;
-  logic                                             flush;
-  logic                                             pass_end;
-  logic                                             load_start;
-  logic                                             load_pending_q;
-  logic                                             load_busy;
-  logic                                             load_done;
-  status_e                                          load_status;
-  pred_t     [MaxPredicates-1:0]                    pred;
-  logic      [MaxPredicates-1:0]                    present;
-  logic      [   MaxColumns-1:0][MaxPredicates-1:0] column_preds;
-
-  assign cmd_ready_o = ready_q && (state_q == SIdle);
-  assign cmd_take    = cmd_valid_i && cmd_ready_o;
-  assign kill        = (state_q != SIdle) && job_kill_i[cmd_q.job];
-  assign flush       = kill || cmd_take;
-  // The load starts a cycle after the command, from the held copy, which
-  // keeps the command port off the paths into the constant RAMs
-  assign load_start  = load_pending_q && (state_q == SLoad) && !kill;
-
-  // Presence only changes between passes, so it is held in flops to keep
-  // the command copy off the column paths
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      present      <= '0;
-      column_preds <= '0;
-    end else begin
-      present      <= '0;
-      column_preds <= '0;
-      for (int p = 0; p < MaxPredicates; p++) begin
-        if ((4'(p) < cmd_q.num_predicates) && (pred[p].table_sel == cmd_q.table_sel)) begin
-          present[p]                      <= 1'b1;
-          column_preds[pred[p].column][p] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q        <= 1'b0;
-      load_pending_q <= 1'b0;
-      state_q        <= SIdle;
-      cmd_q          <= '0;
-      column_open_q  <= 1'b0;
-      pass_all_q     <= 1'b0;
-      reject_all_q   <= 1'b0;
-      pass_status_q  <= StatusOk;
-      done_valid_o   <= 1'b0;
-      done_o         <= '0;
-    end else begin
-      ready_q        <= 1'b1;
-      load_pending_q <= cmd_take && (cmd_i.num_predicates != '0);
-      done_valid_o   <= 1'b0;
-
-      unique case (state_q)
-        SIdle: begin
-          if (cmd_take) begin
-            cmd_q         <= cmd_i;
-            pass_status_q <= StatusOk;
-            pass_all_q    <= 1'b1;
-            reject_all_q  <= 1'b0;
-            if (cmd_i.num_predicates != '0) begin
-              state_q <= SLoad;
-            end else if (cmd_i.check_only) begin
-              done_valid_o <= 1'b1;
-              done_o       <= '{job: cmd_i.job, status: StatusOk};
-            end else begin
-              state_q       <= SPass;
-              column_open_q <= 1'b1;
-            end
-          end
-        end
-
-        // A pass whose program fails its checks drops every row
-        SLoad: begin
-          if (load_done) begin
-            if (cmd_q.check_only) begin
-              done_valid_o <= 1'b1;
-              done_o       <= '{job: cmd_q.job, status: load_status};
-              state_q      <= SIdle;
-            end else begin
-              state_q       <= SPass;
-              column_open_q <= 1'b1;
-              pass_status_q <= load_status;
-              pass_all_q    <= (load_status == StatusOk) && (present == '0);
-              reject_all_q  <= (load_status != StatusOk);
-            end
-          end
-        end
-
-        SPass: begin
-          if (col_valid_i && col_ready_o && col_i.scan_last && col_i.job == cmd_q.job) begin
-            column_open_q <= 1'b0;
-          end
-          if (pass_end) begin
-            done_valid_o <= 1'b1;
-            done_o       <= '{job: cmd_q.job, status: pass_status_q};
-            state_q      <= SIdle;
-          end
-        end
-
-        SDrain: if (!load_busy) state_q <= SIdle;
-
-        default: state_q <= SIdle;
-      endcase
-
-      // Reported once, while the load may still wait for its responses
-      if (kill && state_q != SDrain) begin
-        column_open_q <= 1'b0;
-        done_valid_o  <= 1'b1;
-        done_o        <= '{job: cmd_q.job, status: StatusAborted};
-        state_q       <= SDrain;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Program load
-  // ===========================================================================
-
-  logic                           load_word_we;
-  logic       [WordAddrWidth-1:0] load_word_waddr;
-  word_t                          load_word_wdata;
-  logic                           load_word_re;
-  logic       [WordAddrWidth-1:0] load_word_raddr;
-  word_t                          load_word_rdata;
-  logic       [  PredIdWidth-1:0] load_read_pred_q;
-  logic                           row_we;
-  logic       [  PredIdWidth-1:0] row_waddr;
+  logic                           flush;
+  pred_t      [MaxPredicates-1:0] pred;
+  eval_beat_t                     eval_beat;
+  logic       [MaxPredicates-1:0] eval_valid;
+  logic       [MaxPredicates-1:0] eval_ready;
+  tile_mask_t [MaxPredicates-1:0] pred_mask;
+  logic       [MaxPredicates-1:0] pred_mask_valid;
+  logic       [MaxPredicates-1:0] pred_mask_ready;
+  logic       [MaxPredicates-1:0] row_we;
   const_row_t                     row_wdata;
+  logic       [MaxPredicates-1:0] word_we;
+  logic       [PredWordWidth-1:0] word_waddr;
+  word_t                          word_wdata;
+  logic       [MaxPredicates-1:0] load_re;
+  logic       [PredWordWidth-1:0] load_raddr;
+  word_t      [MaxPredicates-1:0] word_rdata;
 
-  opw_filt_load u_load (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .start_i       (load_start),
-      .cmd_i         (cmd_q),
-      .abort_i       (kill),
-      .busy_o        (load_busy),
-      .done_o        (load_done),
-      .status_o      (load_status),
-      .pred_o        (pred),
-      .rd_req_o      (rd_req_o),
-      .rd_req_valid_o(rd_req_valid_o),
-      .rd_req_ready_i(rd_req_ready_i),
-      .rd_rsp_i      (rd_rsp_i),
-      .rd_rsp_valid_i(rd_rsp_valid_i),
-      .rd_rsp_ready_o(rd_rsp_ready_o),
-      .word_we_o     (load_word_we),
-      .word_waddr_o  (load_word_waddr),
-      .word_wdata_o  (load_word_wdata),
-      .word_re_o     (load_word_re),
-      .word_raddr_o  (load_word_raddr),
-      .word_rdata_i  (load_word_rdata),
-      .row_we_o      (row_we),
-      .row_waddr_o   (row_waddr),
-      .row_wdata_o   (row_wdata)
+  // ===========================================================================
+  // Commands, program, tree and records
+  // ===========================================================================
+
+  opw_filt_front u_front (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cmd_i            (cmd_i),
+      .cmd_valid_i      (cmd_valid_i),
+      .cmd_ready_o      (cmd_ready_o),
+      .done_o           (done_o),
+      .done_valid_o     (done_valid_o),
+      .rd_req_o         (rd_req_o),
+      .rd_req_valid_o   (rd_req_valid_o),
+      .rd_req_ready_i   (rd_req_ready_i),
+      .rd_rsp_i         (rd_rsp_i),
+      .rd_rsp_valid_i   (rd_rsp_valid_i),
+      .rd_rsp_ready_o   (rd_rsp_ready_o),
+      .col_i            (col_i),
+      .col_valid_i      (col_valid_i),
+      .col_ready_o      (col_ready_o),
+      .col_o            (col_o),
+      .col_valid_o      (col_valid_o),
+      .col_ready_i      (col_ready_i),
+      .rec_i            (rec_i),
+      .rec_valid_i      (rec_valid_i),
+      .rec_ready_o      (rec_ready_o),
+      .rec_o            (rec_o),
+      .rec_valid_o      (rec_valid_o),
+      .rec_ready_i      (rec_ready_i),
+      .job_kill_i       (job_kill_i),
+      .flush_o          (flush),
+      .pred_o           (pred),
+      .eval_beat_o      (eval_beat),
+      .eval_valid_o     (eval_valid),
+      .eval_ready_i     (eval_ready),
+      .pred_mask_i      (pred_mask),
+      .pred_mask_valid_i(pred_mask_valid),
+      .pred_mask_ready_o(pred_mask_ready),
+      .row_we_o         (row_we),
+      .row_wdata_o      (row_wdata),
+      .word_we_o        (word_we),
+      .word_waddr_o     (word_waddr),
+      .word_wdata_o     (word_wdata),
+      .load_re_o        (load_re),
+      .load_raddr_o     (load_raddr),
+      .word_rdata_i     (word_rdata)
   );
 
   // ===========================================================================
-  // Column stream
+  // One evaluator a predicate
   // ===========================================================================
-
-  logic [MaxPredicates-1:0] targets;
-  logic [MaxPredicates-1:0] eval_ready;
-  logic                     all_ready;
-  logic                     col_drop;
-  logic                     col_ours;
-  logic                     col_eval;
-  logic                     col_pass;
-
-  assign targets = col_i.column[3] ? '0 : column_preds[col_i.column[2:0]];
-  assign all_ready = ((targets & ~eval_ready) == '0);
-  assign col_drop = job_kill_i[col_i.job];
-  assign col_ours = (state_q == SPass) && column_open_q && (col_i.job == cmd_q.job) && !col_drop;
-  assign col_eval = !pass_all_q && !reject_all_q && (targets != '0);
-  assign col_pass = col_ours && (!col_eval || all_ready);
-
-  assign col_o = col_i;
-  assign col_valid_o = col_valid_i && col_pass;
-  assign col_ready_o = ready_q && (col_drop || (col_pass && col_ready_i));
-
-  // ===========================================================================
-  // Evaluators
-  // ===========================================================================
-
-  eval_beat_t                     eval_beat;
-  tile_mask_t [MaxPredicates-1:0] pred_mask;
-  logic       [MaxPredicates-1:0] pred_mask_valid;
-  logic                           tile_fire;
-  logic                           mask_ready;
-  logic                           pack_ready;
-  word_t      [MaxPredicates-1:0] word_rdata;
-
-  assign eval_beat = '{
-          data: col_i.data,
-          nulls: col_i.nulls,
-          count: col_i.count,
-          tile_last: col_i.tile_last,
-          scan_last: col_i.scan_last
-      };
 
   for (genvar p = 0; p < MaxPredicates; p++) begin : g_eval
     opw_filt_eval u_eval (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .flush_i(flush),
-        .pred_i(pred[p]),
-        .beat_i(eval_beat),
-        .beat_valid_i(col_valid_i && col_ours && col_eval && col_ready_i && all_ready && targets[p]),
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (flush),
+        .pred_i      (pred[p]),
+        .beat_i      (eval_beat),
+        .beat_valid_i(eval_valid[p]),
         .beat_ready_o(eval_ready[p]),
-        .mask_o(pred_mask[p]),
+        .mask_o      (pred_mask[p]),
         .mask_valid_o(pred_mask_valid[p]),
-        .mask_ready_i(tile_fire && present[p]),
-        .row_we_i(row_we && (row_waddr == PredIdWidth'(p))),
-        .row_wdata_i(row_wdata),
-        .word_we_i(load_word_we && (load_word_waddr[9:7] == PredIdWidth'(p))),
-        .word_waddr_i(load_word_waddr[PredWordWidth-1:0]),
-        .word_wdata_i(load_word_wdata),
-        .load_re_i(load_word_re && (load_word_raddr[9:7] == PredIdWidth'(p))),
-        .load_raddr_i(load_word_raddr[PredWordWidth-1:0]),
+        .mask_ready_i(pred_mask_ready[p]),
+        .row_we_i    (row_we[p]),
+        .row_wdata_i (row_wdata),
+        .word_we_i   (word_we[p]),
+        .word_waddr_i(word_waddr),
+        .word_wdata_i(word_wdata),
+        .load_re_i   (load_re[p]),
+        .load_raddr_i(load_raddr),
         .word_rdata_o(word_rdata[p])
     );
   end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) load_read_pred_q <= '0;
-    else if (load_word_re) load_read_pred_q <= load_word_raddr[9:7];
-  end
-
-  assign load_word_rdata = word_rdata[load_read_pred_q];
-
-  // ===========================================================================
-  // AND/OR tree
-  // ===========================================================================
-
-  typedef struct packed {
-    logic [TileRows-1:0] rows;
-    logic                absent;
-  } node_t;
-
-  function automatic node_t combine(node_t a, node_t b, logic is_or);
-    node_t result;
-    result.absent = a.absent && b.absent;
-    if (a.absent) result.rows = b.rows;
-    else if (b.absent) result.rows = a.rows;
-    else if (is_or) result.rows = a.rows | b.rows;
-    else result.rows = a.rows & b.rows;
-    return result;
-  endfunction
-
-  node_t      [MaxPredicates-1:0] leaf;
-  node_t      [              3:0] level1;
-  node_t      [              1:0] level2;
-  node_t                          root;
-  logic       [              6:0] tile_rows;
-  tile_mask_t                     mask;
-  logic                           mask_valid;
-  logic                           tile_ready;
-
-  // Every present predicate has the mask of the same tile at its head
-  assign tile_fire = (present != '0) && ((present & ~pred_mask_valid) == '0) && tile_ready;
-
-  always_comb begin
-    tile_rows = '0;
-    for (int p = MaxPredicates - 1; p >= 0; p--) if (present[p]) tile_rows = pred_mask[p].rows;
-    for (int p = 0; p < MaxPredicates; p++)
-    leaf[p] = '{rows: pred_mask[p].bits, absent: !present[p]};
-    for (int n = 0; n < 4; n++) level1[n] = combine(leaf[2*n], leaf[2*n+1], cmd_q.tree[n]);
-    for (int n = 0; n < 2; n++) level2[n] = combine(level1[2*n], level1[2*n+1], cmd_q.tree[4+n]);
-    root = combine(level2[0], level2[1], cmd_q.tree[6]);
-  end
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  opw_fifo #(
-      .T    (tile_mask_t),
-      .Depth(2)
-  ) u_tile_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush),
-      .in_data_i  ('{bits: root.rows, rows: tile_rows}),
-      .in_valid_i (tile_fire),
-      .in_ready_o (tile_ready),
-      .out_data_o (mask),
-      .out_valid_o(mask_valid),
-      .out_ready_i(mask_ready),
-      .count_o    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // ===========================================================================
-  // Records
-  // ===========================================================================
-
-  // The mask of a tile can come a tile or more after its records, because
-  // a late column of the tile starts its evaluation only when it arrives.
-  // The queue keeps the normalizer moving meanwhile.
-  slot_beat_t queued_rec;
-  logic       queued_rec_valid;
-  logic       rec_queue_ready;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  opw_fifo #(
-      .T    (slot_beat_t),
-      .Depth(RecordDepth)
-  ) u_rec_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush),
-      .in_data_i  (rec_i),
-      .in_valid_i (rec_valid_i),
-      .in_ready_o (rec_queue_ready),
-      .out_data_o (queued_rec),
-      .out_valid_o(queued_rec_valid),
-      .out_ready_i(pack_ready),
-      .count_o    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  opw_filt_pack u_pack (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .flush_i       (flush),
-      .active_i      (state_q == SPass),
-      .pass_all_i    (pass_all_q),
-      .reject_all_i  (reject_all_q),
-      .record_lanes_i(cmd_q.slot_bytes[6:4]),
-      .mask_i        (mask),
-      .mask_valid_i  (mask_valid),
-      .mask_ready_o  (mask_ready),
-      .rec_i         (queued_rec),
-      .rec_valid_i   (queued_rec_valid),
-      .rec_ready_o   (pack_ready),
-      .rec_o         (rec_o),
-      .rec_valid_o   (rec_valid_o),
-      .rec_ready_i   (rec_ready_i),
-      .pass_end_o    (pass_end)
-  );
-
-  // Records of a killed pass are taken and dropped until the pass closes
-  assign rec_ready_o = ready_q && (kill || (rec_queue_ready && state_q == SPass));
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  cmd_hold :
+  beat_taken_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((eval_valid & ~eval_ready) == '0));
+
+  mask_taken_when_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_valid_i && !cmd_ready_o |=> cmd_valid_i);
-
-  column_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      col_valid_o && !col_ready_i |=> col_valid_o || job_kill_i[col_i.job] || kill);
-
-  no_column_while_loading :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == SLoad |-> !col_valid_o);
-
-  records_in_pass :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid_o |-> state_q == SPass);
-
-  tile_has_predicate :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tile_fire |-> !root.absent);
-
-  slot_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_take && !cmd_i.check_only |-> cmd_i.slot_bytes >= 8'd16 && cmd_i.slot_bytes <= 8'd80 &&
-      cmd_i.slot_bytes[3:0] == '0);
+      ((pred_mask_ready & ~pred_mask_valid) == '0));
 `endif
 
 endmodule
