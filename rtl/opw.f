@@ -9,6 +9,7 @@ rtl/lib/opw_secded_dec.sv
 rtl/lib/opw_rst_sync.sv
 rtl/cmdq/opw_cmdq.sv
 rtl/cmdq/opw_cmdq_barrier.sv
+rtl/cmdq/opw_cmdq_core.sv
 rtl/cmdq/opw_cmdq_fetch.sv
 rtl/cmdq/opw_cmdq_launch.sv
 rtl/cmdq/opw_cmdq_release.sv

@@ -75,141 +75,71 @@ module opw_cmdq
 );
 
   localparam int unsigned NumQueues = Cfg.NumQueues;
-  localparam int unsigned WriteDepth = 8;
-  localparam int unsigned WriteCountWidth = $clog2(WriteDepth + 1);
-  localparam int unsigned NumLogSources = 5;
 
-  typedef enum logic [1:0] {
-    WriteHeader = 2'd0,
-    WriteRead   = 2'd1,
-    WriteRecord = 2'd2
-  } write_kind_e;
-
-  typedef struct packed {
-    write_kind_e kind;
-    queue_id_t   queue_id;
-    addr_t       addr;
-  } write_flight_t;
-
-  // The slot address, PASID and index ride with the packet, so launch,
-  // release and barriers need no context read.
-  typedef struct packed {
-    logic [AxiAddrWidth-1:6] slot;
-    pasid_t                  pasid;
-    index_t                  index;
-    beat_t                   data;
-  } buffer_entry_t;
-
-  // ===========================================================================
-  // Signals
-  // ===========================================================================
-
-  queue_state_e    [    NumQueues-1:0] state;
-  index_t          [    NumQueues-1:0] write_index;
-  index_t          [    NumQueues-1:0] fetch_index;
-  index_t          [    NumQueues-1:0] read_index;
-  logic            [    NumQueues-1:0] in_flight;
-  logic            [    NumQueues-1:0] held_packet;
-  logic            [    NumQueues-1:0] launching;
-  logic            [    NumQueues-1:0] barrier_wait;
-  logic            [    NumQueues-1:0] backoff;
-  logic            [    NumQueues-1:0] read_dirty;
-  logic            [    NumQueues-1:0] hold_ok;
-  logic            [    NumQueues-1:0] held_barrier;
-  logic            [    NumQueues-1:0] disable_pending;
-  logic            [    NumQueues-1:0] queue_aborted;
-  logic            [    NumQueues-1:0] queue_busy;
-  logic            [    NumQueues-1:0] eligible;
-  logic            [    NumQueues-1:0] launchable;
-  logic            [    NumQueues-1:0] fail;
-  status_e         [    NumQueues-1:0] fail_code;
-
-  logic                                doorbell_taken;
-  queue_id_t                           fetch_issue_queue;
-  logic                                fetch_issue_valid;
-  queue_id_t                           fetch_done_queue;
-  logic                                fetch_done_valid;
-  logic                                fetch_done_owned;
-  logic                                fetch_done_invalid;
-  logic                                fetch_done_barrier_bit;
-  logic                                fetch_done_barrier_packet;
-  queue_id_t                           backoff_queue;
-  logic                                backoff_valid;
-  queue_id_t                           fetch_fail_queue;
-  logic                                fetch_fail_valid;
-  status_e                             fetch_fail_code;
-  logic                                fetch_busy;
-  queue_id_t                           fetch_ctx_queue;
-  logic                                fetch_ctx_read;
-  addr_t                               fetch_ctx_base;
-  logic            [              4:0] fetch_ctx_size_log2;
-  pasid_t                              fetch_ctx_pasid;
-  queue_id_t                           writeback_ctx_queue;
-  logic                                writeback_ctx_read;
-  logic                                writeback_ctx_grant;
-  logic            [ AxiAddrWidth-1:2] writeback_ctx_addr;
-  pasid_t                              writeback_ctx_pasid;
-
-  logic                                buffer_write;
-  queue_id_t                           buffer_write_queue;
-  buffer_entry_t                       buffer_write_entry;
-  buffer_entry_t                       buffer_entry;
-  logic                                launch_read;
-  queue_id_t                           launch_read_queue;
-  logic                                barrier_read;
-  queue_id_t                           barrier_read_queue;
-
-  queue_id_t                           launch_pick_queue;
-  logic                                launch_pick_valid;
-  queue_id_t                           launch_done_queue;
-  logic                                launch_done_valid;
-  logic                                launch_done_barrier;
-  logic            [ AxiAddrWidth-1:6] launch_done_slot;
-  pasid_t                              launch_done_pasid;
-  logic                                barrier_start;
-  barrier_packet_t                     barrier_packet;
-  queue_id_t                           launch_busy_queue;
-  logic                                launch_busy_valid;
-
-  logic                                release_room;
-  wr_ctrl_req_t                        release_req;
-  logic                                release_req_header;
-  logic                                release_req_valid;
-  logic                                release_req_ready;
-  queue_id_t                           read_issue_queue;
-  logic                                read_issue_valid;
-  logic                                release_busy;
-
-  wr_ctrl_req_t                        record_req;
-  logic                                record_req_valid;
-  logic                                record_req_ready;
-  queue_id_t                           barrier_end_queue;
-  logic                                barrier_end_valid;
-  queue_id_t                           barrier_fail_queue;
-  logic                                barrier_fail_valid;
-  status_e                             barrier_fail_code;
-  logic                                barrier_busy;
-
-  logic                                retire_taken;
-  logic                                retire_error;
-  logic                                retire_log_valid_q;
-  err_event_t                          retire_log_q;
-
-  err_event_t      [NumLogSources-1:0] log_event;
-  logic            [NumLogSources-1:0] log_valid;
-  logic            [NumLogSources-1:0] log_ready;
+  logic                            doorbell_taken;
+  err_event_t                      table_event;
+  logic                            table_event_valid;
+  logic                            table_event_ready;
+  queue_state_e [   NumQueues-1:0] state;
+  logic         [   NumQueues-1:0] ahead;
+  logic         [   NumQueues-1:0] in_flight;
+  logic         [   NumQueues-1:0] held_packet;
+  logic         [   NumQueues-1:0] launching;
+  logic         [   NumQueues-1:0] barrier_wait;
+  logic         [   NumQueues-1:0] queue_backoff;
+  logic         [   NumQueues-1:0] read_dirty;
+  logic         [   NumQueues-1:0] hold_ok;
+  logic         [   NumQueues-1:0] held_barrier;
+  logic         [   NumQueues-1:0] disable_pending;
+  logic         [   NumQueues-1:0] queue_aborted;
+  logic         [   NumQueues-1:0] queue_busy;
+  queue_id_t                       fetch_ctx_queue;
+  logic                            fetch_ctx_read;
+  addr_t                           fetch_ctx_base;
+  logic         [             4:0] fetch_ctx_size_log2;
+  pasid_t                          fetch_ctx_pasid;
+  queue_id_t                       writeback_ctx_queue;
+  logic                            writeback_ctx_read;
+  logic                            writeback_ctx_grant;
+  logic         [AxiAddrWidth-1:2] writeback_ctx_addr;
+  pasid_t                          writeback_ctx_pasid;
+  index_t                          writeback_index;
+  queue_id_t                       fetch_issue_queue;
+  logic                            fetch_issue_valid;
+  index_t                          fetch_issue_index;
+  queue_id_t                       fetch_done_queue;
+  logic                            fetch_done_valid;
+  logic                            fetch_done_owned;
+  logic                            fetch_done_invalid;
+  logic                            fetch_done_barrier_bit;
+  logic                            fetch_done_barrier_packet;
+  queue_id_t                       backoff_queue;
+  logic                            backoff_valid;
+  queue_id_t                       launch_pick_queue;
+  logic                            launch_pick_valid;
+  queue_id_t                       launch_done_queue;
+  logic                            launch_done_valid;
+  logic                            launch_done_barrier;
+  index_t                          launch_done_index;
+  queue_id_t                       barrier_end_queue;
+  logic                            barrier_end_valid;
+  queue_id_t                       header_ack_queue;
+  logic                            header_ack_valid;
+  logic                            header_ack_ok;
+  index_t                          header_ack_index;
+  queue_id_t                       read_issue_queue;
+  logic                            read_issue_valid;
+  queue_id_t                       read_ack_queue;
+  logic                            read_ack_valid;
+  logic         [   NumQueues-1:0] fail;
+  status_e      [   NumQueues-1:0] fail_code;
+  logic                            retire_taken;
+  queue_id_t                       launch_busy_queue;
+  logic                            launch_busy_valid;
 
   // ===========================================================================
-  // Queue tables
+  // Queue table
   // ===========================================================================
-
-  queue_id_t                           header_ack_queue;
-  logic                                header_ack_valid;
-  logic                                header_ack_ok;
-  queue_id_t                           read_ack_queue;
-  logic                                read_ack_valid;
-  queue_id_t                           record_ack_queue;
-  logic                                record_ack_valid;
 
   opw_cmdq_table #(
       .Cfg(Cfg)
@@ -225,18 +155,16 @@ module opw_cmdq
       .qreg_req_ready_o           (qreg_req_ready_o),
       .qreg_rsp_o                 (qreg_rsp_o),
       .qreg_rsp_valid_o           (qreg_rsp_valid_o),
-      .err_event_o                (log_event[0]),
-      .err_event_valid_o          (log_valid[0]),
-      .err_event_ready_i          (log_ready[0]),
+      .err_event_o                (table_event),
+      .err_event_valid_o          (table_event_valid),
+      .err_event_ready_i          (table_event_ready),
       .state_o                    (state),
-      .write_index_o              (write_index),
-      .fetch_index_o              (fetch_index),
-      .read_index_o               (read_index),
+      .ahead_o                    (ahead),
       .in_flight_o                (in_flight),
       .held_packet_o              (held_packet),
       .launching_o                (launching),
       .barrier_wait_o             (barrier_wait),
-      .backoff_o                  (backoff),
+      .backoff_o                  (queue_backoff),
       .read_dirty_o               (read_dirty),
       .hold_ok_o                  (hold_ok),
       .held_barrier_o             (held_barrier),
@@ -253,8 +181,10 @@ module opw_cmdq
       .writeback_ctx_grant_o      (writeback_ctx_grant),
       .writeback_addr_o           (writeback_ctx_addr),
       .writeback_pasid_o          (writeback_ctx_pasid),
+      .writeback_index_o          (writeback_index),
       .fetch_issue_queue_i        (fetch_issue_queue),
       .fetch_issue_valid_i        (fetch_issue_valid),
+      .fetch_issue_index_o        (fetch_issue_index),
       .fetch_done_queue_i         (fetch_done_queue),
       .fetch_done_valid_i         (fetch_done_valid),
       .fetch_done_owned_i         (fetch_done_owned),
@@ -268,11 +198,13 @@ module opw_cmdq
       .launch_done_queue_i        (launch_done_queue),
       .launch_done_valid_i        (launch_done_valid),
       .launch_done_barrier_i      (launch_done_barrier),
+      .launch_done_index_i        (launch_done_index),
       .barrier_end_queue_i        (barrier_end_queue),
       .barrier_end_valid_i        (barrier_end_valid),
       .header_ack_queue_i         (header_ack_queue),
       .header_ack_valid_i         (header_ack_valid),
       .header_ack_ok_i            (header_ack_ok),
+      .header_ack_index_o         (header_ack_index),
       .read_issue_queue_i         (read_issue_queue),
       .read_issue_valid_i         (read_issue_valid),
       .read_ack_queue_i           (read_ack_queue),
@@ -289,443 +221,109 @@ module opw_cmdq
       .launch_busy_valid_i        (launch_busy_valid)
   );
 
-  always_comb begin
-    for (int q = 0; q < NumQueues; q++) begin
-      eligible[q]   = enable_i && state[q] == QueueActive && !in_flight[q] && !held_packet[q]
-                    && !launching[q] && !barrier_wait[q] && !backoff[q]
-                    && fetch_index[q] != write_index[q] && !disable_pending[q];
-      launchable[q] = enable_i && state[q] == QueueActive && held_packet[q] && hold_ok[q];
-    end
-  end
-
   // ===========================================================================
-  // Fetch
+  // Fetch, launch, release and barriers
   // ===========================================================================
 
-  opw_cmdq_fetch #(
+  opw_cmdq_core #(
       .Cfg(Cfg)
-  ) u_fetch (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .backoff_i            (backoff_i),
-      .eligible_i           (eligible),
-      .state_i              (state),
-      .fetch_index_i        (fetch_index),
-      .ctx_queue_o          (fetch_ctx_queue),
-      .ctx_read_o           (fetch_ctx_read),
-      .ctx_base_i           (fetch_ctx_base),
-      .ctx_size_log2_i      (fetch_ctx_size_log2),
-      .ctx_pasid_i          (fetch_ctx_pasid),
-      .fetch_req_o          (fetch_req_o),
-      .fetch_req_valid_o    (fetch_req_valid_o),
-      .fetch_req_ready_i    (fetch_req_ready_i),
-      .fetch_rsp_i          (fetch_rsp_i),
-      .fetch_rsp_valid_i    (fetch_rsp_valid_i),
-      .fetch_rsp_ready_o    (fetch_rsp_ready_o),
-      .issue_queue_o        (fetch_issue_queue),
-      .issue_valid_o        (fetch_issue_valid),
-      .done_queue_o         (fetch_done_queue),
-      .done_valid_o         (fetch_done_valid),
-      .done_owned_o         (fetch_done_owned),
-      .done_invalid_o       (fetch_done_invalid),
-      .done_barrier_bit_o   (fetch_done_barrier_bit),
-      .done_barrier_packet_o(fetch_done_barrier_packet),
-      .backoff_queue_o      (backoff_queue),
-      .backoff_valid_o      (backoff_valid),
-      .fail_queue_o         (fetch_fail_queue),
-      .fail_valid_o         (fetch_fail_valid),
-      .fail_code_o          (fetch_fail_code),
-      .buffer_write_o       (buffer_write),
-      .buffer_queue_o       (buffer_write_queue),
-      .buffer_data_o        (buffer_write_entry.data),
-      .buffer_index_o       (buffer_write_entry.index),
-      .buffer_pasid_o       (buffer_write_entry.pasid),
-      .buffer_slot_o        (buffer_write_entry.slot),
-      .err_event_o          (log_event[1]),
-      .err_event_valid_o    (log_valid[1]),
-      .err_event_ready_i    (log_ready[1]),
-      .busy_o               (fetch_busy)
+  ) u_core (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .enable_i                   (enable_i),
+      .backoff_i                  (backoff_i),
+      .poll_interval_i            (poll_interval_i),
+      .err_event_o                (err_event_o),
+      .err_event_valid_o          (err_event_valid_o),
+      .err_event_ready_i          (err_event_ready_i),
+      .fetch_req_o                (fetch_req_o),
+      .fetch_req_valid_o          (fetch_req_valid_o),
+      .fetch_req_ready_i          (fetch_req_ready_i),
+      .fetch_rsp_i                (fetch_rsp_i),
+      .fetch_rsp_valid_i          (fetch_rsp_valid_i),
+      .fetch_rsp_ready_o          (fetch_rsp_ready_o),
+      .signal_req_o               (signal_req_o),
+      .signal_req_valid_o         (signal_req_valid_o),
+      .signal_req_ready_i         (signal_req_ready_i),
+      .signal_rsp_i               (signal_rsp_i),
+      .signal_rsp_valid_i         (signal_rsp_valid_i),
+      .signal_rsp_ready_o         (signal_rsp_ready_o),
+      .wr_req_o                   (wr_req_o),
+      .wr_req_valid_o             (wr_req_valid_o),
+      .wr_req_ready_i             (wr_req_ready_i),
+      .wr_rsp_i                   (wr_rsp_i),
+      .wr_rsp_valid_i             (wr_rsp_valid_i),
+      .wr_rsp_ready_o             (wr_rsp_ready_o),
+      .signal_note_i              (signal_note_i),
+      .signal_note_valid_i        (signal_note_valid_i),
+      .launch_o                   (launch_o),
+      .launch_valid_o             (launch_valid_o),
+      .launch_ready_i             (launch_ready_i),
+      .retire_i                   (retire_i),
+      .retire_valid_i             (retire_valid_i),
+      .retire_ready_o             (retire_ready_o),
+      .perf_o                     (perf_o),
+      .busy_o                     (busy_o),
+      .doorbell_taken_i           (doorbell_taken),
+      .table_event_i              (table_event),
+      .table_event_valid_i        (table_event_valid),
+      .table_event_ready_o        (table_event_ready),
+      .state_i                    (state),
+      .ahead_i                    (ahead),
+      .in_flight_i                (in_flight),
+      .held_packet_i              (held_packet),
+      .launching_i                (launching),
+      .barrier_wait_i             (barrier_wait),
+      .queue_backoff_i            (queue_backoff),
+      .read_dirty_i               (read_dirty),
+      .hold_ok_i                  (hold_ok),
+      .held_barrier_i             (held_barrier),
+      .disable_pending_i          (disable_pending),
+      .queue_aborted_i            (queue_aborted),
+      .queue_busy_i               (queue_busy),
+      .fetch_ctx_queue_o          (fetch_ctx_queue),
+      .fetch_ctx_read_o           (fetch_ctx_read),
+      .fetch_ctx_base_i           (fetch_ctx_base),
+      .fetch_ctx_size_log2_i      (fetch_ctx_size_log2),
+      .fetch_ctx_pasid_i          (fetch_ctx_pasid),
+      .writeback_ctx_queue_o      (writeback_ctx_queue),
+      .writeback_ctx_read_o       (writeback_ctx_read),
+      .writeback_ctx_grant_i      (writeback_ctx_grant),
+      .writeback_ctx_addr_i       (writeback_ctx_addr),
+      .writeback_ctx_pasid_i      (writeback_ctx_pasid),
+      .writeback_index_i          (writeback_index),
+      .fetch_issue_queue_o        (fetch_issue_queue),
+      .fetch_issue_valid_o        (fetch_issue_valid),
+      .fetch_issue_index_i        (fetch_issue_index),
+      .fetch_done_queue_o         (fetch_done_queue),
+      .fetch_done_valid_o         (fetch_done_valid),
+      .fetch_done_owned_o         (fetch_done_owned),
+      .fetch_done_invalid_o       (fetch_done_invalid),
+      .fetch_done_barrier_bit_o   (fetch_done_barrier_bit),
+      .fetch_done_barrier_packet_o(fetch_done_barrier_packet),
+      .backoff_queue_o            (backoff_queue),
+      .backoff_valid_o            (backoff_valid),
+      .launch_pick_queue_o        (launch_pick_queue),
+      .launch_pick_valid_o        (launch_pick_valid),
+      .launch_done_queue_o        (launch_done_queue),
+      .launch_done_valid_o        (launch_done_valid),
+      .launch_done_barrier_o      (launch_done_barrier),
+      .launch_done_index_o        (launch_done_index),
+      .barrier_end_queue_o        (barrier_end_queue),
+      .barrier_end_valid_o        (barrier_end_valid),
+      .header_ack_queue_o         (header_ack_queue),
+      .header_ack_valid_o         (header_ack_valid),
+      .header_ack_ok_o            (header_ack_ok),
+      .header_ack_index_i         (header_ack_index),
+      .read_issue_queue_o         (read_issue_queue),
+      .read_issue_valid_o         (read_issue_valid),
+      .read_ack_queue_o           (read_ack_queue),
+      .read_ack_valid_o           (read_ack_valid),
+      .fail_o                     (fail),
+      .fail_code_o                (fail_code),
+      .retire_taken_o             (retire_taken),
+      .launch_busy_queue_o        (launch_busy_queue),
+      .launch_busy_valid_o        (launch_busy_valid)
   );
-
-  // ===========================================================================
-  // Packet buffer
-  // ===========================================================================
-
-  // One entry a queue, written by the fetch response and read by the launch
-  // stage or, when launch leaves the port idle, by the barrier engine.
-  opw_ram_1r1w #(
-      .Depth(NumQueues),
-      .Width($bits(buffer_entry_t))
-  ) u_buffer (
-      .clk_i  (clk_i),
-      .we_i   (buffer_write),
-      .waddr_i(buffer_write_queue),
-      .wdata_i(buffer_write_entry),
-      .re_i   (launch_read || barrier_read),
-      .raddr_i(launch_read ? launch_read_queue : barrier_read_queue),
-      .rdata_o(buffer_entry)
-  );
-
-  // ===========================================================================
-  // Launch
-  // ===========================================================================
-
-  opw_cmdq_launch #(
-      .Cfg(Cfg)
-  ) u_launch (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .launchable_i    (launchable),
-      .barrier_i       (held_barrier),
-      .release_room_i  (release_room),
-      .buffer_read_o   (launch_read),
-      .buffer_queue_o  (launch_read_queue),
-      .buffer_data_i   (buffer_entry.data),
-      .buffer_index_i  (buffer_entry.index),
-      .buffer_pasid_i  (buffer_entry.pasid),
-      .buffer_slot_i   (buffer_entry.slot),
-      .launch_o        (launch_o),
-      .launch_valid_o  (launch_valid_o),
-      .launch_ready_i  (launch_ready_i),
-      .pick_queue_o    (launch_pick_queue),
-      .pick_valid_o    (launch_pick_valid),
-      .done_queue_o    (launch_done_queue),
-      .done_valid_o    (launch_done_valid),
-      .done_barrier_o  (launch_done_barrier),
-      .done_slot_o     (launch_done_slot),
-      .done_pasid_o    (launch_done_pasid),
-      .barrier_start_o (barrier_start),
-      .barrier_packet_o(barrier_packet),
-      .busy_queue_o    (launch_busy_queue),
-      .busy_valid_o    (launch_busy_valid)
-  );
-
-  // ===========================================================================
-  // Release and read-index write-back
-  // ===========================================================================
-
-  opw_cmdq_release #(
-      .Cfg(Cfg)
-  ) u_release (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .push_queue_i      (launch_done_queue),
-      .push_slot_i       (launch_done_slot),
-      .push_pasid_i      (launch_done_pasid),
-      .push_valid_i      (launch_done_valid),
-      .room_o            (release_room),
-      .read_dirty_i      (read_dirty),
-      .read_index_i      (read_index),
-      .ctx_queue_o       (writeback_ctx_queue),
-      .ctx_read_o        (writeback_ctx_read),
-      .ctx_grant_i       (writeback_ctx_grant),
-      .ctx_read_addr_i   (writeback_ctx_addr),
-      .ctx_pasid_i       (writeback_ctx_pasid),
-      .req_o             (release_req),
-      .req_header_o      (release_req_header),
-      .req_valid_o       (release_req_valid),
-      .req_ready_i       (release_req_ready),
-      .read_issue_queue_o(read_issue_queue),
-      .read_issue_valid_o(read_issue_valid),
-      .busy_o            (release_busy)
-  );
-
-  // ===========================================================================
-  // Barriers
-  // ===========================================================================
-
-  opw_cmdq_barrier #(
-      .Cfg(Cfg)
-  ) u_barrier (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .poll_interval_i   (poll_interval_i),
-      .state_i           (state),
-      .aborted_i         (queue_aborted),
-      .start_queue_i     (launch_done_queue),
-      .start_valid_i     (barrier_start),
-      .start_packet_i    (barrier_packet),
-      .buffer_read_o     (barrier_read),
-      .buffer_queue_o    (barrier_read_queue),
-      .buffer_grant_i    (!launch_read),
-      .buffer_data_i     (buffer_entry.data),
-      .buffer_index_i    (buffer_entry.index),
-      .buffer_pasid_i    (buffer_entry.pasid),
-      .signal_req_o      (signal_req_o),
-      .signal_req_valid_o(signal_req_valid_o),
-      .signal_req_ready_i(signal_req_ready_i),
-      .signal_rsp_i      (signal_rsp_i),
-      .signal_rsp_valid_i(signal_rsp_valid_i),
-      .signal_rsp_ready_o(signal_rsp_ready_o),
-      .record_o          (record_req),
-      .record_valid_o    (record_req_valid),
-      .record_ready_i    (record_req_ready),
-      .record_ack_queue_i(record_ack_queue),
-      .record_ack_valid_i(record_ack_valid),
-      .signal_note_i     (signal_note_valid_i),
-      .end_queue_o       (barrier_end_queue),
-      .end_valid_o       (barrier_end_valid),
-      .fail_queue_o      (barrier_fail_queue),
-      .fail_valid_o      (barrier_fail_valid),
-      .fail_code_o       (barrier_fail_code),
-      .err_event_o       (log_event[2]),
-      .err_event_valid_o (log_valid[2]),
-      .err_event_ready_i (log_ready[2]),
-      .busy_o            (barrier_busy)
-  );
-
-  // ===========================================================================
-  // Control writes
-  // ===========================================================================
-
-  wr_ctrl_req_t  [                1:0] write_source;
-  logic          [                1:0] write_source_valid;
-  logic          [                1:0] write_source_ready;
-  wr_ctrl_req_t                        write_out;
-  logic                                write_out_valid;
-  logic                                write_index_sel;
-  logic                                write_room;
-  logic          [WriteCountWidth-1:0] write_count;
-  write_flight_t                       write_push;
-  write_flight_t                       write_head;
-  logic                                write_head_valid;
-  logic                                write_in_ready;
-  logic                                write_rsp_taken;
-  logic                                write_log_valid_q;
-  err_event_t                          write_log_q;
-
-  assign write_source[0]       = release_req;
-  assign write_source_valid[0] = release_req_valid;
-  assign write_source[1]       = record_req;
-  assign write_source_valid[1] = record_req_valid;
-  assign release_req_ready     = write_source_ready[0];
-  assign record_req_ready      = write_source_ready[1];
-
-  // The room check only falls with a transfer, so a raised valid stays up.
-  assign write_room            = 32'(write_count) < WriteDepth;
-
-  opw_rr_arb #(
-      .T(wr_ctrl_req_t),
-      .N(2)
-  ) u_write_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_data_i (write_source),
-      .req_valid_i(write_source_valid),
-      .req_ready_o(write_source_ready),
-      .out_data_o (write_out),
-      .out_valid_o(write_out_valid),
-      .out_ready_i(wr_req_ready_i && write_room),
-      .out_index_o(write_index_sel)
-  );
-
-  assign wr_req_o       = write_out;
-  assign wr_req_valid_o = write_out_valid && write_room;
-
-  always_comb begin
-    write_push.queue_id = write_out.tag;
-    write_push.addr = write_out.addr;
-    if (write_index_sel) begin
-      write_push.kind = WriteRecord;
-    end else if (release_req_header) begin
-      write_push.kind = WriteHeader;
-    end else begin
-      write_push.kind = WriteRead;
-    end
-  end
-
-  // Responses of the control client return in request order.
-  opw_fifo #(
-      .T    (write_flight_t),
-      .Depth(WriteDepth)
-  ) u_write_flight (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (write_push),
-      .in_valid_i (wr_req_valid_o && wr_req_ready_i),
-      .in_ready_o (write_in_ready),
-      .out_data_o (write_head),
-      .out_valid_o(write_head_valid),
-      .out_ready_i(write_rsp_taken),
-      .count_o    (write_count)
-  );
-
-  assign wr_rsp_ready_o  = write_head_valid && (!write_log_valid_q || log_ready[3]);
-  assign write_rsp_taken = wr_rsp_valid_i && wr_rsp_ready_o;
-
-  assign header_ack_valid = write_rsp_taken && write_head.kind == WriteHeader;
-  assign header_ack_ok    = !wr_rsp_i.error;
-  assign header_ack_queue = write_head.queue_id;
-  assign read_ack_valid   = write_rsp_taken && write_head.kind == WriteRead;
-  assign read_ack_queue   = write_head.queue_id;
-  assign record_ack_valid = write_rsp_taken && write_head.kind == WriteRecord;
-  assign record_ack_queue = write_head.queue_id;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_log_valid_q <= 1'b0;
-      write_log_q       <= '0;
-    end else begin
-      if (log_ready[3]) begin
-        write_log_valid_q <= 1'b0;
-      end
-      if (write_rsp_taken && wr_rsp_i.error) begin
-        write_log_valid_q        <= 1'b1;
-        write_log_q.queue_id     <= write_head.queue_id;
-        write_log_q.packet_index <= read_index[write_head.queue_id];
-        write_log_q.code         <= StatusMemoryError;
-        write_log_q.addr         <= write_head.addr;
-      end
-    end
-  end
-
-  assign log_event[3] = write_log_q;
-  assign log_valid[3] = write_log_valid_q;
-
-  // ===========================================================================
-  // Job errors at retire
-  // ===========================================================================
-
-  // A job that ends with its own error code stops its queue and is logged.
-  // Jobs ended by the queue error or by an abort carry QUEUE_ERROR or ABORTED
-  // and are not logged again.
-  assign retire_error = retire_i.status inside {StatusInvalidDescriptor, StatusMemoryError,
-                                                StatusScratchOverflow, StatusEccError};
-  assign retire_ready_o = !retire_log_valid_q || log_ready[4];
-  assign retire_taken = retire_valid_i && retire_ready_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retire_log_valid_q <= 1'b0;
-      retire_log_q       <= '0;
-    end else begin
-      if (log_ready[4]) begin
-        retire_log_valid_q <= 1'b0;
-      end
-      if (retire_taken && retire_error) begin
-        retire_log_valid_q        <= 1'b1;
-        retire_log_q.queue_id     <= retire_i.queue_id;
-        retire_log_q.packet_index <= retire_i.packet_index;
-        retire_log_q.code         <= retire_i.status;
-        retire_log_q.addr         <= retire_i.err_addr;
-      end
-    end
-  end
-
-  assign log_event[4] = retire_log_q;
-  assign log_valid[4] = retire_log_valid_q;
-
-  // ===========================================================================
-  // Errors
-  // ===========================================================================
-
-  always_comb begin
-    fail      = '0;
-    fail_code = '{default: StatusOk};
-    if (retire_taken && retire_error) begin
-      fail[retire_i.queue_id]      = 1'b1;
-      fail_code[retire_i.queue_id] = retire_i.status;
-    end
-    if (write_rsp_taken && wr_rsp_i.error) begin
-      fail[write_head.queue_id]      = 1'b1;
-      fail_code[write_head.queue_id] = StatusMemoryError;
-    end
-    if (barrier_fail_valid) begin
-      fail[barrier_fail_queue]      = 1'b1;
-      fail_code[barrier_fail_queue] = barrier_fail_code;
-    end
-    if (fetch_fail_valid) begin
-      fail[fetch_fail_queue]      = 1'b1;
-      fail_code[fetch_fail_queue] = fetch_fail_code;
-    end
-  end
-
-  // Give the table's doorbell and abort entries priority over the round-robin
-  // sources, so a doorbell entry reaches opw_csr 3 cycles after the doorbell
-  // as the error log bound needs. The other sources cannot starve, because
-  // these entries come from one AXI4-Lite write at a time.
-  localparam int unsigned NumOtherSources = NumLogSources - 1;
-
-  err_event_t                               other_event;
-  logic                                     other_valid;
-  logic                                     other_held_q;
-  logic                                     table_first;
-  logic       [$clog2(NumOtherSources)-1:0] other_index_unused;
-
-  opw_rr_arb #(
-      .T(err_event_t),
-      .N(NumOtherSources)
-  ) u_log_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_data_i (log_event[NumLogSources-1:1]),
-      .req_valid_i(log_valid[NumLogSources-1:1]),
-      .req_ready_o(log_ready[NumLogSources-1:1]),
-      .out_data_o (other_event),
-      .out_valid_o(other_valid),
-      .out_ready_i(err_event_ready_i && !table_first),
-      .out_index_o(other_index_unused)
-  );
-
-  // A stalled entry of the other sources keeps the port until it is taken
-  assign table_first       = log_valid[0] && !other_held_q;
-  assign log_ready[0]      = table_first && err_event_ready_i;
-  assign err_event_o       = table_first ? log_event[0] : other_event;
-  assign err_event_valid_o = table_first || other_valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      other_held_q <= 1'b0;
-    end else begin
-      other_held_q <= other_valid && !table_first && !err_event_ready_i;
-    end
-  end
-
-  // ===========================================================================
-  // Events and busy
-  // ===========================================================================
-
-  assign perf_o.launched = launch_done_valid;
-  assign perf_o.retired = retire_taken || barrier_end_valid;
-  assign perf_o.rd_beat = 1'b0;
-  assign perf_o.wr_beat = 1'b0;
-  assign perf_o.doorbell = doorbell_taken;
-
-  assign busy_o = |queue_busy || fetch_busy || release_busy || barrier_busy || launch_busy_valid
-                || write_head_valid;
-
-  // ===========================================================================
-  // Assertions
-  // ===========================================================================
-
-`ifndef SYNTHESIS
-  write_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(
-      wr_req_o
-  ));
-
-  write_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wr_req_valid_o && wr_req_ready_i |-> write_in_ready);
-
-  write_response_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_i |-> write_count != '0);
-
-  log_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    err_event_valid_o && !err_event_ready_i |=> err_event_valid_o && $stable(
-      err_event_o
-  ));
-
-  buffer_read_single :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(launch_read && barrier_read));
-
-  // release order: a header is written only for a packet that has launched
-  release_after_launch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    header_ack_valid |-> read_index[header_ack_queue] != fetch_index[header_ack_queue]);
-`endif
 
 endmodule

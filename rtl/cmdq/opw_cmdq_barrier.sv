@@ -118,6 +118,10 @@ module opw_cmdq_barrier
   // Selection
   // ===========================================================================
 
+  logic                                pick_valid_q;
+  logic                                pick_record_q;
+  queue_id_t                           pick_queue_q;
+  logic         [     SignalWidth-1:0] pick_signal_q;
   logic                                stage_valid_q;
   logic                                stage_record_q;
   queue_id_t                           stage_queue_q;
@@ -143,6 +147,7 @@ module opw_cmdq_barrier
   logic                                can_record;
   logic                                pick_read;
   logic                                pick_record;
+  logic                                stage_free;
   logic         [     SignalWidth-1:0] first_signal;
 
   always_comb begin
@@ -153,10 +158,10 @@ module opw_cmdq_barrier
     end
   end
 
-  assign can_record = !stage_valid_q && (!record_valid_q || record_ready_i) && buffer_grant_i;
-  assign can_read   = !stage_valid_q && (!request_valid_q || signal_req_ready_i)
-                    && buffer_grant_i && !(|record_ready)
-                    && 32'(flight_count) + 32'(request_valid_q) < FlightDepth;
+  // Picks are held in a register until the buffer port is free, so the launch
+  // arbiter that owns the port does not reach the barrier tables in one cycle.
+  assign can_record = !pick_valid_q;
+  assign can_read   = !pick_valid_q && !(|record_ready);
 
   opw_rr_arb #(
       .T(logic),
@@ -198,8 +203,13 @@ module opw_cmdq_barrier
     end
   end
 
-  assign buffer_read_o = pick_record || pick_read;
-  assign buffer_queue_o = pick_record ? queue_id_t'(record_arb_index) : queue_id_t'(read_arb_index);
+  // The data stage loads the record or request register one cycle after the read
+  assign stage_free = pick_record_q ? (!record_valid_q || record_ready_i)
+                    : (!request_valid_q || signal_req_ready_i)
+                      && 32'(flight_count) + 32'(request_valid_q) < FlightDepth;
+
+  assign buffer_read_o = pick_valid_q && buffer_grant_i && !stage_valid_q && stage_free;
+  assign buffer_queue_o = pick_queue_q;
 
   // ===========================================================================
   // Data stage, signal request and completion record
@@ -224,6 +234,10 @@ module opw_cmdq_barrier
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pick_valid_q     <= 1'b0;
+      pick_record_q    <= 1'b0;
+      pick_queue_q     <= '0;
+      pick_signal_q    <= '0;
       stage_valid_q    <= 1'b0;
       stage_record_q   <= 1'b0;
       stage_queue_q    <= '0;
@@ -262,11 +276,20 @@ module opw_cmdq_barrier
         request_flight_q.index    <= buffer_index_i;
         request_flight_q.addr     <= packet.signal_addr[stage_signal_q];
       end
+      if (buffer_read_o) begin
+        pick_valid_q <= 1'b0;
+      end
+      if (pick_record || pick_read) begin
+        pick_valid_q  <= 1'b1;
+        pick_record_q <= pick_record;
+        pick_queue_q  <= pick_record ? queue_id_t'(record_arb_index) : queue_id_t'(read_arb_index);
+        pick_signal_q <= first_signal;
+      end
       stage_valid_q <= buffer_read_o;
       if (buffer_read_o) begin
-        stage_record_q <= pick_record;
-        stage_queue_q  <= buffer_queue_o;
-        stage_signal_q <= first_signal;
+        stage_record_q <= pick_record_q;
+        stage_queue_q  <= pick_queue_q;
+        stage_signal_q <= pick_signal_q;
       end
     end
   end
@@ -445,7 +468,7 @@ module opw_cmdq_barrier
     end
   end
 
-  assign busy_o = |wait_q || stage_valid_q || request_valid_q || record_valid_q || flight_valid
+  assign busy_o = |wait_q || pick_valid_q || stage_valid_q || request_valid_q || record_valid_q || flight_valid
                 || log_valid_q;
 
   // ===========================================================================

@@ -14,7 +14,7 @@ module opw_cmdq_fetch
 
     input logic         [NumQueues-1:0] eligible_i,
     input queue_state_e [NumQueues-1:0] state_i,
-    input index_t       [NumQueues-1:0] fetch_index_i,
+    input index_t                       issue_index_i,
 
     // queue context, read at issue and used in the address stage
     output queue_id_t       ctx_queue_o,
@@ -169,7 +169,7 @@ module opw_cmdq_fetch
       if (issue_valid_o) begin
         pick_valid_q <= 1'b1;
         pick_queue_q <= issue_queue_o;
-        pick_index_q <= fetch_index_i[issue_queue_o];
+        pick_index_q <= issue_index_i;
       end
     end
   end

@@ -34,6 +34,7 @@ module opw_cmdq_launch
     output queue_id_t                    done_queue_o,
     output logic                         done_valid_o,
     output logic                         done_barrier_o,
+    output index_t                       done_index_o,
     output logic      [AxiAddrWidth-1:6] done_slot_o,
     output pasid_t                       done_pasid_o,
 
@@ -149,12 +150,14 @@ module opw_cmdq_launch
     done_valid_o   = 1'b0;
     done_queue_o   = output_q.queue_id;
     done_barrier_o = 1'b0;
+    done_index_o   = output_q.packet_index;
     done_slot_o    = output_slot_q;
     done_pasid_o   = output_q.pasid;
     if (stage_valid_q && is_barrier) begin
       done_valid_o   = 1'b1;
       done_queue_o   = stage_queue_q;
       done_barrier_o = 1'b1;
+      done_index_o   = buffer_index_i;
       done_slot_o    = buffer_slot_i;
       done_pasid_o   = buffer_pasid_i;
     end else if (launch_taken || done_pending_q) begin

@@ -20,7 +20,7 @@ module opw_cmdq_release
     output logic                         room_o,
 
     input logic   [NumQueues-1:0] read_dirty_i,
-    input index_t [NumQueues-1:0] read_index_i,
+    input index_t                 read_index_i,
 
     // queue context, one cycle after a granted read
     output queue_id_t                    ctx_queue_o,
@@ -144,7 +144,7 @@ module opw_cmdq_release
       read_pending_q <= read_issue_valid_o;
       if (read_issue_valid_o) begin
         read_pending_queue_q <= read_queue;
-        read_pending_index_q <= read_index_i[read_queue];
+        read_pending_index_q <= read_index_i;
       end
     end
   end

@@ -30,9 +30,7 @@ module opw_cmdq_table
 
     // table contents
     output queue_state_e [NumQueues-1:0] state_o,
-    output index_t       [NumQueues-1:0] write_index_o,
-    output index_t       [NumQueues-1:0] fetch_index_o,
-    output index_t       [NumQueues-1:0] read_index_o,
+    output logic         [NumQueues-1:0] ahead_o,
     output logic         [NumQueues-1:0] in_flight_o,
     output logic         [NumQueues-1:0] held_packet_o,
     output logic         [NumQueues-1:0] launching_o,
@@ -58,18 +56,20 @@ module opw_cmdq_table
     output logic                         writeback_ctx_grant_o,
     output logic      [AxiAddrWidth-1:2] writeback_addr_o,
     output pasid_t                       writeback_pasid_o,
+    output index_t                       writeback_index_o,
 
     // fetch events
-    input queue_id_t fetch_issue_queue_i,
-    input logic      fetch_issue_valid_i,
-    input queue_id_t fetch_done_queue_i,
-    input logic      fetch_done_valid_i,
-    input logic      fetch_done_owned_i,
-    input logic      fetch_done_invalid_i,
-    input logic      fetch_done_barrier_bit_i,
-    input logic      fetch_done_barrier_packet_i,
-    input queue_id_t backoff_done_queue_i,
-    input logic      backoff_done_valid_i,
+    input  queue_id_t fetch_issue_queue_i,
+    input  logic      fetch_issue_valid_i,
+    output index_t    fetch_issue_index_o,
+    input  queue_id_t fetch_done_queue_i,
+    input  logic      fetch_done_valid_i,
+    input  logic      fetch_done_owned_i,
+    input  logic      fetch_done_invalid_i,
+    input  logic      fetch_done_barrier_bit_i,
+    input  logic      fetch_done_barrier_packet_i,
+    input  queue_id_t backoff_done_queue_i,
+    input  logic      backoff_done_valid_i,
 
     // launch events
     input queue_id_t launch_pick_queue_i,
@@ -77,17 +77,19 @@ module opw_cmdq_table
     input queue_id_t launch_done_queue_i,
     input logic      launch_done_valid_i,
     input logic      launch_done_barrier_i,
+    input index_t    launch_done_index_i,
     input queue_id_t barrier_end_queue_i,
     input logic      barrier_end_valid_i,
 
-    // release events
-    input queue_id_t header_ack_queue_i,
-    input logic      header_ack_valid_i,
-    input logic      header_ack_ok_i,
-    input queue_id_t read_issue_queue_i,
-    input logic      read_issue_valid_i,
-    input queue_id_t read_ack_queue_i,
-    input logic      read_ack_valid_i,
+    // release events, the index is read for any queue given
+    input  queue_id_t header_ack_queue_i,
+    input  logic      header_ack_valid_i,
+    input  logic      header_ack_ok_i,
+    output index_t    header_ack_index_o,
+    input  queue_id_t read_issue_queue_i,
+    input  logic      read_issue_valid_i,
+    input  queue_id_t read_ack_queue_i,
+    input  logic      read_ack_valid_i,
 
     // queues entering the error state elsewhere
     input logic [NumQueues-1:0] fail_i,
@@ -161,6 +163,7 @@ module opw_cmdq_table
   index_t         [NumQueues-1:0]                 fetch_q;
   index_t         [NumQueues-1:0]                 read_q;
   logic           [NumQueues-1:0]                 context_set_q;
+  logic           [NumQueues-1:0]                 ahead_q;
 
   logic                                           qreg_accept;
   logic                                           context_write;
@@ -229,13 +232,23 @@ module opw_cmdq_table
   // Bypass the write of the check stage, or two doorbells of one queue in
   // consecutive cycles would compare against the old write index and a late
   // stale doorbell could move it backwards.
+  // The doorbell read stage and a held register request never meet, so they
+  // share one read port of each index table.
+  queue_id_t index_queue;
+  index_t    index_write;
+  index_t    index_read;
+
+  assign index_queue = door_read_valid_q ? door_read_queue_q : qreg_q.queue_id;
+  assign index_write = write_q[index_queue];
+  assign index_read  = read_q[index_queue];
+
   always_comb begin
-    door_write_index = write_q[door_read_queue_q];
+    door_write_index = index_write;
     if (door_check_write && door_check_queue_q == door_read_queue_q) begin
       door_write_index = door_check_value_q;
     end
     door_ahead_diff = door_read_value_q - door_write_index;
-    door_over_diff  = door_read_value_q - read_q[door_read_queue_q];
+    door_over_diff  = door_read_value_q - index_read;
     door_ring_size  = 33'(1) << shared_context.size_log2;
   end
 
@@ -382,8 +395,8 @@ module opw_cmdq_table
         WordStatus: begin
           qreg_rdata = {16'(code_q[qreg_queue]), 8'(jobs_q[qreg_queue]), 6'd0, state_q[qreg_queue]};
         end
-        WordWrIndex:  qreg_rdata = write_q[qreg_queue];
-        WordRdIndex:  qreg_rdata = read_q[qreg_queue];
+        WordWrIndex:  qreg_rdata = index_write;
+        WordRdIndex:  qreg_rdata = index_read;
         WordFetch:    qreg_rdata = fetch_q[qreg_queue];
         WordHeld:     qreg_rdata = 32'($signed(held_q[qreg_queue]));
         default: begin
@@ -515,7 +528,7 @@ module opw_cmdq_table
       end else if (qreg_done && qreg_log) begin
         log_valid_q        <= 1'b1;
         log_q.queue_id     <= qreg_queue;
-        log_q.packet_index <= read_q[qreg_queue];
+        log_q.packet_index <= index_read;
         log_q.code         <= StatusAborted;
         log_q.addr         <= '0;
       end
@@ -584,8 +597,11 @@ module opw_cmdq_table
   // Table update
   // ===========================================================================
 
-  logic abort_taken;
-  assign abort_taken = (!abort_valid_q || abort_ready_i) && abort_found;
+  logic   abort_taken;
+  index_t launch_done_next;
+
+  assign abort_taken      = (!abort_valid_q || abort_ready_i) && abort_found;
+  assign launch_done_next = launch_done_index_i + 1'b1;
 
   // Counters that can move up and down for one queue in one cycle
   logic [NumQueues-1:0][CountWidth-1:0] jobs_next;
@@ -626,6 +642,7 @@ module opw_cmdq_table
       write_q        <= '0;
       fetch_q        <= '0;
       read_q         <= '0;
+      ahead_q        <= '0;
       context_set_q  <= '0;
       in_flight_q    <= '0;
       buffer_q       <= '{default: BufferEmpty};
@@ -639,9 +656,10 @@ module opw_cmdq_table
       read_writes_q  <= '0;
       abort_note_q   <= '0;
     end else begin
-      // doorbell
-      if (door_check_write) begin
-        write_q[door_check_queue_q] <= door_check_value_q;
+      // doorbell, or enable which never meets it
+      if (door_check_write || (qreg_done && qreg_write && !qreg_error && qreg_enable)) begin
+        write_q[door_check_write ? door_check_queue_q : qreg_queue] <=
+            door_check_write ? door_check_value_q : index_read;
       end
 
       // fetch
@@ -671,10 +689,16 @@ module opw_cmdq_table
       end
       if (launch_done_valid_i) begin
         buffer_q[launch_done_queue_i] <= launch_done_barrier_i ? BufferBarrier : BufferEmpty;
-        fetch_q[launch_done_queue_i]  <= fetch_q[launch_done_queue_i] + 1'b1;
+        fetch_q[launch_done_queue_i]  <= launch_done_next;
+        ahead_q[launch_done_queue_i]  <= launch_done_next != write_q[launch_done_queue_i];
       end
       if (barrier_end_valid_i) begin
         buffer_q[barrier_end_queue_i] <= BufferEmpty;
+      end
+
+      // A doorbell write index is past the fetch index of its queue
+      if (door_check_write) begin
+        ahead_q[door_check_queue_q] <= 1'b1;
       end
 
       jobs_q        <= jobs_next;
@@ -695,7 +719,7 @@ module opw_cmdq_table
       // release
       // A failed release leaves the slot owned, so the read index stays.
       if (header_ack_valid_i && header_ack_ok_i) begin
-        read_q[header_ack_queue_i] <= read_q[header_ack_queue_i] + 1'b1;
+        read_q[header_ack_queue_i] <= header_ack_index_o + 1'b1;
       end
       if (read_issue_valid_i) begin
         read_dirty_q[read_issue_queue_i] <= 1'b0;
@@ -751,8 +775,8 @@ module opw_cmdq_table
         if (qreg_enable) begin
           state_q[qreg_queue]   <= QueueActive;
           code_q[qreg_queue]    <= code_t'(StatusOk);
-          write_q[qreg_queue]   <= read_q[qreg_queue];
-          fetch_q[qreg_queue]   <= read_q[qreg_queue];
+          fetch_q[qreg_queue]   <= index_read;
+          ahead_q[qreg_queue]   <= 1'b0;
           held_q[qreg_queue]    <= '0;
           backoff_q[qreg_queue] <= 1'b0;
         end
@@ -785,14 +809,15 @@ module opw_cmdq_table
     end
   end
 
-  assign state_o        = state_q;
-  assign write_index_o  = write_q;
-  assign fetch_index_o  = fetch_q;
-  assign held_barrier_o = barrier_kind_q;
-  assign read_index_o   = read_q;
-  assign in_flight_o    = in_flight_q;
-  assign backoff_o      = backoff_q;
-  assign read_dirty_o   = read_dirty_q;
+  assign state_o             = state_q;
+  assign ahead_o             = ahead_q;
+  assign held_barrier_o      = barrier_kind_q;
+  assign fetch_issue_index_o = fetch_q[fetch_issue_queue_i];
+  assign writeback_index_o   = read_q[writeback_ctx_queue_i];
+  assign header_ack_index_o  = read_q[header_ack_queue_i];
+  assign in_flight_o         = in_flight_q;
+  assign backoff_o           = backoff_q;
+  assign read_dirty_o        = read_dirty_q;
 
   // ===========================================================================
   // Assertions
@@ -851,7 +876,21 @@ module opw_cmdq_table
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     header_ack_valid_i |-> releases_q[header_ack_queue_i] != '0);
 
+  launch_index_is_fetch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    launch_done_valid_i |-> launch_done_index_i == fetch_q[launch_done_queue_i]);
+
+  release_after_launch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    header_ack_valid_i |-> read_q[header_ack_queue_i] != fetch_q[header_ack_queue_i]);
+
+  index_ports_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(door_read_valid_q && qreg_valid_q));
+
   for (genvar q = 0; q < NumQueues; q++) begin : gen_queue_checks
+    ahead_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ahead_q[q] == (fetch_q[q] != write_q[q]));
+
     read_not_past_fetch :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q[q] == QueueActive |-> (fetch_q[q] - read_q[q]) <= (write_q[q] - read_q[q]));

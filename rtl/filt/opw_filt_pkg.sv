@@ -20,9 +20,10 @@ package opw_filt_pkg;
   localparam int unsigned PredIdWidth = 3;
   localparam int unsigned MaskDepth = 4;
 
-  // Beats queued at each evaluator. Five hold the part of a tile of 8-byte
-  // values that arrives while the evaluator is still on the first half.
-  localparam int unsigned BeatDepth = 5;
+  // Beats queued at each evaluator. About five hold the part of a tile of
+  // 8-byte values that arrives while the evaluator is still on the first
+  // half, and eight put the queue in RAM rather than flops.
+  localparam int unsigned BeatDepth = 8;
   localparam int unsigned RecordDepth = 32;
 
   // Slots of the short-constant row read by the first two search steps.

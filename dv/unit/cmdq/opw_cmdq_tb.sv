@@ -434,7 +434,7 @@ module opw_cmdq_tb;
   // Barrier starts in the cycle where opw_sched takes a command packet
   int launch_collisions = 0;
   always @(posedge clk) begin
-    if (rst_n && dut.u_launch.stage_valid_q && dut.u_launch.is_barrier && launch_valid
+    if (rst_n && dut.u_core.u_launch.stage_valid_q && dut.u_core.u_launch.is_barrier && launch_valid
         && launch_ready) begin
       launch_collisions++;
     end
