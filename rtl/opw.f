@@ -37,7 +37,9 @@ rtl/rd/opw_rd_scan_issue.sv
 rtl/rd/opw_rd_split.sv
 rtl/rd/opw_rd_stripe.sv
 rtl/wr/opw_wr.sv
+rtl/wr/opw_wr_burst.sv
 rtl/wr/opw_wr_ctrl.sv
+rtl/wr/opw_wr_port.sv
 rtl/wr/opw_wr_stream.sv
 rtl/spm/opw_spm.sv
 rtl/spm/opw_spm_bank.sv

@@ -464,6 +464,16 @@ package opw_pkg;
     logic                    error;
   } wr_ctrl_rsp_t;
 
+  // cmdq, sched and chain writer
+  localparam int unsigned WrCtrlClients = 3;
+
+  // Issued control write awaiting its B response
+  typedef struct packed {
+    logic [QueueIdWidth-1:0] tag;
+    job_id_t                 job;
+    logic                    job_write;
+  } wr_ctrl_meta_t;
+
   typedef enum logic [1:0] {
     StreamMerge0 = 2'd0,
     StreamMerge1 = 2'd1,

@@ -5,28 +5,28 @@
 module opw_wr_ctrl
   import opw_pkg::*;
 #(
-    parameter int unsigned Owed   = 4,
-    parameter type         meta_t = logic
+    parameter int unsigned Owed = 4
 ) (
-    input  logic         clk_i,
-    input  logic         rst_ni,
+    input  logic          clk_i,
+    input  logic          rst_ni,
     // client
-    input  wr_ctrl_req_t req_i,
-    input  logic         req_valid_i,
-    output logic         req_ready_o,
-    output wr_ctrl_rsp_t rsp_o,
-    output logic         rsp_valid_o,
-    input  logic         rsp_ready_i,
+    input  wr_ctrl_req_t  req_i,
+    input  logic          req_valid_i,
+    output logic          req_ready_o,
+    output wr_ctrl_rsp_t  rsp_o,
+    output logic          rsp_valid_o,
+    input  logic          rsp_ready_i,
     // AW arbiter
-    output logic         accept_o,
-    output wr_ctrl_req_t head_o,
-    output logic         head_valid_o,
-    input  logic         pop_i,
-    output logic         meta_ready_o,
+    output job_id_t       accept_job_o,
+    output logic          accept_counted_o,
+    output wr_ctrl_req_t  head_o,
+    output logic          head_valid_o,
+    input  logic          pop_i,
+    output logic          meta_ready_o,
     // B response of the oldest issued write
-    output meta_t        meta_o,
-    input  logic         b_pop_i,
-    input  logic         b_error_i
+    output wr_ctrl_meta_t meta_o,
+    input  logic          b_pop_i,
+    input  logic          b_error_i
 );
 
   localparam int unsigned OwedWidth = $clog2(Owed + 1);
@@ -35,19 +35,24 @@ module opw_wr_ctrl
   /* verilator lint_off PINCONNECTEMPTY */
 
   logic [OwedWidth-1:0] owed_q;
+  logic                 accept;
   logic                 fifo_ready;
   logic                 rsp_take;
 
   // At most Owed writes without a taken response, so B never waits
-  assign req_ready_o = fifo_ready && (32'(owed_q) < Owed);
-  assign accept_o    = req_valid_i && req_ready_o;
-  assign rsp_take    = rsp_valid_o && rsp_ready_i;
+  assign req_ready_o      = fifo_ready && (32'(owed_q) < Owed);
+  assign accept           = req_valid_i && req_ready_o;
+
+  // Job writes are counted for the release fence from acceptance on
+  assign accept_job_o     = req_i.job;
+  assign accept_counted_o = accept && req_i.job_write;
+  assign rsp_take         = rsp_valid_o && rsp_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q <= '0;
     end else begin
-      owed_q <= owed_q + OwedWidth'(accept_o) - OwedWidth'(rsp_take);
+      owed_q <= owed_q + OwedWidth'(accept) - OwedWidth'(rsp_take);
     end
   end
 
@@ -63,7 +68,7 @@ module opw_wr_ctrl
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_data_i  (req_i),
-      .in_valid_i (accept_o),
+      .in_valid_i (accept),
       .in_ready_o (fifo_ready),
       .out_data_o (head_o),
       .out_valid_o(head_valid_o),
@@ -72,7 +77,7 @@ module opw_wr_ctrl
   );
 
   opw_fifo #(
-      .T    (meta_t),
+      .T    (wr_ctrl_meta_t),
       .Depth(Owed)
   ) u_meta (
       .clk_i(clk_i),

@@ -33,6 +33,8 @@ module opw_wr_stream
     input  logic                 b_error_i,
     output stream_status_t       status_o,
     output job_id_t              job_o,
+    output job_id_t              load_job_o,
+    output logic                 load_wait_o,
     output pasid_t               pasid_o,
     output logic                 busy_o
 );
@@ -54,6 +56,7 @@ module opw_wr_stream
     SRun,
     SDrain,
     SKilled,
+    SReload,
     SDone
   } state_e;
 
@@ -83,6 +86,7 @@ module opw_wr_stream
 
   state_e           state_q;
   job_id_t          job_q;
+  job_id_t          load_job_q;
   pasid_t           pasid_q;
   rec_shape_t       shape_q;
   logic             compact_q;
@@ -416,7 +420,14 @@ module opw_wr_stream
   wbeat_t                w_head;
   burst_t                burst_head;
 
-  assign queue_flush = (state_q == SKilled) && (w_owed_q == '0) && !burst_ready_i;
+  logic                  draining;
+  logic                  reload;
+
+  // A killed stream that is loaded again while writes of the old job are on
+  // the port keeps their beats and waits in SReload until every B is back.
+  assign draining    = (state_q == SKilled) || (state_q == SReload);
+  assign reload      = cfg_valid_i && (state_q == SKilled) && (b_owed_q != '0);
+  assign queue_flush = draining && (w_owed_q == '0) && !burst_ready_i;
 
   opw_fifo #(
       .T    (wbeat_t),
@@ -424,7 +435,7 @@ module opw_wr_stream
   ) u_beats (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (queue_flush || cfg_valid_i),
+      .flush_i    (queue_flush || (cfg_valid_i && !reload)),
       .in_data_i  (emit_beat),
       .in_valid_i (emit && ((flush_q && room) || c_take)),
       .in_ready_o (beat_ready),
@@ -440,7 +451,7 @@ module opw_wr_stream
   ) u_bursts (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (queue_flush || cfg_valid_i),
+      .flush_i    (queue_flush || (cfg_valid_i && !reload)),
       .in_data_i  ('{beat_addr: close_start, beats: close_beats}),
       .in_valid_i (close && ((flush_q && room) || c_take)),
       .in_ready_o (desc_ready),
@@ -450,7 +461,7 @@ module opw_wr_stream
       .count_o    ()
   );
 
-  assign burst_valid_o = burst_head_valid && (state_q != SKilled);
+  assign burst_valid_o = burst_head_valid && !draining;
   assign wdata_o       = w_head.data;
   assign wstrb_o       = w_head.strb;
   assign burst_addr_o  = {burst_head.beat_addr, 6'd0};
@@ -491,13 +502,20 @@ module opw_wr_stream
         SKilled: begin
           if (w_owed_q == '0 && b_owed_q == '0 && !burst_head_valid && !wvalid_o) state_q <= SDone;
         end
+        SReload: begin
+          if (w_owed_q == '0 && b_owed_q == '0) begin
+            state_q    <= SSetup;
+            div_step_q <= '0;
+            error_q    <= 1'b0;
+          end
+        end
         default: ;
       endcase
       if ((state_q == SSetup || state_q == SRun || state_q == SDrain) && kill_i) begin
         state_q <= SKilled;
       end
       if (cfg_valid_i) begin
-        state_q    <= SSetup;
+        state_q    <= reload ? SReload : SSetup;
         div_step_q <= '0;
         error_q    <= 1'b0;
       end
@@ -505,8 +523,10 @@ module opw_wr_stream
   end
 
   always_ff @(posedge clk_i) begin
+    if (cfg_valid_i && !reload) job_q <= cfg_i.job;
+    if (state_q == SReload && w_owed_q == '0 && b_owed_q == '0) job_q <= load_job_q;
     if (cfg_valid_i) begin
-      job_q       <= cfg_i.job;
+      load_job_q  <= cfg_i.job;
       pasid_q     <= cfg_i.pasid;
       shape_q     <= cfg_i.shape;
       compact_q   <= cfg_i.compact;
@@ -518,6 +538,8 @@ module opw_wr_stream
   assign in_ready_o = (state_q == SRun && a_ready) || state_q == SKilled;
   assign busy_o = (state_q != SIdle) && (state_q != SDone);
   assign job_o = job_q;
+  assign load_job_o = load_job_q;
+  assign load_wait_o = (state_q == SReload);
   assign pasid_o = pasid_q;
   assign status_o = '{
           rows: rows_q,

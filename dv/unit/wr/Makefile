@@ -10,6 +10,8 @@ RTL := $(ROOT)/rtl/pkg/opw_pkg.sv \
        $(ROOT)/rtl/lib/opw_ram_1r1w.sv \
        $(ROOT)/rtl/wr/opw_wr_stream.sv \
        $(ROOT)/rtl/wr/opw_wr_ctrl.sv \
+       $(ROOT)/rtl/wr/opw_wr_burst.sv \
+       $(ROOT)/rtl/wr/opw_wr_port.sv \
        $(ROOT)/rtl/wr/opw_wr.sv
 
 # The testbench drives each client from its own process, so the packed

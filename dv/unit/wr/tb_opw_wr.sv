@@ -1036,6 +1036,49 @@ module tb_opw_wr;
     finish_test();
   endtask
 
+  // A killed stream loaded again for another job while the old job's bursts
+  // still wait for B keeps the old job busy and sends every owed W beat
+  task automatic test_kill_reload();
+    stream_cfg_t c;
+    pass_t p;
+    int reload_open;
+    current = "test_wr_kill_reload_draining";
+    latency = 300;
+    jitter = 0;
+    do_reset();
+    c = random_cfg(2, 9);
+    c.limit_bytes = 64'hffff_ffff;
+    c.skip_records = 0;
+    load_stream(2, c);
+    p = make_pass(2, c, 3000);
+    wait_cycles(500);
+    job_kill[9] = 1'b1;
+    wait_cycles(3);
+    stream_todo[2].delete();
+    wait_cycles(3);
+    c = random_cfg(2, 10);
+    c.limit_bytes = 64'hffff_ffff;
+    load_stream(2, c);
+    reload_open = open_by_job[9];
+    if (reload_open == 0) fail("no write of the killed job outstanding at the reload");
+    p = make_pass(2, c, 200);
+    while (open_by_job[9] != 0) begin
+      if (!job_busy[9]) fail("killed job not busy with writes outstanding");
+      @(posedge clk);
+    end
+    wait_cycles(2);
+    if (job_busy[9]) fail("killed job busy after its writes returned");
+    job_kill[9] = 1'b0;
+    complete(9, 64'h30_0000_0200);
+    wait_stream_done(2, 50000);
+    check_status(2, p);
+    check_region(2, p);
+    if (aw_queue.size() != 0) fail("issued burst without all its W beats");
+    latency = 20;
+    jitter = 30;
+    finish_test();
+  endtask
+
   task automatic test_reset_mid_traffic();
     current = "test_wr_reset_mid_traffic";
     do_reset();
@@ -1155,6 +1198,7 @@ module tb_opw_wr;
     test_burst_fence();
     test_burst_error();
     test_kill();
+    test_kill_reload();
     test_reset_mid_traffic();
     test_rate();
     test_burst_rate();
