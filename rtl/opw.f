@@ -11,6 +11,7 @@ rtl/cmdq/opw_cmdq.sv
 rtl/cmdq/opw_cmdq_barrier.sv
 rtl/cmdq/opw_cmdq_core.sv
 rtl/cmdq/opw_cmdq_fetch.sv
+rtl/cmdq/opw_cmdq_index.sv
 rtl/cmdq/opw_cmdq_launch.sv
 rtl/cmdq/opw_cmdq_release.sv
 rtl/cmdq/opw_cmdq_table.sv

@@ -159,9 +159,6 @@ module opw_cmdq_table
 
   queue_state_e   [NumQueues-1:0]                 state_q;
   code_t          [NumQueues-1:0]                 code_q;
-  index_t         [NumQueues-1:0]                 write_q;
-  index_t         [NumQueues-1:0]                 fetch_q;
-  index_t         [NumQueues-1:0]                 read_q;
   logic           [NumQueues-1:0]                 context_set_q;
   logic           [NumQueues-1:0]                 ahead_q;
 
@@ -236,11 +233,10 @@ module opw_cmdq_table
   // share one read port of each index table.
   queue_id_t index_queue;
   index_t    index_write;
+  index_t    index_fetch;
   index_t    index_read;
 
   assign index_queue = door_read_valid_q ? door_read_queue_q : qreg_q.queue_id;
-  assign index_write = write_q[index_queue];
-  assign index_read  = read_q[index_queue];
 
   always_comb begin
     door_write_index = index_write;
@@ -397,7 +393,7 @@ module opw_cmdq_table
         end
         WordWrIndex:  qreg_rdata = index_write;
         WordRdIndex:  qreg_rdata = index_read;
-        WordFetch:    qreg_rdata = fetch_q[qreg_queue];
+        WordFetch:    qreg_rdata = index_fetch;
         WordHeld:     qreg_rdata = 32'($signed(held_q[qreg_queue]));
         default: begin
           qreg_rdata = '0;
@@ -594,14 +590,71 @@ module opw_cmdq_table
   assign abort_code_o  = abort_code_q;
 
   // ===========================================================================
+  // Index tables
+  // ===========================================================================
+
+  logic   enable_write;
+  logic   rd_index_write;
+  index_t launch_write_index;
+  index_t launch_done_next;
+
+  assign launch_done_next = launch_done_index_i + 1'b1;
+
+  assign enable_write = qreg_done && qreg_write && !qreg_error && qreg_enable;
+  assign rd_index_write = qreg_done && qreg_write && !qreg_error && qreg_q.word == WordRdIndex;
+
+  // The doorbell check and an enable never meet, so they share one write port
+  opw_cmdq_index #(
+      .Cfg      (Cfg),
+      .NumReads (2),
+      .NumWrites(1)
+  ) u_write_index (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .raddr_i({launch_done_queue_i, index_queue}),
+      .rdata_o({launch_write_index, index_write}),
+      .we_i   (door_check_write || enable_write),
+      .waddr_i(door_check_write ? door_check_queue_q : qreg_queue),
+      .wdata_i(door_check_write ? door_check_value_q : index_read)
+  );
+
+  // The launched packet's own index is the fetch index, so no read is needed
+  opw_cmdq_index #(
+      .Cfg      (Cfg),
+      .NumReads (2),
+      .NumWrites(2)
+  ) u_fetch_index (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .raddr_i({fetch_issue_queue_i, index_queue}),
+      .rdata_o({fetch_issue_index_o, index_fetch}),
+      .we_i   ({enable_write, launch_done_valid_i}),
+      .waddr_i({qreg_queue, launch_done_queue_i}),
+      .wdata_i({index_read, launch_done_next})
+  );
+
+  // A failed release leaves the slot owned, so the read index stays
+  opw_cmdq_index #(
+      .Cfg      (Cfg),
+      .NumReads (3),
+      .NumWrites(2)
+  ) u_read_index (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .raddr_i({header_ack_queue_i, writeback_ctx_queue_i, index_queue}),
+      .rdata_o({header_ack_index_o, writeback_index_o, index_read}),
+      .we_i   ({rd_index_write, header_ack_valid_i && header_ack_ok_i}),
+      .waddr_i({qreg_queue, header_ack_queue_i}),
+      .wdata_i({qreg_q.wdata, header_ack_index_o + 1'b1})
+  );
+
+  // ===========================================================================
   // Table update
   // ===========================================================================
 
-  logic   abort_taken;
-  index_t launch_done_next;
+  logic abort_taken;
 
-  assign abort_taken      = (!abort_valid_q || abort_ready_i) && abort_found;
-  assign launch_done_next = launch_done_index_i + 1'b1;
+  assign abort_taken = (!abort_valid_q || abort_ready_i) && abort_found;
 
   // Counters that can move up and down for one queue in one cycle
   logic [NumQueues-1:0][CountWidth-1:0] jobs_next;
@@ -639,9 +692,6 @@ module opw_cmdq_table
     if (!rst_ni) begin
       state_q        <= '{default: QueueDisabled};
       code_q         <= '{default: code_t'(StatusOk)};
-      write_q        <= '0;
-      fetch_q        <= '0;
-      read_q         <= '0;
       ahead_q        <= '0;
       context_set_q  <= '0;
       in_flight_q    <= '0;
@@ -656,12 +706,6 @@ module opw_cmdq_table
       read_writes_q  <= '0;
       abort_note_q   <= '0;
     end else begin
-      // doorbell, or enable which never meets it
-      if (door_check_write || (qreg_done && qreg_write && !qreg_error && qreg_enable)) begin
-        write_q[door_check_write ? door_check_queue_q : qreg_queue] <=
-            door_check_write ? door_check_value_q : index_read;
-      end
-
       // fetch
       if (fetch_issue_valid_i) begin
         in_flight_q[fetch_issue_queue_i] <= 1'b1;
@@ -689,8 +733,7 @@ module opw_cmdq_table
       end
       if (launch_done_valid_i) begin
         buffer_q[launch_done_queue_i] <= launch_done_barrier_i ? BufferBarrier : BufferEmpty;
-        fetch_q[launch_done_queue_i]  <= launch_done_next;
-        ahead_q[launch_done_queue_i]  <= launch_done_next != write_q[launch_done_queue_i];
+        ahead_q[launch_done_queue_i]  <= launch_done_next != launch_write_index;
       end
       if (barrier_end_valid_i) begin
         buffer_q[barrier_end_queue_i] <= BufferEmpty;
@@ -717,10 +760,6 @@ module opw_cmdq_table
       end
 
       // release
-      // A failed release leaves the slot owned, so the read index stays.
-      if (header_ack_valid_i && header_ack_ok_i) begin
-        read_q[header_ack_queue_i] <= header_ack_index_o + 1'b1;
-      end
       if (read_issue_valid_i) begin
         read_dirty_q[read_issue_queue_i] <= 1'b0;
       end
@@ -760,9 +799,6 @@ module opw_cmdq_table
         if (context_write) begin
           context_set_q[qreg_queue] <= 1'b1;
         end
-        if (qreg_q.word == WordRdIndex) begin
-          read_q[qreg_queue] <= qreg_q.wdata;
-        end
         if (qreg_abort) begin
           state_q[qreg_queue]      <= QueueError;
           code_q[qreg_queue]       <= code_t'(StatusAborted);
@@ -775,7 +811,6 @@ module opw_cmdq_table
         if (qreg_enable) begin
           state_q[qreg_queue]   <= QueueActive;
           code_q[qreg_queue]    <= code_t'(StatusOk);
-          fetch_q[qreg_queue]   <= index_read;
           ahead_q[qreg_queue]   <= 1'b0;
           held_q[qreg_queue]    <= '0;
           backoff_q[qreg_queue] <= 1'b0;
@@ -809,15 +844,12 @@ module opw_cmdq_table
     end
   end
 
-  assign state_o             = state_q;
-  assign ahead_o             = ahead_q;
-  assign held_barrier_o      = barrier_kind_q;
-  assign fetch_issue_index_o = fetch_q[fetch_issue_queue_i];
-  assign writeback_index_o   = read_q[writeback_ctx_queue_i];
-  assign header_ack_index_o  = read_q[header_ack_queue_i];
-  assign in_flight_o         = in_flight_q;
-  assign backoff_o           = backoff_q;
-  assign read_dirty_o        = read_dirty_q;
+  assign state_o        = state_q;
+  assign ahead_o        = ahead_q;
+  assign held_barrier_o = barrier_kind_q;
+  assign in_flight_o    = in_flight_q;
+  assign backoff_o      = backoff_q;
+  assign read_dirty_o   = read_dirty_q;
 
   // ===========================================================================
   // Assertions
@@ -878,22 +910,22 @@ module opw_cmdq_table
 
   launch_index_is_fetch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    launch_done_valid_i |-> launch_done_index_i == fetch_q[launch_done_queue_i]);
+    launch_done_valid_i |-> launch_done_index_i == u_fetch_index.entry_q[launch_done_queue_i]);
 
   release_after_launch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    header_ack_valid_i |-> read_q[header_ack_queue_i] != fetch_q[header_ack_queue_i]);
+    header_ack_valid_i |-> u_read_index.entry_q[header_ack_queue_i] != u_fetch_index.entry_q[header_ack_queue_i]);
 
   index_ports_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(door_read_valid_q && qreg_valid_q));
 
   for (genvar q = 0; q < NumQueues; q++) begin : gen_queue_checks
     ahead_matches :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) ahead_q[q] == (fetch_q[q] != write_q[q]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ahead_q[q] == (u_fetch_index.entry_q[q] != u_write_index.entry_q[q]));
 
     read_not_past_fetch :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q[q] == QueueActive |-> (fetch_q[q] - read_q[q]) <= (write_q[q] - read_q[q]));
+      state_q[q] == QueueActive |-> (u_fetch_index.entry_q[q] - u_read_index.entry_q[q]) <= (u_write_index.entry_q[q] - u_read_index.entry_q[q]));
   end
 `endif
 
