@@ -72,6 +72,7 @@ rtl/part/opw_part_hash.sv
 rtl/part/opw_part_hist.sv
 rtl/part/opw_part_scatter.sv
 rtl/part/opw_part_out.sv
+rtl/part/opw_part_ctrl.sv
 rtl/part/opw_part.sv
 rtl/hjoin/opw_hjoin_pkg.sv
 rtl/hjoin/opw_hjoin_unpack.sv

@@ -38,302 +38,117 @@ module opw_part
     input  job_mask_t  job_kill_i
 );
 
-  localparam int unsigned GroupDepth = 8;
-  localparam int unsigned GroupCountWidth = $clog2(GroupDepth + 1);
-  localparam int unsigned GroupPtrWidth = $clog2(GroupDepth);
-
-  typedef enum logic [3:0] {
-    PartIdle,
-    PartClear,
-    PartRun,
-    PartSum,
-    PartDrain,
-    PartFlush,
-    PartHeader,
-    PartFinish,
-    PartKill,
-    PartDrop
-  } part_state_e;
-
-  // ===========================================================================
-  // Command
-  // ===========================================================================
-
-  part_state_e        state_q;
-  part_cmd_t          cmd_q;
-  lanes_t             lanes_q;
-  logic        [ 2:0] stage_shift_q;
-  logic               alive_q;
-  logic               start;
-  logic               killed;
-  logic               quiet;
-  logic               flush;
-  logic        [63:0] required_q;
-
-  logic               hist_clear;
-  logic               hist_sum;
-  logic               clear_busy;
-  logic               update_busy;
-  logic               sum_busy;
-  logic        [63:0] hist_records;
-  logic        [63:0] hist_required;
-  logic               hist_eop_q;
-  logic               drain;
-  logic               drain_done;
-  logic               input_done;
-  logic               scatter_busy;
-  logic        [63:0] scatter_records;
-  logic               header;
-  logic               header_done;
-  logic               reads_idle;
-  logic               out_idle;
-  logic               out_quiet;
-  logic               scatter_part_pop;
-  logic               scatter_group_done;
-  logic               hist_pop;
-
-  assign cmd_ready_o = alive_q && (state_q == PartIdle);
-  assign start       = cmd_valid_i && cmd_ready_o;
-  assign killed      = job_kill_i[cmd_q.job];
-  assign quiet       = out_quiet && !spm_wr_req_valid_o;
-  assign flush       = start || ((state_q == PartKill) && quiet);
-
-  // Staging slots a partition: the largest power of two up to 16 that the area holds
-  function automatic logic [2:0] stage_shift(logic [SpmLineWidth:0] area_lines, logic [3:0] bits);
-    logic [SpmLineWidth:0] per_part;
-    per_part = area_lines >> bits;
-    if (per_part >= 16) return 3'd4;
-    if (per_part >= 8) return 3'd3;
-    if (per_part >= 4) return 3'd2;
-    if (per_part >= 2) return 3'd1;
-    return 3'd0;
-  endfunction
-
-  always_ff @(posedge clk_i) begin
-    if (start) begin
-      cmd_q         <= cmd_i;
-      lanes_q       <= lanes_t'(cmd_i.shape.slot_bytes >> 4);
-      stage_shift_q <= stage_shift(cmd_i.area_lines, cmd_i.bits);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alive_q <= 1'b0;
-      state_q <= PartIdle;
-    end else begin
-      alive_q <= 1'b1;
-      unique case (state_q)
-        PartIdle: if (start) state_q <= cmd_i.scatter ? PartRun : PartClear;
-        PartClear: begin
-          if (killed) state_q <= PartKill;
-          else if (!clear_busy) state_q <= PartRun;
-        end
-        PartRun: begin
-          if (killed) state_q <= PartKill;
-          else if (!cmd_q.scatter && hist_eop_q && !update_busy) state_q <= PartSum;
-          else if (cmd_q.scatter && input_done) state_q <= PartDrain;
-        end
-        PartSum: begin
-          if (killed) state_q <= PartKill;
-          else if (!sum_busy) state_q <= PartIdle;
-        end
-        PartDrain: begin
-          if (killed) state_q <= PartKill;
-          else if (drain_done && !scatter_busy) state_q <= PartFlush;
-        end
-        PartFlush: begin
-          if (killed) state_q <= PartKill;
-          else if (reads_idle) state_q <= PartHeader;
-        end
-        PartHeader: begin
-          if (killed) state_q <= PartKill;
-          else if (header_done) state_q <= PartFinish;
-        end
-        PartFinish: begin
-          if (killed) state_q <= PartKill;
-          else if (out_idle) state_q <= PartIdle;
-        end
-        PartKill: if (quiet) state_q <= PartDrop;
-        PartDrop: if (!killed) state_q <= PartIdle;
-        default:  state_q <= PartIdle;
-      endcase
-    end
-  end
-
-  assign hist_clear = start && !cmd_i.scatter;
-  assign hist_sum = (state_q == PartRun) && !cmd_q.scatter && hist_eop_q && !update_busy && !killed;
-  assign drain = (state_q == PartRun) && cmd_q.scatter && input_done && !killed;
-  assign header = (state_q == PartFlush) && reads_idle && !killed;
+  // The pass flag and the area size are read by the control alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  part_cmd_t                     cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  lanes_t                        lanes;
+  logic        [            2:0] stage_shift;
+  logic                          flush;
+  logic                          killed;
+  group_t                        group;
+  logic                          group_valid;
+  group_part_t                   hash_part;
+  logic                          hash_valid;
+  logic                          hist_clear;
+  logic                          clear_busy;
+  group_part_t                   fifo_part;
+  logic                          hist_pop;
+  logic                          update_busy;
+  logic                          hist_sum;
+  logic                          sum_busy;
+  logic        [           63:0] hist_records;
+  logic        [           63:0] hist_required;
+  logic                          scatter_run;
+  logic                          fifo_part_valid;
+  logic                          lane_read;
+  lane_t       [WindowLanes-1:0] group_lane;
+  logic                          scatter_part_pop;
+  logic                          scatter_group_done;
+  logic                          input_done;
+  logic                          drain;
+  logic                          drain_done;
+  logic        [           63:0] scatter_records;
+  logic                          scatter_busy;
+  logic                          header;
+  logic                          header_done;
+  logic                          reads_idle;
+  logic                          out_idle;
+  logic                          out_quiet;
 
   // ===========================================================================
-  // Done
+  // Passes and record groups
   // ===========================================================================
 
-  logic finish_ok;
-  assign finish_ok = !killed && (((state_q == PartSum) && !sum_busy) ||
-                                 ((state_q == PartFinish) && out_idle));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_valid_o <= 1'b0;
-      done_o       <= '0;
-      required_q   <= '0;
-    end else begin
-      done_valid_o <= finish_ok || ((state_q == PartKill) && quiet);
-      done_o.job   <= cmd_q.job;
-      if ((state_q == PartKill) && quiet) begin
-        done_o.status         <= StatusAborted;
-        done_o.records        <= '0;
-        done_o.required_bytes <= '0;
-      end else if (state_q == PartSum) begin
-        done_o.status         <= StatusOk;
-        done_o.records        <= hist_records;
-        done_o.required_bytes <= hist_required;
-        required_q            <= hist_required;
-      end else begin
-        done_o.status         <= StatusOk;
-        done_o.records        <= scatter_records;
-        done_o.required_bytes <= required_q;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Record groups and partitions
-  // ===========================================================================
-
-  group_t                            group;
-  logic                              group_valid;
-  logic                              group_ready;
-  group_part_t                       hash_part;
-  logic                              hash_valid;
-  group_part_t                       fifo_part;
-  logic                              fifo_part_valid;
-  logic                              group_pop;
-  logic                              group_done;
-  logic        [GroupCountWidth-1:0] group_count_q;
-  logic        [  GroupPtrWidth-1:0] group_write_q;
-  logic        [  GroupPtrWidth-1:0] group_read_q;
-  logic                              group_push;
-  logic                              lane_read;
-  lane_t       [    WindowLanes-1:0] group_lane;
-  logic                              run;
-  logic                              dropping;
-
-  assign run = (state_q == PartRun) && !killed;
-
-  // The scatter pass takes one record a cycle
-  logic [2:0] max_records;
-  assign max_records = cmd_q.scatter ? 3'd1 : (cmd_q.hash ? 3'(HashLanes) : 3'(GroupRecords));
-  assign dropping = (state_q == PartDrop);
-
-  // A killed pass drops the rest of its input while the kill is held
-  logic align_ready;
-  assign rec_ready_o = align_ready || dropping;
-
-  opw_part_align u_align (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (flush),
-      .enable_i     (run),
-      .lanes_i      (lanes_q),
-      .max_records_i(max_records),
-      .rec_i        (rec_i),
-      .rec_valid_i  (rec_valid_i && !dropping),
-      .rec_ready_o  (align_ready),
-      .group_o      (group),
-      .group_valid_o(group_valid),
-      .group_ready_i(group_ready)
+  opw_part_ctrl #(
+      .Cfg(Cfg)
+  ) u_ctrl (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cmd_i               (cmd_i),
+      .cmd_valid_i         (cmd_valid_i),
+      .cmd_ready_o         (cmd_ready_o),
+      .done_o              (done_o),
+      .done_valid_o        (done_valid_o),
+      .rec_i               (rec_i),
+      .rec_valid_i         (rec_valid_i),
+      .rec_ready_o         (rec_ready_o),
+      .job_kill_i          (job_kill_i),
+      .cmd_o               (cmd),
+      .lanes_o             (lanes),
+      .stage_shift_o       (stage_shift),
+      .flush_o             (flush),
+      .killed_o            (killed),
+      .group_o             (group),
+      .group_valid_o       (group_valid),
+      .hash_part_i         (hash_part),
+      .hash_valid_i        (hash_valid),
+      .hist_clear_o        (hist_clear),
+      .clear_busy_i        (clear_busy),
+      .fifo_part_o         (fifo_part),
+      .hist_pop_o          (hist_pop),
+      .update_busy_i       (update_busy),
+      .hist_sum_o          (hist_sum),
+      .sum_busy_i          (sum_busy),
+      .hist_records_i      (hist_records),
+      .hist_required_i     (hist_required),
+      .scatter_run_o       (scatter_run),
+      .fifo_part_valid_o   (fifo_part_valid),
+      .lane_read_i         (lane_read),
+      .group_lane_o        (group_lane),
+      .scatter_part_pop_i  (scatter_part_pop),
+      .scatter_group_done_i(scatter_group_done),
+      .input_done_i        (input_done),
+      .drain_o             (drain),
+      .drain_done_i        (drain_done),
+      .scatter_records_i   (scatter_records),
+      .scatter_busy_i      (scatter_busy),
+      .spm_wr_req_valid_i  (spm_wr_req_valid_o),
+      .header_o            (header),
+      .header_done_i       (header_done),
+      .reads_idle_i        (reads_idle),
+      .out_idle_i          (out_idle),
+      .out_quiet_i         (out_quiet)
   );
 
-  // The group RAM holds every group inside the hash pipeline as well, so
-  // the partition FIFO behind it cannot overflow
-  assign group_ready = (32'(group_count_q) < GroupDepth);
-  assign group_push  = group_valid && group_ready;
+  // ===========================================================================
+  // Partition of each record
+  // ===========================================================================
 
   opw_part_hash u_hash (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (flush),
-      .key_bytes_i  (cmd_q.shape.key_bytes),
-      .lanes_i      (lanes_q),
-      .hash_i       (cmd_q.hash),
-      .bits_i       (cmd_q.bits),
-      .skip_i       (cmd_q.hash_skip),
+      .key_bytes_i  (cmd.shape.key_bytes),
+      .lanes_i      (lanes),
+      .hash_i       (cmd.hash),
+      .bits_i       (cmd.bits),
+      .skip_i       (cmd.hash_skip),
       .group_i      (group),
-      .group_valid_i(group_push),
+      .group_valid_i(group_valid),
       .part_o       (hash_part),
       .part_valid_o (hash_valid)
   );
-
-  // Record lanes wait in a RAM ring while their partitions are computed.
-  // The scatter pass reads a group when its record moves, and the RAM
-  // output then serves as the record register.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      group_count_q <= '0;
-      group_write_q <= '0;
-      group_read_q  <= '0;
-    end else if (flush) begin
-      group_count_q <= '0;
-      group_write_q <= '0;
-      group_read_q  <= '0;
-    end else begin
-      if (group_push) group_write_q <= group_write_q + GroupPtrWidth'(1);
-      if (group_done) group_read_q <= group_read_q + GroupPtrWidth'(1);
-      group_count_q <= group_count_q + GroupCountWidth'(group_push) - GroupCountWidth'(group_done);
-    end
-  end
-
-  opw_ram_1r1w #(
-      .Depth(GroupDepth),
-      .Width($bits(group_lane))
-  ) u_group_ram (
-      .clk_i  (clk_i),
-      .we_i   (group_push),
-      .waddr_i(group_write_q),
-      .wdata_i(group.lane),
-      .re_i   (lane_read),
-      .raddr_i(group_read_q),
-      .rdata_o(group_lane)
-  );
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  opw_fifo #(
-      .T    (group_part_t),
-      .Depth(GroupDepth)
-  ) u_parts (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush),
-      .in_data_i  (hash_part),
-      .in_valid_i (hash_valid),
-      .in_ready_o (),
-      .out_data_o (fifo_part),
-      .out_valid_o(fifo_part_valid),
-      .out_ready_i(group_pop),
-      .count_o    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // The area size is read once, when the command is taken
-  logic unused_area;
-  assign unused_area = ^cmd_q.area_lines;
-
-  assign hist_pop = run && !cmd_q.scatter && fifo_part_valid;
-  assign group_pop = hist_pop || scatter_part_pop;
-  assign group_done = hist_pop || scatter_group_done;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hist_eop_q <= 1'b0;
-    end else if (flush) begin
-      hist_eop_q <= 1'b0;
-    end else if (hist_pop && fifo_part.eop) begin
-      hist_eop_q <= 1'b1;
-    end
-  end
 
   // ===========================================================================
   // Histogram
@@ -350,8 +165,8 @@ module opw_part
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (flush),
-      .bits_i       (cmd_q.bits),
-      .lanes_i      (lanes_q),
+      .bits_i       (cmd.bits),
+      .lanes_i      (lanes),
       .clear_i      (hist_clear),
       .clear_busy_o (clear_busy),
       .group_i      (fifo_part),
@@ -386,13 +201,13 @@ module opw_part
       .rst_ni            (rst_ni),
       .flush_i           (flush),
       .kill_i            (killed),
-      .job_i             (cmd_q.job),
-      .lanes_i           (lanes_q),
-      .bits_i            (cmd_q.bits),
-      .stage_shift_i     (stage_shift_q),
-      .area_base_i       (cmd_q.area_base),
-      .page_base_i       (cmd_q.out_base[11:6]),
-      .run_i             (run && cmd_q.scatter && fifo_part_valid),
+      .job_i             (cmd.job),
+      .lanes_i           (lanes),
+      .bits_i            (cmd.bits),
+      .stage_shift_i     (stage_shift),
+      .area_base_i       (cmd.area_base),
+      .page_base_i       (cmd.out_base[11:6]),
+      .run_i             (scatter_run),
       .group_part_i      (fifo_part),
       .group_valid_i     (fifo_part_valid),
       .lane_read_o       (lane_read),
@@ -428,11 +243,11 @@ module opw_part
       .rst_ni            (rst_ni),
       .flush_i           (flush),
       .kill_i            (killed),
-      .job_i             (cmd_q.job),
-      .pasid_i           (cmd_q.pasid),
-      .out_base_i        (cmd_q.out_base),
-      .bits_i            (cmd_q.bits),
-      .lanes_i           (lanes_q),
+      .job_i             (cmd.job),
+      .pasid_i           (cmd.pasid),
+      .out_base_i        (cmd.out_base),
+      .bits_i            (cmd.bits),
+      .lanes_i           (lanes),
       .stage_i           (stage),
       .stage_valid_i     (stage_valid),
       .stage_ready_o     (stage_ready),
@@ -462,21 +277,8 @@ module opw_part
   );
 
 `ifndef SYNTHESIS
-  cmd_shape_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      start |-> cmd_i.bits <= 4'(MaxPartBits) && cmd_i.shape.slot_bytes >= 8'd16 &&
-                cmd_i.shape.slot_bytes <= 8'd80 && cmd_i.shape.slot_bytes[3:0] == 4'd0);
-
-  staging_area_holds_partitions :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      start && cmd_i.scatter |-> (cmd_i.area_lines >> cmd_i.bits) != '0);
-
-  no_records_in_reset_or_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_ready_o |-> state_q == PartRun || state_q == PartDrop);
-
-  part_fifo_follows_groups :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_part_valid |-> group_count_q != '0);
+  scatter_only_when_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scatter_part_pop |-> scatter_run);
 `endif
 
 endmodule

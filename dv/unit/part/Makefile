@@ -16,6 +16,7 @@ SOURCES := \
 	$(ROOT)/rtl/part/opw_part_hist.sv \
 	$(ROOT)/rtl/part/opw_part_scatter.sv \
 	$(ROOT)/rtl/part/opw_part_out.sv \
+	$(ROOT)/rtl/part/opw_part_ctrl.sv \
 	$(ROOT)/rtl/part/opw_part.sv \
 	tb_part.sv
 
