@@ -25,6 +25,9 @@ rtl/sched/opw_sched_res.sv
 rtl/sched/opw_sched_table.sv
 rtl/sched/opw_sched_rdmux.sv
 rtl/sched/opw_sched_route.sv
+rtl/sched/opw_sched_join.sv
+rtl/sched/opw_sched_seq.sv
+rtl/sched/opw_sched_records.sv
 rtl/rd/opw_rd.sv
 rtl/rd/opw_rd_ar.sv
 rtl/rd/opw_rd_client.sv

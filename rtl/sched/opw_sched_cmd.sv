@@ -18,6 +18,7 @@ module opw_sched_cmd
     input  logic                          check_issue_i,
     input  logic                          part_issue_i,
     input  logic                          scatter_i,
+    input  logic                          records_i,           // record scan of a partition
     input  logic                          build_issue_i,
     input  logic                          probe_issue_i,
     input  logic                          unmatched_issue_i,
@@ -96,7 +97,7 @@ module opw_sched_cmd
 
   // Every scan-fed pass takes the scan, opw_norm and opw_filt
   assign scan_issue = rungen_issue_i || part_issue_i || build_issue_i || probe_issue_i;
-  assign probe_side = probe_issue_i;
+  assign probe_side = probe_issue_i || part_issue_i && ctx_i.walk.side;
 
   // ===========================================================================
   // Mailbox valids
@@ -142,7 +143,7 @@ module opw_sched_cmd
 
       if (scan_issue) begin
         scan_mbox_q <= 1'b1;
-        norm_mbox_q <= 1'b1;
+        norm_mbox_q <= !records_i;
       end
       if (scan_issue || check_issue_i) filt_mbox_q <= 1'b1;
       if (rungen_issue_i) begin
@@ -180,14 +181,20 @@ module opw_sched_cmd
 
   always_ff @(posedge clk_i) begin
     if (scan_issue) begin
-      scan_cmd_o <= build_scan(
+      scan_cmd_o <= records_i ? build_record_scan(
+          sel_i, ctx_i, probe_side
+      ) : build_scan(
           sel_i, ctx_i, desc_job, desc_table[probe_side], desc_cols[probe_side], probe_side
       );
       norm_cmd_o <= build_norm(sel_i, ctx_i, desc_job, desc_table, probe_side);
     end
+
+    // Records of a partition were filtered when the table was read
     if (scan_issue || check_issue_i) begin
-      filt_cmd_o <=
-          build_filt(sel_i, ctx_i, desc_job, desc_table, desc_cols, check_issue_i, probe_side);
+      filt_cmd_o <= build_filt(
+          sel_i, ctx_i, desc_job, desc_table, desc_cols, check_issue_i, probe_side
+      );
+      if (records_i) filt_cmd_o.num_predicates <= '0;
     end
     if (part_issue_i) begin
       part_cmd_o <= build_part(sel_i, ctx_i, desc_job, scatter_i, class_line_i);
@@ -290,7 +297,8 @@ module opw_sched_cmd
 
   always_ff @(posedge clk_i) begin
     if (probe_issue_i) begin
-      join_cfg_q <= build_join_stream(sel_i, ctx_i, desc_job, ctx_i.probe_muted ? '1 : ctx_i.skip);
+      join_cfg_q <=
+          build_join_stream(sel_i, ctx_i, desc_job, ctx_i.probe_muted ? '1 : ctx_i.cursor);
     end
     if (unmatched_issue_i) join_cfg_q <= build_join_stream(sel_i, ctx_i, desc_job, ctx_i.cursor);
   end

@@ -38,6 +38,7 @@ module opw_sched_fetch
   typedef struct packed {
     job_id_t    job;
     logic       cont;
+    logic       head;
     logic [3:0] first_beat;
     logic       final_part;
     addr_t      addr;
@@ -71,7 +72,8 @@ module opw_sched_fetch
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // A 512-byte read that crosses a 4 KiB page goes out as two requests
+  // A 512-byte read that crosses a 4 KiB page goes out as two requests, and
+  // a header entry is one beat
   logic [             6:0] beats_to_page_end;
   logic [             3:0] first_beats;
   logic                    split;
@@ -81,8 +83,8 @@ module opw_sched_fetch
 
   always_comb begin
     beats_to_page_end = 7'(PageBeats) - {1'b0, head.addr[11:6]};
-    split = beats_to_page_end < 7'(DescBeats);
-    first_beats = split ? beats_to_page_end[3:0] : 4'(DescBeats);
+    split = !head.head && (beats_to_page_end < 7'(DescBeats));
+    first_beats = head.head ? 4'd1 : split ? beats_to_page_end[3:0] : 4'(DescBeats);
     part_first_beat = second_q ? first_beats : 4'd0;
     part_beats = second_q ? 5'(4'(DescBeats) - first_beats) : {1'b0, first_beats};
     part_line = head.addr[AxiAddrWidth-1:6] + (second_q ? (AxiAddrWidth - 6)'(first_beats) : '0);
@@ -107,6 +109,7 @@ module opw_sched_fetch
     track_in            = '0;
     track_in.job        = head.job;
     track_in.cont       = head.cont;
+    track_in.head       = head.head;
     track_in.first_beat = part_first_beat;
     track_in.final_part = second_q || !split;
     track_in.addr       = {part_line, 6'd0};
@@ -187,7 +190,7 @@ module opw_sched_fetch
     desc_we    = 1'b0;
     desc_waddr = {track_head.job, beat_index[2:0]};
     if (beat_take) begin
-      if (track_head.cont) begin
+      if (track_head.cont || track_head.head) begin
         desc_we    = (beat_index == 4'd0);
         desc_waddr = {track_head.job, ContBeat};
       end else begin
@@ -221,6 +224,7 @@ module opw_sched_fetch
       done_valid_o <= part_end && track_head.final_part;
       done_o.job <= track_head.job;
       done_o.cont <= track_head.cont;
+      done_o.head <= track_head.head;
       done_o.error <= error_q || rd_rsp_i.error;
       done_o.error_addr <= error_q ? error_addr_q : track_head.addr;
     end

@@ -23,6 +23,29 @@ package opw_sched_pkg;
   localparam int unsigned NumSegClasses = 6;
   localparam int unsigned SegWeightBytes = 40960;  // 64 KiB * 5 / 8
 
+  // Run generation scaled to the scratchpad: B = min(32, SpmBytes / (4096 S))
+  // blocks a run, which is the segment count over the slot units u. The
+  // group and block areas, both double-buffered, take u (1 + B) / 2 segments.
+  function automatic int unsigned run_blocks(int unsigned segments, int unsigned slot_units);
+    return (segments / slot_units > 32) ? 32 : segments / slot_units;
+  endfunction
+
+  function automatic int unsigned rungen_segments(int unsigned segments, int unsigned slot_units);
+    return (slot_units * (1 + run_blocks(segments, slot_units)) + 1) / 2;
+  endfunction
+
+  // Segments of the narrow (u up to 3) and wide slots, 0 where none can run
+  function automatic int unsigned rungen_area_segments(int unsigned segments, logic wide);
+    int unsigned span;
+    span = 0;
+    for (int unsigned u = wide ? 4 : 1; u <= (wide ? 5 : 3); u++) begin
+      if (run_blocks(segments, u) != 0 && rungen_segments(segments, u) > span) begin
+        span = rungen_segments(segments, u);
+      end
+    end
+    return span;
+  endfunction
+
   // Next pass of a job
   typedef enum logic [2:0] {
     PassCheck,      // filter program load and check
@@ -49,7 +72,9 @@ package opw_sched_pkg;
     PhComplete,
     PhCmplWait,
     PhRetire,
-    PhRetireWait
+    PhRetireWait,
+    PhHeadWait,
+    PhHeadDone
   } phase_e;
 
   // Where the logged address of a failed job comes from
@@ -63,6 +88,36 @@ package opw_sched_pkg;
   // ===========================================================================
   // Job context, one word a job in the context RAM
   // ===========================================================================
+
+  localparam int unsigned PartIndexWidth = 10;
+  typedef logic [PartIndexWidth-1:0] part_index_t;
+
+  // Partitioned JOIN: level 1 partitions the tables, level 2 one partition
+  typedef struct packed {
+    logic        split;        // build side above the on-chip limit
+    logic [31:0] capacity;     // C, build tuples on chip
+    logic [3:0]  bits1;
+    logic [3:0]  bits2;
+    logic        sub;          // inside a second-level partition
+    logic        side;         // partitioning the probe side
+    part_index_t index1;
+    part_index_t index2;
+    logic [1:0]  head_step;    // header entry being read
+    addr_t       probe_head1;  // level 1 probe region
+    addr_t       end1;         // end of the level 1 regions
+    addr_t       probe_head2;
+    addr_t       end2;
+    logic [63:0] build_rows;   // partition, or the table on chip
+    logic [63:0] probe_rows;
+    addr_t       build_addr;
+    addr_t       probe_addr;
+    addr_t       chain_base;
+    logic [63:0] chain_bytes;
+    logic        seeking;      // RESUME on its way to the saved partition
+    logic        target_sub;
+    part_index_t target1;
+    part_index_t target2;
+  } join_ctx_t;
 
   typedef struct packed {
     addr_t                    descriptor_addr;
@@ -91,7 +146,24 @@ package opw_sched_pkg;
     logic [63:0]              rows_written;
     logic [63:0]              bytes_written;
     logic                     cont_written;
+    join_ctx_t                walk;
   } job_ctx_t;
+
+  // Steps of a JOIN, decided by opw_sched_join
+  typedef enum logic [1:0] {
+    JoinBegin,
+    JoinPassDone,
+    JoinHead
+  } join_event_e;
+
+  typedef struct packed {
+    status_e  status;
+    phase_e   phase;    // PhHeadWait reads the next header entry
+    pass_e    pass;
+    logic     pass_we;
+    logic     job_end;  // the hash table is given up
+    job_ctx_t ctx;
+  } join_step_t;
 
   // ===========================================================================
   // Descriptor fetch
@@ -100,6 +172,7 @@ package opw_sched_pkg;
   typedef struct packed {
     job_id_t job;
     logic    cont;  // continuation, otherwise descriptor
+    logic    head;  // one beat of a partition header
     addr_t   addr;
     pasid_t  pasid;
   } fetch_cmd_t;
@@ -107,6 +180,7 @@ package opw_sched_pkg;
   typedef struct packed {
     job_id_t job;
     logic    cont;
+    logic    head;
     logic    error;
     addr_t   error_addr;  // burst of the first error response
   } fetch_done_t;
@@ -130,6 +204,8 @@ package opw_sched_pkg;
     logic [63:0]              runs;
     logic [63:0]              area_bytes;
     logic                     wide_rungen;  // run generation needs the larger allocation
+    logic                     split;        // JOIN build side above C
+    logic [31:0]              capacity;     // C of a JOIN
   } plan_t;
 
   // Leaf generator start
@@ -142,6 +218,14 @@ package opw_sched_pkg;
     logic [5:0]  ways;
     logic [15:0] sets;
   } leaf_plan_t;
+
+  function automatic desc_table_t table_of(beat_t beat);
+    return desc_table_t'(beat[$bits(desc_table_t)-1:0]);
+  endfunction
+
+  function automatic desc_job_t job_of(beat_t beat);
+    return desc_job_t'(beat[$bits(desc_job_t)-1:0]);
+  endfunction
 
   function automatic job_id_t encode_job(job_mask_t onehot);
     job_id_t index;
@@ -286,9 +370,12 @@ package opw_sched_pkg;
     return cmd;
   endfunction
 
+  // A JOIN partitions by hash, level 2 with the hash bits below those of level 1
   function automatic part_cmd_t build_part(job_id_t job, job_ctx_t ctx, desc_job_t desc,
                                            logic scatter, spm_line_t area);
     part_cmd_t cmd;
+    join_ctx_t walk;
+    walk           = ctx.walk;
     cmd            = '0;
     cmd.job        = job;
     cmd.pasid      = ctx.pasid;
@@ -299,7 +386,93 @@ package opw_sched_pkg;
     cmd.out_base   = ctx.output_base;
     cmd.area_base  = area;
     cmd.area_lines = (SpmLineWidth + 1)'(SpmSegLines) << ctx.seg_class;
+    if (desc.op == PktJoin) begin
+      cmd.hash      = 1'b1;
+      cmd.bits      = walk.sub ? walk.bits2 : walk.bits1;
+      cmd.hash_skip = walk.sub ? 6'(walk.bits1) : '0;
+      cmd.out_base  = header_base(ctx, walk.side);
+    end
     return cmd;
+  endfunction
+
+  // Header entry k of the current partition: histogram for k of 0 and 1,
+  // offset table for 2 and 3, build side for even k
+  function automatic addr_t head_entry(job_ctx_t ctx);
+    join_ctx_t walk;
+    part_index_t index;
+    logic [3:0] bits;
+    walk  = ctx.walk;
+    index = walk.sub ? walk.index2 : walk.index1;
+    bits  = walk.sub ? walk.bits2 : walk.bits1;
+    return header_base(
+        ctx, walk.head_step[0]
+    ) + {50'd0, walk.head_step[1] ? (11'd1 << bits) : 11'd0, 3'd0} + {51'd0, index, 3'd0};
+  endfunction
+
+  // Partition region of a side at the current level, header first
+  function automatic addr_t header_base(job_ctx_t ctx, logic side);
+    if (ctx.walk.sub) return side ? ctx.walk.probe_head2 : ctx.walk.end1;
+    return side ? ctx.walk.probe_head1 : ctx.scratch_base;
+  endfunction
+
+  // Records of one partition, already in slot format
+  function automatic scan_cmd_t build_record_scan(job_id_t job, job_ctx_t ctx, logic side);
+    scan_cmd_t cmd;
+    cmd             = '0;
+    cmd.job         = job;
+    cmd.pasid       = ctx.pasid;
+    cmd.mode        = ScanRecords;
+    cmd.row_count   = side ? ctx.walk.probe_rows : ctx.walk.build_rows;
+    cmd.num_columns = 4'd1;
+    cmd.col[0].base = side ? ctx.walk.probe_addr : ctx.walk.build_addr;
+    cmd.slot_bytes  = ctx.shape.slot_bytes;
+    return cmd;
+  endfunction
+
+  // 1 KiB of staging a partition, at most the whole scratchpad
+  function automatic logic [SegClassWidth-1:0] part_class(logic [3:0] bits, int unsigned max_class);
+    if (bits <= 4'd6) return '0;
+    if (32'(bits) - 6 > max_class) return SegClassWidth'(max_class);
+    return SegClassWidth'(bits - 4'd6);
+  endfunction
+
+  // Build tuples that 2^m segments hold, floor(40960 2^m / (20 + T)), T from
+  // the slot units u (0 for keys of up to 8 bytes). Only constants are divided.
+  function automatic logic [31:0] join_capacity(logic [2:0] slot_units, int unsigned m);
+    logic [31:0] capacity;
+    capacity = '0;
+    for (int u = 0; u <= 5; u++) begin
+      if (slot_units == 3'(u)) capacity = 32'((SegWeightBytes << m) / (20 + 16 * u));
+    end
+    return capacity;
+  endfunction
+
+  function automatic logic [2:0] weight_units(rec_shape_t shape);
+    return (shape.key_bytes > 8'd8) ? shape.slot_bytes[6:4] : 3'd0;
+  endfunction
+
+  // Smallest allocation class that holds the build tuples, else the largest
+  function automatic logic [SegClassWidth-1:0] build_class(logic [63:0] rows, rec_shape_t shape,
+                                                           int unsigned max_class);
+    logic [SegClassWidth-1:0] result;
+    result = SegClassWidth'(max_class);
+    for (int m = NumSegClasses - 1; m >= 0; m--) begin
+      if (m <= max_class && rows <= 64'(join_capacity(weight_units(shape), m))) begin
+        result = SegClassWidth'(m);
+      end
+    end
+    return result;
+  endfunction
+
+  // Partition bits that leave about C/2 build tuples a partition
+  function automatic logic [3:0] split_bits(logic [63:0] rows, logic [31:0] capacity,
+                                            logic [3:0] limit);
+    logic [3:0] bits;
+    bits = limit;
+    for (int p = 9; p >= 0; p--) begin
+      if ((64'(capacity) << p) >= rows) bits = 4'(p + 1);
+    end
+    return (bits > limit) ? limit : bits;
   endfunction
 
   function automatic hjoin_cmd_t build_hjoin(job_id_t job, job_ctx_t ctx, desc_job_t desc,
@@ -313,11 +486,11 @@ package opw_sched_pkg;
     cmd.phase       = phase;
     cmd.join_type   = desc.join_type;
     cmd.shape       = ctx.shape;
-    cmd.build_rows  = tables[0].row_count;
+    cmd.build_rows  = ctx.walk.build_rows;
     cmd.area_base   = area;
     cmd.area_lines  = (SpmLineWidth + 1)'(SpmSegLines) << ctx.seg_class;
-    cmd.chain_base  = desc.scratch_base;
-    cmd.chain_bytes = desc.scratch_size;
+    cmd.chain_base  = ctx.walk.chain_base;
+    cmd.chain_bytes = ctx.walk.chain_bytes;
     offset          = '0;
     for (int k = 0; k < MaxKeyCols; k++) begin
       if (3'(k) < desc.num_keys[2:0]) begin
@@ -394,13 +567,14 @@ package opw_sched_pkg;
 
   function automatic beat_t build_continuation(job_ctx_t ctx, logic [31:0] pass_kind);
     beat_t beat;
-    beat          = '0;
-    beat[31:0]    = ContMagic;
-    beat[63:32]   = 32'(ctx.origin_queue);
-    beat[95:64]   = pass_kind;
-    beat[127:96]  = 32'(ctx.level);
-    beat[191:128] = ctx.skip;
-    beat[255:192] = ctx.cursor;
+    beat                          = '0;
+    beat[31:0]                    = ContMagic;
+    beat[63:32]                   = 32'(ctx.origin_queue);
+    beat[95:64]                   = pass_kind;
+    beat[127:96]                  = 32'(ctx.level);
+    beat[191:128]                 = ctx.skip;
+    beat[255:192]                 = ctx.cursor;
+    beat[256+:2*PartIndexWidth+1] = {ctx.walk.sub, ctx.walk.index2, ctx.walk.index1};
     return beat;
   endfunction
 

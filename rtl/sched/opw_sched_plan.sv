@@ -30,8 +30,8 @@ module opw_sched_plan
 );
 
   localparam int unsigned TotalSegments = SpmBanks * Cfg.SpmBankLines / SpmSegLines;
-  localparam int unsigned NarrowRunGenSegments = 17;
-  localparam int unsigned WideRunGenSegments = 18;
+  localparam int unsigned NarrowRunGenSegments = rungen_area_segments(TotalSegments, 1'b0);
+  localparam int unsigned WideRunGenSegments = rungen_area_segments(TotalSegments, 1'b1);
   localparam int unsigned DivSteps = 64;
   localparam int unsigned MaxSegClass = $clog2(TotalSegments);
 
@@ -166,7 +166,8 @@ module opw_sched_plan
   // Record shape
   // ===========================================================================
 
-  // Slot multiple m = S/16 and the blocks a run from min(32, 512/S)
+  // Slot multiple u = S/16 and the blocks a run, 0 where the scratchpad
+  // cannot hold the run-generation areas of one block
   logic [8:0] key_padded;
   logic [2:0] slot_units;
   logic [5:0] blocks;
@@ -175,11 +176,11 @@ module opw_sched_plan
     key_padded = (key_bytes + 9'd7) & ~9'd7;
     slot_units = 3'((key_padded + 9'd8 + 9'd15) >> 4);
     unique case (slot_units)
-      3'd1:    blocks = 6'd32;
-      3'd2:    blocks = 6'd16;
-      3'd3:    blocks = 6'd10;
-      3'd4:    blocks = 6'd8;
-      default: blocks = 6'd6;
+      3'd1:    blocks = 6'(run_blocks(TotalSegments, 1));
+      3'd2:    blocks = 6'(run_blocks(TotalSegments, 2));
+      3'd3:    blocks = 6'(run_blocks(TotalSegments, 3));
+      3'd4:    blocks = 6'(run_blocks(TotalSegments, 4));
+      default: blocks = 6'(run_blocks(TotalSegments, 5));
     endcase
   end
 
@@ -199,8 +200,12 @@ module opw_sched_plan
   logic [63:0] level_round;
   logic [7:0] level_shift;
   logic [63:0] weight_q;
+  logic [63:0] probe_low_q;
+  logic [63:0] probe_high_q;
+  logic [63:0] probe_bytes_q;
+  logic [63:0] split_q;
   logic [SegClassWidth-1:0] join_class;
-  logic [SegClassWidth-1:0] part_class;
+  logic [SegClassWidth-1:0] partition_class;
 
   assign remainder_shift = {remainder_q[5:0], dividend_q[63]};
   assign level_shift     = 8'(cont_level_i) * 8'd5;
@@ -258,17 +263,19 @@ module opw_sched_plan
         PlanResume: begin
           unique case (job_i.op)
             PktPartition: begin
-              plan_o.seg_class <= part_class;
+              plan_o.seg_class <= partition_class;
               if (resume_i && cont_pass_i != ContPassPartition) begin
                 plan_o.status <= StatusInvalidDescriptor;
               end
             end
 
-            // The partitioned join of a large build side is not built
+            // A build side above C is partitioned in the scratch region
             PktJoin: begin
               plan_o.seg_class <= join_class;
+              plan_o.capacity  <= join_capacity(weight_units(plan_o.shape), MaxSegClass);
               if (weight_q > 64'(TotalSegments) * 64'(SegWeightBytes)) begin
-                plan_o.status <= StatusInvalidDescriptor;
+                plan_o.split <= 1'b1;
+                if (split_q > job_i.scratch_size) plan_o.status <= StatusScratchOverflow;
               end else if (required_q > job_i.scratch_size) begin
                 plan_o.status <= StatusScratchOverflow;
               end
@@ -283,7 +290,8 @@ module opw_sched_plan
                   ({required_q, 1'b0} > {1'b0, job_i.scratch_size})) begin
                 plan_o.status <= StatusScratchOverflow;
               end
-              if ((plan_o.wide_rungen ? WideRunGenSegments : NarrowRunGenSegments) >
+              if (plan_o.blocks == '0 ||
+                  (plan_o.wide_rungen ? WideRunGenSegments : NarrowRunGenSegments) >
                   TotalSegments) begin
                 plan_o.status <= StatusScratchOverflow;
               end
@@ -342,6 +350,20 @@ module opw_sched_plan
     end
   end
 
+  // Scratch region of a partitioned JOIN, 2 (Nb + Np) S + Nb S
+  always_ff @(posedge clk_i) begin
+    if (state_q == PlanCheck) begin
+      probe_low_q  <= (slot_units[0] ? probe_table_i.row_count : 64'd0) +
+          (slot_units[1] ? probe_table_i.row_count << 1 : 64'd0);
+      probe_high_q <= slot_units[2] ? probe_table_i.row_count << 2 : 64'd0;
+    end
+    if (state_q == PlanArea) begin
+      probe_bytes_q <= (probe_low_q + probe_high_q) << 4;
+      split_q       <= (required_q << 1) + required_q;
+    end
+    if (state_q == PlanWeight) split_q <= split_q + (probe_bytes_q << 1);
+  end
+
   // Smallest aligned allocation of at least Nb (20 + T) 8/5 bytes
   always_comb begin
     join_class = SegClassWidth'(MaxSegClass);
@@ -353,11 +375,11 @@ module opw_sched_plan
   // 1 KiB of staging a partition, at most the whole scratchpad
   always_comb begin
     if (job_i.partition_bits <= 8'd6) begin
-      part_class = '0;
+      partition_class = '0;
     end else if (job_i.partition_bits - 8'd6 > 8'(MaxSegClass)) begin
-      part_class = SegClassWidth'(MaxSegClass);
+      partition_class = SegClassWidth'(MaxSegClass);
     end else begin
-      part_class = SegClassWidth'(job_i.partition_bits - 8'd6);
+      partition_class = SegClassWidth'(job_i.partition_bits - 8'd6);
     end
   end
 

@@ -18,9 +18,11 @@ module opw_sched_res
     input  logic                            merge_issue_i,
     input  logic                            check_issue_i,       // filter program check
     input  logic                            part_issue_i,        // histogram or scatter
+    input  logic                            scatter_i,
     input  logic                            build_issue_i,
     input  logic                            probe_issue_i,
     input  logic                            unmatched_issue_i,
+    input  logic                            records_i,           // no normalizer in the pass
     input  logic        [SegClassWidth-1:0] class_i,             // segments of a partition or build
     input  logic                            release_i,           // end of the pass of sel_i
     input  logic                            job_end_i,           // sel_i gives up the hash table
@@ -42,6 +44,8 @@ module opw_sched_res
     output spm_line_t                       rungen_line_o,
     output spm_line_t                       pool_line_o,
     output job_mask_t                       pass_complete_o,
+    output logic                            part_hold_o,         // histogram kept for its scatter
+    output job_id_t                         part_holder_o,
     // engines
     input  logic                            scan_done_i,
     input  logic                            norm_done_i,
@@ -59,8 +63,8 @@ module opw_sched_res
 
   localparam int unsigned TotalSegments = SpmBanks * Cfg.SpmBankLines / SpmSegLines;
   localparam int unsigned PoolSegments = 2;
-  localparam int unsigned NarrowSegments = 17;
-  localparam int unsigned WideSegments = 18;
+  localparam int unsigned NarrowSegments = rungen_area_segments(TotalSegments, 1'b0);
+  localparam int unsigned WideSegments = rungen_area_segments(TotalSegments, 1'b1);
 
   typedef logic [SpmSegments-1:0] seg_mask_t;
 
@@ -90,6 +94,31 @@ module opw_sched_res
   logic      [NumTrees-1:0] leaves_busy;
   seg_mask_t                seg_used_q;
   seg_mask_t [ MaxJobs-1:0] seg_owned_q;
+  logic                     part_hold_q;
+  job_id_t                  part_holder_q;
+
+  // opw_part keeps the counts of a histogram pass for the scatter of the same
+  // job, so no other histogram may start in between
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_hold_q   <= 1'b0;
+      part_holder_q <= '0;
+    end else begin
+      if (part_issue_i && !scatter_i) begin
+        part_hold_q   <= 1'b1;
+        part_holder_q <= sel_i;
+      end else if (part_issue_i && part_holder_q == sel_i) begin
+        part_hold_q <= 1'b0;
+      end else if (job_end_i && part_holder_q == sel_i) begin
+        part_hold_q <= 1'b0;
+      end else if (part_hold_q && killed_i[part_holder_q]) begin
+        part_hold_q <= 1'b0;
+      end
+    end
+  end
+
+  assign part_hold_o   = part_hold_q;
+  assign part_holder_o = part_holder_q;
 
   // A pass is complete when every engine of the job reported done and its
   // stream too, unless the job was killed, because a killed stream never ends
@@ -262,7 +291,7 @@ module opw_sched_res
         front_owner_q <= sel_i;
         filt_pend_q   <= 1'b1;
         scan_pend_q   <= !check_issue_i;
-        norm_pend_q   <= !check_issue_i;
+        norm_pend_q   <= !check_issue_i && !records_i;
       end
       if (part_issue_i) begin
         part_pend_q        <= 1'b1;

@@ -31,6 +31,7 @@ module opw_sched_table
     input  logic         [SegClassWidth-1:0] plan_class_i,
     input  logic                             pass_write_i,
     input  pass_e                            pass_i,
+    input  logic         [SegClassWidth-1:0] pass_class_i,
     input  logic                             rungen_issue_i,
     input  logic                             rungen_output_i,
     input  logic                             merge_issue_i,
@@ -48,6 +49,8 @@ module opw_sched_table
     input  logic         [NumSegClasses-1:0] class_fit_i,
     input  logic                             hjoin_free_i,
     input  logic                             join_stream_free_i,
+    input  logic                             part_hold_i,
+    input  job_id_t                          part_holder_i,
     input  job_mask_t                        pass_complete_i,
     input  logic                             wr_mbox_i,
     input  logic                             cmpl_mbox_i,
@@ -190,11 +193,13 @@ module opw_sched_table
       blocked = |(wants_front & older_q_column(job_id_t'(j)));
       fit     = class_fit_i[class_q[j]];
       unique case (pass_q[j])
-        PassCheck:                  startable = front_free_i;
-        PassHistogram, PassScatter: startable = front_free_i && fit;
-        PassBuild:                  startable = front_free_i && hjoin_free_i && fit;
-        PassProbe:                  startable = front_free_i && !wr_busy_i[j];
-        PassUnmatched:              startable = join_stream_free_i && !wr_busy_i[j];
+        PassCheck: startable = front_free_i;
+        PassHistogram:
+        startable = front_free_i && fit && !(part_hold_i && part_holder_i != job_id_t'(j));
+        PassScatter: startable = front_free_i && fit;
+        PassBuild: startable = front_free_i && hjoin_free_i && fit;
+        PassProbe: startable = front_free_i && !wr_busy_i[j];
+        PassUnmatched: startable = join_stream_free_i && !wr_busy_i[j];
         default: begin
           if (merge_next_q[j]) begin
             startable = (|tree_free_i) && pool_fit_i && !wr_busy_i[j];
@@ -204,12 +209,13 @@ module opw_sched_table
         end
       endcase
       unique case (phase_q[j])
-        PhContDone, PhDescDone, PhPassDone: service[j] = 1'b1;
-        PhReady:    service[j] = killed_q[j] || (startable && !blocked);
-        PhSuspend:  service[j] = !wr_mbox_i;
+        PhContDone, PhDescDone, PhPassDone, PhHeadDone: service[j] = 1'b1;
+        PhReady: service[j] = killed_q[j] || (startable && !blocked);
+        PhSuspend: service[j] = !wr_mbox_i;
+        PhHeadWait: service[j] = killed_q[j] || !wr_busy_i[j];
         PhComplete: service[j] = !cmpl_mbox_i;
-        PhRetire:   service[j] = !retire_mbox_i;
-        default:    service[j] = 1'b0;
+        PhRetire: service[j] = !retire_mbox_i;
+        default: service[j] = 1'b0;
       endcase
     end
   end
@@ -392,7 +398,8 @@ module opw_sched_table
         unique case (phase_now[j])
           PhFetch: begin
             if (fetch_done_valid_i && fetch_done_i.job == job_id_t'(j)) begin
-              phase_q[j] <= fetch_done_i.cont ? PhContDone : PhDescDone;
+              phase_q[j] <= fetch_done_i.head ? PhHeadDone :
+                  fetch_done_i.cont ? PhContDone : PhDescDone;
             end
           end
           PhRunning: begin
@@ -453,7 +460,10 @@ module opw_sched_table
       if (cont_accept_i) begin
         merge_next_q[sel_i] <= cont_merge_i;
       end
-      if (pass_write_i) pass_q[sel_i] <= pass_i;
+      if (pass_write_i) begin
+        pass_q[sel_i]  <= pass_i;
+        class_q[sel_i] <= pass_class_i;
+      end
       if (plan_write_i) begin
         wide_q[sel_i]  <= plan_wide_i;
         class_q[sel_i] <= plan_class_i;

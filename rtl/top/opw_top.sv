@@ -271,6 +271,13 @@ module opw_top
   logic                             kept_valid;
   logic                             kept_ready;
   rec_dest_e                        rec_dest;
+  logic                             rec_raw;
+  logic                             norm_in_ready;
+  slot_beat_t                       norm_rec;
+  logic                             norm_rec_valid;
+  logic                             raw_in_ready;
+  slot_beat_t                       raw_rec;
+  logic                             raw_rec_valid;
   slot_beat_t                       engine_rec;
   logic           [            2:0] engine_rec_valid;
   logic           [            2:0] engine_rec_ready;
@@ -496,6 +503,7 @@ module opw_top
       .filt_rd_rsp_valid_o(filt_rd_rsp_valid),
       .filt_rd_rsp_ready_i(filt_rd_rsp_ready),
       .rec_dest_o         (rec_dest),
+      .rec_raw_o          (rec_raw),
       .part_cmd_o         (part_cmd),
       .part_cmd_valid_o   (part_cmd_valid),
       .part_cmd_ready_i   (part_cmd_ready),
@@ -752,13 +760,30 @@ module opw_top
       .done_o      (norm_done),
       .done_valid_o(norm_done_valid),
       .col_i       (norm_col),
-      .col_valid_i (norm_col_valid),
-      .col_ready_o (norm_col_ready),
-      .rec_o       (rec),
-      .rec_valid_o (rec_valid),
-      .rec_ready_i (rec_ready),
+      .col_valid_i (norm_col_valid && !rec_raw),
+      .col_ready_o (norm_in_ready),
+      .rec_o       (norm_rec),
+      .rec_valid_o (norm_rec_valid),
+      .rec_ready_i (rec_ready && !rec_raw),
       .job_kill_i  (job_kill)
   );
+
+  // Record scans of partitions bypass the normalizer
+  opw_sched_records u_records (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .col_i      (norm_col),
+      .col_valid_i(norm_col_valid && rec_raw),
+      .col_ready_o(raw_in_ready),
+      .rec_o      (raw_rec),
+      .rec_valid_o(raw_rec_valid),
+      .rec_ready_i(rec_ready && rec_raw),
+      .job_kill_i (job_kill)
+  );
+
+  assign norm_col_ready = rec_raw ? raw_in_ready : norm_in_ready;
+  assign rec            = rec_raw ? raw_rec : norm_rec;
+  assign rec_valid      = rec_raw ? raw_rec_valid : norm_rec_valid;
 
   opw_filt #(
       .Cfg(Cfg)

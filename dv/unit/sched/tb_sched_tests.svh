@@ -939,6 +939,165 @@ task automatic test_filter_recount();
   finish_test("test_filter_recount", start_errors);
 endtask
 
+// ---------------------------------------------------------------------------
+// JOIN with the build side above C: partitions, a second level and chains
+// ---------------------------------------------------------------------------
+
+// Header of a partition region: histogram, then offsets from the region base
+task automatic put_header(longint unsigned base, int bits, longint counts[$], int slot);
+  longint offset;
+  offset = ((16 << bits) + 63) / 64 * 64;
+  for (int j = 0; j < (1 << bits); j++) begin
+    beat_t beat;
+    beat = mem_read(base + 8 * j);
+    beat[64*((8*j)%64/8)+:64] = counts[j];
+    memory[(base+8*j)>>6] = beat;
+    beat = mem_read(base + 8 * (1 << bits) + 8 * j);
+    beat[64*((8*((1<<bits)+j))%64/8)+:64] = offset;
+    memory[(base+8*(1<<bits)+8*j)>>6] = beat;
+    offset += (counts[j] * slot + 63) / 64 * 64;
+  end
+endtask
+
+function automatic longint region_offset(int bits, longint counts[$], int slot, int index);
+  longint offset;
+  offset = ((16 << bits) + 63) / 64 * 64;
+  for (int j = 0; j < index; j++) offset += (counts[j] * slot + 63) / 64 * 64;
+  return offset;
+endfunction
+
+// Level 1 cuts 70,000 build rows into four partitions. Partition 2 holds
+// 66,000 and is cut again, but every row lands in one second-level partition,
+// which is then built with chains.
+longint split_build1[$] = '{1000, 0, 66000, 3000};
+longint split_probe1[$] = '{2000, 500, 4000, 2500};
+longint split_build2[$] = '{66000, 0, 0, 0};
+longint split_probe2[$] = '{4000, 0, 0, 0};
+
+task automatic setup_split_join(longint unsigned desc, output sort_t s, output longint region);
+  s              = plain_sort(70000);
+  s.scratch_size = 2 * (70000 + 9000) * 16 + 70000 * 16;
+  region         = 64'h40000;
+  put_join_descriptor(desc, s, 9000, 1'b0, JoinInner);
+  part_required  = region;
+  put_header(s.scratch_base, 2, split_build1, 16);
+  put_header(s.scratch_base + region, 2, split_probe1, 16);
+  put_header(s.scratch_base + 2 * region, 2, split_build2, 16);
+  put_header(s.scratch_base + 3 * region, 2, split_probe2, 16);
+endtask
+
+task automatic test_join_split();
+  int     start_errors;
+  sort_t  s;
+  longint region;
+  longint base;
+  longint l2;
+  start_errors = errors;
+  clear_logs();
+  setup_split_join(64'hD6000, s, region);
+  base          = s.scratch_base;
+  l2            = base + 2 * region;
+  probe_records = 700;
+  send_launch(PktJoin, 6'd21, 1, 64'hD6000, 64'hEC00_0000, 64'h100000, 0, 64'hC700);
+  wait_retires(1);
+
+  check(part_log.size() == 8, $sformatf("two levels of four partition passes, saw %0d",
+                                        part_log.size()));
+  if (part_log.size() == 8) begin
+    for (int i = 0; i < 8; i++) begin
+      check(part_log[i].hash && part_log[i].scatter == i[0], "hash passes, histogram first");
+      check(part_log[i].bits == 2, "four partitions a level");
+      check(part_log[i].hash_skip == ((i < 4) ? 0 : 2), "level 2 takes the next hash bits");
+      check(part_log[i].out_base == base + region * (i / 2), $sformatf(
+            "region of pass %0d at %h", i, part_log[i].out_base));
+    end
+  end
+  check(hjoin_log.size() == 6, $sformatf("three partitions built and probed, saw %0d",
+                                         hjoin_log.size()));
+  if (hjoin_log.size() == 6) begin
+    check(hjoin_log[0].phase == HjoinBuild && hjoin_log[0].build_rows == 1000, "partition 0");
+    check(hjoin_log[1].phase == HjoinProbe && hjoin_log[1].build_rows == 1000, "probe 0");
+    check(hjoin_log[0].chain_base == l2 && hjoin_log[0].chain_bytes == s.scratch_size - 2 * region,
+          "level 1 chains follow the level 1 regions");
+    check(hjoin_log[0].area_lines == 1024, "small partition takes one segment");
+    check(hjoin_log[2].build_rows == 66000 && hjoin_log[2].area_lines == 32 * 1024,
+          "inseparable partition takes the whole scratchpad");
+    check(hjoin_log[2].chain_base == base + 4 * region &&
+          hjoin_log[2].chain_bytes == s.scratch_size - 4 * region,
+          "level 2 chains follow the level 2 regions");
+    check(hjoin_log[4].build_rows == 3000 && hjoin_log[5].phase == HjoinProbe, "partition 3");
+  end
+  check(scan_log.size() == 8 + 6, $sformatf("scan count %0d", scan_log.size()));
+  if (scan_log.size() == 14) begin
+    check(scan_log[0].mode == ScanColumns && scan_log[2].mode == ScanColumns &&
+          scan_log[0].row_count == 70000 && scan_log[2].row_count == 9000,
+          "level 1 reads the tables");
+    check(scan_log[4].mode == ScanRecords && scan_log[4].col[0].base == base + 64 &&
+          scan_log[4].row_count == 1000 && scan_log[4].slot_bytes == 16, "build partition 0");
+    check(scan_log[5].col[0].base == base + region + 64 && scan_log[5].row_count == 2000,
+          "probe partition 0");
+    check(scan_log[6].mode == ScanRecords &&
+          scan_log[6].col[0].base == base + region_offset(2, split_build1, 16, 2) &&
+          scan_log[6].row_count == 66000, "level 2 reads build partition 2");
+    check(scan_log[8].col[0].base == base + region + region_offset(2, split_probe1, 16, 2) &&
+          scan_log[8].row_count == 4000, "level 2 reads probe partition 2");
+    check(scan_log[10].col[0].base == l2 + 64 && scan_log[11].col[0].base == l2 + region + 64,
+          "second-level partition 0");
+    check(scan_log[12].col[0].base == base + region_offset(2, split_build1, 16, 3) &&
+          scan_log[13].col[0].base == base + region + region_offset(2, split_probe1, 16, 3),
+          "partition 3");
+  end
+  check(norm_log.size() == 4, "only the table scans are normalized");
+  foreach (filt_log[i]) begin
+    if (i >= 4) check(filt_log[i].num_predicates == 0, "record scans pass every record");
+  end
+  check(join_log.size() == 3, "a stream load a probe pass");
+  if (join_log.size() == 3) begin
+    check(join_log[1].base == 64'hEC00_0000 + 700 * 16 && join_log[2].skip_records == 0,
+          "passes append to the region");
+  end
+  check_completion(StatusOk, 2100, 2100 * 16, 6'd21, 1, 64'hC700);
+  finish_test("test_join_split", start_errors);
+endtask
+
+// A probe of the third partition fills the region. The RESUME partitions the
+// tables again, goes straight to that partition and skips what it wrote.
+task automatic test_join_split_resume();
+  int     start_errors;
+  sort_t  s;
+  longint region;
+  beat_t  cont;
+  start_errors = errors;
+  clear_logs();
+  setup_split_join(64'hD7000, s, region);
+  probe_records = 700;
+  send_launch(PktJoin, 6'd22, 1, 64'hD7000, 64'hED00_0000, 1800 * 16, 64'hCD00, 64'hC740);
+  wait_retires(1);
+  check(hjoin_log.size() == 6, "suspended in the probe of the third partition");
+  check_completion(StatusSuspended, 1800, 1800 * 16, 6'd22, 1, 64'hC740);
+  cont = mem_read(64'hCD00);
+  check(cont[191:128] == 1800, "continuation counts every record emitted");
+
+  clear_logs();
+  send_launch(PktResume, 6'd22, 2, 64'hD7000, 64'hEE00_0000, 64'h100000, 64'hCD00, 64'hC780);
+  wait_retires(1);
+  check(part_log.size() == 4, $sformatf("level 1 again and no level 2, saw %0d", part_log.size()));
+  check(hjoin_log.size() == 2 && hjoin_log[0].build_rows == 3000, "partition 3 only");
+  check(join_log.size() == 1 && join_log[0].skip_records == 400 &&
+        join_log[0].base == 64'hEE00_0000, "records of the pass already written are skipped");
+  check_completion(StatusOk, 300, 300 * 16, 6'd22, 2, 64'hC780);
+
+  // Scratch region one byte short
+  clear_logs();
+  s.scratch_size -= 1;
+  put_join_descriptor(64'hD7400, s, 9000, 1'b0, JoinInner);
+  send_launch(PktJoin, 6'd22, 3, 64'hD7400, 64'hED00_0000, 64'h100000, 0, 64'hC740);
+  wait_retires(1);
+  check(scan_log.size() == 0, "no pass before a scratch overflow");
+  check_completion(StatusScratchOverflow, 0, 0, 6'd22, 3, 64'hC740);
+  finish_test("test_join_split_resume", start_errors);
+endtask
+
 task automatic run_tests();
   test_single_run();
   test_two_runs_fence();
@@ -958,6 +1117,8 @@ task automatic run_tests();
   test_join_inner();
   test_join_semi_scratch();
   test_join_right_suspend();
+  test_join_split();
+  test_join_split_resume();
   test_join_probe_suspend();
   test_filter_check();
   test_filter_recount();

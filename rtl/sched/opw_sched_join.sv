@@ -1,0 +1,329 @@
+// =============================================================================
+// opw_sched_join.sv : JOIN pass expansion and partition walk
+// =============================================================================
+
+module opw_sched_join
+  import opw_pkg::*;
+  import opw_sched_pkg::*;
+#(
+    parameter opw_cfg_t Cfg = OpwDefaultCfg
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               start_i,
+    input  join_event_e        event_i,
+    input  pass_e              pass_i,
+    input  job_ctx_t           ctx_i,
+    input  join_type_e         join_type_i,
+    input  logic        [63:0] scratch_size_i,
+    input  logic        [63:0] build_table_rows_i,
+    input  logic        [63:0] part_required_i,
+    input  logic        [63:0] join_count_i,
+    input  logic        [63:0] join_bytes_i,
+    input  logic               join_full_i,
+    input  beat_t              head_i,
+    output logic               done_o,
+    output join_step_t         step_o
+);
+
+  localparam int unsigned TotalSegments = SpmBanks * Cfg.SpmBankLines / SpmSegLines;
+  localparam int unsigned MaxSegClass = $clog2(TotalSegments);
+  localparam logic [3:0] MaxBits = 4'd10;
+
+  typedef enum logic [1:0] {
+    StepIdle,
+    StepSum,
+    StepDecide
+  } state_e;
+
+  state_e             state_q;
+  join_event_e        event_q;
+  pass_e              pass_q;
+  job_ctx_t           ctx_q;
+  join_type_e         type_q;
+  logic        [63:0] size_q;
+  logic        [63:0] table_rows_q;
+  logic        [63:0] required_q;
+  logic        [63:0] count_q;
+  logic        [63:0] bytes_q;
+  logic               full_q;
+  logic        [63:0] value_q;
+
+  // ===========================================================================
+  // Inputs and sums
+  // ===========================================================================
+
+  join_ctx_t          walk;
+  logic               level;
+  logic        [ 3:0] level_bits;
+  part_index_t        level_index;
+  logic        [10:0] level_count;
+  addr_t              build_head;
+  addr_t              probe_head;
+  logic        [63:0] entry_value;
+  logic        [ 2:0] entry_slot;
+
+  assign walk        = ctx_q.walk;
+  assign level       = walk.sub;
+  assign level_bits  = level ? walk.bits2 : walk.bits1;
+  assign level_index = level ? walk.index2 : walk.index1;
+  assign level_count = 11'd1 << level_bits;
+  assign build_head  = header_base(ctx_q, 1'b0);
+  assign probe_head  = header_base(ctx_q, 1'b1);
+
+  // Histogram entries come first, the offset table follows at 8 2^p
+  always_comb begin
+    entry_slot  = (walk.head_step[1] ? level_count[2:0] : 3'd0) + level_index[2:0];
+    entry_value = head_i[64*entry_slot+:64];
+  end
+
+  logic  [63:0] scratch_end_q;
+  addr_t        region_end_q;
+  logic  [63:0] rows_sum_q;
+  logic  [63:0] bytes_sum_q;
+  logic  [63:0] cursor_sum_q;
+  addr_t        head_value_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      event_q      <= event_i;
+      pass_q       <= pass_i;
+      ctx_q        <= ctx_i;
+      type_q       <= join_type_i;
+      size_q       <= scratch_size_i;
+      table_rows_q <= build_table_rows_i;
+      required_q   <= part_required_i;
+      count_q      <= join_count_i;
+      bytes_q      <= join_bytes_i;
+      full_q       <= join_full_i;
+    end
+    if (state_q == StepSum) begin
+      scratch_end_q <= ctx_q.scratch_base + size_q;
+      region_end_q  <= header_base(ctx_q, walk.side) + required_q;
+      rows_sum_q    <= ctx_q.rows_written + count_q;
+      bytes_sum_q   <= ctx_q.bytes_written + bytes_q;
+      cursor_sum_q  <= ctx_q.cursor + count_q;
+      head_value_q  <= (walk.head_step[0] ? probe_head : build_head) + entry_value;
+      value_q       <= entry_value;
+    end
+  end
+
+  // ===========================================================================
+  // Next step
+  // ===========================================================================
+
+  // Skipped partitions can emit nothing of this walk type
+  function automatic logic nothing_to_emit(join_type_e kind, logic [63:0] build,
+                                           logic [63:0] probe);
+    logic no_build;
+    logic no_probe;
+    no_build = (build == '0);
+    no_probe = (probe == '0);
+    return no_build && no_probe ||
+        no_build && (kind inside {JoinInner, JoinSemi, JoinRight}) ||
+        no_probe && (kind inside {JoinInner, JoinLeft, JoinSemi, JoinAnti});
+  endfunction
+
+  join_step_t step;
+
+  always_comb begin
+    join_ctx_t   next;
+    logic        advance;
+    logic        head_read;
+    part_index_t next_index;
+    logic        level_end;
+
+    step         = '0;
+    step.ctx     = ctx_q;
+    step.status  = StatusOk;
+    step.phase   = PhReady;
+    step.pass    = pass_q;
+    step.job_end = 1'b1;
+    next         = walk;
+    advance      = 1'b0;
+    head_read    = 1'b0;
+
+    unique case (event_q)
+      // First pass: the on-chip build, or level 1 of the build side
+      JoinBegin: begin
+        step.pass_we = 1'b1;
+        if (!walk.split) begin
+          next.build_rows  = table_rows_q;
+          next.chain_base  = ctx_q.scratch_base;
+          next.chain_bytes = size_q;
+          step.pass        = PassBuild;
+        end else begin
+          next.bits1 = split_bits(table_rows_q, walk.capacity, MaxBits);
+          next.sub = 1'b0;
+          next.side = 1'b0;
+          next.index1 = '0;
+          step.pass = PassHistogram;
+          step.ctx.seg_class =
+              part_class(split_bits(table_rows_q, walk.capacity, MaxBits), MaxSegClass);
+        end
+      end
+
+      JoinHead: begin
+        unique case (walk.head_step)
+          2'd0: begin
+            next.build_rows = value_q;
+            next.head_step  = 2'd1;
+            head_read       = 1'b1;
+          end
+          2'd1: begin
+            next.probe_rows = value_q;
+            next.head_step  = 2'd2;
+            if (nothing_to_emit(type_q, walk.build_rows, value_q)) advance = 1'b1;
+            else head_read = 1'b1;
+          end
+          2'd2: begin
+            next.build_addr = head_value_q;
+            next.head_step  = 2'd3;
+            head_read       = 1'b1;
+          end
+          default: begin
+            next.probe_addr = head_value_q;
+            next.head_step  = 2'd0;
+            step.pass_we    = 1'b1;
+            if (!walk.sub && walk.build_rows > 64'(walk.capacity)) begin
+              next.sub = 1'b1;
+              next.side = 1'b0;
+              next.bits2 = split_bits(walk.build_rows, walk.capacity, MaxBits);
+              step.pass = PassHistogram;
+              step.ctx.seg_class =
+                  part_class(split_bits(walk.build_rows, walk.capacity, MaxBits), MaxSegClass);
+            end else begin
+              next.chain_base    = walk.sub ? walk.end2 : walk.end1;
+              next.chain_bytes   = scratch_end_q - (walk.sub ? walk.end2 : walk.end1);
+              next.seeking       = 1'b0;
+              step.pass          = PassBuild;
+              step.ctx.seg_class = build_class(walk.build_rows, ctx_q.shape, MaxSegClass);
+            end
+          end
+        endcase
+      end
+
+      default: begin
+        unique case (pass_q)
+          // A region that does not fit ends the job before its scatter
+          PassHistogram: begin
+            step.pass_we = 1'b1;
+            if (region_end_q > scratch_end_q) begin
+              step.status = StatusScratchOverflow;
+              step.phase  = PhComplete;
+            end else begin
+              step.pass    = PassScatter;
+              step.job_end = 1'b0;
+              if (walk.side && walk.sub) next.end2 = region_end_q;
+              else if (walk.side) next.end1 = region_end_q;
+              else if (walk.sub) next.probe_head2 = region_end_q;
+              else next.probe_head1 = region_end_q;
+            end
+          end
+
+          PassScatter: begin
+            step.pass_we = 1'b1;
+            if (!walk.side) begin
+              next.side = 1'b1;
+              step.pass = PassHistogram;
+            end else begin
+              next.side      = 1'b0;
+              next.head_step = 2'd0;
+              head_read      = 1'b1;
+              if (walk.sub) next.index2 = (walk.seeking && walk.target_sub) ? walk.target2 : '0;
+              else next.index1 = walk.seeking ? walk.target1 : '0;
+            end
+          end
+
+          PassBuild: begin
+            step.pass_we = 1'b1;
+            step.pass    = PassProbe;
+            step.job_end = 1'b0;
+          end
+
+          // Probe and unmatched passes write the output region
+          default: begin
+            step.ctx.rows_written  = rows_sum_q;
+            step.ctx.bytes_written = bytes_sum_q;
+            if (full_q) begin
+              step.ctx.skip   = ctx_q.skip + rows_sum_q;
+              step.ctx.cursor = cursor_sum_q;
+              step.phase      = PhSuspend;
+            end else if (pass_q == PassProbe && type_q == JoinRight) begin
+              step.pass_we    = 1'b1;
+              step.pass       = PassUnmatched;
+              step.job_end    = 1'b0;
+              step.ctx.cursor = ctx_q.probe_muted ? ctx_q.cursor : '0;
+            end else begin
+              step.ctx.cursor      = '0;
+              step.ctx.probe_muted = 1'b0;
+              if (walk.split) advance = 1'b1;
+              else step.phase = PhComplete;
+            end
+          end
+        endcase
+      end
+    endcase
+
+    // Next partition of the level, or back to level 1 at the end of level 2
+    next_index = level_index + part_index_t'(1);
+    level_end  = (11'(level_index) + 11'd1 == level_count);
+    if (advance) begin
+      next.head_step = 2'd0;
+      step.pass_we   = 1'b0;
+      if (!level_end) begin
+        head_read = 1'b1;
+        if (walk.sub) next.index2 = next_index;
+        else next.index1 = next_index;
+      end else if (walk.sub && (11'(walk.index1) + 11'd1 != (11'd1 << walk.bits1))) begin
+        head_read   = 1'b1;
+        next.sub    = 1'b0;
+        next.index1 = walk.index1 + part_index_t'(1);
+      end else begin
+        step.phase = PhComplete;
+      end
+    end
+
+    // Header reads wait for the scatter writes to be acknowledged
+    if (head_read) step.phase = PhHeadWait;
+    step.ctx.walk = next;
+  end
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StepIdle;
+      done_o  <= 1'b0;
+      step_o  <= '0;
+    end else begin
+      done_o <= 1'b0;
+      unique case (state_q)
+        StepIdle: if (start_i) state_q <= StepSum;
+        StepSum:  state_q <= StepDecide;
+        StepDecide: begin
+          step_o  <= step;
+          done_o  <= 1'b1;
+          state_q <= StepIdle;
+        end
+        default:  state_q <= StepIdle;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  no_restart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == StepIdle);
+
+  head_of_split_join :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StepDecide && event_q == JoinHead |-> walk.split);
+`endif
+
+endmodule

@@ -1,0 +1,134 @@
+// =============================================================================
+// opw_sched_records.sv : Record scan lanes into dense record beats
+// =============================================================================
+
+module opw_sched_records
+  import opw_pkg::*;
+(
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    // Lanes carry no nulls or row numbers of their own
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  col_beat_t  col_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       col_valid_i,
+    output logic       col_ready_o,
+    output slot_beat_t rec_o,
+    output logic       rec_valid_o,
+    input  logic       rec_ready_i,
+    input  job_mask_t  job_kill_i
+);
+
+  localparam int unsigned LaneWidth = LaneBytes * 8;
+  localparam int unsigned HeldLanes = 2 * LanesPerBeat - 1;
+
+  typedef logic [LaneWidth-1:0] lane_t;
+
+  // ===========================================================================
+  // Lane buffer
+  // ===========================================================================
+
+  // A record scan delivers its lanes as 16-byte values of column 0. Lanes
+  // left over from a partial beat wait for the next one, so that only the
+  // last beat of the pass is partial.
+  lane_t   [HeldLanes-1:0] held_q;
+  logic    [          2:0] count_q;
+  logic                    tail_q;  // the scan ended with lanes still held
+  job_id_t                 job_q;
+  logic                    ready_q;
+  logic                    kill;
+
+  lane_t   [HeldLanes-1:0] merged;
+  logic    [          3:0] merged_count;
+  logic    [          2:0] in_count;
+  logic                    take;
+  logic                    emit;
+
+  assign kill = job_kill_i[job_q];
+  assign in_count = (col_i.count > 7'(LanesPerBeat)) ? 3'(LanesPerBeat) : col_i.count[2:0];
+
+  always_comb begin
+    merged = held_q;
+    for (int i = 0; i < LanesPerBeat; i++) begin
+      if (3'(i) < in_count) merged[4'(count_q)+4'(i)] = col_i.data[i*LaneWidth+:LaneWidth];
+    end
+    merged_count = 4'(count_q) + 4'(in_count);
+  end
+
+  assign col_ready_o = ready_q && !tail_q && (job_kill_i[col_i.job] || !rec_valid_o || rec_ready_i);
+  assign take = col_valid_i && col_ready_o && !job_kill_i[col_i.job];
+  assign emit = rec_valid_o && rec_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q     <= 1'b0;
+      count_q     <= '0;
+      tail_q      <= 1'b0;
+      job_q       <= '0;
+      rec_valid_o <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+      if (emit) rec_valid_o <= 1'b0;
+      if (kill) begin
+        count_q     <= '0;
+        tail_q      <= 1'b0;
+        rec_valid_o <= 1'b0;
+      end else if (tail_q && (!rec_valid_o || rec_ready_i)) begin
+        count_q     <= '0;
+        tail_q      <= 1'b0;
+        rec_valid_o <= 1'b1;
+      end else if (take) begin
+        job_q <= col_i.job;
+        if (merged_count >= 4'(LanesPerBeat)) begin
+          count_q     <= 3'(merged_count - 4'(LanesPerBeat));
+          rec_valid_o <= 1'b1;
+          tail_q      <= col_i.scan_last && (merged_count != 4'(LanesPerBeat));
+        end else begin
+          count_q     <= 3'(merged_count);
+          rec_valid_o <= col_i.scan_last;
+          if (col_i.scan_last) count_q <= '0;
+        end
+      end
+    end
+  end
+
+  // Output beat and the lanes kept back
+  always_ff @(posedge clk_i) begin
+    if (!kill && tail_q && (!rec_valid_o || rec_ready_i)) begin
+      rec_o.data  <= beat_t'(held_q[LanesPerBeat-1:0]);
+      rec_o.lanes <= count_q;
+      rec_o.eos   <= 1'b0;
+      rec_o.eop   <= 1'b1;
+    end else if (take) begin
+      rec_o.data  <= beat_t'(merged[LanesPerBeat-1:0]);
+      rec_o.eos   <= 1'b0;
+      rec_o.lanes <= (merged_count >= 4'(LanesPerBeat)) ? 3'(LanesPerBeat) : 3'(merged_count);
+      rec_o.eop   <= col_i.scan_last && (merged_count <= 4'(LanesPerBeat));
+      for (int i = 0; i < HeldLanes; i++) begin
+        held_q[i] <= (merged_count >= 4'(LanesPerBeat)) ?
+            ((i + LanesPerBeat < HeldLanes) ? merged[i+LanesPerBeat] : '0) : merged[i];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  record_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_valid_o && !rec_ready_i && !kill |=> rec_valid_o && $stable(
+      rec_o
+  ));
+
+  lanes_in_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      col_valid_i && !job_kill_i[col_i.job] |-> col_i.count <= 7'(LanesPerBeat));
+
+  partial_only_at_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_valid_o && rec_o.lanes != 3'(LanesPerBeat) |-> rec_o.eop);
+`endif
+
+endmodule

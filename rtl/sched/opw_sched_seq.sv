@@ -1,0 +1,780 @@
+// =============================================================================
+// opw_sched_seq.sv : Job sequencer, context and descriptor staging
+// =============================================================================
+
+module opw_sched_seq
+  import opw_pkg::*;
+  import opw_sched_pkg::*;
+#(
+    parameter  opw_cfg_t    Cfg           = OpwDefaultCfg,
+    localparam int unsigned DescAddrWidth = $clog2(MaxJobs * DescBeats)
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    // opw_cmdq
+    input  launch_t                            launch_i,
+    input  logic                               launch_valid_i,
+    output logic                               launch_ready_o,
+    // job table
+    input  logic                               ready_i,
+    input  phase_e         [      MaxJobs-1:0] phase_i,
+    input  job_mask_t                          resume_i,
+    input  job_mask_t                          killed_i,
+    input  job_mask_t                          merge_next_i,
+    input  pass_e          [      MaxJobs-1:0] pass_i,
+    input  job_mask_t                          out_pass_i,
+    input  job_mask_t                          tree_i,
+    input  job_mask_t                          service_i,
+    input  job_mask_t                          pick_i,
+    input  job_mask_t                          free_i,
+    output logic                               launch_take_o,
+    output job_id_t                            launch_job_o,
+    output logic                               launch_bad_o,
+    output logic                               phase_we_o,
+    output phase_e                             phase_o,
+    output logic                               status_we_o,
+    output status_e                            status_o,
+    output logic                               pass_we_o,
+    output pass_e                              pass_o,
+    output logic                               cont_checked_o,
+    output logic                               cont_accept_o,
+    output logic                               cont_merge_o,
+    output logic                               plan_write_o,
+    output logic                               pass_release_o,
+    output logic                               complete_o,
+    output logic                               retire_issue_o,
+    // selected job
+    output job_id_t                            sel_o,
+    output logic                               tree_sel_o,
+    output job_ctx_t                           ctx_o,
+    output beat_t          [              6:0] stage_o,
+    // pass issue
+    input  logic                               wr_mbox_i,
+    input  logic                               wr_req_ready_i,
+    input  logic                               merge0_free_i,
+    output logic                               rungen_issue_o,
+    output logic                               merge_issue_o,
+    output logic                               check_issue_o,
+    output logic                               part_issue_o,
+    output logic                               build_issue_o,
+    output logic                               probe_issue_o,
+    output logic                               unmatched_issue_o,
+    output logic                               records_o,
+    output logic                               job_end_o,
+    output logic                               cont_push_o,
+    output logic           [              2:0] cont_beat_o,
+    output logic           [             31:0] cont_kind_o,
+    output leaf_plan_t                         leaf_plan_o,
+    output logic           [              5:0] merge_ways_o,
+    output logic           [             15:0] merge_sets_o,
+    output logic                               merge_to_output_o,
+    output addr_t                              merge_out_base_o,
+    output rec_dest_e                          rec_dest_o,
+    output logic                               rec_raw_o,
+    // descriptor fetch
+    output fetch_cmd_t                         fetch_cmd_o,
+    output logic                               fetch_cmd_valid_o,
+    input  logic                               fetch_cmd_ready_i,
+    output logic                               desc_re_o,
+    output logic           [DescAddrWidth-1:0] desc_raddr_o,
+    input  beat_t                              desc_rdata_i,
+    // plan
+    output logic                               plan_start_o,
+    output logic                               recount_o,
+    output logic           [             63:0] plan_rows_o,
+    // The allocation fields of the plan and the status of a partition pass
+    // are read by the job table
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  plan_t                              plan_i,
+    input  logic                               plan_done_i,
+    // pass results
+    input  stream_status_t [   NumStreams-1:0] stream_status_i,
+    input  part_done_t                         part_done_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                               part_done_valid_i
+);
+
+  localparam int unsigned ContWrites = DescBeats;
+
+  typedef enum logic [4:0] {
+    SeqIdle,
+    SeqLoad,
+    SeqCont,
+    SeqPlan,
+    SeqRunGen,
+    SeqMergeCalc,
+    SeqMergeIssue,
+    SeqIssue,
+    SeqPassDone,
+    SeqRecount,
+    SeqSuspend,
+    SeqComplete,
+    SeqRetire,
+    SeqWrite,
+    SeqSettle,
+    SeqJoinStart,
+    SeqJoinWait,
+    SeqHead
+  } seq_e;
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+
+  seq_e                           seq_q;
+  logic                           settle_q;
+  job_id_t                        sel_q;
+  phase_e                         routine_q;
+  logic        [             3:0] load_q;
+  job_ctx_t                       ctx_q;
+  beat_t                          stage_q         [7];
+  logic                           tree_sel_q;
+  logic        [             7:0] level_shift_q;
+  logic        [            63:0] level_runs_q;
+  logic        [             2:0] beat_q;
+  logic                           job_end_q;
+  logic                           recount_q;
+  logic        [            63:0] part_records_q;
+  logic        [            63:0] part_required_q;
+  rec_dest_e                      rec_dest_q;
+  logic                           rec_raw_q;
+  beat_t                          head_q;
+  join_event_e                    join_event_q;
+  logic        [AxiAddrWidth-7:0] head_line;
+  logic                           join_done;
+  join_step_t                     join_step;
+
+  logic                           ctx_re;
+  logic                           ctx_we;
+  job_ctx_t                       ctx_rdata;
+
+  fetch_cmd_t                     fetch_cmd;
+  logic                           fetch_cmd_valid;
+
+  logic                           plan_start;
+
+  logic                           cont_good;
+  logic                           launch_fetch;
+  job_ctx_t                       launch_ctx;
+
+  // Phase and flag writes from the sequencer
+  logic                           seq_phase_we;
+  phase_e                         seq_phase;
+  logic                           seq_status_we;
+  status_e                        seq_status;
+  logic                           seq_pass_we;
+  pass_e                          seq_pass;
+
+  // Only the op, join type and filter count of the job beat are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_job_t                      stage_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign stage_job = job_of(stage_q[0]);
+  assign rungen_issue_o = (seq_q == SeqRunGen);
+  assign merge_issue_o = (seq_q == SeqMergeIssue);
+  assign check_issue_o = (seq_q == SeqIssue) && (pass_i[sel_q] == PassCheck);
+  assign part_issue_o = (seq_q == SeqIssue) && (pass_i[sel_q] inside {PassHistogram, PassScatter});
+  assign build_issue_o = (seq_q == SeqIssue) && (pass_i[sel_q] == PassBuild);
+  assign probe_issue_o = (seq_q == SeqIssue) && (pass_i[sel_q] == PassProbe);
+  assign unmatched_issue_o = (seq_q == SeqIssue) && (pass_i[sel_q] == PassUnmatched);
+
+  // Passes of a partitioned JOIN after level 1 read records, not columns
+  assign records_o = ctx_q.walk.split &&
+      (ctx_q.walk.sub || (pass_i[sel_q] inside {PassBuild, PassProbe}));
+
+  always_comb begin
+    unique case (pass_i[sel_q])
+      PassHistogram: cont_kind_o = ContPassPartition;
+      PassProbe:     cont_kind_o = ContPassProbe;
+      PassUnmatched: cont_kind_o = ContPassUnmatched;
+      default:       cont_kind_o = merge_next_i[sel_q] ? ContPassMerge : ContPassRunGen;
+    endcase
+  end
+
+  // The join stream counts are registered to keep the port off the two adds
+  // below. They have settled long before the job's pass end is served.
+  logic [63:0] join_count_q;
+  logic [63:0] join_bytes_q;
+  logic        join_full_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      join_count_q <= '0;
+      join_bytes_q <= '0;
+      join_full_q  <= 1'b0;
+    end else begin
+      join_count_q <= stream_status_i[StreamJoin].rows;
+      join_bytes_q <= stream_status_i[StreamJoin].bytes;
+      join_full_q  <= stream_status_i[StreamJoin].full;
+    end
+  end
+
+  // The merge level of a resumed SORT counts the records its runs hold
+  assign plan_rows_o = recount_q ? ctx_q.rows :
+      (resume_i[sel_q] && merge_next_i[sel_q]) ? ctx_q.cursor : table_of(
+      stage_q[1]
+  ).row_count;
+
+  function automatic pass_e first_pass(pkt_type_e op);
+    unique case (op)
+      PktPartition: return PassHistogram;
+      PktJoin:      return PassBuild;
+      default:      return PassSort;
+    endcase
+  endfunction
+  assign cont_push_o     = (seq_q == SeqSuspend) && !killed_i[sel_q] &&
+      (ctx_q.continuation_addr != '0) && (!wr_mbox_i || wr_req_ready_i);
+
+  assign launch_job_o = encode_job(free_i);
+  assign launch_bad_o   = (launch_i.packet.descriptor_addr[5:0] != '0) ||
+      (launch_i.packet.continuation_addr[5:0] != '0) ||
+      (launch_i.packet.output_base[5:0] != '0) ||
+      !(launch_i.header.kind inside {PktSort, PktPartition, PktJoin, PktResume}) ||
+      ((launch_i.header.kind == PktResume) && (launch_i.packet.continuation_addr == '0));
+  assign launch_fetch = !launch_bad_o;
+
+  assign launch_ready_o = ready_i && (seq_q == SeqIdle) && (service_i == '0) &&
+      (|free_i) && fetch_cmd_ready_i;
+  assign launch_take_o = launch_valid_i && launch_ready_o;
+
+  always_comb begin
+    launch_ctx                   = '0;
+    launch_ctx.descriptor_addr   = launch_i.packet.descriptor_addr;
+    launch_ctx.output_base       = launch_i.packet.output_base;
+    launch_ctx.output_size       = launch_i.packet.output_size;
+    launch_ctx.continuation_addr = launch_i.packet.continuation_addr;
+    launch_ctx.completion_addr   = launch_i.packet.completion_addr;
+    launch_ctx.queue_id          = launch_i.queue_id;
+    launch_ctx.origin_queue      = launch_i.queue_id;
+    launch_ctx.packet_index      = launch_i.packet_index;
+    launch_ctx.pasid             = launch_i.pasid;
+  end
+
+  assign head_line = head_entry(ctx_q) [AxiAddrWidth-1:6];
+
+  // Fetch requests: a descriptor or continuation at launch, the descriptor
+  // of a RESUME after its continuation was checked
+  always_comb begin
+    fetch_cmd       = '0;
+    fetch_cmd_valid = 1'b0;
+    if (seq_q == SeqIdle) begin
+      fetch_cmd.job = launch_job_o;
+      fetch_cmd.cont = (launch_i.header.kind == PktResume);
+      fetch_cmd.addr  = fetch_cmd.cont ? launch_i.packet.continuation_addr :
+          launch_i.packet.descriptor_addr;
+      fetch_cmd.pasid = launch_i.pasid;
+      fetch_cmd_valid = launch_take_o && launch_fetch;
+    end else if (seq_q == SeqCont) begin
+      fetch_cmd.job   = sel_q;
+      fetch_cmd.cont  = 1'b0;
+      fetch_cmd.addr  = ctx_q.descriptor_addr;
+      fetch_cmd.pasid = ctx_q.pasid;
+      fetch_cmd_valid = !killed_i[sel_q] && cont_good;
+    end else if (seq_q == SeqHead) begin
+      fetch_cmd.job   = sel_q;
+      fetch_cmd.head  = 1'b1;
+      fetch_cmd.addr  = {head_line, 6'd0};
+      fetch_cmd.pasid = ctx_q.pasid;
+      fetch_cmd_valid = !killed_i[sel_q];
+    end
+  end
+
+  // Continuation check: the fields for software, then the private ones
+  assign cont_good = (stage_q[0][31:0] == ContMagic) && (stage_q[0][63:32] < 32'(MaxQueues)) &&
+      (stage_q[0][95:64] <= ContPassPartition) && (stage_q[0][127:96] < 32'd32);
+
+  // Context and descriptor reads
+
+  always_comb begin
+    ctx_re       = (seq_q == SeqIdle) && (service_i != '0);
+    desc_re_o    = (seq_q == SeqLoad) && (load_q < ((routine_q == PhHeadDone) ? 4'd8 : 4'd7));
+    desc_raddr_o = {sel_q, (routine_q == PhContDone) ? ContBeat : load_q[2:0]};
+  end
+
+  // Merge pass geometry
+  addr_t merge_in_base;
+
+  always_comb begin
+    merge_ways_o = (level_runs_q > 64'd32) ? 6'd32 : level_runs_q[5:0];
+    merge_to_output_o = (level_runs_q <= 64'd32);
+    merge_sets_o = 16'((level_runs_q + 64'd31) >> 5);
+    merge_in_base = ctx_q.level[0] ? ctx_q.scratch_base + ctx_q.area_bytes : ctx_q.scratch_base;
+    merge_out_base_o = ctx_q.level[0] ? ctx_q.scratch_base : ctx_q.scratch_base + ctx_q.area_bytes;
+
+    leaf_plan_o = '0;
+    leaf_plan_o.job = sel_q;
+    leaf_plan_o.base = merge_in_base;
+    leaf_plan_o.run_bytes   = (64'(ctx_q.blocks) * 64'(ctx_q.shape.slot_bytes)) <<
+        (level_shift_q + 8'd10);
+    leaf_plan_o.run_records = (64'(ctx_q.blocks) << 10) << level_shift_q;
+    leaf_plan_o.rows = ctx_q.rows;
+    leaf_plan_o.ways = merge_ways_o;
+    leaf_plan_o.sets = merge_sets_o;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_q         <= SeqIdle;
+      sel_q         <= '0;
+      routine_q     <= PhFree;
+      load_q        <= '0;
+      beat_q        <= '0;
+      tree_sel_q    <= 1'b0;
+      seq_phase_we  <= 1'b0;
+      seq_phase     <= PhFree;
+      seq_status_we <= 1'b0;
+      seq_status    <= StatusOk;
+      plan_start    <= 1'b0;
+      settle_q      <= 1'b0;
+      ctx_q         <= '0;
+      seq_pass_we   <= 1'b0;
+      seq_pass      <= PassSort;
+      job_end_q     <= 1'b0;
+      recount_q     <= 1'b0;
+      rec_dest_q    <= RecToBsort;
+      rec_raw_q     <= 1'b0;
+      join_event_q  <= JoinBegin;
+    end else begin
+      seq_phase_we  <= 1'b0;
+      seq_status_we <= 1'b0;
+      seq_pass_we   <= 1'b0;
+      plan_start    <= 1'b0;
+      job_end_q     <= 1'b0;
+      if (rungen_issue_o) rec_dest_q <= RecToBsort;
+      if (part_issue_o) rec_dest_q <= RecToPart;
+      if (build_issue_o || probe_issue_o) rec_dest_q <= RecToHjoin;
+      if (rungen_issue_o || part_issue_o || build_issue_o || probe_issue_o) rec_raw_q <= records_o;
+      unique case (seq_q)
+        SeqIdle: begin
+          if (service_i != '0) begin
+            sel_q      <= encode_job(pick_i);
+            tree_sel_q <= tree_i[encode_job(pick_i)];
+            routine_q  <= phase_i[encode_job(pick_i)];
+            load_q     <= '0;
+            seq_q      <= SeqLoad;
+          end else if (launch_take_o) begin
+            seq_q <= SeqSettle;
+          end
+        end
+
+        // Context, then descriptor beats 0 to 3 (or the continuation beat)
+        SeqLoad: begin
+          load_q <= load_q + 4'd1;
+          if (load_q == 4'd0) ctx_q <= ctx_rdata;
+          if (load_q == 4'd1 && routine_q == PhContDone) begin
+            seq_q <= SeqCont;
+          end else if (routine_q == PhHeadDone) begin
+            if (load_q == 4'd8) begin
+              join_event_q <= JoinHead;
+              seq_q        <= killed_i[sel_q] ? SeqSettle : SeqJoinStart;
+              seq_phase    <= PhDrain;
+              seq_phase_we <= killed_i[sel_q];
+            end
+          end else if (load_q == 4'd7 ||
+                       !(routine_q inside {PhContDone, PhDescDone, PhPassDone}) &&
+                       !(routine_q == PhReady && !(pass_i[sel_q] == PassSort && merge_next_i[sel_q])))
+          begin
+            seq_q <= SeqSettle;
+            unique case (routine_q)
+              PhDescDone: begin
+                if (killed_i[sel_q]) begin
+                  seq_phase    <= PhComplete;
+                  seq_phase_we <= 1'b1;
+                end else begin
+                  plan_start <= 1'b1;
+                  seq_q      <= SeqPlan;
+                end
+              end
+              PhReady: begin
+                if (killed_i[sel_q]) begin
+                  seq_phase    <= PhDrain;
+                  seq_phase_we <= 1'b1;
+                  job_end_q    <= 1'b1;
+                end else if (pass_i[sel_q] != PassSort) begin
+                  seq_q <= SeqIssue;
+                end else if (merge_next_i[sel_q]) begin
+                  seq_q <= SeqMergeCalc;
+                end else begin
+                  seq_q <= SeqRunGen;
+                end
+              end
+              PhPassDone: seq_q <= SeqPassDone;
+              PhSuspend: begin
+                beat_q <= '0;
+                seq_q  <= SeqSuspend;
+              end
+              PhComplete: seq_q <= SeqComplete;
+              PhHeadWait: begin
+                if (killed_i[sel_q]) begin
+                  seq_phase    <= PhDrain;
+                  seq_phase_we <= 1'b1;
+                end else begin
+                  seq_q <= SeqHead;
+                end
+              end
+              PhRetire:   seq_q <= SeqRetire;
+              default:    seq_q <= SeqSettle;
+            endcase
+          end
+        end
+
+        // RESUME: check the continuation, then fetch the descriptor
+        SeqCont: begin
+          if (killed_i[sel_q]) begin
+            seq_phase    <= PhComplete;
+            seq_phase_we <= 1'b1;
+            seq_q        <= SeqSettle;
+          end else if (!fetch_cmd_valid) begin
+            seq_status    <= StatusInvalidDescriptor;
+            seq_status_we <= 1'b1;
+            seq_phase     <= PhComplete;
+            seq_phase_we  <= 1'b1;
+            seq_q         <= SeqSettle;
+          end else if (fetch_cmd_ready_i) begin
+            ctx_q.origin_queue <= queue_id_t'(stage_q[0][63:32]);
+            ctx_q.level <= RunLevelWidth'(stage_q[0][127:96]);
+            ctx_q.skip <= stage_q[0][191:128];
+            ctx_q.cursor <= stage_q[0][255:192];
+            ctx_q.probe_muted <= (stage_q[0][95:64] == ContPassUnmatched);
+            ctx_q.cont_pass <= stage_q[0][66:64];
+            ctx_q.walk.seeking <= 1'b1;
+            {ctx_q.walk.target_sub, ctx_q.walk.target2, ctx_q.walk.target1} <=
+                stage_q[0][256+:2*PartIndexWidth+1];
+            seq_phase <= PhFetch;
+            seq_phase_we <= 1'b1;
+            seq_q <= SeqWrite;
+          end
+        end
+
+        SeqPlan: begin
+          if (plan_done_i) begin
+            seq_phase_we       <= 1'b1;
+            seq_q              <= SeqWrite;
+            ctx_q.scratch_base <= job_of(stage_q[0]).scratch_base;
+            if (plan_i.status != StatusOk) begin
+              seq_status    <= plan_i.status;
+              seq_status_we <= 1'b1;
+              seq_phase     <= PhComplete;
+            end else begin
+              seq_phase           <= PhReady;
+              seq_pass            <= plan_i.filtered ? PassCheck : first_pass(plan_i.op);
+              seq_pass_we         <= 1'b1;
+              ctx_q.rows          <= plan_rows_o;
+              ctx_q.seg_class     <= plan_i.seg_class;
+              ctx_q.shape         <= plan_i.shape;
+              ctx_q.out_bytes     <= plan_i.out_bytes;
+              ctx_q.blocks        <= plan_i.blocks;
+              ctx_q.runs          <= plan_i.runs;
+              ctx_q.area_bytes    <= plan_i.area_bytes;
+              ctx_q.walk.split    <= plan_i.split;
+              ctx_q.walk.capacity <= plan_i.capacity;
+              if (plan_i.op == PktJoin && !plan_i.filtered) begin
+                seq_phase_we <= 1'b0;
+                seq_pass_we  <= 1'b0;
+                join_event_q <= JoinBegin;
+                seq_q        <= SeqJoinStart;
+              end
+              if (!resume_i[sel_q]) begin
+                ctx_q.level       <= '0;
+                ctx_q.skip        <= '0;
+                ctx_q.cursor      <= '0;
+                ctx_q.probe_muted <= 1'b0;
+              end
+            end
+          end
+        end
+
+        SeqRunGen: begin
+          tree_sel_q   <= 1'b1;
+          seq_phase    <= PhRunning;
+          seq_phase_we <= 1'b1;
+          seq_q        <= SeqSettle;
+        end
+
+        SeqMergeCalc: begin
+          tree_sel_q <= !merge0_free_i;
+          seq_q      <= SeqMergeIssue;
+        end
+
+        SeqMergeIssue: begin
+          seq_phase    <= PhRunning;
+          seq_phase_we <= 1'b1;
+          seq_q        <= SeqSettle;
+        end
+
+        SeqIssue: begin
+          seq_phase    <= PhRunning;
+          seq_phase_we <= 1'b1;
+          seq_q        <= SeqSettle;
+        end
+
+        // Next pass, or the end of the job
+        SeqPassDone: begin
+          seq_phase_we <= 1'b1;
+          seq_q        <= SeqWrite;
+          job_end_q    <= 1'b1;
+          if (killed_i[sel_q]) begin
+            seq_phase <= PhDrain;
+          end else if (stage_job.op == PktJoin && pass_i[sel_q] != PassCheck) begin
+            seq_phase_we <= 1'b0;
+            job_end_q    <= 1'b0;
+            join_event_q <= JoinPassDone;
+            seq_q        <= SeqJoinStart;
+          end else begin
+            unique case (pass_i[sel_q])
+              PassCheck: begin
+                seq_pass    <= first_pass(stage_job.op);
+                seq_pass_we <= 1'b1;
+                seq_phase   <= PhReady;
+                if (stage_job.op == PktJoin) begin
+                  seq_phase_we <= 1'b0;
+                  seq_pass_we  <= 1'b0;
+                  job_end_q    <= 1'b0;
+                  join_event_q <= JoinBegin;
+                  seq_q        <= SeqJoinStart;
+                end
+              end
+
+              // The region is checked against the histogram before any output write
+              PassHistogram: begin
+                ctx_q.required_bytes <= part_required_q;
+                if (part_required_q > ctx_q.output_size) begin
+                  ctx_q.rows_written  <= '0;
+                  ctx_q.bytes_written <= '0;
+                  seq_phase           <= PhSuspend;
+                end else begin
+                  seq_pass    <= PassScatter;
+                  seq_pass_we <= 1'b1;
+                  seq_phase   <= PhReady;
+                  job_end_q   <= 1'b0;
+                end
+              end
+
+              PassScatter: begin
+                ctx_q.rows_written   <= part_records_q;
+                ctx_q.bytes_written  <= ctx_q.required_bytes;
+                ctx_q.required_bytes <= '0;
+                seq_phase            <= PhComplete;
+              end
+
+              default: begin
+                if (out_pass_i[sel_q]) begin
+                  ctx_q.rows_written  <= stream_status_i[tree_sel_q].rows;
+                  ctx_q.bytes_written <= stream_status_i[tree_sel_q].bytes;
+                  ctx_q.cursor        <= ctx_q.rows;
+                  if (stream_status_i[tree_sel_q].full) begin
+                    ctx_q.skip <= ctx_q.skip + stream_status_i[tree_sel_q].rows;
+                    seq_phase  <= PhSuspend;
+                  end else begin
+                    seq_phase <= PhComplete;
+                  end
+                end else begin
+                  ctx_q.level <= merge_next_i[sel_q] ? ctx_q.level + RunLevelWidth'(1) : '0;
+                  seq_phase   <= PhReady;
+
+                  // Filtered runs hold only the surviving rows, so they are counted again
+                  if (!merge_next_i[sel_q] && stage_job.num_predicates != '0) begin
+                    ctx_q.rows   <= stream_status_i[RunGenTree].rows;
+                    seq_phase_we <= 1'b0;
+                    recount_q    <= 1'b1;
+                    plan_start   <= 1'b1;
+                    seq_q        <= SeqRecount;
+                  end
+                end
+              end
+            endcase
+          end
+        end
+
+        // Runs left after the filter, and none means nothing to merge
+        SeqRecount: begin
+          if (plan_done_i) begin
+            recount_q    <= 1'b0;
+            ctx_q.runs   <= plan_i.runs;
+            seq_phase    <= (ctx_q.rows == '0) ? PhComplete : PhReady;
+            seq_phase_we <= 1'b1;
+            seq_q        <= SeqWrite;
+          end
+        end
+
+        // Continuation beats, only when an address was given
+        SeqSuspend: begin
+          if (killed_i[sel_q]) begin
+            seq_phase    <= PhDrain;
+            seq_phase_we <= 1'b1;
+            seq_q        <= SeqSettle;
+          end else if (ctx_q.continuation_addr == '0) begin
+            seq_status    <= StatusSuspended;
+            seq_status_we <= 1'b1;
+            seq_phase     <= PhComplete;
+            seq_phase_we  <= 1'b1;
+            seq_q         <= SeqSettle;
+          end else if (cont_push_o) begin
+            beat_q <= beat_q + 3'd1;
+            if (beat_q == 3'(ContWrites - 1)) begin
+              ctx_q.cont_written <= 1'b1;
+              seq_phase          <= PhSuspendWait;
+              seq_phase_we       <= 1'b1;
+              seq_q              <= SeqWrite;
+            end
+          end
+        end
+
+        SeqComplete: begin
+          seq_phase    <= PhCmplWait;
+          seq_phase_we <= 1'b1;
+          seq_q        <= SeqSettle;
+        end
+
+        SeqRetire: begin
+          seq_phase    <= PhRetireWait;
+          seq_phase_we <= 1'b1;
+          seq_q        <= SeqSettle;
+        end
+
+        SeqWrite: seq_q <= SeqSettle;
+
+        SeqJoinStart: seq_q <= SeqJoinWait;
+
+        SeqJoinWait: begin
+          if (join_done) begin
+            ctx_q         <= join_step.ctx;
+            seq_pass      <= join_step.pass;
+            seq_pass_we   <= join_step.pass_we;
+            seq_status    <= join_step.status;
+            seq_status_we <= (join_step.status != StatusOk);
+            seq_phase     <= join_step.phase;
+            seq_phase_we  <= 1'b1;
+            job_end_q     <= join_step.job_end;
+            seq_q         <= SeqWrite;
+          end
+        end
+
+        // Header entry of the next partition
+        SeqHead: begin
+          if (killed_i[sel_q]) begin
+            seq_phase    <= PhDrain;
+            seq_phase_we <= 1'b1;
+            seq_q        <= SeqWrite;
+          end else if (fetch_cmd_ready_i) begin
+            seq_phase    <= PhFetch;
+            seq_phase_we <= 1'b1;
+            seq_q        <= SeqWrite;
+          end
+        end
+
+        // Phase writes land a cycle after the routine and the service
+        // requests are registered, so two cycles pass before the next pick
+        SeqSettle: begin
+          settle_q <= !settle_q;
+          if (settle_q) seq_q <= SeqIdle;
+        end
+
+        default: seq_q <= SeqIdle;
+      endcase
+    end
+  end
+
+
+  // Partition counts of the last histogram or scatter pass, read at its end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_records_q  <= '0;
+      part_required_q <= '0;
+    end else if (part_done_valid_i) begin
+      part_records_q  <= part_done_i.records;
+      part_required_q <= part_done_i.required_bytes;
+    end
+  end
+
+  assign rec_dest_o = rec_dest_q;
+  assign rec_raw_o  = rec_raw_q;
+
+  // Descriptor beats arrive one cycle after their read, and a header beat
+  // after them
+  always_ff @(posedge clk_i) begin
+    if (seq_q == SeqLoad && load_q != 4'd0 && load_q != 4'd8) begin
+      stage_q[(routine_q==PhContDone)?3'd0 : 3'(load_q-4'd1)] <= desc_rdata_i;
+    end
+    if (seq_q == SeqLoad && load_q == 4'd8) head_q <= desc_rdata_i;
+  end
+
+  // Merge level: runs at level L are ceil(runs / 32^L), 32^L times longer
+  always_ff @(posedge clk_i) begin
+    if (seq_q == SeqLoad) begin
+      level_shift_q <= 8'(ctx_rdata.level) * 8'd5;
+    end
+    if (seq_q == SeqMergeCalc) begin
+      level_runs_q <= (ctx_q.runs + ((64'd1 << level_shift_q) - 64'd1)) >> level_shift_q;
+    end
+  end
+
+  assign ctx_we = (seq_q == SeqWrite) || launch_take_o;
+
+  opw_ram_1r1w #(
+      .Depth(MaxJobs),
+      .Width($bits(job_ctx_t))
+  ) u_ctx_ram (
+      .clk_i  (clk_i),
+      .we_i   (ctx_we),
+      .waddr_i(launch_take_o ? launch_job_o : sel_q),
+      .wdata_i(launch_take_o ? launch_ctx : ctx_q),
+      .re_i   (ctx_re),
+      .raddr_i(encode_job(pick_i)),
+      .rdata_o(ctx_rdata)
+  );
+
+  opw_sched_join #(
+      .Cfg(Cfg)
+  ) u_join (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (seq_q == SeqJoinStart),
+      .event_i           (join_event_q),
+      .pass_i            (pass_i[sel_q]),
+      .ctx_i             (ctx_q),
+      .join_type_i       (stage_job.join_type),
+      .scratch_size_i    (stage_job.scratch_size),
+      .build_table_rows_i(table_of(stage_q[1]).row_count),
+      .part_required_i   (part_required_q),
+      .join_count_i      (join_count_q),
+      .join_bytes_i      (join_bytes_q),
+      .join_full_i       (join_full_q),
+      .head_i            (head_q),
+      .done_o            (join_done),
+      .step_o            (join_step)
+  );
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign phase_we_o        = seq_phase_we;
+  assign phase_o           = seq_phase;
+  assign status_we_o       = seq_status_we;
+  assign status_o          = seq_status;
+  assign pass_we_o         = seq_pass_we;
+  assign pass_o            = seq_pass;
+  assign cont_checked_o    = (seq_q == SeqCont) && cont_good;
+  assign cont_accept_o     = (seq_q == SeqCont) && fetch_cmd_valid && fetch_cmd_ready_i;
+  assign cont_merge_o      = (stage_q[0][95:64] == ContPassMerge);
+  assign plan_write_o      = (seq_q == SeqPlan) && plan_done_i;
+  assign pass_release_o    = (seq_q == SeqPassDone);
+  assign complete_o        = (seq_q == SeqComplete);
+  assign retire_issue_o    = (seq_q == SeqRetire);
+  assign sel_o             = sel_q;
+  assign tree_sel_o        = tree_sel_q;
+  assign ctx_o             = ctx_q;
+  assign job_end_o         = job_end_q;
+  assign cont_beat_o       = beat_q;
+  assign fetch_cmd_o       = fetch_cmd;
+  assign fetch_cmd_valid_o = fetch_cmd_valid && (seq_q == SeqIdle || fetch_cmd_ready_i);
+  assign plan_start_o      = plan_start;
+  assign recount_o         = recount_q;
+
+  for (genvar b = 0; b < 7; b++) begin : g_stage
+    assign stage_o[b] = stage_q[b];
+  end
+
+endmodule
