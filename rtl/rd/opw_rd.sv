@@ -74,7 +74,6 @@ module opw_rd
 
   localparam int unsigned SlotBeats = MaxBurstBeats;
   localparam int unsigned NumSlots = Cfg.RdRobBeats / SlotBeats;
-  localparam int unsigned RobAddrWidth = $clog2(Cfg.RdRobBeats);
   localparam int unsigned BeatAddrWidth = AxiAddrWidth - 6;
 
   // Control IDs own a slot each, used as a ring. Bulk IDs map one to one on
@@ -92,12 +91,15 @@ module opw_rd
   localparam int unsigned ScanStreams = MaxColumns + 1;
   localparam int unsigned ScanHeldWidth = $clog2(Cfg.RdScanCap + 1);
   localparam int unsigned BulkRefill0 = 1;
-  localparam int unsigned NumBulk = 3;
+  localparam int unsigned BulkList = 3;
+  localparam int unsigned NumBulk = 4;
 
   // Read-out clients of the reorder buffer
   localparam int unsigned RcChain = 3;
   localparam int unsigned RcScan = 6;
-  localparam int unsigned NumRc = 7;
+  localparam int unsigned RcList = 7;
+  localparam int unsigned NumRsp = 7;
+  localparam int unsigned NumRc = 8;
   localparam int unsigned RspDepth = 3;
   localparam int unsigned CtrlRspDepth = 2;
   localparam int unsigned RspCountWidth = $clog2(RspDepth + 1);
@@ -127,13 +129,6 @@ module opw_rd
     job_id_t                  job;
     logic                     last;
   } ctrl_meta_t;
-
-  typedef struct packed {
-    axi_id_t    id;
-    logic [4:0] beats;
-    job_id_t    job;
-    logic       last;
-  } bulk_order_t;
 
   typedef struct packed {
     addr_t                   addr;
@@ -217,98 +212,109 @@ module opw_rd
   // Scan engine
   // ===========================================================================
 
-  addr_t          scan_addr;
-  logic    [ 4:0] scan_beats;
-  pasid_t         scan_pasid;
-  job_id_t        scan_job;
-  logic           scan_valid;
-  logic           scan_take;
-  beat_t          scan_src;
-  logic           scan_src_valid;
-  logic           scan_src_ready;
-  logic           scan_drained;
-  logic    [ 3:0] scan_stream;
-  logic           scan_striped;
-  logic           scan_flush;
-  logic    [ 3:0] plan_stream;
-  logic    [16:0] plan_beats;
-  logic           plan_keep;
-  logic           plan_valid;
-  logic           plan_take;
+  addr_t                    scan_addr;
+  logic    [           4:0] scan_beats;
+  pasid_t                   scan_pasid;
+  job_id_t                  scan_job;
+  logic                     scan_valid;
+  logic                     scan_take;
+  beat_t                    scan_src;
+  logic                     scan_src_valid;
+  logic                     scan_src_ready;
+  logic                     scan_drained;
+  logic    [AxiDataWidth:0] rob_rdata;
+  addr_t                    list_addr;
+  logic    [           4:0] list_beats;
+  logic                     list_valid;
+  logic                     list_take;
+  logic                     list_push;
+  logic    [           3:0] scan_stream;
+  logic                     scan_striped;
+  logic                     scan_flush;
+  logic    [           3:0] plan_stream;
+  logic    [          16:0] plan_beats;
+  logic                     plan_keep;
+  logic                     plan_valid;
+  logic                     plan_take;
 
   opw_rd_scan u_scan (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cmd_i         (scan_cmd_i),
-      .cmd_valid_i   (scan_cmd_valid_i),
-      .cmd_ready_o   (scan_cmd_ready_o),
-      .col_o         (col_o),
-      .col_valid_o   (col_valid_o),
-      .col_ready_i   (col_ready_i),
-      .done_o        (scan_done_o),
-      .done_valid_o  (scan_done_valid_o),
-      .burst_addr_o  (scan_addr),
-      .burst_beats_o (scan_beats),
-      .burst_pasid_o (scan_pasid),
-      .burst_job_o   (scan_job),
-      .burst_stream_o(scan_stream),
-      .burst_valid_o (scan_valid),
-      .burst_ready_i (scan_take),
-      .striped_o     (scan_striped),
-      .flush_o       (scan_flush),
-      .plan_stream_o (plan_stream),
-      .plan_beats_o  (plan_beats),
-      .plan_keep_o   (plan_keep),
-      .plan_valid_o  (plan_valid),
-      .plan_ready_i  (plan_take),
-      .src_data_i    (scan_src),
-      .src_valid_i   (scan_src_valid),
-      .src_ready_o   (scan_src_ready),
-      .drained_i     (scan_drained),
-      .job_kill_i    (job_kill_i),
-      .job_error_i   (errored_q)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cmd_i            (scan_cmd_i),
+      .cmd_valid_i      (scan_cmd_valid_i),
+      .cmd_ready_o      (scan_cmd_ready_o),
+      .col_o            (col_o),
+      .col_valid_o      (col_valid_o),
+      .col_ready_i      (col_ready_i),
+      .done_o           (scan_done_o),
+      .done_valid_o     (scan_done_valid_o),
+      .burst_addr_o     (scan_addr),
+      .burst_beats_o    (scan_beats),
+      .burst_pasid_o    (scan_pasid),
+      .burst_job_o      (scan_job),
+      .burst_stream_o   (scan_stream),
+      .burst_valid_o    (scan_valid),
+      .burst_ready_i    (scan_take),
+      .striped_o        (scan_striped),
+      .flush_o          (scan_flush),
+      .plan_stream_o    (plan_stream),
+      .plan_beats_o     (plan_beats),
+      .plan_keep_o      (plan_keep),
+      .plan_valid_o     (plan_valid),
+      .plan_ready_i     (plan_take),
+      .src_data_i       (scan_src),
+      .src_valid_i      (scan_src_valid),
+      .src_ready_o      (scan_src_ready),
+      .list_addr_o      (list_addr),
+      .list_beats_o     (list_beats),
+      .list_valid_o     (list_valid),
+      .list_ready_i     (list_take),
+      .list_data_i      (rob_rdata[AxiDataWidth-1:0]),
+      .list_data_valid_i(list_push),
+      .drained_i        (scan_drained),
+      .job_kill_i       (job_kill_i),
+      .job_error_i      (errored_q)
   );
 
   // ===========================================================================
   // Issue state
   // ===========================================================================
 
-  logic        [       NumCtrl-1:0][4:0] ctrl_free_q;  // ring beats not yet reserved
-  logic        [       NumCtrl-1:0][4:0] ctrl_out_q;  // bursts on the port
-  logic        [BulkCountWidth-1:0]      bulk_out_q;
-  logic        [      NumSlots-1:0]      id_free_q;
-  logic        [               4:0]      wcount_q                                    [NumSlots];
-  logic        [               4:0]      rcount_q                                    [NumSlots];
+  logic       [       NumCtrl-1:0][4:0] ctrl_free_q;  // ring beats not yet reserved
+  logic       [       NumCtrl-1:0][4:0] ctrl_out_q;  // bursts on the port
+  logic       [BulkCountWidth-1:0]      bulk_out_q;
+  logic       [      NumSlots-1:0]      id_free_q;
 
-  logic        [       NumCtrl-1:0]      ctrl_meta_push;
-  ctrl_meta_t  [       NumCtrl-1:0]      ctrl_meta;
-  logic        [       NumCtrl-1:0]      ctrl_meta_valid;
-  logic        [       NumCtrl-1:0]      ctrl_meta_ready;
-  logic        [       NumCtrl-1:0]      ctrl_meta_pop;
+  logic       [       NumCtrl-1:0]      ctrl_meta_push;
+  ctrl_meta_t [       NumCtrl-1:0]      ctrl_meta;
+  logic       [       NumCtrl-1:0]      ctrl_meta_valid;
+  logic       [       NumCtrl-1:0]      ctrl_meta_ready;
+  logic       [       NumCtrl-1:0]      ctrl_meta_pop;
 
-  logic        [       NumBulk-1:0]      order_push;
-  logic        [       NumBulk-1:0]      order_ready;
-  bulk_order_t [       NumBulk-1:0]      order_head;
-  logic        [       NumBulk-1:0]      order_valid;
-  logic        [       NumBulk-1:0]      order_pop;
+  logic       [       NumBulk-1:0]      order_ready;
+  logic       [       NumBulk-1:0]      order_pop;
+  logic                                 scan_ready;
+  logic                                 list_ready;
+  logic                                 scan_grant;
+  logic                                 scan_release;
 
   // ===========================================================================
   // AR arbitration
   // ===========================================================================
 
-  issue_t      [       NumCtrl-1:0]      ctrl_issue;
-  issue_t      [       NumBulk-1:0]      bulk_issue;
-  logic        [       NumCtrl-1:0]      ctrl_take;
-  logic        [       NumBulk-1:0]      bulk_take;
-  logic        [               2:0]      ctrl_pick;
-  logic        [               2:0]      bulk_pick;
-  logic                                  grant_ctrl;
-  logic                                  grant_bulk;
+  issue_t     [       NumCtrl-1:0]      ctrl_issue;
+  issue_t     [       NumBulk-1:0]      bulk_issue;
+  logic       [       NumCtrl-1:0]      ctrl_take;
+  logic       [       NumBulk-1:0]      bulk_take;
+  logic       [               2:0]      ctrl_pick;
+  logic       [               2:0]      bulk_pick;
+  logic                                 grant_ctrl;
+  logic                                 grant_bulk;
   // The PASID of a grant is used on AR only, inside opw_rd_ar
   /* verilator lint_off UNUSEDSIGNAL */
-  issue_t                                grant_req;
+  issue_t                               grant_req;
   /* verilator lint_on UNUSEDSIGNAL */
-  axi_id_t                               free_id;
+  axi_id_t                              free_id;
 
   for (genvar c = 0; c < 3; c++) begin : g_ctrl_issue
     assign ctrl_issue[c] = '{
@@ -333,6 +339,15 @@ module opw_rd
   assign bulk_issue[BulkScan] = '{
           addr: scan_addr,
           beats: scan_beats,
+          pasid: scan_pasid,
+          job: scan_job,
+          tag: '0,
+          last: 1'b1
+      };
+
+  assign bulk_issue[BulkList] = '{
+          addr: list_addr,
+          beats: list_beats,
           pasid: scan_pasid,
           job: scan_job,
           tag: '0,
@@ -368,8 +383,8 @@ module opw_rd
       .ctrl_free_i      (ctrl_free_q),
       .ctrl_out_i       (ctrl_out_q),
       .bulk_issue_i     (bulk_issue),
-      .bulk_valid_i     ({refill_valid, scan_valid}),
-      .order_ready_i    (order_ready),
+      .bulk_valid_i     ({list_valid, refill_valid, scan_valid}),
+      .order_ready_i    ({list_ready, order_ready[BulkRefill0+1:BulkRefill0], scan_ready}),
       .id_free_i        (id_free_q),
       .bulk_out_i       (bulk_out_q),
       .ctrl_take_o      (ctrl_take),
@@ -389,6 +404,7 @@ module opw_rd
   assign chain_take   = ctrl_take[IdChain];
   assign scan_take    = bulk_take[BulkScan];
   assign refill_take  = bulk_take[BulkRefill0+:2];
+  assign list_take    = bulk_take[BulkList];
 
   // ===========================================================================
   // Per-ID bookkeeping
@@ -396,125 +412,82 @@ module opw_rd
 
   // Only the chain reader reports an address, and only packet fetches keep
   // more than CtrlBursts bursts in their slot
-  for (genvar c = 0; c < NumCtrl; c++) begin : g_ctrl_meta
-    assign ctrl_meta_push[c] = grant_ctrl && (ctrl_pick == 3'(c));
+  typedef struct packed {
+    logic [4:0]              beats;
+    logic [QueueIdWidth-1:0] tag;
+    job_id_t                 job;
+    logic                    last;
+  } ctrl_short_t;
 
-    opw_fifo #(
-        .T    (ctrl_meta_t),
-        .Depth((c == IdFetch) ? Cfg.RdFetchPool : CtrlBursts)
-    ) u_meta (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .flush_i(1'b0),
-        .in_data_i(
-        '{
-            beat_addr: (c == IdChain) ? grant_req.addr[AxiAddrWidth-1:6] : '0,
-            beats: grant_req.beats,
-            tag: grant_req.tag,
-            job: grant_req.job,
-            last: grant_req.last
-        }
-        ),
-        .in_valid_i(ctrl_meta_push[c]),
-        .in_ready_o(ctrl_meta_ready[c]),
-        .out_data_o(ctrl_meta[c]),
-        .out_valid_o(ctrl_meta_valid[c]),
-        .out_ready_i(ctrl_meta_pop[c]),
-        .count_o()
-    );
-  end
+  ctrl_short_t ctrl_short;
 
-  // Burst address of each bulk slot, kept for error reports only
-  logic [BeatAddrWidth-1:0] slot_addr_q[NumSlots];
-
-  always_ff @(posedge clk_i) begin
-    if (grant_bulk) slot_addr_q[free_id] <= grant_req.addr[AxiAddrWidth-1:6];
-  end
-
-  bulk_order_t       order_entry;
-  logic              rob_re;
-  logic        [2:0] rc_pick;
-
-  assign order_entry = '{
-          id: free_id,
+  assign ctrl_short = '{
           beats: grant_req.beats,
+          tag: grant_req.tag,
           job: grant_req.job,
           last: grant_req.last
       };
 
-  for (genvar k = 0; k < NumBulk; k++) begin : g_bulk_push
-    assign order_push[k] = grant_bulk && (bulk_pick == 3'(k));
-  end
+  for (genvar c = 0; c < NumCtrl; c++) begin : g_ctrl_meta
+    assign ctrl_meta_push[c] = grant_ctrl && (ctrl_pick == 3'(c));
 
-  for (genvar k = BulkRefill0; k < NumBulk; k++) begin : g_refill_order
-    opw_fifo #(
-        .T    (bulk_order_t),
-        .Depth(Cfg.RdRefillCap)
-    ) u_order (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_data_i  (order_entry),
-        .in_valid_i (order_push[k]),
-        .in_ready_o (order_ready[k]),
-        .out_data_o (order_head[k]),
-        .out_valid_o(order_valid[k]),
-        .out_ready_i(order_pop[k]),
-        .count_o    ()
-    );
-  end
+    if (c == IdChain) begin : g_chain
+      opw_fifo #(
+          .T    (ctrl_meta_t),
+          .Depth(CtrlBursts)
+      ) u_meta (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .flush_i    (1'b0),
+          .in_data_i  ({grant_req.addr[AxiAddrWidth-1:6], ctrl_short}),
+          .in_valid_i (ctrl_meta_push[c]),
+          .in_ready_o (ctrl_meta_ready[c]),
+          .out_data_o (ctrl_meta[c]),
+          .out_valid_o(ctrl_meta_valid[c]),
+          .out_ready_i(ctrl_meta_pop[c]),
+          .count_o    ()
+      );
+    end else begin : g_short
+      ctrl_short_t head;
 
-  // The scan keeps one ID queue a column stream and one for everything else.
-  // A multi-column scan reads them in the order of its delivery plan.
-  bulk_order_t [  ScanStreams-1:0] stream_head;
-  logic        [  ScanStreams-1:0] stream_valid;
-  logic        [  ScanStreams-1:0] stream_ready;
-  logic        [  ScanStreams-1:0] stream_push;
-  logic        [  ScanStreams-1:0] stream_pop;
-  logic        [              3:0] stream_sel;
-  logic        [ScanHeldWidth-1:0] scan_held_q;
-  logic        [             16:0] plan_index_q;
-  logic                            plan_last;
-  logic                            keep_beat;
-  logic                            scan_read;
+      opw_fifo #(
+          .T    (ctrl_short_t),
+          .Depth((c == IdFetch) ? Cfg.RdFetchPool : CtrlBursts)
+      ) u_meta (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .flush_i    (1'b0),
+          .in_data_i  (ctrl_short),
+          .in_valid_i (ctrl_meta_push[c]),
+          .in_ready_o (ctrl_meta_ready[c]),
+          .out_data_o (head),
+          .out_valid_o(ctrl_meta_valid[c]),
+          .out_ready_i(ctrl_meta_pop[c]),
+          .count_o    ()
+      );
 
-  for (genvar s = 0; s < ScanStreams; s++) begin : g_scan_order
-    assign stream_push[s] = order_push[BulkScan] && (scan_stream == 4'(s));
-    assign stream_pop[s]  = order_pop[BulkScan] && (stream_sel == 4'(s));
-
-    opw_fifo #(
-        .T    (bulk_order_t),
-        .Depth(Cfg.RdScanCap)
-    ) u_order (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_data_i  (order_entry),
-        .in_valid_i (stream_push[s]),
-        .in_ready_o (stream_ready[s]),
-        .out_data_o (stream_head[s]),
-        .out_valid_o(stream_valid[s]),
-        .out_ready_i(stream_pop[s]),
-        .count_o    ()
-    );
-  end
-
-  // After an abort every queue drains in turn, lowest first
-  always_comb begin
-    stream_sel = 4'(ScanStreams - 1);
-    if (scan_flush) begin
-      for (int s = ScanStreams - 1; s >= 0; s--) begin
-        if (stream_valid[s]) stream_sel = 4'(s);
-      end
-    end else if (scan_striped) begin
-      stream_sel = plan_stream;
+      assign ctrl_meta[c] = {BeatAddrWidth'(0), head};
     end
   end
 
-  assign order_ready[BulkScan] = (32'(scan_held_q) < Cfg.RdScanCap) && stream_ready[scan_stream];
-  assign order_head[BulkScan] = stream_head[stream_sel];
-  assign order_valid[BulkScan] = stream_valid[stream_sel] &&
-      (scan_flush || !scan_striped || plan_valid);
+  // The scan is capped on the IDs it holds, queued or being read
+  logic                     rob_re;
+  logic [              2:0] rc_pick;
+  logic                     rd_burst_end;
+  logic                     scan_empty;
+  logic [ScanHeldWidth-1:0] scan_held_q;
+  logic [             16:0] plan_index_q;
+  logic                     plan_last;
+  logic                     keep_beat;
+  logic                     scan_read;
+  logic [              3:0] grant_stream;
+
+  assign grant_stream = (bulk_pick == 3'(BulkScan)) ? scan_stream : 4'd0;
+  // The row-ID list reads of a gather share the scan cap
+  assign scan_ready = (32'(scan_held_q) < Cfg.RdScanCap) && order_ready[BulkScan];
+  assign list_ready = (32'(scan_held_q) < Cfg.RdScanCap) && order_ready[BulkList];
+  assign scan_grant = grant_bulk && (bulk_pick == 3'(BulkScan) || bulk_pick == 3'(BulkList));
+  assign scan_release = order_pop[BulkScan] || order_pop[BulkList];
 
   // The last beat of a plan step that the next tile also uses stays in its slot
   assign plan_last = (plan_index_q == plan_beats - 17'd1);
@@ -527,8 +500,7 @@ module opw_rd
       scan_held_q  <= '0;
       plan_index_q <= '0;
     end else begin
-      scan_held_q <= scan_held_q + ScanHeldWidth'(order_push[BulkScan]) -
-          ScanHeldWidth'(order_pop[BulkScan]);
+      scan_held_q <= scan_held_q + ScanHeldWidth'(scan_grant) - ScanHeldWidth'(scan_release);
       if (scan_flush) plan_index_q <= '0;
       else if (plan_take) plan_index_q <= '0;
       else if (scan_read && scan_striped) plan_index_q <= plan_index_q + 17'd1;
@@ -536,14 +508,12 @@ module opw_rd
   end
 
   // ===========================================================================
-  // R capture and reorder buffer write
+  // R capture
   // ===========================================================================
 
-  logic r_ready_q;
-  logic r_valid_q;
+  logic   r_ready_q;
+  logic   r_valid_q;
   axi_r_t r_q;
-  logic rob_we;
-  logic [RobAddrWidth-1:0] rob_waddr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -561,31 +531,25 @@ module opw_rd
 
   assign r_ready_o = r_ready_q;
   assign beat_o    = r_valid_i && r_ready_q;
-  assign rob_we    = r_valid_q;
-  assign rob_waddr = {r_q.id, wcount_q[r_q.id][3:0]};
 
   // ===========================================================================
   // Reorder buffer read-out
   // ===========================================================================
 
-  logic    [     NumRc-1:0]                    rc_pending_q;
-  logic    [     NumRc-1:0][RspCountWidth-1:0] rc_count;
-  axi_id_t                                     rd_slot;
-  logic                                        rd_burst_end;
-  logic    [   NumCtrl-1:0][              3:0] ctrl_index_q;
-  logic    [AxiDataWidth:0]                    rob_rdata;
+  logic [NumRsp-1:0][RspCountWidth-1:0] rc_count;
+  logic [NumRc-1:0] rc_pending_q;
 
   typedef struct packed {
     logic [2:0]               client;
     logic [QueueIdWidth-1:0]  tag;
     job_id_t                  job;
     logic                     last;
-    axi_id_t                  slot;
     logic [BeatAddrWidth-1:0] beat_addr;
   } rd_meta_t;
 
   logic     rd2_valid_q;
   rd_meta_t rd2_q;
+  axi_id_t  bulk_free_id;
 
   opw_rd_readout #(
       .NumCtrl      (NumCtrl),
@@ -593,36 +557,48 @@ module opw_rd
       .NumRc        (NumRc),
       .NumSlots     (NumSlots),
       .RobBeats     (Cfg.RdRobBeats),
+      .ScanStreams  (ScanStreams),
+      .ScanDepth    (Cfg.RdScanCap),
+      .RefillDepth  (Cfg.RdRefillCap),
       .RspDepth     (RspDepth),
       .CtrlRspDepth (CtrlRspDepth),
       .RspCountWidth(RspCountWidth),
       .ctrl_meta_t  (ctrl_meta_t),
-      .bulk_order_t (bulk_order_t),
       .rd_meta_t    (rd_meta_t)
   ) u_readout (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .wcount_i       (wcount_q),
-      .rcount_i       (rcount_q),
-      .ctrl_meta_i    (ctrl_meta),
-      .ctrl_index_i   (ctrl_index_q),
-      .order_head_i   (order_head),
-      .order_valid_i  (order_valid),
-      .keep_beat_i    (keep_beat),
-      .rc_count_i     (rc_count),
-      .we_i           (rob_we),
-      .waddr_i        (rob_waddr),
-      .wdata_i        ({r_q.resp[1], r_q.data}),
-      .rob_re_o       (rob_re),
-      .rc_pick_o      (rc_pick),
-      .rd_slot_o      (rd_slot),
-      .rd_burst_end_o (rd_burst_end),
-      .ctrl_meta_pop_o(ctrl_meta_pop),
-      .order_pop_o    (order_pop),
-      .rc_pending_o   (rc_pending_q),
-      .rd2_valid_o    (rd2_valid_q),
-      .rd2_o          (rd2_q),
-      .rdata_o        (rob_rdata)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .grant_i          (grant_bulk),
+      .grant_queue_i    (bulk_pick[1:0]),
+      .grant_id_i       (free_id),
+      .grant_addr_i     (grant_req.addr),
+      .grant_beats_i    (grant_req.beats),
+      .grant_job_i      (grant_req.job),
+      .grant_last_i     (grant_req.last),
+      .grant_stream_i   (grant_stream),
+      .order_ready_o    (order_ready),
+      .we_i             (r_valid_q),
+      .wid_i            (r_q.id),
+      .wdata_i          ({r_q.resp[1], r_q.data}),
+      .ctrl_meta_i      (ctrl_meta),
+      .ctrl_meta_valid_i(ctrl_meta_valid),
+      .ctrl_meta_pop_o  (ctrl_meta_pop),
+      .striped_i        (scan_striped),
+      .flush_i          (scan_flush),
+      .plan_stream_i    (plan_stream),
+      .plan_valid_i     (plan_valid),
+      .keep_beat_i      (keep_beat),
+      .rc_count_i       ({RspCountWidth'(0), rc_count}),
+      .rob_re_o         (rob_re),
+      .rc_pick_o        (rc_pick),
+      .rd_slot_o        (bulk_free_id),
+      .rd_burst_end_o   (rd_burst_end),
+      .order_pop_o      (order_pop),
+      .rc_pending_o     (rc_pending_q),
+      .scan_empty_o     (scan_empty),
+      .rd2_valid_o      (rd2_valid_q),
+      .rd2_o            (rd2_q),
+      .rdata_o          (rob_rdata)
   );
 
   // ===========================================================================
@@ -646,44 +622,35 @@ module opw_rd
   for (genvar c = 0; c < NumCtrl; c++) begin : g_ctrl_count
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        ctrl_free_q[c]  <= 5'(SlotBeats);
-        ctrl_out_q[c]   <= '0;
-        ctrl_index_q[c] <= '0;
+        ctrl_free_q[c] <= 5'(SlotBeats);
+        ctrl_out_q[c]  <= '0;
       end else begin
         ctrl_free_q[c] <= ctrl_free_q[c] - (ctrl_issue_now[c] ? grant_req.beats : 5'd0) +
             5'(ctrl_read_now[c]);
         ctrl_out_q[c] <= ctrl_out_q[c] + 5'(ctrl_issue_now[c]) - 5'(ctrl_done_now[c]);
-        if (ctrl_read_now[c]) begin
-          ctrl_index_q[c] <= ctrl_meta_pop[c] ? 4'd0 : ctrl_index_q[c] + 4'd1;
-        end
       end
     end
   end
+
+  // A bulk ID returns to the pool after the last beat of its burst is read
+  logic bulk_free_now;
+
+
+  assign bulk_free_now = rob_re && rd_burst_end && (rc_pick >= 3'(NumCtrl));
+
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bulk_out_q <= '0;
       id_free_q  <= '0;
       for (int i = NumCtrl; i < NumSlots; i++) id_free_q[i] <= 1'b1;
-      for (int i = 0; i < NumSlots; i++) begin
-        wcount_q[i] <= '0;
-        rcount_q[i] <= '0;
-      end
     end else begin
       bulk_out_q <= bulk_out_q + BulkCountWidth'(grant_bulk) - BulkCountWidth'(bulk_done_now);
-
-      if (rob_we) wcount_q[r_q.id] <= wcount_q[r_q.id] + 5'd1;
-      if (rob_re && !(scan_read && keep_beat)) rcount_q[rd_slot] <= rcount_q[rd_slot] + 5'd1;
-
-      // Bulk slot returns to the pool after its last beat is read
-      if (rob_re && rd_burst_end && (rc_pick >= 3'(NumCtrl))) id_free_q[rd_slot] <= 1'b1;
-      if (grant_bulk) begin
-        id_free_q[free_id] <= 1'b0;
-        wcount_q[free_id]  <= '0;
-        rcount_q[free_id]  <= '0;
-      end
+      if (bulk_free_now) id_free_q[bulk_free_id] <= 1'b1;
+      if (grant_bulk) id_free_q[free_id] <= 1'b0;
     end
   end
+
 
   // ===========================================================================
   // Delivery, drop and error report
@@ -721,15 +688,17 @@ module opw_rd
     rc_push[rd2_q.client] = rd2_keep;
   end
 
+  assign list_push = rc_push[RcList];
+
   opw_rd_deliver #(
-      .NumRc        (NumRc),
+      .NumRc        (NumRsp),
       .RspDepth     (RspDepth),
       .CtrlRspDepth (CtrlRspDepth),
       .RspCountWidth(RspCountWidth)
   ) u_deliver (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .push_i            (rc_push),
+      .push_i            (rc_push[NumRsp-1:0]),
       .ctrl_rsp_i        (ctrl_rsp),
       .bulk_rsp_i        (bulk_rsp),
       .count_o           (rc_count),
@@ -754,8 +723,8 @@ module opw_rd
       .scan_src_ready_i  (scan_src_ready)
   );
 
-  assign scan_drained = (stream_valid == '0) && (rc_count[RcScan] == '0) &&
-      !rc_pending_q[RcScan] && !(grant_bulk && bulk_pick == 3'(BulkScan));
+  assign scan_drained = scan_empty && (rc_count[RcScan] == '0) &&
+      !rc_pending_q[RcScan] && !rc_pending_q[RcList] && !scan_grant;
 
   // Errors are reported once a job, and the bit clears when the job kill ends
   job_mask_t                     err_pending_q;
@@ -799,8 +768,7 @@ module opw_rd
 
   always_ff @(posedge clk_i) begin
     if (rd2_report) begin
-      err_addr_q[rd2_q.job] <= (rd2_q.client == 3'(RcChain)) ? rd2_q.beat_addr :
-          slot_addr_q[rd2_q.slot];
+      err_addr_q[rd2_q.job] <= rd2_q.beat_addr;
     end
     if (err_load && (err_pending_q != '0)) begin
       err_q <= '{job: err_pick, code: StatusMemoryError, addr: {err_addr_q[err_pick], 6'd0}};
@@ -833,23 +801,18 @@ module opw_rd
       ctrl_free_q[0] <= 5'(SlotBeats) && ctrl_free_q[1] <= 5'(SlotBeats) &&
       ctrl_free_q[2] <= 5'(SlotBeats) && ctrl_free_q[3] <= 5'(SlotBeats));
 
-  slot_not_overrun :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rob_we |-> (wcount_q[r_q.id] - rcount_q[r_q.id]) < 5'(SlotBeats));
-
   ctrl_request_in_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant_ctrl && ctrl_pick != 3'(IdChain) |->
       grant_req.beats != 5'd0 && grant_req.beats <= 5'(SlotBeats) &&
       (7'(grant_req.addr[11:6]) + 7'(grant_req.beats)) <= 7'd64);
 
-  ctrl_read_has_meta :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rob_re && rc_pick < 3'(NumCtrl) |-> ctrl_meta_valid[rc_pick[1:0]]);
+  scan_within_cap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(scan_held_q) <= Cfg.RdScanCap);
 
   delivery_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd2_keep |-> 32'(rc_count[rd2_q.client]) < rsp_depth(
+      rd2_keep && rd2_q.client != 3'(RcList) |-> 32'(rc_count[rd2_q.client]) < rsp_depth(
       32'(rd2_q.client)
   ));
 `endif

@@ -48,8 +48,10 @@ module opw_rd_deliver
   /* verilator lint_off PINCONNECTEMPTY */
 
   // Control responses are single beats or short descriptors, so two entries
-  // each are enough, at one beat every second cycle
-  logic [2:0][1:0] ctrl_rsp_count;
+  // each are enough
+  localparam int unsigned CtrlCountWidth = $clog2(CtrlRspDepth + 1);
+
+  logic [2:0][CtrlCountWidth-1:0] ctrl_rsp_count;
 
   opw_fifo #(
       .T    (rd_ctrl_rsp_t),

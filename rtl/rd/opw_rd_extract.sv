@@ -195,7 +195,7 @@ module opw_rd_extract
           clear: head.clear,
           nulls: head.nulls,
           column: head.column,
-          row: head.row,
+          row: head.row + 64'(head.index),
           tile_last: head.tile_last,
           scan_last: head.scan_last,
           job: job_i

@@ -37,6 +37,13 @@ module opw_rd_scan
     input  beat_t               src_data_i,
     input  logic                src_valid_i,
     output logic                src_ready_o,
+    // row-ID list reads of a gather
+    output addr_t               list_addr_o,
+    output logic         [ 4:0] list_beats_o,
+    output logic                list_valid_o,
+    input  logic                list_ready_i,
+    input  beat_t               list_data_i,
+    input  logic                list_data_valid_i,
     input  logic                drained_i,
     input  job_mask_t           job_kill_i,
     input  job_mask_t           job_error_i
@@ -85,7 +92,7 @@ module opw_rd_scan
     logic                  clear;
     logic                  nulls;
     logic [ColIdWidth-1:0] column;
-    logic [63:0]           row;
+    logic [63:0]           row;        // tile row, the value index is added at extraction
     logic                  tile_last;
     logic                  scan_last;
   } chunk_t;
@@ -258,7 +265,7 @@ module opw_rd_scan
   logic                  tile_end;
   logic   [         6:0] tail_bytes;
   logic   [         6:0] chunk_len;
-  logic   [         6:0] chunk_index;
+  logic   [         5:0] chunk_index;
   logic                  chunk_emit;
   logic   [        63:0] next_start;
   logic   [        15:0] step;
@@ -272,7 +279,7 @@ module opw_rd_scan
     tile_end = (rem_q == nv);
     tail_bytes = 7'(13'(rem_q) * 13'(ctx_width_q));
     chunk_len = ctx_dense_q ? (tile_end ? tail_bytes : ctx_full_q) : ctx_width_q[6:0];
-    chunk_index = ctx_dense_q ? (n_q - rem_q) : 7'(ob_first_q);
+    chunk_index = ctx_dense_q ? 6'(n_q - rem_q) : ob_first_q;
     chunk_emit = ctx_dense_q || tile_end || (7'(j_q) + 7'd1 == ctx_vpb_q);
     step = ctx_dense_q ? 16'(ctx_full_q) : ctx_stride_q;
     next_start = tile_end ? tile_next_q : start_q + 64'(step);
@@ -292,11 +299,11 @@ module opw_rd_scan
     walk_chunk.pos = ctx_dense_q ? 6'd0 : pos_q;
     walk_chunk.pop = chunk_pop;
     walk_chunk.emit = chunk_emit;
-    walk_chunk.index = chunk_index[5:0];
+    walk_chunk.index = chunk_index;
     walk_chunk.count = ctx_dense_q ? nv : 7'(j_q) + 7'd1;
     walk_chunk.nulls = ctx_nulls_q;
     walk_chunk.column = ctx_column_q;
-    walk_chunk.row = tile_row_q + 64'(chunk_index);
+    walk_chunk.row = tile_row_q;
     walk_chunk.tile_last = tile_end;
     walk_chunk.scan_last = tile_end && last_tile && last_column && !list_phase_q;
   end
@@ -315,7 +322,6 @@ module opw_rd_scan
   logic          value_push;
   logic          row_push;
   logic          gather_last_row;
-  logic          captured;
   logic          gather_mul_start;
   logic   [63:0] gather_mul_a;
 
@@ -438,49 +444,66 @@ module opw_rd_scan
   assign list_end_beat = 58'((list_q + 64'({n_q, 3'd0}) - 64'd1) >> 6);
 
   // Gather rows
+  logic tile_ready;
+  logic null_valid;
+  logic null_take;
+
+  assign null_take = (state_q == SGNull) && both_ready && null_valid;
+
   opw_rd_gather #(
       .PopWidth(PopWidth),
       .chunk_t (chunk_t)
   ) u_gather (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .flush_i       (flush),
-      .dead_i        (dead),
-      .list_start_i  (state_q == SListSeg),
-      .capture_i     (col_taken && col_o.column == RowIdColumn),
-      .capture_data_i(col_o.data),
-      .capture_last_i(col_o.tile_last),
-      .captured_o    (captured),
-      .column_start_i(state_q == SGColStart),
-      .value_active_i(state_q == SGValPush),
-      .n_i           (n_q),
-      .rem_i         (rem_q),
-      .j_i           (j_q),
-      .pos_i         (pos_q),
-      .ob_first_i    (ob_first_q),
-      .tile_row_i    (tile_row_q),
-      .width_i       (ctx_width_q[6:0]),
-      .base_i        (ctx_base_q),
-      .bitmap_i      (ctx_bitmap_q),
-      .vpb_i         (ctx_vpb_q),
-      .nulls_i       (ctx_nulls_q),
-      .column_i      (ctx_column_q),
-      .last_tile_i   (last_tile),
-      .last_column_i (last_column),
-      .mul_start_o   (gather_mul_start),
-      .mul_a_o       (gather_mul_a),
-      .product_i     (mul_q),
-      .both_ready_i  (both_ready),
-      .chunk_ready_i (chunk_ready),
-      .read_beat_o   (read_beat),
-      .read_lines_o  (read_lines),
-      .value_chunk_o (value_chunk),
-      .value_push_o  (value_push),
-      .row_push_o    (row_push),
-      .last_row_o    (gather_last_row),
-      .null_beat_o   (null_beat),
-      .null_chunk_o  (null_chunk)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush),
+      .dead_i           (dead),
+      .begin_i          (state_q == STile && first_tile_q && cmd_q.mode == ScanGather),
+      .list_i           (cmd_q.rowid_list),
+      .row_start_i      (cmd_q.row_start[60:0]),
+      .row_count_i      (cmd_q.row_count[60:0]),
+      .list_addr_o      (list_addr_o),
+      .list_beats_o     (list_beats_o),
+      .list_valid_o     (list_valid_o),
+      .list_ready_i     (list_ready_i),
+      .list_data_i      (list_data_i),
+      .list_data_valid_i(list_data_valid_i),
+      .tile_done_i      (row_push && gather_last_row && last_column && !last_tile),
+      .tile_ready_o     (tile_ready),
+      .column_start_i   (state_q == SGColStart),
+      .null_active_i    (state_q == SGNull),
+      .null_done_i      (null_take && rem_q == n_q - 7'd1),
+      .value_active_i   (state_q == SGValPush),
+      .n_i              (n_q),
+      .rem_i            (rem_q),
+      .j_i              (j_q),
+      .pos_i            (pos_q),
+      .ob_first_i       (ob_first_q),
+      .tile_row_i       (tile_row_q),
+      .width_i          (ctx_width_q[6:0]),
+      .base_i           (ctx_base_q),
+      .bitmap_i         (ctx_bitmap_q),
+      .vpb_i            (ctx_vpb_q),
+      .nulls_i          (ctx_nulls_q),
+      .column_i         (ctx_column_q),
+      .last_tile_i      (last_tile),
+      .last_column_i    (last_column),
+      .mul_start_o      (gather_mul_start),
+      .mul_a_o          (gather_mul_a),
+      .product_i        (mul_q),
+      .both_ready_i     (both_ready),
+      .chunk_ready_i    (chunk_ready),
+      .read_beat_o      (read_beat),
+      .read_lines_o     (read_lines),
+      .value_chunk_o    (value_chunk),
+      .value_push_o     (value_push),
+      .row_push_o       (row_push),
+      .last_row_o       (gather_last_row),
+      .null_valid_o     (null_valid),
+      .null_beat_o      (null_beat),
+      .null_chunk_o     (null_chunk)
   );
+
   always_comb begin
     state_d    = state_q;
     seg        = '0;
@@ -564,7 +587,7 @@ module opw_rd_scan
         if (seg_ready) state_d = SChunk;
       end
 
-      SGatherWait: if (captured) state_d = SGColStart;
+      SGatherWait: if (tile_ready) state_d = SGColStart;
 
       SGColStart: state_d = (col_cfg.null_bitmap != '0) ? SGNull : SGValPush;
 
@@ -572,9 +595,9 @@ module opw_rd_scan
         seg.addr   = {null_beat, 6'd0};
         seg.beats  = SegCountWidth'(1);
         chunk      = null_chunk;
-        seg_push   = both_ready;
-        chunk_push = both_ready;
-        if (both_ready && rem_q == n_q - 7'd1) state_d = SGValPush;
+        seg_push   = null_take;
+        chunk_push = null_take;
+        if (null_take && rem_q == n_q - 7'd1) state_d = SGValPush;
       end
 
       SGValPush: begin
@@ -701,7 +724,7 @@ module opw_rd_scan
         ob_first_q <= '0;
       end
 
-      if (state_q == SGatherWait && captured) begin
+      if (state_q == SGatherWait && tile_ready) begin
         list_phase_q <= 1'b0;
         col_q        <= '0;
       end
@@ -744,7 +767,7 @@ module opw_rd_scan
       end
 
       // Gather row index
-      if (state_q == SGNull && both_ready) begin
+      if (null_take) begin
         rem_q <= (rem_q == n_q - 7'd1) ? 7'd0 : rem_q + 7'd1;
       end
       if (row_push) begin

@@ -83,13 +83,60 @@ module opw_rd_scan_issue
   logic plan_ready;
   plan_t plan_head;
 
+  // A range that continues the one before it joins it, up to one burst, so
+  // gathered rows in neighbouring lines share a burst. A held range leaves
+  // once the next one does not continue it, or after a few idle cycles.
+  localparam int unsigned MergeIdle = 8;
+
+  logic                     held_valid_q;
+  logic [             57:0] held_beat_q;
+  logic [SegCountWidth-1:0] held_count_q;
+  logic [              3:0] idle_q;
+  logic                     items_ready;
+  logic                     seg_take;
+  logic                     joins;
+  logic                     held_out;
+
+  assign seg_take = seg_push_i && seg_ready_o;
+  assign joins = held_valid_q && (seg_beat_i == held_beat_q + 58'(held_count_q)) &&
+      (held_count_q + seg_beats_i <= SegCountWidth'(MaxBurstBeats)) &&
+      (held_beat_q[57:6] == seg_beat_i[57:6]);
+  assign held_out = held_valid_q && items_ready &&
+      ((seg_take && !joins) || (!seg_take && 32'(idle_q) >= MergeIdle));
+
+  assign seg_ready_o = items_ready && !striped_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+      idle_q       <= '0;
+    end else if (flush_i) begin
+      held_valid_q <= 1'b0;
+      idle_q       <= '0;
+    end else begin
+      if (seg_take) held_valid_q <= 1'b1;
+      else if (held_out) held_valid_q <= 1'b0;
+      if (seg_take) idle_q <= '0;
+      else if (held_valid_q && 32'(idle_q) < MergeIdle) idle_q <= idle_q + 4'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (seg_take && joins) begin
+      held_count_q <= held_count_q + seg_beats_i;
+    end else if (seg_take) begin
+      held_beat_q  <= seg_beat_i;
+      held_count_q <= seg_beats_i;
+    end
+  end
+
   assign item = striped_i ? stripe_item : '{
           column_item: 1'b0,
           column: 3'd0,
-          beat: seg_beat_i,
-          count: seg_beats_i
+          beat: held_beat_q,
+          count: held_count_q
       };
-  assign item_push = striped_i ? stripe_item_valid : seg_push_i;
+  assign item_push = striped_i ? stripe_item_valid : held_out;
 
   opw_fifo #(
       .T    (item_t),
@@ -100,7 +147,7 @@ module opw_rd_scan_issue
       .flush_i    (flush_i),
       .in_data_i  (item),
       .in_valid_i (item_push),
-      .in_ready_o (seg_ready_o),
+      .in_ready_o (items_ready),
       .out_data_o (item_head),
       .out_valid_o(item_head_valid),
       .out_ready_i(item_pop),
@@ -127,7 +174,7 @@ module opw_rd_scan_issue
       .col_addr_i   (col_addr_i),
       .item_o       (stripe_item),
       .item_valid_o (stripe_item_valid),
-      .item_ready_i (seg_ready_o),
+      .item_ready_i (items_ready),
       .plan_o       (),
       .plan_valid_o (),
       .plan_ready_i (1'b1),
