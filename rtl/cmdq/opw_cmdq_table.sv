@@ -236,7 +236,21 @@ module opw_cmdq_table
   index_t    index_fetch;
   index_t    index_read;
 
-  assign index_queue = door_read_valid_q ? door_read_queue_q : qreg_q.queue_id;
+  // The port address is a flop of its own, loaded with whichever of the two
+  // is accepted, to keep the select off the doorbell subtract path.
+  queue_id_t index_queue_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_queue_q <= '0;
+    end else if (doorbell_taken_o) begin
+      index_queue_q <= doorbell_i.queue_id;
+    end else if (qreg_accept) begin
+      index_queue_q <= qreg_req_i.queue_id;
+    end
+  end
+
+  assign index_queue = index_queue_q;
 
   always_comb begin
     door_write_index = index_write;
@@ -918,6 +932,11 @@ module opw_cmdq_table
 
   index_ports_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(door_read_valid_q && qreg_valid_q));
+
+  index_port_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    door_read_valid_q || qreg_valid_q |->
+    index_queue_q == (door_read_valid_q ? door_read_queue_q : qreg_q.queue_id));
 
   for (genvar q = 0; q < NumQueues; q++) begin : gen_queue_checks
     ahead_matches :
