@@ -162,8 +162,10 @@ opw_spm_request_layout    208       none                         +1,343.2 ps  sy
 opw_cmdq                  148,552   15                           -79.3 ps     synth-unit
 opw_sched                 94,323    30                           -166.1 ps    synth-unit, before the stream
                                                                               count registers were added
-opw_rd                    258,993   80                           -2,708.0 ps  synth-unit
-opw_rd_scan               143,864   8                            -364.6 ps    synth-unit
+opw_rd                    258,993   80                           -2,708.0 ps  synth-unit, before the read-out
+                                                                              and gather changes
+opw_rd_scan               143,864   8                            -364.6 ps    synth-unit, before the read-out
+                                                                              and gather changes
 opw_wr                    192,501   54                           +429.2 ps    synth-unit
 opw_wr_stream             34,383    13                           +486.2 ps    synth-unit
 opw_merge_tree            203,601   none                         -26.2 ps     synth-unit, before the short-key
@@ -190,8 +192,13 @@ layout unit. The failing paths are listed below.
   indexes, counters and flags.
 * ``opw_rd``: the reorder-buffer read-out loop (scan state, order head, count
   lookup, pick, read address and count update), and at the slow corner mostly
-  unbuffered fanout from the R channel into the per-ID beat counts.
-* ``opw_rd_scan``: the 64-bit row add into the chunk RAM.
+  unbuffered fanout from the R channel into the per-ID beat counts. The pick
+  now compares the arrived and read beats held with each client's current
+  burst, so no per-ID count is looked up ahead of it. This has not been timed
+  again.
+* ``opw_rd_scan``: the 64-bit row add into the chunk RAM. The add now takes
+  place in the first extraction stage, from a register, and has not been timed
+  again.
 * ``opw_part``: one unbuffered net that drives the scratchpad RAM read address
   to 57 macro pins.
 * ``opw_sched``: the stream status into the context through two chained 64-bit
