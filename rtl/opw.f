@@ -66,6 +66,7 @@ rtl/merge/opw_merge_out.sv
 rtl/merge/opw_merge_pack.sv
 rtl/merge/opw_merge_refill.sv
 rtl/merge/opw_merge_root.sv
+rtl/merge/opw_merge_subtree.sv
 rtl/merge/opw_merge_tree.sv
 rtl/merge/opw_merge_wide.sv
 rtl/csr/opw_csr.sv

@@ -356,7 +356,7 @@ module opw_merge
   store_line_t                         store_line;
   beat_t                               store_data;
   logic        [      Leaves-1:0][1:0] release_lines;
-  elem_t       [      Leaves-1:0]      leaf_elem;
+  burst_t      [      Leaves-1:0]      leaf_elem;
   logic        [      Leaves-1:0]      leaf_elem_valid;
   logic        [      Leaves-1:0]      leaf_elem_ready;
   elem_t       [   RootWidth-1:0]      root_elem;

@@ -47,14 +47,16 @@ module opw_merge_fetch
     output logic                                store_run_first_o,
     input  code_t       [LanesPerBeat-1:0]      line_codes_i,
     // leaf elements into the tree
-    output elem_t       [      Leaves-1:0]      elem_o,
+    output burst_t      [      Leaves-1:0]      elem_o,
     output logic        [      Leaves-1:0]      elem_valid_o,
     input  logic        [      Leaves-1:0]      elem_ready_i,
     output logic                                busy_o
 );
 
-  localparam int unsigned CodeDepth = 3;
+  localparam int unsigned CodeDepth = 6;  // covers the scratchpad read for one leaf at a line a cycle
   localparam int unsigned CodeCountWidth = $clog2(CodeDepth + 1);
+  localparam int unsigned CodePtrWidth = $clog2(CodeDepth);
+  localparam int unsigned UsedWidth = $clog2(StoreLines + 1);
   localparam int unsigned TagDepth = 16;
 
   typedef struct packed {
@@ -100,9 +102,9 @@ module opw_merge_fetch
   leaf_run_t   [            Leaves-1:0]                     nxt_run_q;
   logic        [            Leaves-1:0]                     nxt_half_q;
   logic        [            Leaves-1:0]                     load_half_q;
-  logic        [            Leaves-1:0][               4:0] used_lines_q;
+  logic        [            Leaves-1:0][     UsedWidth-1:0] used_lines_q;
   store_line_t [            Leaves-1:0]                     write_line_q;
-  logic        [            Leaves-1:0][               1:0] inflight_q;
+  logic        [            Leaves-1:0][CodeCountWidth-1:0] inflight_q;
 
   logic        [            Leaves-1:0][CodeCountWidth-1:0] code_count;
   logic        [            Leaves-1:0]                     code_push;
@@ -177,7 +179,7 @@ module opw_merge_fetch
     end
 
     assign eligible[l] = cur_valid_q[l] && (cur_run_q[l].lanes != '0) &&
-        (used_lines_q[l] < 5'(StoreLines)) &&
+        (used_lines_q[l] < UsedWidth'(StoreLines)) &&
         (32'(inflight_q[l]) + 32'(code_count[l]) < CodeDepth) &&
         (!from_memory_i || pool_avail_i[l]) && !draining_q;
 
@@ -279,7 +281,7 @@ module opw_merge_fetch
       for (int l = 0; l < Leaves; l++) begin
         logic accept;
         logic took;
-        logic [1:0] inflight;
+        logic [CodeCountWidth-1:0] inflight;
         accept = run_valid_i && run_ready_o && run_leaf_i == leaf_t'(l);
         took   = pick_valid && pick_leaf == leaf_t'(l);
 
@@ -307,12 +309,12 @@ module opw_merge_fetch
         if (accept) load_half_q[l] <= !load_half_q[l];
 
         // Storage and read credit
-        used_lines_q[l] <= used_lines_q[l] + 5'(took) - 5'(release_i[l]);
+        used_lines_q[l] <= used_lines_q[l] + UsedWidth'(took) - UsedWidth'(release_i[l]);
         if (took) write_line_q[l] <= write_line_q[l] + store_line_t'(1);
         inflight = inflight_q[l];
-        if (took) inflight = inflight + 2'd1;
-        if (direct_push && tag_head.leaf == leaf_t'(l)) inflight = inflight - 2'd1;
-        if (s1_valid_q && s1_tag_q.leaf == leaf_t'(l)) inflight = inflight - 2'd1;
+        if (took) inflight = inflight + CodeCountWidth'(1);
+        if (direct_push && tag_head.leaf == leaf_t'(l)) inflight = inflight - CodeCountWidth'(1);
+        if (s1_valid_q && s1_tag_q.leaf == leaf_t'(l)) inflight = inflight - CodeCountWidth'(1);
         inflight_q[l] <= inflight;
       end
     end
@@ -444,11 +446,12 @@ module opw_merge_fetch
     logic        [  LanesPerBeat-1:0] remaining;
     logic        [               1:0] lane;
     logic                             single;
+    logic                             whole;
     code_entry_t                      head;
     code_entry_t [     CodeDepth-1:0] entry_q;
-    logic        [               1:0] read_q;
-    logic        [               1:0] write_q;
-    logic        [               1:0] next_read;
+    logic        [  CodePtrWidth-1:0] read_q;
+    logic        [  CodePtrWidth-1:0] write_q;
+    logic        [  CodePtrWidth-1:0] next_read;
     logic        [CodeCountWidth-1:0] count_q;
 
     always_comb begin
@@ -480,7 +483,7 @@ module opw_merge_fetch
     // Entry ring. The read credit reserves an entry for every line in flight.
     // The second entry is visible, because a record left open at the end of
     // the head line takes its code from there.
-    assign next_read = (read_q == 2'(CodeDepth - 1)) ? 2'd0 : read_q + 2'd1;
+    assign next_read = (read_q == CodePtrWidth'(CodeDepth - 1)) ? '0 : read_q + CodePtrWidth'(1);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -492,7 +495,9 @@ module opw_merge_fetch
         write_q <= '0;
         count_q <= '0;
       end else begin
-        if (code_push[l]) write_q <= (write_q == 2'(CodeDepth - 1)) ? 2'd0 : write_q + 2'd1;
+        if (code_push[l]) begin
+          write_q <= (write_q == CodePtrWidth'(CodeDepth - 1)) ? '0 : write_q + CodePtrWidth'(1);
+        end
         if (code_pop[l]) read_q <= next_read;
         count_q <= count_q + CodeCountWidth'(code_push[l]) - CodeCountWidth'(code_pop[l]);
       end
@@ -516,14 +521,23 @@ module opw_merge_fetch
       single = (remaining & (remaining - 1'b1)) == '0;
     end
 
+    // Short keys leave a line at a time as one burst, long keys a record at a time
+    assign whole = !long_keys_i || single;
+
     always_comb begin
-      elem_o[l] = '0;
-      elem_o[l].leaf = leaf_t'(l);
-      elem_o[l].code = (long_keys_i && single && head.spill) ? entry_q[next_read].codes[0] :
-          head.codes[lane];
-      elem_o[l].lane = {head.line, lane};
-      elem_o[l].last = head.last_mask[lane];
+      elem_o[l]          = '0;
+      elem_o[l].leaf     = leaf_t'(l);
+      elem_o[l].lane     = {head.line, lane};
       elem_o[l].end_mark = (remaining == '0);
+      if (long_keys_i) begin
+        elem_o[l].code[0] = single && head.spill ? entry_q[next_read].codes[0] : head.codes[lane];
+        elem_o[l].mask[0] = (remaining != '0);
+        elem_o[l].last[0] = head.last_mask[lane];
+      end else begin
+        elem_o[l].code = head.codes >> (CodeWidth * 32'(lane));
+        elem_o[l].mask = remaining >> lane;
+        elem_o[l].last = head.last_mask >> lane;
+      end
       // A record that runs into the next line waits until that line is stored
       elem_valid_o[l]    = code_head_valid[l] && ((remaining != '0) || head.set_end) &&
           !(single && remaining != '0 && head.spill && code_count[l] < CodeCountWidth'(2));
@@ -536,7 +550,7 @@ module opw_merge_fetch
         if (remaining == '0) begin
           code_pop[l] = !head.set_end || (elem_valid_o[l] && elem_ready_i[l]);
         end else begin
-          code_pop[l] = elem_valid_o[l] && elem_ready_i[l] && single && !head.set_end;
+          code_pop[l] = elem_valid_o[l] && elem_ready_i[l] && whole && !head.set_end;
         end
       end
     end
@@ -547,7 +561,11 @@ module opw_merge_fetch
       end else if (flush_i || code_pop[l]) begin
         sent_q <= '0;
       end else if (elem_valid_o[l] && elem_ready_i[l] && remaining != '0) begin
-        sent_q[lane] <= 1'b1;
+        if (long_keys_i) begin
+          sent_q[lane] <= 1'b1;
+        end else begin
+          sent_q <= sent_q | remaining;
+        end
       end
     end
   end
@@ -572,10 +590,10 @@ module opw_merge_fetch
         code_push[l] |-> 32'(code_count[l]) < CodeDepth || code_pop[l]);
 
     release_in_use :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) 5'(release_i[l]) <= used_lines_q[l]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) UsedWidth'(release_i[l]) <= used_lines_q[l]);
 
     storage_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) used_lines_q[l] <= 5'(StoreLines));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) used_lines_q[l] <= UsedWidth'(StoreLines));
   end
 `endif
 

@@ -12,7 +12,7 @@ package opw_merge_pkg;
 
   localparam int unsigned Leaves = MaxMergeWays;
   localparam int unsigned LeafWidth = $clog2(Leaves);
-  localparam int unsigned StoreLines = 8;  // lines held per leaf
+  localparam int unsigned StoreLines = 32;  // covers fetch to release for one leaf at a line a cycle
   localparam int unsigned StoreLineWidth = $clog2(StoreLines);
   localparam int unsigned StoreLaneWidth = StoreLineWidth + 2;
   localparam int unsigned StoreRows = Leaves * StoreLines / 2;  // even and odd RAMs
@@ -22,6 +22,8 @@ package opw_merge_pkg;
   localparam int unsigned SlotLanes = MaxSlotBytes / LaneBytes;
   localparam int unsigned RunWidth = 40;  // lanes and lines of one leaf run
   localparam int unsigned RootWidth = 4;  // codes a round at the root
+  localparam int unsigned SubtreeLeaves = 4;  // leaves of one layout unit
+  localparam int unsigned Subtrees = Leaves / SubtreeLeaves;
   localparam int unsigned PackLanes = 5;  // lanes into the packer a cycle
   localparam int unsigned KeyBytes = MaxSlotBytes - 8;  // key and padding ahead of the row ID
   localparam int unsigned ChunkBytes = 7;  // value bytes of an offset-value code
@@ -50,6 +52,17 @@ package opw_merge_pkg;
     leaf_t       leaf;
     code_t       code;
   } elem_t;
+
+  // Up to four consecutive records of one leaf, packed from element 0. Long
+  // keys move one record at a time in element 0.
+  typedef struct packed {
+    logic                  end_mark;
+    leaf_t                 leaf;
+    store_lane_t           lane;      // lane of element 0
+    logic [RootWidth-1:0]  mask;
+    logic [RootWidth-1:0]  last;
+    code_t [RootWidth-1:0] code;
+  } burst_t;
 
   // ===========================================================================
   // Leaf runs and sets
@@ -105,6 +118,30 @@ package opw_merge_pkg;
   // ===========================================================================
   // Helpers
   // ===========================================================================
+
+  // A burst without its first n elements
+  function automatic burst_t burst_drop(burst_t burst, logic [1:0] n);
+    burst_t rest;
+    rest      = burst;
+    rest.mask = burst.mask >> n;
+    rest.last = burst.last >> n;
+    rest.code = burst.code >> (CodeWidth * 32'(n));
+    rest.lane = burst.lane + store_lane_t'(n);
+    return rest;
+  endfunction
+
+  // Element k of a burst
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic elem_t burst_elem(burst_t burst, int unsigned k);
+    elem_t elem;
+    elem.end_mark = 1'b0;
+    elem.last     = burst.last[k];
+    elem.lane     = burst.lane + store_lane_t'(k);
+    elem.leaf     = burst.leaf;
+    elem.code     = burst.code[k];
+    return elem;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Tree position of a set's leaf. Bit reversal spreads a set of few ways over
   // every subtree, and it is its own inverse, so it also gives the leaf's rank

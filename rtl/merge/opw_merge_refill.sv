@@ -215,7 +215,9 @@ module opw_merge_refill
   assign refill_req_o       = req_q;
   assign refill_req_valid_o = req_valid_q;
 
-  // Favored leaf: the smallest last staged key, found by a scan of one leaf a cycle
+  // Favored leaf: the smallest last staged key, found by a scan of one leaf a
+  // cycle. Leaves are scanned in rank order and a later leaf must be strictly
+  // smaller, so equal keys favor the leaf that the tree empties first.
   leaf_t scan_leaf_q;
   leaf_t scan_best_q;
   code_t scan_key_q;
@@ -231,7 +233,7 @@ module opw_merge_refill
     end else begin
       logic better;
       better = wants[scan_leaf_q] && (!scan_found_q || last_key_q[scan_leaf_q] < scan_key_q);
-      scan_leaf_q <= scan_leaf_q + leaf_t'(1);
+      scan_leaf_q <= rank_of(rank_of(scan_leaf_q) + leaf_t'(1));
       if (scan_leaf_q == leaf_t'(Leaves - 1)) begin
         favored_q    <= better ? scan_leaf_q : scan_best_q;
         scan_found_q <= 1'b0;

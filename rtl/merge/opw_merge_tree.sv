@@ -1,5 +1,5 @@
 // =============================================================================
-// opw_merge_tree.sv : Thirty-two leaf tree of merge nodes
+// opw_merge_tree.sv : Thirty-two leaf tree of subtrees and top nodes
 // =============================================================================
 
 module opw_merge_tree
@@ -15,7 +15,7 @@ module opw_merge_tree
     input  logic                     rst_ni,
     input  logic                     flush_i,
     input  logic                     long_keys_i,
-    input  elem_t    [   Leaves-1:0] leaf_i,
+    input  burst_t   [   Leaves-1:0] leaf_i,
     input  logic     [   Leaves-1:0] leaf_valid_i,
     output logic     [   Leaves-1:0] leaf_ready_o,
     output elem_t    [RootWidth-1:0] root_o,
@@ -34,136 +34,142 @@ module opw_merge_tree
     input  code_t                    tie_code_i
 );
 
-  localparam int unsigned Nodes = Leaves - 1;
-  localparam int unsigned NodeWidth = $clog2(Leaves);
+  localparam int unsigned TopNodes = Subtrees - 1;
+  localparam int unsigned TieSources = Subtrees + TopNodes;
+  localparam int unsigned TieWidth = $clog2(TieSources);
 
-  // Heap numbering: node 1 is the root, node i has children 2i and 2i+1, and
-  // positions Leaves to 2*Leaves-1 are the leaves. Nodes 1 to 3 emit four
-  // codes a round, nodes 4 to 7 two and the rest one, which leaves every level
-  // twice the rate that random keys need on average.
-  elem_t    [ 2*Leaves-1:1][RootWidth-1:0] link;
-  logic     [ 2*Leaves-1:1][RootWidth-1:0] link_mask;
-  logic     [ 2*Leaves-1:1]                link_end;
-  logic     [ 2*Leaves-1:1]                link_valid;
-  logic     [ 2*Leaves-1:1]                link_ready;
+  // Nodes 1 to 7 emit up to four codes a round from both sides. Below them
+  // every node sends up to four codes of one leaf a round, so a leaf that
+  // wins many rounds in a row feeds the root at four codes a cycle.
+  elem_t    [    TopNodes:1][RootWidth-1:0] link;
+  logic     [    TopNodes:1][RootWidth-1:0] link_mask;
+  logic     [    TopNodes:1]                link_end;
+  logic     [    TopNodes:1]                link_valid;
+  logic     [    TopNodes:1]                link_ready;
 
-  tie_req_t [    Nodes-1:0]                tie_req;
-  logic     [    Nodes-1:0]                tie_req_valid;
-  logic     [    Nodes-1:0]                tie_req_ready;
-  logic     [NodeWidth-1:0]                tie_index;
+  burst_t   [  Subtrees-1:0]                sub_out;
+  logic     [  Subtrees-1:0]                sub_valid;
+  logic     [  Subtrees-1:0]                sub_ready;
+  elem_t    [  Subtrees-1:0][RootWidth-1:0] sub_elem;
+
+  tie_req_t [TieSources-1:0]                tie_req;
+  leaf_t    [TieSources-1:0]                tie_node;
+  logic     [TieSources-1:0]                tie_req_valid;
+  logic     [TieSources-1:0]                tie_req_ready;
+  logic     [  TieWidth-1:0]                tie_index;
 
   // ===========================================================================
-  // Leaves and nodes
+  // Subtrees
   // ===========================================================================
 
-  for (genvar l = 0; l < Leaves; l++) begin : g_leaf
+  for (genvar s = 0; s < Subtrees; s++) begin : g_sub
+    opw_merge_subtree #(
+        .Cfg (Cfg),
+        .Root(Subtrees + s)
+    ) u_subtree (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .flush_i        (flush_i),
+        .long_keys_i    (long_keys_i),
+        .leaf_i         (leaf_i[s*SubtreeLeaves+:SubtreeLeaves]),
+        .leaf_valid_i   (leaf_valid_i[s*SubtreeLeaves+:SubtreeLeaves]),
+        .leaf_ready_o   (leaf_ready_o[s*SubtreeLeaves+:SubtreeLeaves]),
+        .out_o          (sub_out[s]),
+        .out_valid_o    (sub_valid[s]),
+        .out_ready_i    (sub_ready[s]),
+        .tie_req_o      (tie_req[s]),
+        .tie_node_o     (tie_node[s]),
+        .tie_req_valid_o(tie_req_valid[s]),
+        .tie_req_ready_i(tie_req_ready[s]),
+        .tie_done_i     (tie_done_i),
+        .tie_done_node_i(tie_done_node_i),
+        .tie_a_first_i  (tie_a_first_i),
+        .tie_code_i     (tie_code_i)
+    );
+
     always_comb begin
-      link[Leaves+l]      = '0;
-      link[Leaves+l][0]   = leaf_i[l];
-      link_mask[Leaves+l] = RootWidth'(!leaf_i[l].end_mark);
+      for (int k = 0; k < int'(RootWidth); k++) sub_elem[s][k] = burst_elem(sub_out[s], k);
     end
-    assign link_end[Leaves+l]   = leaf_i[l].end_mark;
-    assign link_valid[Leaves+l] = leaf_valid_i[l];
-    assign leaf_ready_o[l]      = link_ready[Leaves+l];
   end
 
-  for (genvar i = 1; i < Leaves; i++) begin : g_node
-    localparam int unsigned Width = (i < 4) ? 4 : ((i < 8) ? 2 : 1);
-    localparam int unsigned InWidth = (i < 2) ? 4 : ((i < 4) ? 2 : 1);
-    logic tie_done;
+  // ===========================================================================
+  // Top nodes
+  // ===========================================================================
+
+  for (genvar i = 1; i <= TopNodes; i++) begin : g_node
+    elem_t [RootWidth-1:0] a_elem;
+    logic  [RootWidth-1:0] a_mask;
+    logic                  a_end;
+    logic                  a_valid;
+    logic                  a_ready;
+    elem_t [RootWidth-1:0] b_elem;
+    logic  [RootWidth-1:0] b_mask;
+    logic                  b_end;
+    logic                  b_valid;
+    logic                  b_ready;
+    logic                  tie_done;
 
     assign tie_done = tie_done_i && (tie_done_node_i == leaf_t'(i - 1));
 
-    if (Width == 1) begin : g_single
-      elem_t a;
-      elem_t b;
-      elem_t out;
-
-      always_comb begin
-        a          = link[2*i][0];
-        a.end_mark = link_end[2*i];
-        b          = link[2*i+1][0];
-        b.end_mark = link_end[2*i+1];
-      end
-
-      opw_merge_node #(
-          .Cfg(Cfg)
-      ) u_node (
-          .clk_i          (clk_i),
-          .rst_ni         (rst_ni),
-          .flush_i        (flush_i),
-          .long_keys_i    (long_keys_i),
-          .a_i            (a),
-          .a_valid_i      (link_valid[2*i]),
-          .a_ready_o      (link_ready[2*i]),
-          .b_i            (b),
-          .b_valid_i      (link_valid[2*i+1]),
-          .b_ready_o      (link_ready[2*i+1]),
-          .out_o          (out),
-          .out_valid_o    (link_valid[i]),
-          .out_ready_i    (link_ready[i]),
-          .tie_req_o      (tie_req[i-1]),
-          .tie_req_valid_o(tie_req_valid[i-1]),
-          .tie_req_ready_i(tie_req_ready[i-1]),
-          .tie_done_i     (tie_done),
-          .tie_a_first_i  (tie_a_first_i),
-          .tie_code_i     (tie_code_i)
-      );
-
-      always_comb begin
-        link[i]      = '0;
-        link[i][0]   = out;
-        link_mask[i] = RootWidth'(!out.end_mark);
-      end
-      assign link_end[i] = out.end_mark;
-    end else begin : g_wide
-      elem_t [Width-1:0] out;
-      logic  [Width-1:0] out_mask;
-
-      opw_merge_wide #(
-          .Cfg    (Cfg),
-          .InWidth(InWidth),
-          .Width  (Width)
-      ) u_node (
-          .clk_i          (clk_i),
-          .rst_ni         (rst_ni),
-          .flush_i        (flush_i),
-          .narrow_i       (long_keys_i),
-          .a_i            (link[2*i][InWidth-1:0]),
-          .a_mask_i       (link_mask[2*i][InWidth-1:0]),
-          .a_end_i        (link_end[2*i]),
-          .a_valid_i      (link_valid[2*i]),
-          .a_ready_o      (link_ready[2*i]),
-          .b_i            (link[2*i+1][InWidth-1:0]),
-          .b_mask_i       (link_mask[2*i+1][InWidth-1:0]),
-          .b_end_i        (link_end[2*i+1]),
-          .b_valid_i      (link_valid[2*i+1]),
-          .b_ready_o      (link_ready[2*i+1]),
-          .out_o          (out),
-          .out_mask_o     (out_mask),
-          .out_end_o      (link_end[i]),
-          .out_valid_o    (link_valid[i]),
-          .out_ready_i    (link_ready[i]),
-          .tie_req_o      (tie_req[i-1]),
-          .tie_req_valid_o(tie_req_valid[i-1]),
-          .tie_req_ready_i(tie_req_ready[i-1]),
-          .tie_done_i     (tie_done),
-          .tie_a_first_i  (tie_a_first_i),
-          .tie_code_i     (tie_code_i)
-      );
-
-      always_comb begin
-        link[i]                 = '0;
-        link[i][Width-1:0]      = out;
-        link_mask[i]            = '0;
-        link_mask[i][Width-1:0] = out_mask;
-      end
+    if (2 * i < Subtrees) begin : g_from_nodes
+      assign a_elem            = link[2*i];
+      assign a_mask            = link_mask[2*i];
+      assign a_end             = link_end[2*i];
+      assign a_valid           = link_valid[2*i];
+      assign b_elem            = link[2*i+1];
+      assign b_mask            = link_mask[2*i+1];
+      assign b_end             = link_end[2*i+1];
+      assign b_valid           = link_valid[2*i+1];
+      assign link_ready[2*i]   = a_ready;
+      assign link_ready[2*i+1] = b_ready;
+    end else begin : g_from_subtrees
+      localparam int unsigned Left = 2 * i - Subtrees;
+      assign a_elem            = sub_elem[Left];
+      assign a_mask            = sub_out[Left].mask;
+      assign a_end             = sub_out[Left].end_mark;
+      assign a_valid           = sub_valid[Left];
+      assign b_elem            = sub_elem[Left+1];
+      assign b_mask            = sub_out[Left+1].mask;
+      assign b_end             = sub_out[Left+1].end_mark;
+      assign b_valid           = sub_valid[Left+1];
+      assign sub_ready[Left]   = a_ready;
+      assign sub_ready[Left+1] = b_ready;
     end
-  end
 
-  // Links below the wide nodes carry fewer codes than the root
-  logic unused_mask;
-  assign unused_mask   = ^link_mask;
+    opw_merge_wide #(
+        .Cfg    (Cfg),
+        .InWidth(RootWidth),
+        .Width  (RootWidth)
+    ) u_node (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .flush_i        (flush_i),
+        .narrow_i       (long_keys_i),
+        .a_i            (a_elem),
+        .a_mask_i       (a_mask),
+        .a_end_i        (a_end),
+        .a_valid_i      (a_valid),
+        .a_ready_o      (a_ready),
+        .b_i            (b_elem),
+        .b_mask_i       (b_mask),
+        .b_end_i        (b_end),
+        .b_valid_i      (b_valid),
+        .b_ready_o      (b_ready),
+        .out_o          (link[i]),
+        .out_mask_o     (link_mask[i]),
+        .out_end_o      (link_end[i]),
+        .out_valid_o    (link_valid[i]),
+        .out_ready_i    (link_ready[i]),
+        .tie_req_o      (tie_req[Subtrees+i-1]),
+        .tie_req_valid_o(tie_req_valid[Subtrees+i-1]),
+        .tie_req_ready_i(tie_req_ready[Subtrees+i-1]),
+        .tie_done_i     (tie_done),
+        .tie_a_first_i  (tie_a_first_i),
+        .tie_code_i     (tie_code_i)
+    );
+
+    assign tie_node[Subtrees+i-1] = leaf_t'(i - 1);
+  end
 
   assign root_o        = link[1];
   assign root_mask_o   = link_mask[1];
@@ -175,22 +181,33 @@ module opw_merge_tree
   // Tie arbitration
   // ===========================================================================
 
+  logic [                TieSources-1:0][$bits(tie_req_t)+LeafWidth-1:0] tie_tagged;
+  logic [$bits(tie_req_t)+LeafWidth-1:0]                                 tie_pick;
+
+  for (genvar t = 0; t < TieSources; t++) begin : g_tie
+    assign tie_tagged[t] = {tie_node[t], tie_req[t]};
+  end
+
   opw_rr_arb #(
-      .T(tie_req_t),
-      .N(Nodes)
+      .T(logic [$bits(tie_req_t)+LeafWidth-1:0]),
+      .N(TieSources)
   ) u_tie_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_data_i (tie_req),
+      .req_data_i (tie_tagged),
       .req_valid_i(tie_req_valid),
       .req_ready_o(tie_req_ready),
-      .out_data_o (tie_req_o),
+      .out_data_o (tie_pick),
       .out_valid_o(tie_req_valid_o),
       .out_ready_i(tie_req_ready_i),
       .out_index_o(tie_index)
   );
 
-  assign tie_node_o = leaf_t'(tie_index);
+  // The node travels with the request
+  logic unused_index;
+  assign unused_index = ^tie_index;
+
+  assign {tie_node_o, tie_req_o} = tie_pick;
 
   // ===========================================================================
   // Assertions
@@ -208,7 +225,7 @@ module opw_merge_tree
   ));
 
   tie_done_known_node :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tie_done_i |-> 32'(tie_done_node_i) < Nodes);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tie_done_i |-> 32'(tie_done_node_i) < Leaves - 1);
 
   tie_only_long :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tie_req_valid_o |-> long_keys_i);

@@ -10,7 +10,7 @@ module opw_merge_wide
     /* verilator lint_off UNUSEDPARAM */
     parameter opw_cfg_t    Cfg     = OpwDefaultCfg,
     /* verilator lint_on UNUSEDPARAM */
-    parameter int unsigned InWidth = 1,
+    parameter int unsigned InWidth = 4,
     parameter int unsigned Width   = 4
 ) (
     input  logic                   clk_i,

@@ -16,6 +16,7 @@ SOURCES := \
 	$(ROOT)/rtl/merge/opw_merge_refill.sv \
 	$(ROOT)/rtl/merge/opw_merge_node.sv \
 	$(ROOT)/rtl/merge/opw_merge_wide.sv \
+	$(ROOT)/rtl/merge/opw_merge_subtree.sv \
 	$(ROOT)/rtl/merge/opw_merge_tree.sv \
 	$(ROOT)/rtl/merge/opw_merge_root.sv \
 	$(ROOT)/rtl/merge/opw_merge_pack.sv \

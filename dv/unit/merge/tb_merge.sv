@@ -298,7 +298,9 @@ module tb_merge;
     KeysLongTies,
     KeysSparse,
     KeysOrdered,
-    KeysPrefix
+    KeysPrefix,
+    KeysReverse,
+    KeysFew
   } keys_e;
 
   // KeysPrefix: every key starts with the same prefix_bytes bytes, and the
@@ -334,6 +336,7 @@ module tb_merge;
       return;
     end
     walk = (kind == KeysSkewed) ? 64'(l) << 40 : 64'($urandom_range(1000));
+    if (kind == KeysReverse) walk = 64'(Ways - 1 - l) << 40;
     if (kind == KeysOrdered) walk = leaf_key_base[l];
     tail = 0;
     for (int b = 0; b < 68; b++) filler[8*b+:8] = 8'(b * 37 + set);
@@ -341,7 +344,8 @@ module tb_merge;
       unique case (kind)
         KeysRandom: walk = walk + 64'($urandom_range(64));
         KeysEqual:  walk = 64'h1234_5678_9abc_def0;
-        KeysSkewed, KeysOrdered: walk = walk + 64'($urandom_range(3));
+        KeysSkewed, KeysOrdered, KeysReverse: walk = walk + 64'($urandom_range(3));
+        KeysFew: walk = 64'(i * 4 / count) << 32;
         KeysSparse: walk = walk + {32'($urandom_range(255)), 32'($urandom())};
         default: begin
           if ($urandom_range(3) == 0) begin
@@ -499,15 +503,15 @@ module tb_merge;
   always @(posedge clk) begin
     if (stream_beats != 0 && !pass_end_seen) begin
       stat[0]++;
-      if (dut.u_tree.g_node[1].g_wide.u_node.fire) stat[1]++;
-      if (!dut.u_tree.g_node[1].g_wide.u_node.all_valid) stat[2]++;
-      if (!dut.u_tree.g_node[1].g_wide.u_node.room) stat[3]++;
-      if (dut.u_tree.g_node[2].g_wide.u_node.fire) stat[4]++;
-      if (!dut.u_tree.g_node[2].g_wide.u_node.all_valid) stat[5]++;
-      if (!dut.u_tree.g_node[2].g_wide.u_node.room) stat[6]++;
-      if (dut.u_tree.g_node[4].g_wide.u_node.fire) stat[7]++;
-      if (!dut.u_tree.g_node[4].g_wide.u_node.all_valid) stat[8]++;
-      if (!dut.u_tree.g_node[4].g_wide.u_node.room) stat[9]++;
+      if (dut.u_tree.g_node[1].u_node.fire) stat[1]++;
+      if (!dut.u_tree.g_node[1].u_node.all_valid) stat[2]++;
+      if (!dut.u_tree.g_node[1].u_node.room) stat[3]++;
+      if (dut.u_tree.g_node[2].u_node.fire) stat[4]++;
+      if (!dut.u_tree.g_node[2].u_node.all_valid) stat[5]++;
+      if (!dut.u_tree.g_node[2].u_node.room) stat[6]++;
+      if (dut.u_tree.g_node[4].u_node.fire) stat[7]++;
+      if (!dut.u_tree.g_node[4].u_node.all_valid) stat[8]++;
+      if (!dut.u_tree.g_node[4].u_node.room) stat[9]++;
       if (dut.root_valid && !dut.root_ready) stat[10]++;
       if (dut.beat_valid && !dut.beat_ready) stat[11]++;
       if (dut.item_valid && !dut.item_ready) stat[12]++;
@@ -515,7 +519,7 @@ module tb_merge;
       if (dut.root_valid && dut.root_ready && !dut.root_end) begin
         stat[14] += $countones(dut.root_mask);
       end
-      if (dut.u_tree.g_node[1].g_wide.u_node.need_tie) stat[15]++;
+      if (dut.u_tree.g_node[1].u_node.need_tie) stat[15]++;
       if (dut.tie_req_valid && dut.tie_req_ready) stat[9]++;
     end
   end
@@ -1121,7 +1125,7 @@ module tb_merge;
     int unsigned stall;
   } test_t;
 
-  localparam int NumTests = 24;
+  localparam int NumTests = 33;
 
   test_t tests[NumTests] = '{
       '{"memory_random_8b", 1, MergeToStream, KeysRandom, 8, 2, 40, 32, 1, 0, 0, 0, 0},
@@ -1146,6 +1150,15 @@ module tb_merge;
       '{"perf_merge_16b_cap24", 1, MergeToStream, KeysRandom, 8, 1, 2048, 32, 0, 1, 24, 0, 0},
       '{"perf_merge_64b_keys", 1, MergeToStream, KeysSparse, 64, 1, 512, 32, 0, 1, 0, 0, 0},
       '{"perf_merge_64b_keys_cap24", 1, MergeToStream, KeysSparse, 64, 1, 512, 32, 0, 1, 24, 0, 0},
+      '{"perf_merge_sorted", 1, MergeToStream, KeysSkewed, 8, 1, 2048, 32, 0, 1, 0, 0, 0},
+      '{"perf_merge_reverse", 1, MergeToStream, KeysReverse, 8, 1, 2048, 32, 0, 1, 0, 0, 0},
+      '{"perf_merge_few_keys", 1, MergeToStream, KeysFew, 8, 1, 2048, 32, 0, 1, 0, 0, 0},
+      '{"perf_merge_equal", 1, MergeToStream, KeysEqual, 8, 1, 2048, 32, 0, 1, 0, 0, 0},
+      '{"perf_merge_64b_sorted", 1, MergeToStream, KeysSkewed, 64, 1, 512, 32, 0, 1, 0, 0, 0},
+      '{"perf_merge_64b_equal", 1, MergeToStream, KeysEqual, 64, 1, 512, 32, 0, 1, 0, 0, 0},
+      '{"perf_rungen_sorted", 0, MergeToSpm, KeysSkewed, 8, 8, 32, 32, 0, 1, 0, 0, 0},
+      '{"perf_rungen_reverse", 0, MergeToSpm, KeysReverse, 8, 8, 32, 32, 0, 1, 0, 0, 0},
+      '{"perf_rungen_runs_sorted", 0, MergeToStream, KeysSkewed, 8, 2, 1024, 8, 0, 1, 0, 0, 0},
       '{"perf_merge_1m", 1, MergeToStream, KeysRandom, 8, 1, 32768, 32, 0, 1, 0, 0, 0},
       '{"perf_merge_1m_cap24", 1, MergeToStream, KeysRandom, 8, 1, 32768, 32, 0, 1, 24, 0, 0}
   };
