@@ -719,7 +719,6 @@ typedef struct {
 static mqueue_t    queues[OPW_NUM_QUEUES];
 static mjob_t      jobs[MAX_MODEL_JOBS];
 static remainder_t remainders[MAX_REMAINDERS];
-static int         jobs_in_table;
 static int         model_ready;
 int                opw_model_verbose;
 
@@ -746,7 +745,6 @@ void opw_model_init(void) {
   }
   memset(jobs, 0, sizeof(jobs));
   clear_remainders();
-  jobs_in_table = 0;
   model_ready = 1;
 }
 
@@ -761,7 +759,6 @@ void opw_model_block_reset(void) {
     memset(&queues[q], 0, sizeof(queues[q]));
     queues[q].barrier_job = -1;
   }
-  jobs_in_table = 0;
 }
 
 void opw_model_queue_config(int q, uint64_t base, int size_log2, uint32_t pasid,
@@ -1289,8 +1286,10 @@ static int queue_step(int q) {
     queue_error(q, OPW_ST_MALFORMED_PACKET);
     return 1;
   }
+  /* The job-table limit is not modelled. When an entry frees, the design may
+     launch the next packet of any queue, so the model launches every packet as
+     soon as its queue allows and leaves the order across queues free. */
   if (barrier_bit && (mq->inflight || (int32_t)mq->held > 0)) return 0;
-  if (kind < OPW_PKT_BARRIER_AND && jobs_in_table >= OPW_NUM_JOBS) return 0;
 
   j = alloc_job();
   job = &jobs[j];
@@ -1310,7 +1309,6 @@ static int queue_step(int q) {
     mq->barrier_job = j;
   } else {
     job->cmpl_addr = get_le(slot + 40, 8);
-    jobs_in_table++;
     run_command(job, slot);
     job->resolved = 1;
   }
@@ -1376,6 +1374,30 @@ int opw_model_use_unaborted(int j) {
   return 1;
 }
 
+/* Own error code of a job, as opposed to an ending forced by its queue */
+static int own_error(int status) {
+  return status != OPW_ST_OK && status != OPW_ST_SUSPENDED && status != OPW_ST_ABORTED &&
+         status != OPW_ST_QUEUE_ERROR;
+}
+
+int opw_model_take_queue_error(int j) {
+  int k;
+  if (!jobs[j].used || !own_error(jobs[j].e.status) || jobs[j].e.kind >= OPW_PKT_BARRIER_AND)
+    return 0;
+  if (queues[jobs[j].e.queue].state == OPW_Q_ERROR) {
+    set_error(&jobs[j], OPW_ST_QUEUE_ERROR);
+    return 1;
+  }
+  for (k = 0; k < MAX_MODEL_JOBS; k++) {
+    if (k == j || !jobs[k].used || jobs[k].e.queue != jobs[j].e.queue) continue;
+    if (own_error(jobs[k].e.status)) {
+      set_error(&jobs[j], OPW_ST_QUEUE_ERROR);
+      return 1;
+    }
+  }
+  return 0;
+}
+
 int opw_model_expect(int j, opw_expect_t *expect) {
   if (j < 0 || j >= MAX_MODEL_JOBS || !jobs[j].used) return 0;
   *expect = jobs[j].e;
@@ -1408,7 +1430,6 @@ int opw_model_unlaunch(int q, uint32_t rd_index) {
     mjob_t *job = &jobs[j];
     if (!job->used || job->e.queue != q || (int32_t)(job->e.index - rd_index) < 0) continue;
     if (job->e.status != OPW_ST_ABORTED && job->e.status != OPW_ST_QUEUE_ERROR) continue;
-    if (job->e.kind < OPW_PKT_BARRIER_AND) jobs_in_table--;
     queues[q].inflight--;
     if (queues[q].barrier_job == j) queues[q].barrier_job = -1;
     free(job->out);
@@ -1439,7 +1460,6 @@ void opw_model_commit(int j) {
   put_le(record + 40, job->e.cont_addr, 8);
   vwrite(job->e.pasid, job->cmpl_addr, record, sizeof(record));
 
-  if (job->e.kind < OPW_PKT_BARRIER_AND) jobs_in_table--;
   mq->inflight--;
   if (mq->barrier_job == j) mq->barrier_job = -1;
   if (job->e.status == OPW_ST_SUSPENDED && job->e.kind != OPW_PKT_RESUME) mq->held++;

@@ -163,6 +163,12 @@ int      opw_model_job_resolved(int job);
 /* Queue error raced with a completion: take the outcome the job had before it */
 int      opw_model_use_unaborted(int job);
 
+/* Two jobs of a queue with errors of their own: whichever error is seen first
+   stops the queue, and the other job may then end with QUEUE_ERROR. Converts
+   the job when its queue has stopped or another of its jobs still holds an
+   error of its own. */
+int      opw_model_take_queue_error(int job);
+
 /* Expected completion and output of a pending job */
 typedef struct {
   int      queue;

@@ -177,6 +177,7 @@ void tb_init(int seed, int rd_latency, int wr_latency, int stall, int interleave
   if (tb_ready_flag) opw_image_free(&dut_image);
   opw_image_init(&dut_image);
   opw_model_init();
+  opw_model_verbose = getenv("OPW_MODEL_VERBOSE") != NULL;
   opw_unmap_all();
   opw_error_clear();
   rng_state = 0x9E3779B97F4A7C15ull ^ (uint64_t)(uint32_t)seed * 0x2545F4914F6CDD1Dull;
@@ -211,6 +212,11 @@ void tb_set_latency(int rd_latency, int wr_latency, int stall) {
   read_latency = rd_latency;
   write_latency = wr_latency;
   stall_percent = stall;
+}
+
+/* Read latency, write latency and stall percentage in force */
+int tb_latency(int which) {
+  return which == 0 ? read_latency : which == 1 ? write_latency : stall_percent;
 }
 
 /* Each PASID sees the same virtual layout on different physical pages */
@@ -483,6 +489,7 @@ static uint8_t *compare_region(int job, const opw_expect_t *e, uint64_t *left_le
     uint8_t *left = (uint8_t *)malloc((size_t)(e->out_len ? e->out_len : 1));
     uint64_t w = 0;
     uint64_t g = 0;
+    int unexpected = 0;
     memcpy(want, e->out_data, (size_t)e->out_len);
     sort_record_bytes = rb;
     qsort(want, (size_t)want_count, (size_t)rb, compare_records);
@@ -498,13 +505,17 @@ static uint8_t *compare_region(int job, const opw_expect_t *e, uint64_t *left_le
         *left_len += rb;
         w++;
       } else {
-        SB_ERROR("queue %d packet %u: output record with row IDs %llx %llx is not expected",
-                 e->queue, e->index, (unsigned long long)get_le(seen + g * rb, 8),
-                 (unsigned long long)(rb > 8 ? get_le(seen + g * rb + 8, 8) : 0));
+        /* Keep going, so the records owed to a RESUME stay exact */
+        if (unexpected++ < 4)
+          SB_ERROR("queue %d packet %u: output record with row IDs %llx %llx is not expected",
+                   e->queue, e->index, (unsigned long long)get_le(seen + g * rb, 8),
+                   (unsigned long long)(rb > 8 ? get_le(seen + g * rb + 8, 8) : 0));
         g++;
-        break;
       }
     }
+    if (unexpected > 4)
+      SB_ERROR("queue %d packet %u: %d output records not expected in all", e->queue, e->index,
+               unexpected);
     free(want);
     free(seen);
     return left;
@@ -556,6 +567,8 @@ static void check_completion(int job, uint64_t pa, const burst_t *own) {
   status = (int)get_le(record + 8, 2);
   if ((e.status == OPW_ST_ABORTED || e.status == OPW_ST_QUEUE_ERROR) && status != e.status &&
       opw_model_use_unaborted(job))
+    opw_model_expect(job, &e);
+  if (status == OPW_ST_QUEUE_ERROR && status != e.status && opw_model_take_queue_error(job))
     opw_model_expect(job, &e);
 
   /* Writes of the job still in flight */

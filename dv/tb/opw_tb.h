@@ -15,6 +15,7 @@ extern "C" {
 void    tb_init(int seed, int rd_latency, int wr_latency, int stall, int interleave_reads);
 void    tb_trace(int on);
 void    tb_set_latency(int rd_latency, int wr_latency, int stall);
+int     tb_latency(int which);
 int64_t tb_alloc(int pasid, int64_t bytes);
 int64_t tb_pa(int pasid, int64_t va);
 void    tb_error_range(int pasid, int64_t va, int64_t bytes);

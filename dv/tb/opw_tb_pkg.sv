@@ -23,6 +23,7 @@ package opw_tb_pkg;
     input int wr_latency,
     input int stall
   );
+  import "DPI-C" function int tb_latency(input int which);
   import "DPI-C" function longint tb_alloc(
     input int pasid,
     input longint bytes
