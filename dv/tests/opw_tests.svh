@@ -813,22 +813,36 @@
     drain();
   endtask
 
-  task perf_join(input string probe_name, input string label);
+  // The probe phase runs from the first read of the probe column to the last
+  // output write, so probe reads issued early count against the rate.
+  task perf_join(input string probe_name, input string label, input real target);
     job_t   job;
     int     index;
     longint start;
+    longint probe_cycles;
+    longint probe_base;
+    longint probes;
+    real    rate;
     setup_queues(1, 4);
     prepare_join(0, "perf_join_build", probe_name, 0, 64'd1 << 26, job);
+    probe_base = tb_host_read(ring_pasid[0], job.descriptor + 320, 8);
+    probes = tb_host_read(ring_pasid[0], job.descriptor + 256, 8);
+    tb_watch(0, ring_pasid[0], probe_base, probes * 8);
+    tb_watch(2, ring_pasid[0], job.output_base, job.output_size);
     start = vif.cycle;
     submit(0, job_packet(PktJoin, 0, job), 1, index);
     expect_signal(0, job, 0);
-    $display("PERF %s: %0d cycles for 262144 probes, %f probes a vif.cycle", label, vif.cycle - start,
-             262144.0 / real'(vif.cycle - start));
+    probe_cycles = tb_watch_cycle(2, 1, 1) - tb_watch_cycle(0, 0, 0);
+    rate = real'(probes) / real'(probe_cycles);
+    $display("PERF %s: job %0d cycles, probe phase %0d cycles for %0d probes, %0.2f probes a cycle",
+             label, vif.cycle - start, probe_cycles, probes, rate);
+    if (rate < target) fail($sformatf("%s: probe phase below %0.1f probes a cycle", label, target));
     drain();
   endtask
 
   `include "opw_tests_engines.svh"
   `include "opw_tests_system.svh"
+  `include "opw_tests_resume.svh"
 
   // =============================================================================
   // Dispatch by name
@@ -893,15 +907,21 @@
       "test_counters_irq":                     test_counters_irq();
       "test_errlog_addresses":                 test_errlog_addresses();
       "test_sort_write_error_fence":           test_sort_write_error_fence();
+      "test_sort_resume_chain":                test_sort_resume_chain();
+      "test_sort_resume_after_abort":          test_sort_resume_after_abort();
+      "test_resume_bad_continuation":          test_resume_bad_continuation();
       "test_random_mix_1",
       "test_random_mix_2",
       "test_random_mix_3":                     test_random_mix();
+      "test_mix_semi_join_nullable_suspend":   test_mix_semi_join_nullable_suspend();
+      "test_mix_anti_join_nullable_key":       test_mix_anti_join_nullable_key();
+      "test_mix_two_write_errors":             test_mix_two_write_errors();
       "perf_scan_rates":                       perf_scan_rates();
       "perf_sort_1m":                          perf_sort("perf_sort_1m", "sort 1 Mi records", 0);
       "perf_sort_long_keys":                   perf_sort("perf_sort_long_keys", "sort 64-byte keys", 1);
       "perf_merge_skewed":                     perf_sort("perf_merge_skewed", "merge sorted input", 0);
-      "perf_join_probe":                       perf_join("perf_join_probe_uniform", "probe uniform");
-      "perf_join_probe_zipf":                  perf_join("perf_join_probe_zipf", "probe Zipf 1.0");
+      "perf_join_probe":                       perf_join("perf_join_probe_uniform", "probe uniform", 2.5);
+      "perf_join_probe_zipf":                  perf_join("perf_join_probe_zipf", "probe Zipf 1.0", 1.5);
       default:                                 fail({"unknown test ", name});
     endcase
   endtask

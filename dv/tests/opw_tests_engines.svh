@@ -394,6 +394,14 @@
     int     stride;
     int     width;
     int     kinds[5] = '{KindUnsigned, KindSigned, KindFloat32, KindFloat64, KindString};
+    int     job_queue[$];
+    int     job_op   [$];
+    int     only_column = -1;
+    int     only_op = -1;
+
+    // One column or operator alone, to time a single case
+    void'($value$plusargs("filter_column=%d", only_column));
+    void'($value$plusargs("filter_op=%d", only_op));
     setup_queues(5, 4, 1);
     pasid = 1;
     load_table("filter_kinds", pasid, table_value, keys, num_keys);
@@ -406,8 +414,10 @@
       stride = table_value.column[column].stride;
       width = table_value.column[column].width;
       special_base = specials + (kind == KindFloat64 ? 64 : 0);
+      if (only_column >= 0 && column != only_column) continue;
       for (int op = OpEq; op <= OpIn; op++) begin
         int count = op == OpIn ? 16 : op == OpRange ? 2 : 1;
+        if (only_op >= 0 && op != only_op) continue;
         filter_program = new_program(pasid);
         write_predicate(pasid, filter_program, 0, column, kind, op, op % 2, op == OpIn ? 16 : 0, 64);
         case (op)
@@ -429,9 +439,15 @@
         attach_filter(pasid, job, filter_program, 1, 0);
         submit(column, job_packet(PktSort, 0, job), 1, index);
         jobs.push_back(job);
+        job_queue.push_back(column);
+        job_op.push_back(op);
       end
     end
-    foreach (jobs[i]) expect_done(i / 7, jobs[i], 0);
+    foreach (jobs[i]) begin
+      expect_done(job_queue[i], jobs[i], 0);
+      $display("filter kind %0d operator %0d done at cycle %0d", kinds[job_queue[i]], job_op[i],
+               vif.cycle);
+    end
     drain();
   endtask
 

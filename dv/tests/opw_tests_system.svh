@@ -247,6 +247,7 @@
   } mix_job_t;
 
   mix_job_t mix_jobs[$];
+  string    mix_note;
   longint   mix_signals[$];
   table_t   mix_table[4];
   key_t     mix_keys[4][4];
@@ -272,6 +273,8 @@
     entry.may_suspend = may_suspend;
     entry.resumed = 0;
     submit(q, job_packet(kind, barrier, job), 1, index);
+    $display("mix [%0d]: queue %0d packet %0d type %0d barrier %0d region %0d bytes, %s", vif.cycle,
+             q, index, kind, barrier, job.output_size, mix_note);
     mix_jobs.push_back(entry);
     if (!may_suspend) mix_signals.push_back(job.completion);
   endtask
@@ -289,10 +292,12 @@
       out_bytes = mix_table[pick].rows * 16;
       if (short_region) out_bytes = $urandom_range(1, int'(mix_table[pick].rows) - 1) * 16;
       prepare_sort(pasid, mix_table[pick], mix_keys[pick], mix_num_keys[pick], out_bytes, job);
+      mix_note = $sformatf("sort of table %0d", pick);
       mix_submit(q, PktSort, barrier, job, short_region);
     end else if (kind == 1) begin
       int choices[4] = '{0, 1, 3, 10};
       int bits = choices[$urandom_range(0, 3)];
+      int mode;
       out_bytes = short_region ? 20_000 : 6000 * 16 + 16384 + 1024 * 64;
       job.descriptor   = tb_alloc(pasid, 512);
       job.output_size  = out_bytes;
@@ -301,14 +306,19 @@
       job.continuation = tb_alloc(pasid, 512);
       new_completion(pasid, job.completion);
       tb_host_fill(pasid, job.output_base, out_bytes, 8'hA5);
+      mode = $urandom_range(0, 1);
       write_descriptor(pasid, job.descriptor, PktPartition, mix_num_keys[3], mix_keys[3],
-                       mix_table[3], none, 0, 0, 0, bits, $urandom_range(0, 1));
+                       mix_table[3], none, 0, 0, 0, bits, mode);
+      mix_note = $sformatf("partition bits %0d mode %0d", bits, mode);
       mix_submit(q, PktPartition, barrier, job, short_region);
     end else begin
       int side = $urandom_range(0, 1);
+      int join_type;
       out_bytes = short_region ? 16 * $urandom_range(50, 800) : 1 << 20;
+      join_type = $urandom_range(0, 4);
       prepare_join(q, side ? "join_dup_build" : "join_build", side ? "join_dup_probe" : "join_probe",
-                   $urandom_range(0, 4), out_bytes, job);
+                   join_type, out_bytes, job);
+      mix_note = $sformatf("join of %s, type %0d", side ? "join_dup" : "join_build", join_type);
       mix_submit(q, PktJoin, barrier, job, short_region);
     end
   endtask
@@ -324,6 +334,8 @@
       if (mix_jobs[i].resumed || tb_host_read(1, mix_jobs[i].job.completion, 8) != 2) continue;
       mix_jobs[i].resumed = 1;
       resume_job(ResumeQueue, mix_jobs[i].queue, mix_jobs[i].job, 1 << 20, job, index);
+      $display("mix [%0d]: queue %0d packet %0d resumes the job of queue %0d at 0x%0h", vif.cycle,
+               ResumeQueue, index, mix_jobs[i].queue, mix_jobs[i].job.completion);
       added.push_back('{job, ResumeQueue, 0, 0});
     end
     foreach (added[i]) mix_jobs.push_back(added[i]);
@@ -344,6 +356,8 @@
     submit(q, barrier_packet($urandom_range(0, 1) ? PktBarrierAnd : PktBarrierOr,
                              $urandom_range(0, 3) == 0, signal[0], signal[1], signal[2], signal[3],
                              signal[4], completion), 1, index);
+    $display("mix [%0d]: queue %0d packet %0d barrier on 0x%0h 0x%0h 0x%0h 0x%0h 0x%0h", vif.cycle, q,
+             index, signal[0], signal[1], signal[2], signal[3], signal[4]);
     job = '{default: 0};
     job.completion = completion;
     mix_jobs.push_back('{job, q, 0, 1});
@@ -362,8 +376,11 @@
 
     for (int n = 0; n < packets; n++) begin
       int choice = $urandom_range(0, 99);
-      if (n % 10 == 0)
+      if (n % 10 == 0) begin
         tb_set_latency($urandom_range(20, 400), $urandom_range(20, 400), $urandom_range(0, 10));
+        $display("mix [%0d]: latency %0d/%0d stall %0d%%", vif.cycle, tb_latency(0), tb_latency(1),
+                 tb_latency(2));
+      end
       q = $urandom_range(0, ResumeQueue - 1);
       if (!queue_usable(q)) begin
         wait_cycles(500);
@@ -379,12 +396,16 @@
         mix_resume(2);
       end else if (choice < 87 && q != AbortQueue) begin
         job_t job;
+        int   error_beat;
         prepare_sort(1, mix_table[0], mix_keys[0], mix_num_keys[0], mix_table[0].rows * 16, job);
-        tb_error_range(1, job.output_base + 64 * $urandom_range(0, 1000), 64);
+        error_beat = $urandom_range(0, 1000);
+        tb_error_range(1, job.output_base + 64 * error_beat, 64);
+        mix_note = $sformatf("sort of table 0, write error at beat %0d", error_beat);
         mix_submit(q, PktSort, 0, job, 1);
       end else if (choice < 90 && tb_model_queue(AbortQueue, 0) == 1) begin
         tb_abort(AbortQueue);
         reg_write(queue_reg(AbortQueue, QwCtrl), 2);
+        $display("mix [%0d]: queue %0d aborted", vif.cycle, AbortQueue);
       end else begin
         wait_cycles($urandom_range(200, 4000));
       end
@@ -412,6 +433,79 @@
     end
     $display("random mix: %0d packets, %0d completions checked", mix_jobs.size(), tb_completions());
     drain();
+  endtask
+
+  // =============================================================================
+  // Random mix reductions
+  // =============================================================================
+
+  // The 9-byte nullable key of join_build and join_probe, where keys that agree
+  // in bytes 0 to 7 but differ in byte 8 must not match. A semi JOIN fills its
+  // region of 1,376 bytes (172 records), and the RESUME through queue 1 takes
+  // the rest.
+  task test_mix_semi_join_nullable_suspend();
+    job_t first;
+    job_t resumed;
+    int   index;
+    setup_queues(2, 4, 1);
+    prepare_join(0, "join_build", "join_probe", JoinSemi, 86 * 16, first);
+    submit(0, job_packet(PktJoin, 0, first), 1, index);
+    expect_signal(0, first, 2);
+    resume_job(1, 0, first, 1 << 20, resumed, index);
+    expect_signal(1, resumed, 0);
+    drain();
+  endtask
+
+  // Anti JOIN of the same tables into a region that takes every record
+  task test_mix_anti_join_nullable_key();
+    job_t job;
+    int   index;
+    setup_queues(1, 4, 1);
+    prepare_join(0, "join_build", "join_probe", JoinAnti, 1 << 20, job);
+    submit(0, job_packet(PktJoin, 0, job), 1, index);
+    expect_signal(0, job, 0);
+    drain();
+  endtask
+
+  // Two SORTs of one queue, each with a write error in its own output region,
+  // run side by side. The error that puts the queue into the error state must
+  // end its own job with MEMORY_ERROR and be logged for that packet. The other
+  // job ends with MEMORY_ERROR or, when the queue stopped first, QUEUE_ERROR.
+  task test_mix_two_write_errors();
+    table_t table_value;
+    key_t   keys      [4];
+    int     num_keys;
+    job_t   job       [2];
+    int     error_beat[2] = '{934, 771};
+    longint signal    [2];
+    int     cause;
+    int     index;
+    setup_queues(1, 4, 1);
+    tb_set_latency(56, 231, 0);
+    load_table("sort_random_small", 1, table_value, keys, num_keys);
+    for (int i = 0; i < 2; i++) begin
+      prepare_sort(1, table_value, keys, num_keys, table_value.rows * 16, job[i]);
+      tb_error_range(1, job[i].output_base + 64 * error_beat[i], 64);
+    end
+    for (int i = 0; i < 2; i++) submit(0, job_packet(PktSort, 0, job[i]), 1, index);
+    for (int i = 0; i < 2; i++) wait_signal(1, job[i].completion, signal[i]);
+    drain();
+    collect_log();
+    if (log_entries.size() != 1) begin
+      fail($sformatf("%0d error log entries, expected 1", log_entries.size()));
+    end else begin
+      cause = log_entries[0].index;
+      $display("error log: packet %0d, address 0x%0h, signals %0d and %0d", cause,
+               log_entries[0].addr, signal[0], signal[1]);
+      expect_log_entry(0, CodeMemoryError, cause, -1);
+      if (cause < 0 || cause > 1) begin
+        fail($sformatf("error logged for packet %0d", cause));
+      end else begin
+        expect_equal("signal of the packet that stopped the queue", signal[cause], -CodeMemoryError);
+        if (signal[1-cause] != -CodeMemoryError && signal[1-cause] != -CodeQueueError)
+          fail($sformatf("signal %0d of the other packet", signal[1-cause]));
+      end
+    end
   endtask
 
   // =============================================================================
