@@ -448,7 +448,7 @@
     job_t resumed;
     int   index;
     setup_queues(2, 4, 1);
-    prepare_join(0, "join_build", "join_probe", JoinSemi, 86 * 16, first);
+    prepare_join(0, "join_build", "join_probe", JoinSemi, 172 * 8, first);
     submit(0, job_packet(PktJoin, 0, first), 1, index);
     expect_signal(0, first, 2);
     resume_job(1, 0, first, 1 << 20, resumed, index);
