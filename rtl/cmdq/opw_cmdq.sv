@@ -76,66 +76,87 @@ module opw_cmdq
 
   localparam int unsigned NumQueues = Cfg.NumQueues;
 
-  logic                            doorbell_taken;
-  err_event_t                      table_event;
-  logic                            table_event_valid;
-  logic                            table_event_ready;
-  queue_state_e [   NumQueues-1:0] state;
-  logic         [   NumQueues-1:0] ahead;
-  logic         [   NumQueues-1:0] in_flight;
-  logic         [   NumQueues-1:0] held_packet;
-  logic         [   NumQueues-1:0] launching;
-  logic         [   NumQueues-1:0] barrier_wait;
-  logic         [   NumQueues-1:0] queue_backoff;
-  logic         [   NumQueues-1:0] read_dirty;
-  logic         [   NumQueues-1:0] hold_ok;
-  logic         [   NumQueues-1:0] held_barrier;
-  logic         [   NumQueues-1:0] disable_pending;
-  logic         [   NumQueues-1:0] queue_aborted;
-  logic         [   NumQueues-1:0] queue_busy;
-  queue_id_t                       fetch_ctx_queue;
-  logic                            fetch_ctx_read;
-  addr_t                           fetch_ctx_base;
-  logic         [             4:0] fetch_ctx_size_log2;
-  pasid_t                          fetch_ctx_pasid;
-  queue_id_t                       writeback_ctx_queue;
-  logic                            writeback_ctx_read;
-  logic                            writeback_ctx_grant;
-  logic         [AxiAddrWidth-1:2] writeback_ctx_addr;
-  pasid_t                          writeback_ctx_pasid;
-  index_t                          writeback_index;
-  queue_id_t                       fetch_issue_queue;
-  logic                            fetch_issue_valid;
-  index_t                          fetch_issue_index;
-  queue_id_t                       fetch_done_queue;
-  logic                            fetch_done_valid;
-  logic                            fetch_done_owned;
-  logic                            fetch_done_invalid;
-  logic                            fetch_done_barrier_bit;
-  logic                            fetch_done_barrier_packet;
-  queue_id_t                       backoff_queue;
-  logic                            backoff_valid;
-  queue_id_t                       launch_pick_queue;
-  logic                            launch_pick_valid;
-  queue_id_t                       launch_done_queue;
-  logic                            launch_done_valid;
-  logic                            launch_done_barrier;
-  index_t                          launch_done_index;
-  queue_id_t                       barrier_end_queue;
-  logic                            barrier_end_valid;
-  queue_id_t                       header_ack_queue;
-  logic                            header_ack_valid;
-  logic                            header_ack_ok;
-  index_t                          header_ack_index;
-  queue_id_t                       read_issue_queue;
-  logic                            read_issue_valid;
-  queue_id_t                       read_ack_queue;
-  logic                            read_ack_valid;
-  logic         [   NumQueues-1:0] fail;
-  status_e      [   NumQueues-1:0] fail_code;
-  logic                            retire_taken;
-  queue_id_t                       launch_busy_queue;
-  logic                            launch_busy_valid;
+  logic                               doorbell_taken;
+  err_event_t                         table_event;
+  logic                               table_event_valid;
+  logic                               table_event_ready;
+  queue_state_e    [   NumQueues-1:0] state;
+  logic            [   NumQueues-1:0] ahead;
+  logic            [   NumQueues-1:0] in_flight;
+  logic            [   NumQueues-1:0] held_packet;
+  logic            [   NumQueues-1:0] launching;
+  logic            [   NumQueues-1:0] barrier_wait;
+  logic            [   NumQueues-1:0] queue_backoff;
+  logic            [   NumQueues-1:0] read_dirty;
+  logic            [   NumQueues-1:0] hold_ok;
+  logic            [   NumQueues-1:0] held_barrier;
+  logic            [   NumQueues-1:0] disable_pending;
+  logic            [   NumQueues-1:0] queue_aborted;
+  logic            [   NumQueues-1:0] queue_busy;
+  queue_id_t                          fetch_ctx_queue;
+  logic                               fetch_ctx_read;
+  addr_t                              fetch_ctx_base;
+  logic            [             4:0] fetch_ctx_size_log2;
+  pasid_t                             fetch_ctx_pasid;
+  queue_id_t                          writeback_ctx_queue;
+  logic                               writeback_ctx_read;
+  logic                               writeback_ctx_grant;
+  logic            [AxiAddrWidth-1:2] writeback_ctx_addr;
+  pasid_t                             writeback_ctx_pasid;
+  index_t                             writeback_index;
+  queue_id_t                          fetch_issue_queue;
+  logic                               fetch_issue_valid;
+  index_t                             fetch_issue_index;
+  queue_id_t                          fetch_done_queue;
+  logic                               fetch_done_valid;
+  logic                               fetch_done_owned;
+  logic                               fetch_done_invalid;
+  logic                               fetch_done_barrier_bit;
+  logic                               fetch_done_barrier_packet;
+  queue_id_t                          backoff_queue;
+  logic                               backoff_valid;
+  queue_id_t                          launch_pick_queue;
+  logic                               launch_pick_valid;
+  queue_id_t                          launch_done_queue;
+  logic                               launch_done_valid;
+  logic                               launch_done_barrier;
+  index_t                             launch_done_index;
+  queue_id_t                          barrier_end_queue;
+  logic                               barrier_end_valid;
+  queue_id_t                          header_ack_queue;
+  logic                               header_ack_valid;
+  logic                               header_ack_ok;
+  index_t                             header_ack_index;
+  queue_id_t                          read_issue_queue;
+  logic                               read_issue_valid;
+  queue_id_t                          read_ack_queue;
+  logic                               read_ack_valid;
+  logic            [   NumQueues-1:0] fail;
+  status_e         [   NumQueues-1:0] fail_code;
+  logic                               retire_taken;
+  queue_id_t                          launch_busy_queue;
+  logic                               launch_busy_valid;
+
+  logic                               barrier_start;
+  barrier_packet_t                    barrier_packet;
+  logic                               barrier_grant;
+  beat_t                              barrier_data;
+  index_t                             barrier_index;
+  pasid_t                             barrier_pasid;
+  logic                               barrier_read;
+  queue_id_t                          barrier_read_queue;
+  wr_ctrl_req_t                       barrier_record;
+  logic                               barrier_record_valid;
+  logic                               barrier_record_ready;
+  queue_id_t                          barrier_ack_queue;
+  logic                               barrier_ack_valid;
+  queue_id_t                          barrier_fail_queue;
+  logic                               barrier_fail_valid;
+  status_e                            barrier_fail_code;
+  err_event_t                         barrier_event;
+  logic                               barrier_event_valid;
+  logic                               barrier_event_ready;
+  logic                               barrier_busy;
 
   // ===========================================================================
   // Queue table
@@ -232,7 +253,6 @@ module opw_cmdq
       .rst_ni                     (rst_ni),
       .enable_i                   (enable_i),
       .backoff_i                  (backoff_i),
-      .poll_interval_i            (poll_interval_i),
       .err_event_o                (err_event_o),
       .err_event_valid_o          (err_event_valid_o),
       .err_event_ready_i          (err_event_ready_i),
@@ -242,20 +262,12 @@ module opw_cmdq
       .fetch_rsp_i                (fetch_rsp_i),
       .fetch_rsp_valid_i          (fetch_rsp_valid_i),
       .fetch_rsp_ready_o          (fetch_rsp_ready_o),
-      .signal_req_o               (signal_req_o),
-      .signal_req_valid_o         (signal_req_valid_o),
-      .signal_req_ready_i         (signal_req_ready_i),
-      .signal_rsp_i               (signal_rsp_i),
-      .signal_rsp_valid_i         (signal_rsp_valid_i),
-      .signal_rsp_ready_o         (signal_rsp_ready_o),
       .wr_req_o                   (wr_req_o),
       .wr_req_valid_o             (wr_req_valid_o),
       .wr_req_ready_i             (wr_req_ready_i),
       .wr_rsp_i                   (wr_rsp_i),
       .wr_rsp_valid_i             (wr_rsp_valid_i),
       .wr_rsp_ready_o             (wr_rsp_ready_o),
-      .signal_note_i              (signal_note_i),
-      .signal_note_valid_i        (signal_note_valid_i),
       .launch_o                   (launch_o),
       .launch_valid_o             (launch_valid_o),
       .launch_ready_i             (launch_ready_i),
@@ -279,7 +291,6 @@ module opw_cmdq
       .hold_ok_i                  (hold_ok),
       .held_barrier_i             (held_barrier),
       .disable_pending_i          (disable_pending),
-      .queue_aborted_i            (queue_aborted),
       .queue_busy_i               (queue_busy),
       .fetch_ctx_queue_o          (fetch_ctx_queue),
       .fetch_ctx_read_o           (fetch_ctx_read),
@@ -309,8 +320,7 @@ module opw_cmdq
       .launch_done_valid_o        (launch_done_valid),
       .launch_done_barrier_o      (launch_done_barrier),
       .launch_done_index_o        (launch_done_index),
-      .barrier_end_queue_o        (barrier_end_queue),
-      .barrier_end_valid_o        (barrier_end_valid),
+      .barrier_end_valid_i        (barrier_end_valid),
       .header_ack_queue_o         (header_ack_queue),
       .header_ack_valid_o         (header_ack_valid),
       .header_ack_ok_o            (header_ack_ok),
@@ -323,7 +333,71 @@ module opw_cmdq
       .fail_code_o                (fail_code),
       .retire_taken_o             (retire_taken),
       .launch_busy_queue_o        (launch_busy_queue),
-      .launch_busy_valid_o        (launch_busy_valid)
+      .launch_busy_valid_o        (launch_busy_valid),
+      .barrier_start_o            (barrier_start),
+      .barrier_packet_o           (barrier_packet),
+      .barrier_grant_o            (barrier_grant),
+      .barrier_data_o             (barrier_data),
+      .barrier_index_o            (barrier_index),
+      .barrier_pasid_o            (barrier_pasid),
+      .barrier_read_i             (barrier_read),
+      .barrier_read_queue_i       (barrier_read_queue),
+      .barrier_record_i           (barrier_record),
+      .barrier_record_valid_i     (barrier_record_valid),
+      .barrier_record_ready_o     (barrier_record_ready),
+      .barrier_ack_queue_o        (barrier_ack_queue),
+      .barrier_ack_valid_o        (barrier_ack_valid),
+      .barrier_fail_queue_i       (barrier_fail_queue),
+      .barrier_fail_valid_i       (barrier_fail_valid),
+      .barrier_fail_code_i        (barrier_fail_code),
+      .barrier_event_i            (barrier_event),
+      .barrier_event_valid_i      (barrier_event_valid),
+      .barrier_event_ready_o      (barrier_event_ready),
+      .barrier_busy_i             (barrier_busy)
+  );
+
+  // ===========================================================================
+  // Barrier engine
+  // ===========================================================================
+
+  opw_cmdq_barrier #(
+      .Cfg(Cfg)
+  ) u_barrier (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .poll_interval_i   (poll_interval_i),
+      .state_i           (state),
+      .aborted_i         (queue_aborted),
+      .start_queue_i     (launch_done_queue),
+      .start_valid_i     (barrier_start),
+      .start_packet_i    (barrier_packet),
+      .buffer_read_o     (barrier_read),
+      .buffer_queue_o    (barrier_read_queue),
+      .buffer_grant_i    (barrier_grant),
+      .buffer_data_i     (barrier_data),
+      .buffer_index_i    (barrier_index),
+      .buffer_pasid_i    (barrier_pasid),
+      .signal_req_o      (signal_req_o),
+      .signal_req_valid_o(signal_req_valid_o),
+      .signal_req_ready_i(signal_req_ready_i),
+      .signal_rsp_i      (signal_rsp_i),
+      .signal_rsp_valid_i(signal_rsp_valid_i),
+      .signal_rsp_ready_o(signal_rsp_ready_o),
+      .record_o          (barrier_record),
+      .record_valid_o    (barrier_record_valid),
+      .record_ready_i    (barrier_record_ready),
+      .record_ack_queue_i(barrier_ack_queue),
+      .record_ack_valid_i(barrier_ack_valid),
+      .signal_note_i     (signal_note_valid_i),
+      .end_queue_o       (barrier_end_queue),
+      .end_valid_o       (barrier_end_valid),
+      .fail_queue_o      (barrier_fail_queue),
+      .fail_valid_o      (barrier_fail_valid),
+      .fail_code_o       (barrier_fail_code),
+      .err_event_o       (barrier_event),
+      .err_event_valid_o (barrier_event_valid),
+      .err_event_ready_i (barrier_event_ready),
+      .busy_o            (barrier_busy)
   );
 
 endmodule

@@ -12,7 +12,6 @@ module opw_cmdq_core
     input logic        rst_ni,
     input logic        enable_i,
     input logic [31:0] backoff_i,
-    input logic [31:0] poll_interval_i,
 
     // opw_csr
     output err_event_t err_event_o,
@@ -27,14 +26,6 @@ module opw_cmdq_core
     input  logic         fetch_rsp_valid_i,
     output logic         fetch_rsp_ready_o,
 
-    // opw_rd signal read client
-    output rd_ctrl_req_t signal_req_o,
-    output logic         signal_req_valid_o,
-    input  logic         signal_req_ready_i,
-    input  rd_ctrl_rsp_t signal_rsp_i,
-    input  logic         signal_rsp_valid_i,
-    output logic         signal_rsp_ready_o,
-
     // opw_wr control client
     output wr_ctrl_req_t wr_req_o,
     output logic         wr_req_valid_o,
@@ -44,13 +35,6 @@ module opw_cmdq_core
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         wr_rsp_valid_i,
     output logic         wr_rsp_ready_o,
-
-    // Completion records written by opw_wr. Every waiting barrier is read
-    // again on a note, so the address is not needed.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input addr_t signal_note_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic  signal_note_valid_i,
 
     // opw_sched
     output launch_t     launch_o,
@@ -81,7 +65,6 @@ module opw_cmdq_core
     input  logic         [   NumQueues-1:0] hold_ok_i,
     input  logic         [   NumQueues-1:0] held_barrier_i,
     input  logic         [   NumQueues-1:0] disable_pending_i,
-    input  logic         [   NumQueues-1:0] queue_aborted_i,
     input  logic         [   NumQueues-1:0] queue_busy_i,
     output queue_id_t                       fetch_ctx_queue_o,
     output logic                            fetch_ctx_read_o,
@@ -111,8 +94,6 @@ module opw_cmdq_core
     output logic                            launch_done_valid_o,
     output logic                            launch_done_barrier_o,
     output index_t                          launch_done_index_o,
-    output queue_id_t                       barrier_end_queue_o,
-    output logic                            barrier_end_valid_o,
     output queue_id_t                       header_ack_queue_o,
     output logic                            header_ack_valid_o,
     output logic                            header_ack_ok_o,
@@ -125,7 +106,30 @@ module opw_cmdq_core
     output status_e      [   NumQueues-1:0] fail_code_o,
     output logic                            retire_taken_o,
     output queue_id_t                       launch_busy_queue_o,
-    output logic                            launch_busy_valid_o
+    output logic                            launch_busy_valid_o,
+
+    // barrier engine
+    output logic            barrier_start_o,
+    output barrier_packet_t barrier_packet_o,
+    output logic            barrier_grant_o,
+    output beat_t           barrier_data_o,
+    output index_t          barrier_index_o,
+    output pasid_t          barrier_pasid_o,
+    input  logic            barrier_read_i,
+    input  queue_id_t       barrier_read_queue_i,
+    input  wr_ctrl_req_t    barrier_record_i,
+    input  logic            barrier_record_valid_i,
+    output logic            barrier_record_ready_o,
+    output queue_id_t       barrier_ack_queue_o,
+    output logic            barrier_ack_valid_o,
+    input  logic            barrier_end_valid_i,
+    input  queue_id_t       barrier_fail_queue_i,
+    input  logic            barrier_fail_valid_i,
+    input  status_e         barrier_fail_code_i,
+    input  err_event_t      barrier_event_i,
+    input  logic            barrier_event_valid_i,
+    output logic            barrier_event_ready_o,
+    input  logic            barrier_busy_i
 );
 
   localparam int unsigned WriteDepth = 8;
@@ -168,7 +172,6 @@ module opw_cmdq_core
   logic            [    NumQueues-1:0] hold_ok;
   logic            [    NumQueues-1:0] held_barrier;
   logic            [    NumQueues-1:0] disable_pending;
-  logic            [    NumQueues-1:0] queue_aborted;
   logic            [    NumQueues-1:0] queue_busy;
   logic            [    NumQueues-1:0] eligible;
   logic            [    NumQueues-1:0] launchable;
@@ -237,7 +240,6 @@ module opw_cmdq_core
   wr_ctrl_req_t                        record_req;
   logic                                record_req_valid;
   logic                                record_req_ready;
-  queue_id_t                           barrier_end_queue;
   logic                                barrier_end_valid;
   queue_id_t                           barrier_fail_queue;
   logic                                barrier_fail_valid;
@@ -281,7 +283,6 @@ module opw_cmdq_core
   assign hold_ok = hold_ok_i;
   assign held_barrier = held_barrier_i;
   assign disable_pending = disable_pending_i;
-  assign queue_aborted = queue_aborted_i;
   assign queue_busy = queue_busy_i;
   assign fetch_ctx_queue_o = fetch_ctx_queue;
   assign fetch_ctx_read_o = fetch_ctx_read;
@@ -311,8 +312,7 @@ module opw_cmdq_core
   assign launch_done_valid_o = launch_done_valid;
   assign launch_done_barrier_o = launch_done_barrier;
   assign launch_done_index_o = launch_done_index;
-  assign barrier_end_queue_o = barrier_end_queue;
-  assign barrier_end_valid_o = barrier_end_valid;
+  assign barrier_end_valid = barrier_end_valid_i;
   assign header_ack_queue_o = header_ack_queue;
   assign header_ack_valid_o = header_ack_valid;
   assign header_ack_ok_o = header_ack_ok;
@@ -470,48 +470,30 @@ module opw_cmdq_core
   );
 
   // ===========================================================================
-  // Barriers
+  // Barrier engine
   // ===========================================================================
 
-  opw_cmdq_barrier #(
-      .Cfg(Cfg)
-  ) u_barrier (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .poll_interval_i   (poll_interval_i),
-      .state_i           (state),
-      .aborted_i         (queue_aborted),
-      .start_queue_i     (launch_done_queue),
-      .start_valid_i     (barrier_start),
-      .start_packet_i    (barrier_packet),
-      .buffer_read_o     (barrier_read),
-      .buffer_queue_o    (barrier_read_queue),
-      .buffer_grant_i    (!launch_read),
-      .buffer_data_i     (buffer_entry.data),
-      .buffer_index_i    (buffer_entry.index),
-      .buffer_pasid_i    (buffer_entry.pasid),
-      .signal_req_o      (signal_req_o),
-      .signal_req_valid_o(signal_req_valid_o),
-      .signal_req_ready_i(signal_req_ready_i),
-      .signal_rsp_i      (signal_rsp_i),
-      .signal_rsp_valid_i(signal_rsp_valid_i),
-      .signal_rsp_ready_o(signal_rsp_ready_o),
-      .record_o          (record_req),
-      .record_valid_o    (record_req_valid),
-      .record_ready_i    (record_req_ready),
-      .record_ack_queue_i(record_ack_queue),
-      .record_ack_valid_i(record_ack_valid),
-      .signal_note_i     (signal_note_valid_i),
-      .end_queue_o       (barrier_end_queue),
-      .end_valid_o       (barrier_end_valid),
-      .fail_queue_o      (barrier_fail_queue),
-      .fail_valid_o      (barrier_fail_valid),
-      .fail_code_o       (barrier_fail_code),
-      .err_event_o       (log_event[2]),
-      .err_event_valid_o (log_valid[2]),
-      .err_event_ready_i (log_ready[2]),
-      .busy_o            (barrier_busy)
-  );
+  // The engine reads the packet buffer when the launch stage leaves it idle
+  assign barrier_start_o        = barrier_start;
+  assign barrier_packet_o       = barrier_packet;
+  assign barrier_grant_o        = !launch_read;
+  assign barrier_data_o         = buffer_entry.data;
+  assign barrier_index_o        = buffer_entry.index;
+  assign barrier_pasid_o        = buffer_entry.pasid;
+  assign barrier_read           = barrier_read_i;
+  assign barrier_read_queue     = barrier_read_queue_i;
+  assign record_req             = barrier_record_i;
+  assign record_req_valid       = barrier_record_valid_i;
+  assign barrier_record_ready_o = record_req_ready;
+  assign barrier_ack_queue_o    = record_ack_queue;
+  assign barrier_ack_valid_o    = record_ack_valid;
+  assign barrier_fail_queue     = barrier_fail_queue_i;
+  assign barrier_fail_valid     = barrier_fail_valid_i;
+  assign barrier_fail_code      = barrier_fail_code_i;
+  assign log_event[2]           = barrier_event_i;
+  assign log_valid[2]           = barrier_event_valid_i;
+  assign barrier_event_ready_o  = log_ready[2];
+  assign barrier_busy           = barrier_busy_i;
 
   // ===========================================================================
   // Control writes
