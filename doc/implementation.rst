@@ -159,15 +159,27 @@ opw_spm_bank              15,775    32 (256x32), 11,236 um2      +336.9 ps    sy
 opw_spm_return            6,697     none                         +1,119.0 ps  synth-unit (one read port slice)
 opw_spm_request_layout    208       none                         +1,343.2 ps  synth-unit (one bank slice with
                                                                               port flops)
-opw_cmdq                  148,552   15                           -79.3 ps     synth-unit
+opw_cmdq_table            78,032    5                            -282.1 ps    synth-unit with the hierarchy kept,
+                                                                              before the index address flop
+                                                                              (24,699 own cells, index tables
+                                                                              of 21,155, 17,524 and 14,650)
+opw_cmdq_core             43,429    10                           +270.0 ps    synth-unit
+opw_cmdq_core             57,400    10                           +77.6 ps     synth-unit, with the barrier engine
+                                                                              still inside
 opw_sched                 94,323    30                           -166.1 ps    synth-unit, before the stream
                                                                               count registers were added
 opw_rd                    258,993   80                           -2,708.0 ps  synth-unit, before the read-out
                                                                               and gather changes
 opw_rd_scan               143,864   8                            -364.6 ps    synth-unit, before the read-out
                                                                               and gather changes
-opw_wr                    192,501   54                           +429.2 ps    synth-unit
-opw_wr_stream             34,383    13                           +486.2 ps    synth-unit
+opw_wr                    191,770   54                           -88.5 ps     synth-unit with the hierarchy kept,
+                                                                              before the split into streams,
+                                                                              client queues and port (streams
+                                                                              33,614 to 33,750, control request
+                                                                              queues 5,859 each, burst beats
+                                                                              5,045)
+opw_wr_port               31,399    2                            +354.0 ps    synth-unit
+opw_wr_stream             34,383    13                           +486.2 ps    synth-unit, before the reload state
 opw_merge_tree            203,601   none                         -26.2 ps     synth-unit, before the short-key
                                                                               leaf change
 opw_part                  65,947    114                          -558.5 ps    synth-unit
