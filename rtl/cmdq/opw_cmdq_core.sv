@@ -1,5 +1,5 @@
 // =============================================================================
-// opw_cmdq_core.sv : Packet fetch, launch, release and barriers
+// opw_cmdq_core.sv : Packet buffer, launch, release and control writes
 // =============================================================================
 
 module opw_cmdq_core
@@ -8,23 +8,14 @@ module opw_cmdq_core
     parameter opw_cfg_t Cfg = OpwDefaultCfg,
     localparam int unsigned NumQueues = Cfg.NumQueues
 ) (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic        enable_i,
-    input logic [31:0] backoff_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic enable_i,
 
     // opw_csr
     output err_event_t err_event_o,
     output logic       err_event_valid_o,
     input  logic       err_event_ready_i,
-
-    // opw_rd packet fetch client
-    output rd_ctrl_req_t fetch_req_o,
-    output logic         fetch_req_valid_o,
-    input  logic         fetch_req_ready_i,
-    input  rd_ctrl_rsp_t fetch_rsp_i,
-    input  logic         fetch_rsp_valid_i,
-    output logic         fetch_rsp_ready_o,
 
     // opw_wr control client
     output wr_ctrl_req_t wr_req_o,
@@ -66,28 +57,12 @@ module opw_cmdq_core
     input  logic         [   NumQueues-1:0] held_barrier_i,
     input  logic         [   NumQueues-1:0] disable_pending_i,
     input  logic         [   NumQueues-1:0] queue_busy_i,
-    output queue_id_t                       fetch_ctx_queue_o,
-    output logic                            fetch_ctx_read_o,
-    input  addr_t                           fetch_ctx_base_i,
-    input  logic         [             4:0] fetch_ctx_size_log2_i,
-    input  pasid_t                          fetch_ctx_pasid_i,
     output queue_id_t                       writeback_ctx_queue_o,
     output logic                            writeback_ctx_read_o,
     input  logic                            writeback_ctx_grant_i,
     input  logic         [AxiAddrWidth-1:2] writeback_ctx_addr_i,
     input  pasid_t                          writeback_ctx_pasid_i,
     input  index_t                          writeback_index_i,
-    output queue_id_t                       fetch_issue_queue_o,
-    output logic                            fetch_issue_valid_o,
-    input  index_t                          fetch_issue_index_i,
-    output queue_id_t                       fetch_done_queue_o,
-    output logic                            fetch_done_valid_o,
-    output logic                            fetch_done_owned_o,
-    output logic                            fetch_done_invalid_o,
-    output logic                            fetch_done_barrier_bit_o,
-    output logic                            fetch_done_barrier_packet_o,
-    output queue_id_t                       backoff_queue_o,
-    output logic                            backoff_valid_o,
     output queue_id_t                       launch_pick_queue_o,
     output logic                            launch_pick_valid_o,
     output queue_id_t                       launch_done_queue_o,
@@ -129,7 +104,23 @@ module opw_cmdq_core
     input  err_event_t      barrier_event_i,
     input  logic            barrier_event_valid_i,
     output logic            barrier_event_ready_o,
-    input  logic            barrier_busy_i
+    input  logic            barrier_busy_i,
+
+    // packet fetch
+    output logic       [   NumQueues-1:0] eligible_o,
+    input  queue_id_t                     fetch_fail_queue_i,
+    input  logic                          fetch_fail_valid_i,
+    input  status_e                       fetch_fail_code_i,
+    input  logic                          buffer_write_i,
+    input  queue_id_t                     buffer_write_queue_i,
+    input  beat_t                         buffer_write_data_i,
+    input  index_t                        buffer_write_index_i,
+    input  pasid_t                        buffer_write_pasid_i,
+    input  logic       [AxiAddrWidth-1:6] buffer_write_slot_i,
+    input  err_event_t                    fetch_event_i,
+    input  logic                          fetch_event_valid_i,
+    output logic                          fetch_event_ready_o,
+    input  logic                          fetch_busy_i
 );
 
   localparam int unsigned WriteDepth = 8;
@@ -179,26 +170,10 @@ module opw_cmdq_core
   status_e         [    NumQueues-1:0] fail_code;
 
   logic                                doorbell_taken;
-  queue_id_t                           fetch_issue_queue;
-  logic                                fetch_issue_valid;
-  index_t                              fetch_issue_index;
-  queue_id_t                           fetch_done_queue;
-  logic                                fetch_done_valid;
-  logic                                fetch_done_owned;
-  logic                                fetch_done_invalid;
-  logic                                fetch_done_barrier_bit;
-  logic                                fetch_done_barrier_packet;
-  queue_id_t                           backoff_queue;
-  logic                                backoff_valid;
   queue_id_t                           fetch_fail_queue;
   logic                                fetch_fail_valid;
   status_e                             fetch_fail_code;
   logic                                fetch_busy;
-  queue_id_t                           fetch_ctx_queue;
-  logic                                fetch_ctx_read;
-  addr_t                               fetch_ctx_base;
-  logic            [              4:0] fetch_ctx_size_log2;
-  pasid_t                              fetch_ctx_pasid;
   queue_id_t                           writeback_ctx_queue;
   logic                                writeback_ctx_read;
   logic                                writeback_ctx_grant;
@@ -284,28 +259,12 @@ module opw_cmdq_core
   assign held_barrier = held_barrier_i;
   assign disable_pending = disable_pending_i;
   assign queue_busy = queue_busy_i;
-  assign fetch_ctx_queue_o = fetch_ctx_queue;
-  assign fetch_ctx_read_o = fetch_ctx_read;
-  assign fetch_ctx_base = fetch_ctx_base_i;
-  assign fetch_ctx_size_log2 = fetch_ctx_size_log2_i;
-  assign fetch_ctx_pasid = fetch_ctx_pasid_i;
   assign writeback_ctx_queue_o = writeback_ctx_queue;
   assign writeback_ctx_read_o = writeback_ctx_read;
   assign writeback_ctx_grant = writeback_ctx_grant_i;
   assign writeback_ctx_addr = writeback_ctx_addr_i;
   assign writeback_ctx_pasid = writeback_ctx_pasid_i;
   assign writeback_index = writeback_index_i;
-  assign fetch_issue_queue_o = fetch_issue_queue;
-  assign fetch_issue_valid_o = fetch_issue_valid;
-  assign fetch_issue_index = fetch_issue_index_i;
-  assign fetch_done_queue_o = fetch_done_queue;
-  assign fetch_done_valid_o = fetch_done_valid;
-  assign fetch_done_owned_o = fetch_done_owned;
-  assign fetch_done_invalid_o = fetch_done_invalid;
-  assign fetch_done_barrier_bit_o = fetch_done_barrier_bit;
-  assign fetch_done_barrier_packet_o = fetch_done_barrier_packet;
-  assign backoff_queue_o = backoff_queue;
-  assign backoff_valid_o = backoff_valid;
   assign launch_pick_queue_o = launch_pick_queue;
   assign launch_pick_valid_o = launch_pick_valid;
   assign launch_done_queue_o = launch_done_queue;
@@ -340,50 +299,20 @@ module opw_cmdq_core
   // Fetch
   // ===========================================================================
 
-  opw_cmdq_fetch #(
-      .Cfg(Cfg)
-  ) u_fetch (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .backoff_i            (backoff_i),
-      .eligible_i           (eligible),
-      .state_i              (state),
-      .issue_index_i        (fetch_issue_index),
-      .ctx_queue_o          (fetch_ctx_queue),
-      .ctx_read_o           (fetch_ctx_read),
-      .ctx_base_i           (fetch_ctx_base),
-      .ctx_size_log2_i      (fetch_ctx_size_log2),
-      .ctx_pasid_i          (fetch_ctx_pasid),
-      .fetch_req_o          (fetch_req_o),
-      .fetch_req_valid_o    (fetch_req_valid_o),
-      .fetch_req_ready_i    (fetch_req_ready_i),
-      .fetch_rsp_i          (fetch_rsp_i),
-      .fetch_rsp_valid_i    (fetch_rsp_valid_i),
-      .fetch_rsp_ready_o    (fetch_rsp_ready_o),
-      .issue_queue_o        (fetch_issue_queue),
-      .issue_valid_o        (fetch_issue_valid),
-      .done_queue_o         (fetch_done_queue),
-      .done_valid_o         (fetch_done_valid),
-      .done_owned_o         (fetch_done_owned),
-      .done_invalid_o       (fetch_done_invalid),
-      .done_barrier_bit_o   (fetch_done_barrier_bit),
-      .done_barrier_packet_o(fetch_done_barrier_packet),
-      .backoff_queue_o      (backoff_queue),
-      .backoff_valid_o      (backoff_valid),
-      .fail_queue_o         (fetch_fail_queue),
-      .fail_valid_o         (fetch_fail_valid),
-      .fail_code_o          (fetch_fail_code),
-      .buffer_write_o       (buffer_write),
-      .buffer_queue_o       (buffer_write_queue),
-      .buffer_data_o        (buffer_write_entry.data),
-      .buffer_index_o       (buffer_write_entry.index),
-      .buffer_pasid_o       (buffer_write_entry.pasid),
-      .buffer_slot_o        (buffer_write_entry.slot),
-      .err_event_o          (log_event[1]),
-      .err_event_valid_o    (log_valid[1]),
-      .err_event_ready_i    (log_ready[1]),
-      .busy_o               (fetch_busy)
-  );
+  assign eligible_o               = eligible;
+  assign fetch_fail_queue         = fetch_fail_queue_i;
+  assign fetch_fail_valid         = fetch_fail_valid_i;
+  assign fetch_fail_code          = fetch_fail_code_i;
+  assign buffer_write             = buffer_write_i;
+  assign buffer_write_queue       = buffer_write_queue_i;
+  assign buffer_write_entry.data  = buffer_write_data_i;
+  assign buffer_write_entry.index = buffer_write_index_i;
+  assign buffer_write_entry.pasid = buffer_write_pasid_i;
+  assign buffer_write_entry.slot  = buffer_write_slot_i;
+  assign log_event[1]             = fetch_event_i;
+  assign log_valid[1]             = fetch_event_valid_i;
+  assign fetch_event_ready_o      = log_ready[1];
+  assign fetch_busy               = fetch_busy_i;
 
   // ===========================================================================
   // Packet buffer
