@@ -86,6 +86,10 @@ rtl/hjoin/opw_hjoin_bloom.sv
 rtl/hjoin/opw_hjoin_walk.sv
 rtl/hjoin/opw_hjoin_mark.sv
 rtl/hjoin/opw_hjoin_unmatched.sv
+rtl/hjoin/opw_hjoin_rdport.sv
+rtl/hjoin/opw_hjoin_verify.sv
+rtl/hjoin/opw_hjoin_store.sv
+rtl/hjoin/opw_hjoin_rowfetch.sv
 rtl/hjoin/opw_hjoin_probe.sv
 rtl/hjoin/opw_hjoin.sv
 rtl/filt/opw_filt_pkg.sv

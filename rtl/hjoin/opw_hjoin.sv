@@ -99,6 +99,30 @@ module opw_hjoin
   ptr_t memory_lines;
 
   assign right = cmd_q.join_type == JoinRight;
+
+  // Keys over 8 bytes keep their whole records in a tuple store after the
+  // buckets, one record of slot_bytes for each build row
+  logic long_keys;
+  logic [2:0] slot_lanes;
+  logic [Lanes-1:0][63:0] unpacked_word;
+  wide_t unpacked_wide;
+  hj_rec_t [Lanes-1:0] hash_in;
+  logic key_room;
+  logic store_ready;
+  logic store_idle;
+  tuple_t tuple_count_q;
+  logic [RowsWidth+2:0] tuple_lanes;
+  logic [RowsWidth+2:0] tuple_span;
+  logic [SpmLineWidth:0] tuple_lines;
+  logic [RowsWidth+2:0] table_lines;
+
+  assign long_keys = slot_lanes > 3'd1;
+  assign tuple_lanes = long_keys ? (RowsWidth + 3)'(rows) * (RowsWidth + 3)'(slot_lanes) : '0;
+  assign tuple_span = (tuple_lanes + (RowsWidth + 3)'(3)) >> 2;
+  assign tuple_lines = tuple_span > (RowsWidth + 3)'(AreaLimit) ? (SpmLineWidth + 1)'(AreaLimit) :
+      (SpmLineWidth + 1)'(tuple_span);
+  assign table_lines = (RowsWidth + 3)'(bucket_lines) + (RowsWidth + 3)'(tuple_lines) +
+      (RowsWidth + 3)'(reserved_lines);
   assign reserved_lines = right ? ((cmd_q.area_lines + (SpmLineWidth + 1)'(63)) >> 6) + 1'b1 : '0;
   assign memory_lines = (cmd_q.chain_bytes[63:6] > 58'(32'hFFFF_FFFF)) ? '1 :
       ptr_t'(cmd_q.chain_bytes[63:6]);
@@ -120,15 +144,26 @@ module opw_hjoin
   status_e build_status;
   logic probe_done;
   status_e probe_status;
+  spm_req_t [1:0] fetch_rd_req;
+  logic [1:0] fetch_rd_valid;
+  slot_beat_t fetch_stream;
+  logic fetch_stream_valid;
+  logic fetch_ready;
+  logic fetch_error;
+  logic fetch_idle;
+  logic unmatched_end_q;
+  status_e unmatched_end_status_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pass_q       <= PassIdle;
-      cmd_q        <= '0;
-      layout_q     <= '0;
-      start_q      <= 1'b0;
-      done_valid_o <= 1'b0;
-      done_o       <= '0;
+      pass_q                 <= PassIdle;
+      cmd_q                  <= '0;
+      layout_q               <= '0;
+      start_q                <= 1'b0;
+      done_valid_o           <= 1'b0;
+      done_o                 <= '0;
+      unmatched_end_q        <= 1'b0;
+      unmatched_end_status_q <= StatusOk;
     end else begin
       start_q      <= 1'b0;
       done_valid_o <= 1'b0;
@@ -141,9 +176,11 @@ module opw_hjoin
         end
         PassSetup: begin
           layout_q.half_buckets <= half_buckets;
-          layout_q.overflow_base <= cmd_q.area_base + SpmLineWidth'(bucket_lines);
-          layout_q.overflow_lines <= (cmd_q.area_lines > bucket_lines + reserved_lines) ?
-              cmd_q.area_lines - bucket_lines - reserved_lines : '0;
+          layout_q.tuple_base <= cmd_q.area_base + SpmLineWidth'(bucket_lines);
+          layout_q.no_room <= table_lines > (RowsWidth + 3)'(cmd_q.area_lines);
+          layout_q.overflow_base <= cmd_q.area_base + SpmLineWidth'(bucket_lines + tuple_lines);
+          layout_q.overflow_lines <= (RowsWidth + 3)'(cmd_q.area_lines) > table_lines ?
+              cmd_q.area_lines - SpmLineWidth'(table_lines) : '0;
           layout_q.memory_lines <= (right && memory_lines > ptr_t'(cmd_q.area_lines)) ?
               ptr_t'(cmd_q.area_lines) : memory_lines;
           layout_q.bitmap_base <= cmd_q.area_base + SpmLineWidth'(cmd_q.area_lines - reserved_lines);
@@ -172,9 +209,28 @@ module opw_hjoin
         end
         default: begin
           if (unmatched_done) begin
-            pass_q       <= PassIdle;
+            unmatched_end_q        <= 1'b1;
+            unmatched_end_status_q <= unmatched_status;
+          end
+          if (unmatched_end_q && (!long_keys || fetch_idle)) begin
+            unmatched_end_q <= 1'b0;
+            pass_q <= PassIdle;
             done_valid_o <= 1'b1;
-            done_o       <= '{job: cmd_q.job, status: unmatched_status};
+            done_o <= '{
+                job: cmd_q.job,
+                status:
+                unmatched_end_status_q
+                ==
+                StatusOk
+                &&
+                fetch_error
+                &&
+                long_keys
+                ?
+                StatusEccError
+                :
+                unmatched_end_status_q
+            };
           end
         end
       endcase
@@ -198,7 +254,6 @@ module opw_hjoin
   logic consumer_ready;
   logic input_done;
   logic [Lanes-1:0][BloomWidth-1:0] bloom_query;
-  logic [2:0] slot_lanes;
 
   assign running = (pass_q == PassBuild || pass_q == PassProbe) && !start_q;
   assign slot_lanes = cmd_q.shape.slot_bytes[6:4];
@@ -211,6 +266,7 @@ module opw_hjoin
       .rst_ni      (rst_ni),
       .start_i     (start_q),
       .slot_lanes_i(slot_lanes),
+      .key_bytes_i (cmd_q.shape.key_bytes),
       .single_i    (pass_q == PassBuild),
       .null_valid_i(cmd_q.null_valid),
       .null_pos_i  (cmd_q.null_pos),
@@ -219,14 +275,34 @@ module opw_hjoin
       .rec_valid_i (rec_valid_i && running && !kill),
       .rec_ready_o (unpack_ready),
       .out_o       (unpacked),
+      .word_o      (unpacked_word),
+      .wide_o      (unpacked_wide),
       .out_valid_o (unpacked_valid),
       .out_take_i  (unpack_take),
       .drained_o   (drained)
   );
 
-  assign advance     = !hashed_valid[0] || consumer_ready;
-  assign unpack_take = advance && unpacked_valid[0] && running;
-  assign input_done  = drained && hash_busy == '0;
+  assign advance = !hashed_valid[0] || consumer_ready;
+  assign unpack_take = advance && unpacked_valid[0] && running &&
+      (!long_keys || (pass_q == PassProbe ? key_room : store_ready));
+  assign input_done = drained && hash_busy == '0;
+
+  // A long build key enters the table with its tuple-store index in place of
+  // the row ID, and the record itself goes to the store
+  always_comb begin
+    hash_in = unpacked;
+    if (long_keys && pass_q == PassBuild) hash_in[0].row_id = 64'(tuple_count_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tuple_count_q <= '0;
+    end else if (start_q) begin
+      tuple_count_q <= '0;
+    end else if (unpack_take && long_keys && pass_q == PassBuild) begin
+      tuple_count_q <= tuple_count_q + 1'b1;
+    end
+  end
 
   for (genvar l = 0; l < Lanes; l++) begin : g_hash
     opw_hjoin_hash u_hash (
@@ -236,7 +312,8 @@ module opw_hjoin
         .flush_i       (start_q),
         .half_buckets_i(layout_q.half_buckets),
         .area_base_i   (cmd_q.area_base),
-        .in_i          (unpacked[l]),
+        .in_i          (hash_in[l]),
+        .word_i        (unpacked_word[l]),
         .in_valid_i    (unpacked_valid[l] && unpack_take),
         .out_o         (hashed[l]),
         .bloom_o       (bloom_query[l]),
@@ -285,11 +362,12 @@ module opw_hjoin
       .area_base_i         (cmd_q.area_base),
       .layout_i            (layout_q),
       .keep_null_i         (cmd_q.join_type == JoinRight),
+      .no_room_i           (layout_q.no_room),
       .kill_i              (kill && pass_q == PassBuild),
       .in_i                (hashed[0]),
       .in_valid_i          (hashed_valid[0] && pass_q == PassBuild),
       .in_ready_o          (build_ready),
-      .in_done_i           (input_done),
+      .in_done_i           (input_done && store_idle),
       .done_o              (build_done),
       .status_o            (build_status),
       .spm_rd_req_o        (build_rd_req),
@@ -306,6 +384,27 @@ module opw_hjoin
       .chain_wr_rsp_i      (chain_wr_rsp_i),
       .chain_wr_rsp_valid_i(chain_wr_rsp_valid_i),
       .chain_wr_rsp_ready_o(chain_wr_rsp_ready_o)
+  );
+
+  // Tuple lines take the write port when the build does not need it
+  spm_req_t store_wr_req;
+  logic store_wr_valid;
+
+  opw_hjoin_store u_store (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (start_q),
+      .job_i       (cmd_q.job),
+      .base_i      (layout_q.tuple_base),
+      .slot_lanes_i(slot_lanes),
+      .rec_i       (unpacked_wide),
+      .push_i      (unpack_take && long_keys && pass_q == PassBuild && !kill),
+      .ready_o     (store_ready),
+      .flush_i     (drained || kill),
+      .idle_o      (store_idle),
+      .wr_req_o    (store_wr_req),
+      .wr_valid_o  (store_wr_valid),
+      .wr_ready_i  (spm_wr_req_ready_i && pass_q == PassBuild && !build_wr_valid)
   );
 
   // ===========================================================================
@@ -334,6 +433,12 @@ module opw_hjoin
       .area_lines_i        (cmd_q.area_lines),
       .bitmap_base_i       (layout_q.bitmap_base),
       .join_type_i         (cmd_q.join_type),
+      .long_i              (long_keys),
+      .tuple_base_i        (layout_q.tuple_base),
+      .slot_lanes_i        (slot_lanes),
+      .key_i               (unpacked_wide[64+:512]),
+      .key_push_i          (unpack_take && long_keys && pass_q == PassProbe),
+      .key_room_o          (key_room),
       .kill_i              (kill && pass_q == PassProbe),
       .in_i                (hashed),
       .in_valid_i          (hashed_valid & {Lanes{pass_q == PassProbe}}),
@@ -373,12 +478,19 @@ module opw_hjoin
     end else if (pass_q == PassUnmatched) begin
       spm_rd_req_o[1:0]       = scan_rd_req;
       spm_rd_req_valid_o[1:0] = scan_rd_valid;
+      spm_rd_req_o[3:2]       = fetch_rd_req;
+      spm_rd_req_valid_o[3:2] = fetch_rd_valid;
     end
   end
 
-  assign spm_wr_req_o = pass_q == PassBuild ? build_wr_req : probe_wr_req;
-  assign spm_wr_req_valid_o = pass_q == PassBuild ? build_wr_valid :
-      pass_q == PassProbe && probe_wr_valid;
+  always_comb begin
+    spm_wr_req_o       = probe_wr_req;
+    spm_wr_req_valid_o = pass_q == PassProbe && probe_wr_valid;
+    if (pass_q == PassBuild) begin
+      spm_wr_req_o       = build_wr_valid ? build_wr_req : store_wr_req;
+      spm_wr_req_valid_o = build_wr_valid || store_wr_valid;
+    end
+  end
 
   // ===========================================================================
   // Unmatched pass
@@ -403,7 +515,7 @@ module opw_hjoin
       .status_o            (unmatched_status),
       .stream_o            (scan_stream),
       .stream_valid_o      (scan_stream_valid),
-      .stream_ready_i      (stream_ready_i && pass_q == PassUnmatched),
+      .stream_ready_i      (pass_q == PassUnmatched && (long_keys ? fetch_ready : stream_ready_i)),
       .spm_rd_req_o        (scan_rd_req),
       .spm_rd_req_valid_o  (scan_rd_valid),
       .spm_rd_req_ready_i  (spm_rd_req_ready_i[1:0] & {2{pass_q == PassUnmatched}}),
@@ -418,6 +530,31 @@ module opw_hjoin
       .chain_rd_rsp_ready_o(scan_chain_rsp_ready)
   );
 
+  // Long keys leave tuple-store indexes in the table, so the scan output is
+  // turned into row IDs before the stream
+  opw_hjoin_rowfetch u_rowfetch (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (start_q),
+      .kill_i            (kill),
+      .job_i             (cmd_q.job),
+      .base_i            (layout_q.tuple_base),
+      .slot_lanes_i      (slot_lanes),
+      .in_i              (scan_stream),
+      .in_valid_i        (scan_stream_valid && long_keys && pass_q == PassUnmatched),
+      .in_ready_o        (fetch_ready),
+      .out_o             (fetch_stream),
+      .out_valid_o       (fetch_stream_valid),
+      .out_ready_i       (stream_ready_i && pass_q == PassUnmatched),
+      .error_o           (fetch_error),
+      .idle_o            (fetch_idle),
+      .spm_rd_req_o      (fetch_rd_req),
+      .spm_rd_req_valid_o(fetch_rd_valid),
+      .spm_rd_req_ready_i(spm_rd_req_ready_i[3:2] & {2{pass_q == PassUnmatched}}),
+      .spm_rd_rsp_i      (spm_rd_rsp_i[3:2]),
+      .spm_rd_rsp_valid_i(spm_rd_rsp_valid_i[3:2] & {2{pass_q == PassUnmatched}})
+  );
+
   always_comb begin
     stream_o             = probe_stream;
     stream_valid_o       = probe_stream_valid && pass_q == PassProbe;
@@ -425,8 +562,8 @@ module opw_hjoin
     chain_rd_req_valid_o = probe_chain_valid && pass_q == PassProbe;
     chain_rd_rsp_ready_o = probe_chain_rsp_ready && pass_q == PassProbe;
     if (pass_q == PassUnmatched) begin
-      stream_o             = scan_stream;
-      stream_valid_o       = scan_stream_valid;
+      stream_o             = long_keys ? fetch_stream : scan_stream;
+      stream_valid_o       = long_keys ? fetch_stream_valid : scan_stream_valid;
       chain_rd_req_o       = scan_chain_req;
       chain_rd_req_valid_o = scan_chain_valid;
       chain_rd_rsp_ready_o = scan_chain_rsp_ready;

@@ -13,8 +13,12 @@ module opw_hjoin_build
     input  pasid_t             pasid_i,
     input  addr_t              chain_base_i,
     input  spm_line_t          area_base_i,
+    // The tuple store is written by the top level
+    /* verilator lint_off UNUSEDSIGNAL */
     input  hj_layout_t         layout_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic               keep_null_i,
+    input  logic               no_room_i,             // tuple store beyond the allocation
     input  logic               kill_i,
     input  hj_key_t            in_i,
     input  logic               in_valid_i,
@@ -529,8 +533,8 @@ module opw_hjoin_build
       done_o <= 1'b0;
       if (start_i) begin
         phase_q      <= PhaseInit;
-        stop_q       <= 1'b0;
-        status_q     <= StatusOk;
+        stop_q       <= no_room_i;
+        status_q     <= no_room_i ? StatusScratchOverflow : StatusOk;
         issue_seq_q  <= '0;
         done_seq_q   <= '0;
         init_count_q <= '0;

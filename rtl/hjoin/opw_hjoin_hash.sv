@@ -13,6 +13,7 @@ module opw_hjoin_hash
     input  logic      [BucketWidth-1:0] half_buckets_i,
     input  spm_line_t                   area_base_i,
     input  hj_rec_t                     in_i,
+    input  logic      [           63:0] word_i,
     input  logic                        in_valid_i,
     output hj_key_t                     out_o,
     output logic      [ BloomWidth-1:0] bloom_o,
@@ -47,15 +48,10 @@ module opw_hjoin_hash
   // Fold and first shift
   // ===========================================================================
 
-  logic [63:0] word;
   logic [63:0] shifted_q;
 
-  for (genvar b = 0; b < 8; b++) begin : g_swap
-    assign word[8*(7-b)+:8] = in_i.key[8*b+:8];
-  end
-
   always_ff @(posedge clk_i) begin
-    if (advance_i) shifted_q <= word ^ (word >> 31);
+    if (advance_i) shifted_q <= word_i ^ (word_i >> 31);
   end
 
   // ===========================================================================

@@ -25,18 +25,23 @@ package opw_hjoin_pkg;
   localparam int unsigned SeqWidth = 16;
   localparam int unsigned BloomWidth = 12;  // 4 Ki filter bits
   localparam int unsigned PosWidth = SpmLineWidth + 3;  // match bit of a slot
+  localparam int unsigned MaxKeyWords = 9;  // 8-byte words of a 68-byte key
+  localparam int unsigned TupleWidth = 20;  // tuple-store index
 
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [LineWidth-1:0] line_t;
   typedef logic [PtrWidth-1:0] ptr_t;
   typedef logic [SeqWidth-1:0] seq_t;
+  typedef logic [MaxSlotBytes*8-1:0] wide_t;  // a whole record, lane 0 in bits 127:0
+  typedef logic [TupleWidth-1:0] tuple_t;
 
   // ===========================================================================
   // Slot format
   // ===========================================================================
 
   // A data slot holds the key (bytes 0 to 7) and the build row ID
-  // (bytes 8 to 15, little-endian). A row ID field of all-ones marks a slot
+  // (bytes 8 to 15, little-endian). For keys longer than 8 bytes it holds key
+  // bytes 0 to 7 and the tuple-store index of the whole record instead. A row ID field of all-ones marks a slot
   // that holds no tuple: it is empty when bit 63 is clear, and a chain link
   // when bit 63 is set.
   localparam logic [63:0] NoRow = '1;
@@ -102,6 +107,8 @@ package opw_hjoin_pkg;
   // Table placement in the allocation, fixed for the build and probe passes
   typedef struct packed {
     logic [BucketWidth-1:0] half_buckets;    // buckets in each half
+    spm_line_t              tuple_base;      // whole records of keys over 8 bytes
+    logic                   no_room;         // buckets and tuples exceed the allocation
     spm_line_t              overflow_base;
     logic [SpmLineWidth:0]  overflow_lines;
     ptr_t                   memory_lines;    // chain lines that fit chain_bytes

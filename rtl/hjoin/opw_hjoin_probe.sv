@@ -16,6 +16,12 @@ module opw_hjoin_probe
     input  logic         [SpmLineWidth:0] area_lines_i,
     input  spm_line_t                     bitmap_base_i,
     input  join_type_e                    join_type_i,
+    input  logic                          long_i,                // keys over 8 bytes
+    input  spm_line_t                     tuple_base_i,
+    input  logic         [           2:0] slot_lanes_i,
+    input  logic         [         511:0] key_i,                 // key bytes 8 to 71
+    input  logic                          key_push_i,
+    output logic                          key_room_o,
     input  logic                          kill_i,
     input  hj_key_t      [     Lanes-1:0] in_i,
     input  logic         [     Lanes-1:0] in_valid_i,
@@ -47,8 +53,9 @@ module opw_hjoin_probe
   localparam int unsigned Ports = 2 * Lanes;
   localparam int unsigned PortWidth = $clog2(Ports);
   localparam int unsigned WalkPort = Ports - 1;
+  localparam int unsigned VerifyPort = 4;
+  localparam int unsigned KeyDepth = 32;  // long-key probes between unpack and load
   localparam int unsigned RspDepth = 8;
-  localparam int unsigned CreditWidth = $clog2(RspDepth + 1);
   localparam int unsigned WindowGroups = 16;  // 64 probes
   localparam int unsigned LaneItems = 10;  // eight slots, chain, fallback
   localparam int unsigned Items = Lanes * LaneItems;
@@ -88,7 +95,6 @@ module opw_hjoin_probe
   logic [Lanes-1:0] need;
   group_t group_new;
   logic [Ports-1:0] req_ready;
-  logic [Ports-1:0][CreditWidth-1:0] credit_q;
   logic group_ready;
   logic dispatch;
 
@@ -116,7 +122,7 @@ module opw_hjoin_probe
   always_comb begin
     dispatch = in_valid_i[0] && group_ready && running_q && !stop_q;
     for (int p = 0; p < Ports; p++) begin
-      if (group_new.push[p] && !(req_ready[p] && credit_q[p] != '0)) dispatch = 1'b0;
+      if (group_new.push[p] && !req_ready[p]) dispatch = 1'b0;
     end
   end
 
@@ -149,47 +155,32 @@ module opw_hjoin_probe
 
   assign pick_mark = mark_valid && !walk_hold_q && (mark_hold_q || !walk_valid);
 
+  // Ports 4 and 5 serve the full-key compare when keys are long, because
+  // long-key groups hold one probe and leave lanes 1 to 3 idle
+  spm_req_t [1:0] verify_req;
+  logic [1:0] verify_req_valid;
+  logic [Ports-1:0] port_idle;
+
   for (genvar p = 0; p < Ports; p++) begin : g_port
-    opw_fifo #(
-        .T    (spm_req_t),
-        .Depth(2)
-    ) u_req (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_data_i  ('{write: 1'b0, line: port_line[p], wdata: '0, job: job_i}),
-        .in_valid_i (dispatch && group_new.push[p]),
-        .in_ready_o (req_ready[p]),
-        .out_data_o (req_head[p]),
-        .out_valid_o(req_head_valid[p]),
-        .out_ready_i(req_pop[p]),
-        .count_o    ()
+    opw_hjoin_rdport #(
+        .RspDepth(RspDepth)
+    ) u_port (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .job_i       (job_i),
+        .line_i      (port_line[p]),
+        .push_i      (dispatch && group_new.push[p]),
+        .ready_o     (req_ready[p]),
+        .req_o       (req_head[p]),
+        .req_valid_o (req_head_valid[p]),
+        .req_pop_i   (req_pop[p]),
+        .rsp_i       (spm_rd_rsp_i[p]),
+        .rsp_push_i  (rsp_push[p]),
+        .head_o      (rsp_head[p]),
+        .head_valid_o(rsp_head_valid[p]),
+        .head_pop_i  (rsp_pop[p]),
+        .idle_o      (port_idle[p])
     );
-
-    opw_fifo #(
-        .T    (spm_rsp_t),
-        .Depth(RspDepth)
-    ) u_rsp (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_data_i  (spm_rd_rsp_i[p]),
-        .in_valid_i (rsp_push[p]),
-        .in_ready_o (),
-        .out_data_o (rsp_head[p]),
-        .out_valid_o(rsp_head_valid[p]),
-        .out_ready_i(rsp_pop[p]),
-        .count_o    ()
-    );
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        credit_q[p] <= CreditWidth'(RspDepth);
-      end else begin
-        credit_q[p] <= credit_q[p] - CreditWidth'(dispatch && group_new.push[p]) +
-            CreditWidth'(rsp_pop[p]);
-      end
-    end
 
     if (p == WalkPort) begin : g_shared
       // A request presented and not yet taken keeps the port, so the request
@@ -202,6 +193,13 @@ module opw_hjoin_probe
         : req_head[p];
         req_pop[p] = !side_grant && req_head_valid[p] && spm_rd_req_ready_i[p];
         rsp_push[p] = spm_rd_rsp_valid_i[p] && tag_valid && !tag_head[0];
+      end
+    end else if (p == VerifyPort || p == VerifyPort + 1) begin : g_verify
+      always_comb begin
+        spm_rd_req_valid_o[p] = long_i ? verify_req_valid[p-VerifyPort] : req_head_valid[p];
+        spm_rd_req_o[p] = long_i ? verify_req[p-VerifyPort] : req_head[p];
+        req_pop[p] = !long_i && req_head_valid[p] && spm_rd_req_ready_i[p];
+        rsp_push[p] = !long_i && spm_rd_rsp_valid_i[p];
       end
     end else begin : g_lane
       assign spm_rd_req_valid_o[p] = req_head_valid[p];
@@ -308,6 +306,209 @@ module opw_hjoin_probe
   end
 
   // ===========================================================================
+  // Long keys
+  // ===========================================================================
+
+  // The rest of each long probe key waits in a ring, in probe order, until its
+  // group reaches the head. A prefix match is then confirmed against the tuple
+  // store before the group is loaded, and a chain match before it is emitted.
+  localparam int unsigned KeyPtrWidth = $clog2(KeyDepth);
+
+  logic walk_done;
+  logic walk_start;
+  logic emit_free;
+  logic [Items-1:0] items_left;
+  logic load;
+  logic walk_active_q;
+  logic walk_busy;
+  logic walk_match_valid;
+  logic [PosWidth-1:0] walk_pos;
+  logic [63:0] walk_row;
+
+  logic [KeyPtrWidth-1:0] key_wr_q;
+  logic [KeyPtrWidth-1:0] key_rd_q;
+  logic [KeyPtrWidth:0] key_count_q;
+  logic key_settled_q;
+  logic [511:0] head_key;
+  logic [511:0] walk_key_q;
+  logic key_pop;
+
+  assign key_room_o = 32'(key_count_q) < KeyDepth;
+
+  opw_ram_1r1w #(
+      .Depth(KeyDepth),
+      .Width(512)
+  ) u_keys (
+      .clk_i  (clk_i),
+      .we_i   (key_push_i),
+      .waddr_i(key_wr_q),
+      .wdata_i(key_i),
+      .re_i   (1'b1),
+      .raddr_i(key_rd_q),
+      .rdata_o(head_key)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_wr_q      <= '0;
+      key_rd_q      <= '0;
+      key_count_q   <= '0;
+      key_settled_q <= 1'b0;
+    end else if (start_i) begin
+      key_wr_q      <= '0;
+      key_rd_q      <= '0;
+      key_count_q   <= '0;
+      key_settled_q <= 1'b0;
+    end else begin
+      if (key_push_i) key_wr_q <= key_wr_q + 1'b1;
+      if (key_pop) key_rd_q <= key_rd_q + 1'b1;
+      key_count_q   <= key_count_q + (KeyPtrWidth + 1)'(key_push_i) - (KeyPtrWidth + 1)'(key_pop);
+      key_settled_q <= !key_pop;
+    end
+  end
+
+  // Head group candidates, lowest slot first
+  logic [2*SlotsPerLine-1:0] check_q;
+  logic [2*SlotsPerLine-1:0] checked_q;
+  logic [2*SlotsPerLine-1:0] equal_q;
+  logic [2*SlotsPerLine-1:0][63:0] equal_row_q;
+  logic [2*SlotsPerLine-1:0] to_check;
+  logic [2*SlotsPerLine-1:0] check_pick;
+  logic [2*SlotsPerLine-1:0] result_pick;
+  logic [2:0] check_slot;
+  logic head_go;
+  logic head_verified;
+  logic verify_valid;
+  logic verify_ready;
+  tuple_t verify_index;
+  logic verify_equal;
+  logic [63:0] verify_row;
+  logic verify_bad;
+  logic verify_out_valid;
+  logic verify_take;
+  logic verify_idle;
+  logic walk_take_long;
+  logic walk_check_valid;
+  logic walk_equal_take;
+  logic [PosWidth-1:0] walk_check_pos;
+  logic walk_end_q;
+  logic walk_equal_found_q;
+  logic walk_finish;
+
+  assign head_go = long_i && head_ready && !head_ecc && !stop_q && key_settled_q &&
+      items_left == '0 && !walk_active_q && !walk_busy;
+  assign to_check = lane_match[0] & ~check_q;
+  assign check_pick = to_check & (~to_check + 1'b1);
+  assign result_pick = check_q & ~checked_q & (~(check_q & ~checked_q) + 1'b1);
+  assign head_verified = to_check == '0 && check_q == checked_q;
+
+  always_comb begin
+    check_slot = '0;
+    for (int s = 2 * SlotsPerLine - 1; s >= 0; s--) if (to_check[s]) check_slot = 3'(s);
+  end
+
+  always_comb begin
+    if (walk_active_q) begin
+      verify_valid = long_i && walk_match_valid && !stop_q;
+      verify_index = tuple_t'(walk_row);
+    end else begin
+      verify_valid = head_go && to_check != '0;
+      verify_index = tuple_t
+          '(get_slot(rsp_head[head.src[check_slot[2]]].rdata, 32'(check_slot[1:0])) [127:64]);
+    end
+  end
+
+  opw_hjoin_verify u_verify (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .job_i             (job_i),
+      .base_i            (tuple_base_i),
+      .slot_lanes_i      (slot_lanes_i),
+      .key_i             (walk_active_q ? walk_key_q : head_key),
+      .index_i           (verify_index),
+      .valid_i           (verify_valid),
+      .ready_o           (verify_ready),
+      .equal_o           (verify_equal),
+      .row_o             (verify_row),
+      .bad_o             (verify_bad),
+      .out_valid_o       (verify_out_valid),
+      .out_ready_i       (verify_take),
+      .idle_o            (verify_idle),
+      .spm_rd_req_o      (verify_req),
+      .spm_rd_req_valid_o(verify_req_valid),
+      .spm_rd_req_ready_i(spm_rd_req_ready_i[VerifyPort+:2]),
+      .spm_rd_rsp_i      (spm_rd_rsp_i[VerifyPort+:2]),
+      .spm_rd_rsp_valid_i(spm_rd_rsp_valid_i[VerifyPort+:2] & {2{long_i}})
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_q   <= '0;
+      checked_q <= '0;
+      equal_q   <= '0;
+    end else if (start_i || load) begin
+      check_q   <= '0;
+      checked_q <= '0;
+      equal_q   <= '0;
+    end else begin
+      if (!walk_active_q && verify_valid && verify_ready) check_q <= check_q | check_pick;
+      if (!walk_active_q && verify_take) begin
+        checked_q <= checked_q | result_pick;
+        if (verify_equal) equal_q <= equal_q | result_pick;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) walk_key_q <= head_key;
+    for (int s = 0; s < 2 * SlotsPerLine; s++) begin
+      if (!walk_active_q && verify_take && result_pick[s]) equal_row_q[s] <= verify_row;
+    end
+  end
+
+  // Chain matches: the position of each one waits for its compare
+  assign walk_take_long  = walk_match_valid && (stop_q || verify_ready);
+  assign walk_equal_take = walk_active_q && verify_out_valid && verify_equal && !stop_q;
+
+  opw_fifo #(
+      .T    (logic [PosWidth-1:0]),
+      .Depth(8)
+  ) u_walk_pos (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (start_i),
+      .in_data_i  (walk_pos),
+      .in_valid_i (long_i && walk_match_valid && walk_take_long && !stop_q),
+      .in_ready_o (),
+      .out_data_o (walk_check_pos),
+      .out_valid_o(walk_check_valid),
+      .out_ready_i(walk_active_q && verify_take),
+      .count_o    ()
+  );
+
+  always_comb begin
+    verify_take = verify_out_valid;
+    if (walk_active_q && verify_equal && !stop_q && emit_pairs && !emit_free) verify_take = 1'b0;
+  end
+
+  assign walk_finish = long_i ? walk_active_q && (walk_done || walk_end_q) && !walk_busy &&
+      verify_idle && !verify_out_valid : walk_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_end_q         <= 1'b0;
+      walk_equal_found_q <= 1'b0;
+    end else if (start_i || walk_start) begin
+      walk_end_q         <= 1'b0;
+      walk_equal_found_q <= 1'b0;
+    end else begin
+      if (walk_done) walk_end_q <= 1'b1;
+      if (walk_finish) walk_end_q <= 1'b0;
+      if (walk_equal_take && verify_take) walk_equal_found_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
   // Emit in probe order
   // ===========================================================================
 
@@ -321,7 +522,6 @@ module opw_hjoin_probe
   logic [Lanes-1:0][1:0] walk_q;
   link_t [1:0] walk_links;
   spm_line_t [Ports-1:0] line_q;
-  logic walk_active_q;
   logic [1:0] walk_lane_q;
 
   slot_beat_t out_q;
@@ -331,10 +531,8 @@ module opw_hjoin_probe
   logic [3:0][Items-1:0] pick;
   logic [Items-1:0] picked;
   logic [2:0] pick_count;
-  logic [Items-1:0] items_left;
-  logic load;
+  logic [Lanes-1:0][2*SlotsPerLine-1:0] load_match;
   logic eop_q;
-  logic emit_free;
   logic mark_push_ready;
   logic mark_push;
   logic [PosWidth-1:0] mark_push_pos;
@@ -380,15 +578,13 @@ module opw_hjoin_probe
   end
 
   // Walker
-  logic walk_start;
-  logic walk_busy;
   logic walk_found;
-  logic walk_done;
+  logic walk_emit;
+  logic [63:0] walk_emit_row;
+  logic [PosWidth-1:0] walk_emit_pos;
+  logic walk_any;
   logic walk_ecc;
   logic walk_mem;
-  logic [63:0] walk_row;
-  logic [PosWidth-1:0] walk_pos;
-  logic walk_match_valid;
   logic walk_take;
   logic [1:0] chain_lane;
   logic chain_first;
@@ -411,7 +607,13 @@ module opw_hjoin_probe
   end
 
   assign walk_start = chain_first && !walk_active_q && !walk_busy && !stop_q;
-  assign walk_take  = walk_match_valid && (stop_q || !emit_pairs || emit_free);
+  assign walk_take = long_i ? walk_take_long :
+      walk_match_valid && (stop_q || !emit_pairs || emit_free);
+  assign walk_emit = long_i ? walk_equal_take && verify_take && emit_pairs :
+      walk_take && emit_pairs && !stop_q;
+  assign walk_emit_row = long_i ? verify_row : walk_row;
+  assign walk_emit_pos = long_i ? walk_check_pos : walk_pos;
+  assign walk_any = long_i ? walk_equal_found_q : walk_found;
 
   opw_hjoin_walk u_walk (
       .clk_i               (clk_i),
@@ -448,7 +650,14 @@ module opw_hjoin_probe
       .chain_rd_rsp_ready_o(chain_rd_rsp_ready_o)
   );
 
-  assign load = head_ready && items_left == '0 && !walk_active_q && !walk_busy;
+  assign load = head_ready && items_left == '0 && !walk_active_q && !walk_busy &&
+      (!long_i || stop_q || head_ecc || (head_go && head_verified));
+  assign key_pop = load && long_i;
+
+  always_comb begin
+    load_match = lane_match;
+    if (long_i) load_match[0] = equal_q;
+  end
   assign head_pop = load;
   always_comb begin
     for (int p = 0; p < Ports; p++) rsp_pop[p] = load && head.push[p];
@@ -471,30 +680,30 @@ module opw_hjoin_probe
       if (stream_ready_i) out_valid_q <= 1'b0;
 
       if (pick_count != '0) out_valid_q <= 1'b1;
-      if (walk_take && emit_pairs && !stop_q) out_valid_q <= 1'b1;
+      if (walk_emit) out_valid_q <= 1'b1;
 
       if (walk_start) begin
         walk_active_q <= 1'b1;
         walk_lane_q   <= chain_lane;
       end
-      if (walk_done) begin
+      if (walk_finish) begin
         walk_active_q <= 1'b0;
         next_items[walk_lane_q*LaneItems+ChainItem] = 1'b0;
         next_items[walk_lane_q*LaneItems+FallbackItem] =
-            (fallback_none && !(any_q[walk_lane_q] || walk_found)) ||
-            (fallback_any && (any_q[walk_lane_q] || walk_found));
+            (fallback_none && !(any_q[walk_lane_q] || walk_any)) ||
+            (fallback_any && (any_q[walk_lane_q] || walk_any));
       end
 
       if (load) begin
         for (int l = 0; l < Lanes; l++) begin
           logic any;
           logic chain;
-          any = lane_match[l] != '0;
+          any = load_match[l] != '0;
           chain = head.need[l] && lane_walk[l] != '0 && !(fallback_any && any) &&
               !(join_type_i == JoinAnti && any);
           walk_q[l] <= lane_walk[l];
           any_q[l]  <= any;
-          next_items[l*LaneItems+:2*SlotsPerLine] = emit_pairs ? lane_match[l] : '0;
+          next_items[l*LaneItems+:2*SlotsPerLine] = emit_pairs ? load_match[l] : '0;
           next_items[l*LaneItems+ChainItem] = chain;
           next_items[l*LaneItems+FallbackItem] = head.valid[l] && !chain &&
               ((fallback_none && !any) || (fallback_any && any));
@@ -520,6 +729,10 @@ module opw_hjoin_probe
         for (int s = 0; s < SlotsPerLine; s++)
         row_q[p][s] <= get_slot(rsp_head[p].rdata, s) [127:64];
       end
+      if (long_i) begin
+        for (int s = 0; s < 2 * SlotsPerLine; s++)
+        row_q[s/SlotsPerLine][s%SlotsPerLine] <= equal_row_q[s];
+      end
     end
     if (out_free) begin
       out_q <= '0;
@@ -533,8 +746,8 @@ module opw_hjoin_probe
           end
           out_q.data[k*128+:128] <= record;
         end
-      end else if (walk_take && emit_pairs && !stop_q) begin
-        out_q.data[127:0] <= {walk_row, probe_q[walk_lane_q]};
+      end else if (walk_emit) begin
+        out_q.data[127:0] <= {walk_emit_row, probe_q[walk_lane_q]};
         out_q.lanes <= 3'd1;
       end else if (eop_q) begin
         out_q.eop <= 1'b1;
@@ -557,14 +770,14 @@ module opw_hjoin_probe
   logic mark_ecc;
 
   always_comb begin
-    mark_push_pos = walk_pos;
+    mark_push_pos = walk_emit_pos;
     for (int i = 0; i < Items; i++) begin
       if (pick[0][i] && (i % LaneItems) < 2 * SlotsPerLine) begin
         mark_push_pos = PosWidth'(line_q[src_q[2*(i/LaneItems)+(i%LaneItems)/SlotsPerLine]] -
                                   area_base_i) << 2 | PosWidth'((i % LaneItems) % SlotsPerLine);
       end
     end
-    mark_push = right && !stop_q && (pick_count != '0 || walk_take);
+    mark_push = right && !stop_q && (pick_count != '0 || (long_i ? walk_emit : walk_take));
   end
 
   opw_fifo #(
@@ -617,9 +830,7 @@ module opw_hjoin_probe
     mark_flush = running_q && !head_valid && items_q == '0 && !walk_busy && !walk_active_q &&
         !mark_pos_valid;
     drained = mark_flush && mark_idle && !out_valid_q && !eop_q && req_head_valid == '0;
-    for (int p = 0; p < Ports; p++) begin
-      if (credit_q[p] != CreditWidth'(RspDepth)) drained = 1'b0;
-    end
+    if (port_idle != '1 || !verify_idle) drained = 1'b0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -642,6 +853,10 @@ module opw_hjoin_probe
           status_q <= StatusEccError;
         end
         if (!stop_q && (walk_ecc || mark_ecc)) begin
+          stop_q   <= 1'b1;
+          status_q <= StatusEccError;
+        end
+        if (!stop_q && long_i && verify_out_valid && verify_take && verify_bad) begin
           stop_q   <= 1'b1;
           status_q <= StatusEccError;
         end
@@ -695,6 +910,10 @@ module opw_hjoin_probe
   response_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       spm_rd_rsp_valid_i[WalkPort] |-> tag_valid);
+
+  walk_position_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      long_i && walk_active_q && verify_take |-> walk_check_valid);
 
   walker_excludes_picks :
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_take |-> pick_count == '0);

@@ -6,24 +6,27 @@ module opw_hjoin_unpack
   import opw_pkg::*;
   import opw_hjoin_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             start_i,
-    input  logic       [           2:0]      slot_lanes_i,  // lanes a record, 1 to 5
-    input  logic                             single_i,      // one record a cycle
-    input  logic       [MaxKeyCols-1:0]      null_valid_i,
-    input  logic       [MaxKeyCols-1:0][6:0] null_pos_i,
-    input  logic       [MaxKeyCols-1:0]      null_last_i,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              start_i,
+    input  logic       [           2:0]       slot_lanes_i,  // lanes a record, 1 to 5
+    input  logic       [           7:0]       key_bytes_i,
+    input  logic                              single_i,      // one record a cycle
+    input  logic       [MaxKeyCols-1:0]       null_valid_i,
+    input  logic       [MaxKeyCols-1:0][ 6:0] null_pos_i,
+    input  logic       [MaxKeyCols-1:0]       null_last_i,
     // The end-of-set flag of sorted streams has no meaning for a join input
     /* verilator lint_off UNUSEDSIGNAL */
-    input  slot_beat_t                       rec_i,
+    input  slot_beat_t                        rec_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                             rec_valid_i,
-    output logic                             rec_ready_o,
-    output hj_rec_t    [     Lanes-1:0]      out_o,
-    output logic       [     Lanes-1:0]      out_valid_o,   // contiguous from lane 0
-    input  logic                             out_take_i,
-    output logic                             drained_o
+    input  logic                              rec_valid_i,
+    output logic                              rec_ready_o,
+    output hj_rec_t    [     Lanes-1:0]       out_o,
+    output logic       [     Lanes-1:0][63:0] word_o,        // hash input of each lane
+    output wide_t                             wide_o,        // whole record of lane 0
+    output logic       [     Lanes-1:0]       out_valid_o,   // contiguous from lane 0
+    input  logic                              out_take_i,
+    output logic                              drained_o
 );
 
   localparam int unsigned BufLanes = 8;
@@ -58,13 +61,30 @@ module opw_hjoin_unpack
     return found;
   endfunction
 
+  // Key words are folded as x = rotl(x, 5) ^ word, so word j of m is rotated
+  // left by 5 (m - 1 - j). The constant part of each rotation is taken first.
+  function automatic logic [63:0] fold_key(wide_t wide, logic [7:0] key_bytes);
+    logic [ 3:0] words;
+    logic [63:0] mixed;
+    logic [63:0] word;
+    words = 4'((key_bytes + 8'd7) >> 3);
+    mixed = '0;
+    for (int j = 0; j < MaxKeyWords; j++) begin
+      for (int b = 0; b < 8; b++) word[8*(7-b)+:8] = wide[64*j+8*b+:8];
+      if (4'(j) < words) mixed = mixed ^ ((word >> (5 * j)) | (word << (64 - 5 * j)));
+    end
+    return (mixed << (5 * (32'(words) - 1))) | (mixed >> (7'd64 - 7'(5 * (32'(words) - 1))));
+  endfunction
+
   always_comb begin
-    logic [MaxSlotBytes*8-1:0] wide;
+    wide_t wide;
     out_o       = '0;
     out_valid_o = '0;
+    word_o      = '0;
     taken       = '0;
     wide        = '0;
     for (int l = 0; l < 5; l++) wide[l*LaneWidth+:LaneWidth] = buf_q[l];
+    wide_o = wide;
 
     if (slot_lanes_i == 3'd1) begin
       for (int l = 0; l < Lanes; l++) begin
@@ -73,6 +93,7 @@ module opw_hjoin_unpack
         out_o[l].is_null =
             key_is_null((MaxSlotBytes * 8)'(buf_q[l]), null_valid_i, null_pos_i, null_last_i);
         out_valid_o[l] = (count_q > CountWidth'(l)) && (!single_i || l == 0);
+        for (int b = 0; b < 8; b++) word_o[l][8*(7-b)+:8] = buf_q[l][8*b+:8];
       end
       for (int l = 0; l < Lanes; l++) begin
         if (out_valid_o[l]) taken = CountWidth'(l + 1);
@@ -82,6 +103,7 @@ module opw_hjoin_unpack
       out_o[0].row_id  = buf_q[slot_lanes_i-3'd1][127:64];
       out_o[0].is_null = key_is_null(wide, null_valid_i, null_pos_i, null_last_i);
       out_valid_o[0]   = count_q >= CountWidth'(slot_lanes_i);
+      word_o[0]        = fold_key(wide, key_bytes_i);
       if (out_valid_o[0]) taken = CountWidth'(slot_lanes_i);
     end
   end

@@ -18,6 +18,10 @@ SOURCES := \
 	$(ROOT)/rtl/hjoin/opw_hjoin_walk.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_mark.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_unmatched.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_rdport.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_verify.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_store.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_rowfetch.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_probe.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin.sv \
 	tb_hjoin.sv

@@ -283,8 +283,12 @@ module tb_hjoin;
   // Tables and reference join
   // ===========================================================================
 
+  localparam int unsigned KeyLimit = 72;  // 68 key bytes padded to whole words
+
+  typedef logic [KeyLimit*8-1:0] key_t;  // byte 0 in bits 7:0
+
   typedef struct {
-    logic [63:0] key;  // key bytes 0 to 7, byte 0 in bits 7:0
+    key_t        key;
     logic [63:0] row;
     bit          is_null;
   } row_t;
@@ -329,24 +333,41 @@ module tb_hjoin;
   spm_line_t area_base = 15'd4096;
   bit nullable = 0;
 
+  function automatic int unsigned slot_bytes_of(int unsigned kb);
+    return (((kb + 7) / 8 * 8 + 8) + 15) / 16 * 16;
+  endfunction
+
+  // Records of slot_bytes are cut into 16-byte lanes and sent densely, one to
+  // four lanes a beat
   task automatic send_rows(bit probe_side);
     row_t rows[$];
+    logic [127:0] lanes[$];
+    int unsigned slot;
     int unsigned i;
     rows = probe_side ? probe_rows : build_rows;
+    slot = slot_bytes_of(key_bytes);
+    foreach (rows[r]) begin
+      logic [80*8-1:0] record;
+      record = '0;
+      for (int b = 0; b < int'(key_bytes); b++) record[8*b+:8] = rows[r].key[8*b+:8];
+      record[(slot-8)*8+:64] = rows[r].row;
+      for (int l = 0; l < int'(slot / 16); l++) lanes.push_back(record[l*128+:128]);
+    end
     i = 0;
-    while (i < rows.size() || i == rows.size()) begin
+    forever begin
       slot_beat_t beat;
       int unsigned n;
+      int unsigned want;
       beat = '0;
       n = 0;
-      while (n < 4 && i < rows.size()) begin
-        beat.data[n*128+:128] = {rows[i].row, rows[i].key};
+      want = (slot == 16) ? 4 : 1 + $urandom % 4;
+      while (n < want && i < lanes.size()) begin
+        beat.data[n*128+:128] = lanes[i];
         n++;
         i++;
       end
       beat.lanes = 3'(n);
-      beat.eop = (i == rows.size()) && ($urandom % 2 == 0 || n == 0);
-      if (i == rows.size() && !beat.eop && n == 0) beat.eop = 1'b1;
+      beat.eop = (i == lanes.size()) && ($urandom % 2 == 0 || n == 0);
       while (($urandom % 100) < in_gap_pct) @(negedge clk);
       rec = beat;
       rec_valid = 1'b1;
@@ -370,7 +391,7 @@ module tb_hjoin;
     c.pasid = 20'h12345;
     c.phase = phase;
     c.join_type = kind;
-    c.shape = '{key_bytes: key_bytes, slot_bytes: 8'd16};
+    c.shape = '{key_bytes: key_bytes, slot_bytes: 8'(slot_bytes_of(key_bytes))};
     c.build_rows = 64'(rows);
     c.area_base = area_base;
     c.area_lines = 16'(area_lines);
@@ -452,9 +473,11 @@ module tb_hjoin;
   function automatic bit table_holds_build(join_type_e kind, output string why);
     logic [127:0] stored[$];
     logic [127:0] wanted[$];
+    int unsigned slot;
     int unsigned half;
     int unsigned base;
     half = ((build_rows.size() * 5 + 255) / 256) * 8;
+    slot = slot_bytes_of(key_bytes);
     if (half < 8) half = 8;
     base = area_base;
     for (int unsigned b = 0; b < 2 * half; b++) begin
@@ -475,9 +498,33 @@ module tb_hjoin;
         if (hops > 100000) break;
       end
     end
+    // A long key leaves its prefix and its input position in the slot, and
+    // its whole record at that position of the tuple store
     foreach (build_rows[j]) begin
       if (!build_rows[j].is_null || kind == JoinRight) begin
-        wanted.push_back({build_rows[j].row, build_rows[j].key});
+        if (slot == 16) wanted.push_back({build_rows[j].row, build_rows[j].key[63:0]});
+        else wanted.push_back({64'(j), build_rows[j].key[63:0]});
+      end
+      if (slot > 16) begin
+        logic [80*8-1:0] record;
+        logic [80*8-1:0] want;
+        int unsigned first;
+        first = j * slot / 16;
+        for (int l = 0; l < int'(slot / 16); l++) begin
+          beat_t line;
+          line = spm_read(base + 2 * half + (first + l) / 4);
+          record[l*128+:128] = line[((first+l)%4)*128+:128];
+        end
+        want = '0;
+        for (int b = 0; b < int'(key_bytes); b++) want[8*b+:8] = build_rows[j].key[8*b+:8];
+        want[(slot-8)*8+:64] = build_rows[j].row;
+        for (int b = 0; b < int'(slot); b++) begin
+          if (record[8*b+:8] != want[8*b+:8]) begin
+            why = $sformatf("tuple %0d byte %0d is %02h, expected %02h", j, b, record[8*b+:8],
+                            want[8*b+:8]);
+            return 0;
+          end
+        end
       end
     end
     return same_multiset(stored, wanted, why);
@@ -532,8 +579,24 @@ module tb_hjoin;
   // Table generators
   // ===========================================================================
 
-  function automatic logic [63:0] key_of(longint unsigned value);
-    logic [63:0] k;
+  int unsigned shared_prefix = 0;
+
+  // Key bytes below shared_prefix are equal in every key, the others follow
+  // from the value, with the value itself big-endian in the last 8 bytes
+  function automatic key_t long_key_of(longint unsigned value, int unsigned bytes);
+    key_t k;
+    k = '0;
+    for (int b = 0; b < int'(bytes); b++) begin
+      if (b < int'(shared_prefix)) k[8*b+:8] = 8'h70 + 8'(b % 7);
+      else if (b + 8 < int'(bytes)) k[8*b+:8] = 8'(value * 131 + 64'(b) * 17);
+      else k[8*b+:8] = 8'(value >> (8 * (int'(bytes) - 1 - b)));
+    end
+    return k;
+  endfunction
+
+  function automatic key_t key_of(longint unsigned value);
+    key_t k;
+    if (key_bytes > 8) return long_key_of(value, key_bytes);
     // big-endian value in bytes 0 to key_bytes - 1
     k = '0;
     for (int b = 0; b < 8; b++) begin
@@ -546,7 +609,11 @@ module tb_hjoin;
     row_t r;
     r.row = row_id;
     r.is_null = nullable && null_key;
-    if (nullable) begin
+    if (nullable && key_bytes > 8) begin
+      // one null byte, then the value bytes of a column one byte narrower
+      r.key = null_key ? '0 : long_key_of(value, key_bytes - 1) << 8;
+      r.key[7:0] = null_key ? 8'h00 : 8'h01;
+    end else if (nullable) begin
       r.key = key_of(null_key ? 0 : value);
       r.key[7:0] = null_key ? 8'h00 : 8'h01;
     end else begin
@@ -585,6 +652,24 @@ module tb_hjoin;
   // ===========================================================================
 
   join_type_e kinds[5] = '{JoinInner, JoinLeft, JoinRight, JoinSemi, JoinAnti};
+
+  typedef struct {
+    int unsigned bytes;
+    int unsigned prefix;
+    bit          nullable;
+    int unsigned range;
+    int unsigned stall;
+  } shape_t;
+
+  // A nullable key has the null byte in front of the shared value bytes
+  shape_t long_shapes[6] = '{
+      '{bytes: 16, prefix: 8, nullable: 0, range: 200, stall: 10},
+      '{bytes: 24, prefix: 9, nullable: 0, range: 150, stall: 20},
+      '{bytes: 40, prefix: 32, nullable: 0, range: 100, stall: 0},
+      '{bytes: 64, prefix: 63, nullable: 0, range: 200, stall: 15},
+      '{bytes: 9, prefix: 7, nullable: 1, range: 200, stall: 10},
+      '{bytes: 68, prefix: 40, nullable: 1, range: 120, stall: 25}
+  };
 
   function automatic void set_stalls(int unsigned pct);
     bank_stall_pct = pct;
@@ -751,6 +836,43 @@ module tb_hjoin;
     set_stalls(10);
     fill(300, 300, 200);
     join_case("key_4_bytes", JoinInner, 0, 64'h10_0000, order_a);
+    key_bytes = 8;
+
+    // Long keys with shared prefixes, each prefix match confirmed on the store
+    foreach (long_shapes[c]) begin
+      key_bytes = long_shapes[c].bytes;
+      shared_prefix = long_shapes[c].prefix;
+      nullable = long_shapes[c].nullable;
+      foreach (kinds[k]) begin
+        set_stalls(long_shapes[c].stall);
+        fill(150 + $urandom % 150, 200, long_shapes[c].range, nullable ? 20 : 0);
+        join_case($sformatf("long_%0d_prefix_%0d%s_%s", key_bytes, shared_prefix,
+                            nullable ? "_nullable" : "", kinds[k].name()), kinds[k], 0, 64'h10_0000,
+                  order_a);
+      end
+    end
+    nullable = 0;
+
+    // Long duplicate keys spill their chain to memory
+    key_bytes = 40;
+    shared_prefix = 32;
+    foreach (kinds[k]) begin
+      set_stalls(15);
+      fill(300, 40, 2);
+      join_case($sformatf("long_chain_spill_%s", kinds[k].name()), kinds[k], 340, 64'h10_0000,
+                order_a);
+    end
+
+    // Long-key output order does not depend on stalls
+    key_bytes = 64;
+    shared_prefix = 63;
+    set_stalls(0);
+    fill(300, 300, 60);
+    join_case("long_order_fast", JoinLeft, 0, 64'h10_0000, order_a);
+    set_stalls(40);
+    join_case("long_order_stalled", JoinLeft, 0, 64'h10_0000, order_b);
+    check("long_order_deterministic", order_a == order_b, "record order changed with stalls");
+    shared_prefix = 0;
     key_bytes = 8;
 
     // Output order depends only on the input, never on stalls
