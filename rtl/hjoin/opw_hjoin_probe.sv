@@ -580,6 +580,10 @@ module opw_hjoin_probe
   // Walker
   logic walk_found;
   logic walk_emit;
+  logic walk_take_all;
+  logic walk_emit_all;
+  logic [ChainSlots-1:0] walk_matches;
+  logic [ChainSlots-1:0][63:0] walk_rows;
   logic [63:0] walk_emit_row;
   logic [PosWidth-1:0] walk_emit_pos;
   logic walk_any;
@@ -607,8 +611,13 @@ module opw_hjoin_probe
   end
 
   assign walk_start = chain_first && !walk_active_q && !walk_busy && !stop_q;
+  // Short keys take every match of a chain line at once, except in a right
+  // outer join, whose match bits are set one a cycle
   assign walk_take = long_i ? walk_take_long :
-      walk_match_valid && (stop_q || !emit_pairs || emit_free);
+      right && walk_match_valid && (stop_q || !emit_pairs || emit_free);
+  assign walk_take_all = !long_i && !right && walk_match_valid &&
+      (stop_q || !emit_pairs || emit_free);
+  assign walk_emit_all = walk_take_all && emit_pairs && !stop_q;
   assign walk_emit = long_i ? walk_equal_take && verify_take && emit_pairs :
       walk_take && emit_pairs && !stop_q;
   assign walk_emit_row = long_i ? verify_row : walk_row;
@@ -635,6 +644,9 @@ module opw_hjoin_probe
       .pos_o               (walk_pos),
       .match_valid_o       (walk_match_valid),
       .match_take_i        (walk_take),
+      .matches_o           (walk_matches),
+      .rows_o              (walk_rows),
+      .take_all_i          (walk_take_all),
       .spm_line_o          (walk_line),
       .spm_valid_o         (walk_valid),
       .spm_ready_i         (spm_rd_req_ready_i[WalkPort] && side_grant && !pick_mark),
@@ -680,7 +692,7 @@ module opw_hjoin_probe
       if (stream_ready_i) out_valid_q <= 1'b0;
 
       if (pick_count != '0) out_valid_q <= 1'b1;
-      if (walk_emit) out_valid_q <= 1'b1;
+      if (walk_emit || walk_emit_all) out_valid_q <= 1'b1;
 
       if (walk_start) begin
         walk_active_q <= 1'b1;
@@ -749,6 +761,16 @@ module opw_hjoin_probe
       end else if (walk_emit) begin
         out_q.data[127:0] <= {walk_emit_row, probe_q[walk_lane_q]};
         out_q.lanes <= 3'd1;
+      end else if (walk_emit_all) begin
+        logic [2:0] lanes;
+        lanes = '0;
+        for (int s = 0; s < ChainSlots; s++) begin
+          if (walk_matches[s]) begin
+            out_q.data[lanes*128+:128] <= {walk_rows[s], probe_q[walk_lane_q]};
+            lanes = lanes + 3'd1;
+          end
+        end
+        out_q.lanes <= lanes;
       end else if (eop_q) begin
         out_q.eop <= 1'b1;
       end
@@ -916,7 +938,8 @@ module opw_hjoin_probe
       long_i && walk_active_q && verify_take |-> walk_check_valid);
 
   walker_excludes_picks :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_take |-> pick_count == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_take || walk_take_all |-> pick_count == '0);
 
   group_contiguous :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -771,6 +771,28 @@ module tb_hjoin;
     check(name, status == StatusOk && out_records.size() >= probes, "rate run did not complete");
   endtask
 
+  // Every build key equal, so each probe walks the whole chain. More than one
+  // pair a cycle needs chain lines requested ahead and several pairs a beat.
+  task automatic chain_rate_case(string name, int unsigned builds, int unsigned probes);
+    status_e status;
+    longint unsigned build_cycles;
+    longint unsigned probe_cycles;
+    string why;
+    real rate;
+    fill(builds, probes, 1);
+    reference(JoinInner);
+    set_stalls(0);
+    run_pass(make_cmd(HjoinBuild, JoinInner, builds, 1024, 64'h10_0000), status, build_cycles);
+    out_records.delete();
+    eop_seen = 0;
+    run_pass(make_cmd(HjoinProbe, JoinInner, builds, 1024, 64'h10_0000), status, probe_cycles);
+    rate = real'(out_records.size()) / real'(probe_cycles);
+    $display("PERF %s %0d pairs in %0d cycles, %.2f pairs a cycle", name, out_records.size(),
+             probe_cycles, rate);
+    check(name, status == StatusOk && same_multiset(out_records, expected, why), why);
+    check({name, "_rate"}, rate > 1.0, $sformatf("%.2f pairs a cycle", rate));
+  endtask
+
   task automatic functional_tests();
     logic [127:0] order_a[$];
     logic [127:0] order_b[$];
@@ -800,6 +822,8 @@ module tb_hjoin;
     set_stalls(30);
     fill(200, 50, 2);
     join_case("hammer_two_keys_stalled", JoinLeft, 0, 64'h10_0000, order_a);
+
+    chain_rate_case("chain_rate_equal_keys", 600, 50);
 
     // All build keys equal, so the chain spills from the overflow area to memory
     foreach (kinds[k]) begin
