@@ -163,9 +163,11 @@ opw_cmdq_table            78,032    5                            -282.1 ps    sy
                                                                               before the index address flop
                                                                               (24,699 own cells, index tables
                                                                               of 21,155, 17,524 and 14,650)
-opw_cmdq_core             43,429    10                           +270.0 ps    synth-unit
-opw_cmdq_core             57,400    10                           +77.6 ps     synth-unit, with the barrier engine
+opw_cmdq_core             18,006    10                           +506.9 ps    synth-unit
+opw_cmdq_core             43,429    10                           +270.0 ps    synth-unit, with the packet fetch
                                                                               still inside
+opw_cmdq_core             57,400    10                           +77.6 ps     synth-unit, with the packet fetch
+                                                                              and barrier engine still inside
 opw_sched                 94,323    30                           -166.1 ps    synth-unit, before the stream
                                                                               count registers were added
 opw_rd                    258,993   80                           -2,708.0 ps  synth-unit, before the read-out
