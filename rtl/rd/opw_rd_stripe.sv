@@ -112,6 +112,21 @@ module opw_rd_stripe
   assign keep        = !last_tile && (next_first == last_q);
   assign last_eff    = (!last_tile && next_first > last_q) ? next_first - 58'd1 : last_q;
 
+  // Next column tile
+  logic [ 2:0] col_next;
+  logic [ 6:0] n_next;
+  logic [63:0] start_next;
+  logic [15:0] stride_next;
+  logic        fast_next;
+  logic        step;
+
+  assign step        = (state_q == PPush) && push_ready && !(last_column && last_tile);
+  assign col_next    = last_column ? 3'd0 : col_q + 3'd1;
+  assign n_next      = last_column ? n_after : n_q;
+  assign stride_next = col_i[col_next].stride;
+  assign start_next  = (col_next == col_q) ? tile_next_q : addr_q[col_next];
+  assign fast_next   = (n_next == 7'(TileRows)) && (col_i[col_next].null_bitmap == '0);
+
   assign null_ready  = item_ready_i && plan_ready_i;
   assign push_ready  = item_ready_i && plan_ready_i && desc_ready;
 
@@ -205,17 +220,12 @@ module opw_rd_stripe
         PCalc:   state_q <= (cfg.null_bitmap != '0) ? PNull : PPush;
         PNull:   if (null_ready) state_q <= PPush;
         PPush: begin
-          if (push_ready) begin
-            if (!last_column) begin
-              col_q   <= col_q + 3'd1;
-              state_q <= PStart;
-            end else if (!last_tile) begin
-              col_q   <= '0;
-              n_q     <= n_after;
-              state_q <= PStart;
-            end else begin
-              state_q <= PIdle;
-            end
+          if (step) begin
+            col_q   <= col_next;
+            n_q     <= n_next;
+            state_q <= fast_next ? PPush : PStart;
+          end else if (push_ready) begin
+            state_q <= PIdle;
           end
         end
         default: state_q <= PIdle;
@@ -235,6 +245,13 @@ module opw_rd_stripe
     end
 
     // A full tile ends at an offset known per column, so its last beat is found at once
+    // A full column tile without nulls is set up while the one before it is
+    // pushed, so such tiles go out one a cycle
+    if (step && fast_next) begin
+      end_off_q   <= full_off_q[col_next];
+      last_q      <= 58'((start_next + 64'(full_off_q[col_next])) >> 6);
+      tile_next_q <= start_next + 64'({stride_next, 6'd0});
+    end
     if (state_q == PStart) begin
       if (n_q == 7'(TileRows)) begin
         end_off_q <= full_off_q[col_q];
