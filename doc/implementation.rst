@@ -164,6 +164,8 @@ opw_cmdq_table            78,032    5                            -282.1 ps    sy
                                                                               (24,699 own cells, index tables
                                                                               of 21,155, 17,524 and 14,650)
 opw_cmdq_core             18,006    10                           +506.9 ps    synth-unit
+opw_cmdq_fetch            27,146    none                         +515.7 ps    synth-unit
+opw_cmdq_barrier          16,841    none                         +271.6 ps    synth-unit
 opw_cmdq_core             43,429    10                           +270.0 ps    synth-unit, with the packet fetch
                                                                               still inside
 opw_cmdq_core             57,400    10                           +77.6 ps     synth-unit, with the packet fetch
