@@ -347,6 +347,8 @@ module opw_hjoin
   // ===========================================================================
 
   logic build_ready;
+  logic store_pick;
+  logic store_hold_q;
   spm_req_t build_wr_req;
   logic build_wr_valid;
   spm_req_t [1:0] build_rd_req;
@@ -377,7 +379,7 @@ module opw_hjoin
       .spm_rd_rsp_valid_i  (spm_rd_rsp_valid_i[1:0] & {2{pass_q == PassBuild}}),
       .spm_wr_req_o        (build_wr_req),
       .spm_wr_req_valid_o  (build_wr_valid),
-      .spm_wr_req_ready_i  (spm_wr_req_ready_i && pass_q == PassBuild),
+      .spm_wr_req_ready_i  (spm_wr_req_ready_i && pass_q == PassBuild && !store_pick),
       .chain_wr_req_o      (chain_wr_req_o),
       .chain_wr_req_valid_o(chain_wr_req_valid_o),
       .chain_wr_req_ready_i(chain_wr_req_ready_i),
@@ -404,8 +406,17 @@ module opw_hjoin
       .idle_o      (store_idle),
       .wr_req_o    (store_wr_req),
       .wr_valid_o  (store_wr_valid),
-      .wr_ready_i  (spm_wr_req_ready_i && pass_q == PassBuild && !build_wr_valid)
+      .wr_ready_i  (spm_wr_req_ready_i && pass_q == PassBuild && store_pick)
   );
+
+  // A tuple line that was offered keeps the port until it is taken, because a
+  // request must stay stable while it waits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) store_hold_q <= 1'b0;
+    else store_hold_q <= store_pick && !spm_wr_req_ready_i;
+  end
+
+  assign store_pick = pass_q == PassBuild && store_wr_valid && (store_hold_q || !build_wr_valid);
 
   // ===========================================================================
   // Probe
@@ -487,7 +498,7 @@ module opw_hjoin
     spm_wr_req_o       = probe_wr_req;
     spm_wr_req_valid_o = pass_q == PassProbe && probe_wr_valid;
     if (pass_q == PassBuild) begin
-      spm_wr_req_o       = build_wr_valid ? build_wr_req : store_wr_req;
+      spm_wr_req_o       = store_pick ? store_wr_req : build_wr_req;
       spm_wr_req_valid_o = build_wr_valid || store_wr_valid;
     end
   end

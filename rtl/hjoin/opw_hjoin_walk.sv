@@ -56,8 +56,8 @@ module opw_hjoin_walk
   } where_t;
 
   // Chain lines are allocated one after another and each new line links to
-  // the previous head, so the line below the one just read is requested
-  // before its link is known. A line that turns out not to be the next one of
+  // the previous head. Once a chain has stepped to the line below, the lines
+  // further below are requested before their links are known. A line that turns out not to be the next one of
   // the chain is dropped when it arrives, together with its ECC flag.
   typedef struct packed {
     where_t                      where;
@@ -78,6 +78,7 @@ module opw_hjoin_walk
   logic spare_valid_q;
   where_t issue_q;
   logic issue_ok_q;
+  logic ahead_q;  // the chain has stepped to the line below
 
   entry_t [Depth-1:0] ring_q;
   logic [Depth-1:0] filled_q;
@@ -186,6 +187,7 @@ module opw_hjoin_walk
       spare_valid_q  <= 1'b0;
       issue_q        <= '0;
       issue_ok_q     <= 1'b0;
+      ahead_q        <= 1'b0;
       filled_q       <= '0;
       issue_ptr_q    <= '0;
       arrive_ptr_q   <= '0;
@@ -211,6 +213,7 @@ module opw_hjoin_walk
         :
         '{memory: links_i[1].memory, line: links_i[1].line};
         issue_ok_q <= 1'b1;
+        ahead_q <= 1'b0;
         spare_q <= '{memory: links_i[1].memory, line: links_i[1].line};
         spare_valid_q <= links_i[0].link && links_i[1].link;
         expect_valid_q <= links_i[0].link || links_i[1].link;
@@ -227,7 +230,7 @@ module opw_hjoin_walk
         issue_ptr_q <= issue_ptr_q + 1'b1;
         filled_q[issue_ptr_q] <= 1'b0;
         issue_q.line <= issue_q.line - 1'b1;
-        issue_ok_q <= !issue_q.memory;
+        issue_ok_q <= ahead_q && !issue_q.memory;
       end
 
       if (arrived) begin
@@ -257,12 +260,17 @@ module opw_hjoin_walk
           begin
             issue_q    <= head.next;
             issue_ok_q <= 1'b1;
+            ahead_q    <= 1'b0;
+          end else begin
+            issue_ok_q <= 1'b1;
+            ahead_q    <= 1'b1;
           end
         end else if (spare_valid_q) begin
           expect_q      <= spare_q;
           spare_valid_q <= 1'b0;
           issue_q       <= spare_q;
           issue_ok_q    <= 1'b1;
+          ahead_q       <= 1'b0;
         end else begin
           expect_valid_q <= 1'b0;
           draining_q     <= 1'b1;
