@@ -120,7 +120,8 @@ module opw_merge
   end
 
   // A killed pass ends once every handshake on offer has completed
-  assign quiet = !fetch_busy && !refill_req_valid_o && !root_busy && !out_busy && !stream_valid_o;
+  assign quiet = !fetch_busy && !refill_req_valid_o && !root_busy && !out_busy && !stream_valid_o &&
+      !spm_wr_req_valid_o;
 
   always_comb begin
     done_o = '0;
@@ -590,11 +591,38 @@ module opw_merge
       .busy_o         (out_busy)
   );
 
-  // Block writes go ahead of pool refills on the shared write port
-  assign spm_wr_req_o       = out_wr_valid ? out_wr_req : pool_wr_req;
-  assign spm_wr_req_valid_o = out_wr_valid || pool_wr_valid;
-  assign out_wr_ready       = spm_wr_req_ready_i;
-  assign pool_wr_ready      = spm_wr_req_ready_i && !out_wr_valid;
+  // Block writes go ahead of pool refills on the shared write port. A write
+  // that was offered and refused is held in a register and offered until it
+  // is taken, because the scratchpad requires a waiting request to stay
+  // unchanged, even when its source moves on or is flushed by a kill.
+  spm_req_t write_held_q;
+  logic     write_holds_q;
+  logic     write_from_pool_q;
+  logic     pool_grant;
+
+  assign pool_grant = !write_holds_q && pool_wr_valid && !out_wr_valid;
+  assign spm_wr_req_o = write_holds_q ? write_held_q : (out_wr_valid ? out_wr_req : pool_wr_req);
+  assign spm_wr_req_valid_o = write_holds_q || out_wr_valid || pool_wr_valid;
+  assign out_wr_ready       = write_holds_q ? spm_wr_req_ready_i && !write_from_pool_q && out_wr_valid
+                                            : spm_wr_req_ready_i && out_wr_valid;
+  assign pool_wr_ready      = write_holds_q ? spm_wr_req_ready_i && write_from_pool_q && pool_wr_valid
+                                            : spm_wr_req_ready_i && pool_grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_holds_q     <= 1'b0;
+      write_from_pool_q <= 1'b0;
+    end else if (write_holds_q) begin
+      if (spm_wr_req_ready_i) write_holds_q <= 1'b0;
+    end else if (spm_wr_req_valid_o && !spm_wr_req_ready_i) begin
+      write_holds_q     <= 1'b1;
+      write_from_pool_q <= pool_grant;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!write_holds_q) write_held_q <= spm_wr_req_o;
+  end
 
   // ===========================================================================
   // Assertions
@@ -611,8 +639,10 @@ module opw_merge
   ));
 
   spm_write_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-      spm_wr_req_valid_o && !spm_wr_req_ready_i |=> spm_wr_req_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      spm_wr_req_valid_o && !spm_wr_req_ready_i |=> spm_wr_req_valid_o && $stable(
+      spm_wr_req_o
+  ));
 
   cmd_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
