@@ -169,11 +169,11 @@ below with their outcome.
 ====  ==========================================  ========  ==========================================  ==============================
 ID    Failing case                                Severity  Fix or reason for none                      Test or run
 ====  ==========================================  ========  ==========================================  ==============================
-F1    A SORT with a RANGE predicate on its key    Major     None yet. Each predicate slot needs its     Known issue (README)
-      and an EQ predicate on another column                 own four-lane evaluator so that
-      gets two predicate evaluations of four                predicates on different columns overlap.
-      rows a cycle, so opw_bsort receives 2.0
-      records a cycle, and eight predicates
+F1    A SORT with a RANGE predicate on its key    Major     Each predicate has its own four-lane        Rate checks of the filter
+      and an EQ predicate on another column                 evaluator, and records wait for their      unit testbench
+      gets two predicate evaluations of four                tile's mask in a queue. Two predicates     (``make -C dv/unit/filt
+      rows a cycle, so opw_bsort receives 2.0               give 3.87 rows a cycle and eight on one    test``)
+      records a cycle, and eight predicates                 column 3.90.
       give 0.5.
 F2    A JOIN fails its filter check and the       Minor     None yet. The retire interface carries      Known issue (README)
       write of its completion record returns                one status and one address, so the

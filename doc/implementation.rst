@@ -166,12 +166,8 @@ opw_cmdq_table            78,032    5                            -282.1 ps    sy
 opw_cmdq_core             18,006    10                           +506.9 ps    synth-unit
 opw_cmdq_fetch            27,146    none                         +515.7 ps    synth-unit
 opw_cmdq_barrier          16,841    none                         +271.6 ps    synth-unit
-opw_cmdq_core             43,429    10                           +270.0 ps    synth-unit, with the packet fetch
-                                                                              still inside
-opw_cmdq_core             57,400    10                           +77.6 ps     synth-unit, with the packet fetch
-                                                                              and barrier engine still inside
-opw_sched                 94,323    30                           -166.1 ps    synth-unit, before the stream
-                                                                              count registers were added
+opw_sched                 127,675   30                           -362.9 ps    synth-unit, with the partitioned
+                                                                              JOIN
 opw_rd                    258,993   80                           -2,708.0 ps  synth-unit, before the read-out
                                                                               and gather changes
 opw_rd_scan               143,864   8                            -364.6 ps    synth-unit, before the read-out
@@ -184,28 +180,38 @@ opw_wr                    191,770   54                           -88.5 ps     sy
                                                                               5,045)
 opw_wr_port               31,399    2                            +354.0 ps    synth-unit
 opw_wr_stream             34,383    13                           +486.2 ps    synth-unit, before the reload state
-opw_merge_tree            203,601   none                         -26.2 ps     synth-unit, before the short-key
-                                                                              leaf change
-opw_part                  65,947    114                          -558.5 ps    synth-unit
-opw_filt                  57,208    31                           -602.9 ps    synth-unit, before the predicate
-                                                                              presence flops
+opw_merge_subtree         35,527    none                         +559.7 ps    synth-unit (four leaves, one of
+                                                                              eight)
+opw_merge_wide            28,831    none                         +569.5 ps    synth-unit (four-wide node, one of
+                                                                              seven)
+opw_merge_root            94,306    269                          -7,288.0 ps  synth-unit
+opw_part_ctrl             11,570    14                           +312.4 ps    synth-unit
+opw_part_hash             18,633    none                         +649.2 ps    synth-unit
+opw_part_hist             8,988     32                           +171.9 ps    synth-unit
+opw_part_scatter          16,429    56                           +177.0 ps    synth-unit
+opw_part_out              12,295    12                           +489.5 ps    synth-unit
+opw_filt_front            32,126    12                           +360.9 ps    synth-unit
+opw_filt_eval             33,681    14                           +53.0 ps     synth-unit (one of eight)
 opw_merge                 not run   \-                           \-           synth-unit stopped by the kernel
                                                                               after 42 minutes at 3.1 GB
 opw_norm                  not run   \-                           \-           synth-unit not finished (145,474
                                                                               generic gates into mapping)
 opw_hjoin                 not run   \-                           \-           synth-unit stopped in ABC after
                                                                               25 minutes
+opw_hjoin_probe           not run   \-                           \-           synth-unit stopped in ABC after
+                                                                              68 minutes
 opw_bsort                 not run   \-                           \-           not started
 ========================  ========  ===========================  ===========  ==================================
 
-The full-size ``make synth`` has not been run. Only ``opw_csr``, the scratchpad
-slices, ``opw_wr_stream`` and the library are under the 40,000-cell limit of a
-layout unit. The failing paths are listed below.
+The full-size ``make synth`` has not been run. Under the 40,000-cell limit of a
+layout unit are ``opw_csr``, the scratchpad slices, the command queue units
+other than ``opw_cmdq_table``, ``opw_wr_port``, ``opw_wr_stream``, the merge
+subtrees and wide nodes, every partitioner unit, the filter front end and
+evaluators, and the library. The failing paths are listed below.
 
-* ``opw_cmdq``: ``enable_i`` through the barrier read arbiter into the barrier
-  remain counts, 30 logic levels. About 89,000 generic gates of the unit are
-  the queue table, 60,000 of them multiplexers around about 8,800 flops of
-  indexes, counters and flags.
+* ``opw_cmdq_table``: the doorbell read stage (index read, 32-bit subtract and
+  ring-size compare). The index read address now comes from its own flop, and
+  the path has not been timed again.
 * ``opw_rd``: the reorder-buffer read-out loop (scan state, order head, count
   lookup, pick, read address and count update), and at the slow corner mostly
   unbuffered fanout from the R channel into the per-ID beat counts. The pick
@@ -215,13 +221,15 @@ layout unit. The failing paths are listed below.
 * ``opw_rd_scan``: the 64-bit row add into the chunk RAM. The add now takes
   place in the first extraction stage, from a register, and has not been timed
   again.
-* ``opw_part``: one unbuffered net that drives the scratchpad RAM read address
-  to 57 macro pins.
-* ``opw_sched``: the stream status into the context through two chained 64-bit
-  adds, which was registered after the run and has not been timed again.
-* ``opw_merge_tree``: ``long_keys_i`` through the node tie logic to
-  ``tie_req_o``, an input-to-output path that a register at the tree boundary
-  removes.
+* ``opw_sched``: ``launch_valid_i`` into the sequencer state register through
+  a net with a fanout of 39.
+* ``opw_merge_root``: ``store_leaf_i`` to the read address of the leaf storage
+  macros, which hold 32 lines a leaf.
+
+Before placement, two inputs of ``opw_filt_eval`` and ``opw_filt_front`` reach
+a RAM macro pin directly (the word RAM write address and the record queue
+data), and fail hold by 4.9 ps at the slow corner and 12.8 ps at the fast
+corner.
 
 4.2 Layout
 ----------
@@ -244,8 +252,15 @@ give. ``syn/config.mk`` therefore sets a utilization of 25 percent for this
 unit. In the second run, after clock tree synthesis, the hold repair inserted
 1,020 buffers and met hold, and the setup repair left one path at -11.35 ps
 (total -11.35 ps) at the slow corner, ending at a data pin of a bank macro.
-Global routing was still running its overflow iterations when this document
-was written, so no routed result, DRC count or final slack is given.
+Global routing of the second run ran all 30 congestion iterations and stopped
+with GRT-0116 (routing finished with congestion): 36,802 nets, 1,283,564 um of
+wire and 355,890 vias, at 28.8 percent of the routing resources, with a total
+overflow of 14 edges spread over M2 to M7. The run therefore has no detailed
+route, DRC count or extracted slack. After two attempts the bank slice is not
+routed, and its best figure is the -11.35 ps setup slack after clock tree
+synthesis. A third run would allow the global router to leave the 14
+overflowed edges to the detailed router (``-allow_congestion`` in
+``GLOBAL_ROUTE_ARGS``) or lower the placement density of the slice.
 
 =====================
 5. Findings
@@ -281,9 +296,18 @@ disabled (base, ring size, PASID and read-index address) are held in two
 64-entry register-file RAMs that take the same writes. One copy serves the
 fetch address stage and the other the doorbells, register accesses and the
 read-index write-back. This took the unit from about 218,000 generic gates to
-148,552 cells. The rest is the per-queue index and flag table, which is still
-in flops and still selected among 64 entries, and the barrier engine. Both
-need the same treatment before the unit fits one layout run.
+148,552 cells. The unit is now split into layout units placed side by side
+inside ``opw_cmdq``: the core (18,006 cells), the packet fetch (27,146), the
+barrier engine (16,841) and the queue table. Each of the three queue index
+tables (write, fetch and read index) is its own ``opw_cmdq_index`` with only
+the read and write ports it needs. The queue table with its index tables is
+still 78,032 cells and must be split further, for example with the index
+tables as their own layout units.
+
+The write DMA ``opw_wr`` is split the same way into four record streams
+(``opw_wr_stream``), three control client queues (``opw_wr_ctrl``), the burst
+client (``opw_wr_burst``) and the port unit (``opw_wr_port``) that holds the
+AW and W issue, the B routing and the release fence.
 
 5.4 Synthesis front end
 -----------------------

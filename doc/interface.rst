@@ -897,8 +897,11 @@ normalized-key order to the output region. Records with equal keys keep their
 input order, so the output is a stable permutation of the surviving rows.
 
 The sort runs in passes. Run generation sorts runs of up to R records, where
-R = 1024 B and B = min(32, floor(524288 / (1024 S))), so R is 32,768 for
-S = 16 and 6,144 for S = 80. Merge passes of up to 32 ways then reduce the runs
+R = 1024 B and B = min(32, floor(M / (4096 S))) with M the scratchpad size in
+bytes. With the 2 MiB scratchpad R is 32,768 for S = 16 and 6,144 for S = 80.
+A block built with a smaller scratchpad sorts shorter runs (R = 4,096 for
+S = 16 with 256 KiB), and a SORT whose B is 0 ends with SCRATCH_OVERFLOW.
+Merge passes of up to 32 ways then reduce the runs
 to one. With N the row_count of table 0 before filtering and n = ceil(N / R),
 the job needs the scratch region listed below.
 
