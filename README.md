@@ -50,7 +50,8 @@ headers and writes read indexes through opw_wr. Every engine has its own
 scratchpad ports: opw_bsort one write port, each merge tree a read and a write
 port, opw_part a read and a write port and opw_hjoin eight read ports and one
 write port. opw_filt reads its program through the job-control read client of
-opw_sched.
+opw_sched. The record scans of a partitioned JOIN carry records that are
+already normalized, so opw_sched packs them and sends them past opw_norm.
 
 ## 2. Features that work today
 
@@ -70,7 +71,10 @@ The features below run end to end in the top-level tests (`make test`).
 | Reset alone, in mid-traffic and with an access in the first cycle after it | test_reset_idle, test_reset_mid_traffic, test_access_first_cycle_after_reset |
 | Filter programs on SORT, PARTITION and both sides of a JOIN, with the program checks | test_sort_filter, test_filter_all_none_tree, test_filter_malformed, test_partition_filter, test_join_filter |
 | PARTITION in radix and hash mode with p from 0 to 10, the region check with RESUME, write errors | test_partition_modes, test_partition_bits, test_partition_region_small, test_partition_one_bucket, test_partition_empty, test_partition_write_error |
-| JOIN on chip of every join type for keys of up to 8 normalized bytes, with duplicates on both sides, empty sides, single rows and -0.0 matching +0.0 | test_join_duplicates, test_join_empty_sides, test_join_single_rows, test_join_float_zero |
+| JOIN on chip of every join type, with keys of 4 to 68 normalized bytes confirmed by a full-key compare, nullable keys, duplicates on both sides, empty sides, single rows and -0.0 matching +0.0 | test_join_nullable_key, test_join_string_keys, test_join_duplicates, test_join_empty_sides, test_join_single_rows, test_join_float_zero, test_join_build_same_bucket |
+| Partitioned JOIN of a build side above the on-chip limit, with a memory error on a partition read | test_join_chain_error |
+| RESUME of a SORT many times, after an abort of another queue, and with a corrupted continuation | test_sort_resume_chain, test_sort_resume_after_abort, test_resume_bad_continuation |
+| Random mix of SORT, PARTITION, JOIN, barriers, RESUME, errors and aborts over many queues | test_random_mix_1, test_random_mix_3 |
 | Performance counters, interrupt and error-log addresses of job errors | test_counters_irq, test_errlog_addresses |
 
 ## 3. Measured results
@@ -86,21 +90,26 @@ of the targets says so.
 | The same while two other queues run sorts           | 16 cycles or less | 9 cycles                 | `make test` (test_dispatch_under_load)          |
 | Sort of 1 Mi 16-byte records, run generation        | 3.4 records a cycle | 3.37 records a cycle, measured before this tree's changes to opw_rd, opw_wr and opw_merge | `make -f dv/test.mk perf` (perf_sort_1m) |
 | Same job, merge pass of 32 runs                     | 3.4 records a cycle | 3.66 records a cycle, measured as above | `make -f dv/test.mk perf` (perf_sort_1m) |
-| Merge of 64-byte keys with tied 8-byte prefixes, 300 cycles of latency | 75 % of the write port (0.67 records a cycle) | 0.72 records a cycle | `make -C dv/unit/merge test` (perf_merge_64b_prefix8) |
+| Merge of sorted, reverse-sorted and all-equal 16-byte records, 300 cycles of latency | 3.4 records a cycle | 3.64, 3.65 and 3.64 records a cycle | `make -C dv/unit/merge test` (perf_merge_sorted, perf_merge_reverse, perf_merge_equal) |
+| Merge of random 16-byte records, and of four key values | 3.4 records a cycle | 3.73 and 0.78 records a cycle | `make -C dv/unit/merge test` (perf_merge_16b, perf_merge_few_keys) |
+| Merge of 64-byte keys with tied 8-byte prefixes, sorted 64-byte keys and all-equal 64-byte keys | 75 % of the write port (0.67 records a cycle) | 0.74, 0.56 and 0.56 records a cycle | `make -C dv/unit/merge test` (perf_merge_64b_prefix8, perf_merge_64b_sorted, perf_merge_64b_equal) |
 | Bitonic run generator alone, 16-byte records        | 3.4 records a cycle | 3.96 records a cycle   | `make -C dv/unit/bsort test`                    |
-| Join probe, 64 Ki build and 64 Ki probe tuples, 8-byte uniform keys, no memory latency | 2.5 probes a cycle | 1.71 probes a cycle | `make -C dv/unit/hjoin build`, then `build/hjoin/tb/Vtb_hjoin +perf_only +perf_full` |
-| The same with Zipf-like probe keys                  | 1.5 probes a cycle | 2.20 probes a cycle      | the same run                                    |
-| Filter, 16-byte records, no filter, one and two predicates | 4 rows a cycle | 3.94, 3.79 and 1.92 rows a cycle | `make -C dv/unit/filt test`            |
+| Join probe phase, 262,144 probes, 8-byte uniform keys | 2.5 probes a cycle | 1.98 probes a cycle before the full-key compare of opw_hjoin (the unit testbench gives 1.49 after it) | `make -f dv/test.mk perf` (perf_join_probe), `make -C dv/unit/hjoin test` |
+| The same with Zipf-like probe keys                  | 1.5 probes a cycle | 2.29 probes a cycle before the full-key compare (2.33 in the unit testbench after it) | `make -f dv/test.mk perf` (perf_join_probe_zipf) |
+| Filter, 16-byte records, one to eight predicates on one column | 4 rows a cycle | 3.90 rows a cycle for each count | `make -C dv/unit/filt test` |
+| Filter, two predicates on the key and another column, and eight predicates on the key and seven 1-byte columns | 4 rows a cycle | 3.87 and 3.85 rows a cycle | `make -C dv/unit/filt test` |
 | Partitioner, 16-byte records, histogram and scatter passes, p = 10 | 4 records a cycle | 4.00 and 1.00 records a cycle | `make -C dv/unit/part test`        |
-| Scan of one dense 8-byte column                     | 1 beat a cycle   | 0.92 beats a cycle        | `make -C dv/unit/rd`                            |
-| Row-ID gather, 8-byte column, random and increasing row IDs | port-limited | 0.051 and 0.155 rows a cycle | `make -C dv/unit/rd`                     |
+| Scan of one dense 8-byte column, and of two 1-byte columns | 1 beat a cycle   | 0.92 and 0.91 beats a cycle | `make -C dv/unit/rd`                   |
+| Row-ID gather, 8-byte column, random and increasing row IDs | port-limited | 0.063 and 0.588 rows a cycle | `make -C dv/unit/rd`                     |
+| Row-ID gather SORT and narrow 8-column scan at the top level | port-limited | 0.050 and 1.745 rows a cycle | `make -f dv/test.mk perf` (perf_scan_rates) |
 | Queue protocol model                                | no error         | no error, 2,402,267 states | `make model`                                   |
 | opw_cmdq fetch pipeline model                       | no error within 5 minutes | no error, 7,826,279 states in 1,339 s on a loaded machine | `make model` |
 
 All top-level performance runs use 300 cycles of read and write-response
-latency and 5 percent random stalls on every channel. The top-level runs of
-perf.list were not repeated after the changes of this tree. Synthesis and
-layout results are in doc/implementation.rst.
+latency and 5 percent random stalls on every channel. Of the top-level runs of
+perf.list, perf_join_probe, perf_join_probe_zipf and perf_scan_rates were run
+before this tree's changes to opw_hjoin, opw_rd and opw_merge, and the others
+were not repeated. Synthesis and layout results are in doc/implementation.rst.
 
 ## 4. Running the tests
 
@@ -154,25 +163,30 @@ test` and are listed in dv/tests/known_issues.list.
 
 | Issue | Reason |
 |-------|--------|
-| JOIN keys over 8 normalized bytes give wrong matches (test_join_types, test_join_nullable_key, test_join_probe_suspend, test_join_string_keys) | opw_hjoin stores, hashes and compares key bytes 0 to 7 only. The tuple store and full-key compare of longer keys are not built, and a nullable 8-byte key is 9 bytes |
-| A JOIN whose build side is above the on-chip limit C ends with INVALID_DESCRIPTOR (test_join_chain_spill, test_join_chain_error, test_join_abort_chain_barrier, test_join_large_build) | The partitioned JOIN path of opw_sched (partition both sides, build and probe each partition, second level with fresh hash bits) is not built. The three chain tests use 13,108 build rows, one above C |
-| test_join_build_same_bucket does not finish within its cycle watchdog | 300 equal build keys against 3,000 equal probe keys give 900,000 pairs, which need more than the 200,000 cycles of the test at one pair a cycle |
-| Join probe at 1.71 probes a cycle on uniform keys against 2.5, measured in the unit testbench only | Chain walks, long keys and match-bit updates are handled one at a time, and the Bloom filter has 4 Ki bits. perf_join_probe and perf_join_probe_zipf have not been run at the top level |
-| A job ended by a queue error can write its completion record before its output bursts have their B responses (test_random_mix_1 to 3) | Found by the random mix on seed 22, where a SORT ended with QUEUE_ERROR had its record written while its output bursts still awaited B. The cause has not been located. The random mix also did not finish within its time-out on a loaded machine |
-| test_filter_kinds does not finish within its 400 s limit | Not yet located. Its long string predicates run at 0.34 rows a cycle in the unit testbench |
-| The filter evaluates one predicate a cycle for four rows, so two predicates give 1.92 rows a cycle and 64-byte strings 0.34 | One evaluation pipeline is shared by the predicates of a pass |
+| test_join_types and test_join_probe_suspend exceed the 200,000-cycle watchdog of the test | opw_hjoin probes keys over 8 normalized bytes one key a cycle, and the 9-byte nullable key of these tests is such a key. With a 3,000,000-cycle watchdog, run by hand, both give the model's output |
+| test_join_chain_spill does not finish within its 600 s limit | All build keys are equal, so the partitioned JOIN repartitions without splitting and builds with chains. Where the time goes is not yet located |
+| test_join_abort_chain_barrier sees no chain read before the JOIN ends | The partitioned JOIN keeps the overflow of the over-limit partition on chip, so the memory chains that the abort must meet are not used |
+| A partitioned JOIN of 16-byte slots with very many copies of one key can end with SCRATCH_OVERFLOW where the model expects OK | Memory chains hold three tuples a line and can outgrow the chain area of the scratch region |
+| test_random_mix_2 hangs after queue 0 is aborted with a JOIN in flight | Only 2 completions are written in 1.5 million cycles while 11 packets stay in flight. Not yet located |
+| test_mix_semi_join_nullable_suspend does not finish within its 120 s limit | Not yet located. Before the full-key compare it finished with false matches |
+| Join probe at 1.98 probes a cycle at the top level (before the full-key compare) and 1.49 in the unit testbench, against 2.5 | A chain walk blocks the probe group behind it, the probe request buffers are two deep, and keys over 8 bytes are probed one a cycle |
+| Chain matches leave at up to three pairs a beat, and right outer joins and long keys at one | Pairs of different chain lines are not packed into one beat |
 | The partitioner scatters one record a cycle (4.00 in the histogram pass) | The scatter pass handles one record a cycle to its write-combining buffers |
+| Long string predicates run at 0.49 rows a cycle for 64-byte strings | A string column over 8 bytes is compared 8 bytes a cycle for one value at a time |
 | An error log entry is lost when a job error is followed by an error on its completion record write, and a filter program read error logs the last program address rather than that of the failing burst | The retire interface carries one status and one address, and the program read multiplexer keeps no queue of burst addresses |
-| Run generation of the 1 Mi-record sort reached 3.37 records a cycle against 3.4 (perf_sort_1m) | The remaining loss has not been located. The merge pass of the same job met its target at 3.66. Neither figure was measured again after the changes of this tree |
-| Sorted or low-cardinality input merges at about 1 record a cycle (perf_merge_skewed) | One leaf supplies one key code a cycle when a single leaf wins every round |
+| Run generation of the 1 Mi-record sort reached 3.37 records a cycle against 3.4 (perf_sort_1m) | No per-stage stall count was added, so the loss is not located. The figure predates this tree's changes to the sort path |
+| Merge of four key values at 0.78 records a cycle, and of sorted or all-equal 64-byte keys at 0.56, in the merge unit testbench | Long keys still move one record at a time through the full-key compare, and few-key input changes leaf often |
+| perf_merge_skewed was not run at the top level | The unit figures above are the only ones after the change of the merge tree |
 | Bitonic run generator below port rate for 32-byte slots (1.21 records a cycle) and all-equal 80-byte keys (0.11) | Keys over 8 bytes are sorted one group at a time through the tie-break rounds |
-| A suspended SORT resumes by running the suspended pass again and skipping the records already emitted, and a JOIN by building and probing again | The continuation holds the emitted count only, not the per-leaf positions of a merge pass |
-| Every SORT ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | Run generation needs 17 or 18 of the 32 scratchpad segments, and the reduced scratchpad has 4. The run size is not yet scaled to the scratchpad |
-| Most units are over the 40,000-cell layout limit: opw_rd (258,993 cells), opw_merge_tree (203,601), opw_wr (192,501), opw_cmdq (148,552), opw_rd_scan (143,864), opw_sched (94,323), opw_part (65,947), opw_filt (57,208), and opw_merge, opw_norm, opw_bsort and opw_hjoin without a finished run | Flop-based index tables, queues and node buffers, and wide multiplexers. Only opw_csr, the scratchpad slices, opw_wr_stream and the library fit |
-| Negative setup slack after synthesis in opw_rd (-2,708 ps), opw_filt (-603 ps), opw_part (-559 ps), opw_rd_scan (-365 ps), opw_sched (-166 ps), opw_cmdq (-79 ps) and opw_merge_tree (-26 ps) | The paths are listed in doc/implementation.rst. The full-size `make synth` has not been run |
-| Gathers with random row IDs run at 0.051 rows a cycle | One burst per gathered row under the scan's cap of 20 read IDs, and one row-ID list read per 64-row tile |
-| opw_sched.sv holds about 1,080 lines, and opw_rd.sv, opw_rd_scan.sv and opw_wr.sv about 700 each | The scheduler grew with the PARTITION and JOIN passes, and the DMA files were split from about 900 but not yet to 600 |
-| The opw_cmdq pipeline model took 1,339 s, over the 5-minute limit of `make model` | The context read stage added for the RAM-based queue contexts grew the model by 16 percent. The run was made on a loaded machine |
+| A suspended SORT resumes by running the suspended pass again and skipping the records already emitted, and a JOIN by building and probing again (a partitioned JOIN partitions again and goes to the saved partition) | The continuation holds the emitted count and the partition position, not the per-leaf positions of a merge pass |
+| A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
+| Several modules are over the 40,000-cell layout limit: opw_rd, opw_rd_scan, opw_sched (127,675 cells), opw_merge_root (94,306), opw_cmdq_table (78,032), and opw_merge_fetch (about 52,000 flops), with opw_norm, opw_bsort, opw_merge and opw_hjoin without a finished run | Flop-based tables and copies of the job context, 32 lines of leaf storage, and wide multiplexers. The units that fit are listed in doc/implementation.rst |
+| The filter grew to about 301,600 cells in all (front end and eight evaluators of 33,681), against 57,208 before | Each predicate has its own evaluator with its own beat queue and value window. They are not yet pooled |
+| Negative setup slack after synthesis in opw_merge_root (-7,288 ps), opw_rd (-2,708 ps, before its changes), opw_sched (-363 ps), opw_rd_scan (-365 ps, before its changes) and opw_cmdq_table (-282 ps) | The paths are listed in doc/implementation.rst. The full-size `make synth` has not been run |
+| The bank slice opw_spm_bank is not routed | After two layout attempts, global routing ended with 14 overflowed edges. The best figure is -11.35 ps of setup slack after clock tree synthesis |
+| Random row-ID gathers run at 0.063 rows a cycle, and four-column random gathers at 0.016 | One burst per gathered row under the scan's cap of 20 read IDs |
+| opw_sched_seq.sv, opw_wr_port.sv, opw_rd.sv and opw_rd_scan.sv hold 780, 738, 820 and 930 lines | The files were split but not yet to about 600 lines of logic |
+| The opw_cmdq pipeline model took 1,339 s, over the 5-minute limit of `make model` | The context read stage added for the RAM-based queue contexts grew the model by 16 percent. The run was made on a loaded machine and was not repeated after the split of opw_cmdq |
 | The mutant rows of opw_merge, opw_sched, opw_hjoin, opw_part and opw_filt do not run in CI | The merge rows did not finish within the 15-minute limit of a mutant run on a loaded machine. M21 of opw_sched survives its unit tests, and so do M31, M33, M34, M35 and M39 of the new units. The rows of the library, opw_bsort, opw_norm, opw_rd and opw_wr run in CI with every mutant killed except M18 and M25, which are waived as equivalent |
 | ECC counters and the ECC interrupt causes are checked only to stay at zero at the top level | The specification gives no means to inject a scratchpad bit error |
 | Coverage and formal targets are not provided | They join CI once every unit runs at the top level |
