@@ -72,7 +72,7 @@ The features below run end to end in the top-level tests (`make test`).
 | Filter programs on SORT, PARTITION and both sides of a JOIN, with the program checks | test_sort_filter, test_filter_all_none_tree, test_filter_malformed, test_partition_filter, test_join_filter |
 | PARTITION in radix and hash mode with p from 0 to 10, the region check with RESUME, write errors | test_partition_modes, test_partition_bits, test_partition_region_small, test_partition_one_bucket, test_partition_empty, test_partition_write_error |
 | JOIN on chip of every join type, with keys of 4 to 68 normalized bytes confirmed by a full-key compare, nullable keys, duplicates on both sides, empty sides, single rows and -0.0 matching +0.0 | test_join_nullable_key, test_join_string_keys, test_join_duplicates, test_join_empty_sides, test_join_single_rows, test_join_float_zero, test_join_build_same_bucket |
-| Partitioned JOIN of a build side above the on-chip limit, with a memory error on a partition read | test_join_chain_error |
+| Partitioned JOIN of a build side above the on-chip limit, with a memory error on a partition read | test_join_chain_error, and test_join_large_build of `make -f dv/test.mk perf` |
 | RESUME of a SORT many times, after an abort of another queue, and with a corrupted continuation | test_sort_resume_chain, test_sort_resume_after_abort, test_resume_bad_continuation |
 | Random mix of SORT, PARTITION, JOIN, barriers, RESUME, errors and aborts over many queues | test_random_mix_1, test_random_mix_3 |
 | Performance counters, interrupt and error-log addresses of job errors | test_counters_irq, test_errlog_addresses |
