@@ -171,6 +171,7 @@ test` and are listed in dv/tests/known_issues.list.
 | test_mix_semi_join_nullable_suspend does not finish within its 120 s limit | Not yet located. Before the full-key compare it finished with false matches |
 | Join probe at 1.98 probes a cycle at the top level (before the full-key compare) and 1.49 in the unit testbench, against 2.5 | A chain walk blocks the probe group behind it, the probe request buffers are two deep, and keys over 8 bytes are probed one a cycle |
 | Chain matches leave at up to three pairs a beat, and right outer joins and long keys at one | Pairs of different chain lines are not packed into one beat |
+| The scratchpad read-port logic of opw_hjoin is shared by the probe and the full-key compare only, and the error pick of job error reports is written in both opw_rd and opw_wr_port | The build and unmatched passes keep their own copies, which `duplicates` lists |
 | The partitioner scatters one record a cycle (4.00 in the histogram pass) | The scatter pass handles one record a cycle to its write-combining buffers |
 | Long string predicates run at 0.49 rows a cycle for 64-byte strings | A string column over 8 bytes is compared 8 bytes a cycle for one value at a time |
 | An error log entry is lost when a job error is followed by an error on its completion record write, and a filter program read error logs the last program address rather than that of the failing burst | The retire interface carries one status and one address, and the program read multiplexer keeps no queue of burst addresses |
