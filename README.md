@@ -88,8 +88,9 @@ of the targets says so.
 |-----------------------------------------------------|------------------|---------------------------|-------------------------------------------------|
 | Doorbell handshake to fetch ARVALID, idle queue     | 16 cycles or less | 9 cycles                 | `make test` (test_dispatch_idle)                |
 | The same while two other queues run sorts           | 16 cycles or less | 9 cycles                 | `make test` (test_dispatch_under_load)          |
-| Sort of 1 Mi 16-byte records, run generation        | 3.4 records a cycle | 3.37 records a cycle, measured before this tree's changes to opw_rd, opw_wr and opw_merge | `make -f dv/test.mk perf` (perf_sort_1m) |
-| Same job, merge pass of 32 runs                     | 3.4 records a cycle | 3.66 records a cycle, measured as above | `make -f dv/test.mk perf` (perf_sort_1m) |
+| Sort of 1 Mi 16-byte records, run generation        | 3.4 records a cycle | 3.395 records a cycle (308,837 cycles) | `make -f dv/test.mk perf` (perf_sort_1m) |
+| Same job, merge pass of 32 runs                     | 3.4 records a cycle | 3.67 records a cycle | `make -f dv/test.mk perf` (perf_sort_1m) |
+| Sort of sorted input, run generation and merge pass | 3.4 records a cycle | 2.97 and 2.99 records a cycle | `make -f dv/test.mk perf` (perf_merge_skewed) |
 | Merge of sorted, reverse-sorted and all-equal 16-byte records, 300 cycles of latency | 3.4 records a cycle | 3.64, 3.65 and 3.64 records a cycle | `make -C dv/unit/merge test` (perf_merge_sorted, perf_merge_reverse, perf_merge_equal) |
 | Merge of random 16-byte records, and of four key values | 3.4 records a cycle | 3.73 and 0.78 records a cycle | `make -C dv/unit/merge test` (perf_merge_16b, perf_merge_few_keys) |
 | Merge of 64-byte keys with tied 8-byte prefixes, sorted 64-byte keys and all-equal 64-byte keys | 75 % of the write port (0.67 records a cycle) | 0.74, 0.56 and 0.56 records a cycle | `make -C dv/unit/merge test` (perf_merge_64b_prefix8, perf_merge_64b_sorted, perf_merge_64b_equal) |
@@ -108,8 +109,10 @@ of the targets says so.
 All top-level performance runs use 300 cycles of read and write-response
 latency and 5 percent random stalls on every channel. Of the top-level runs of
 perf.list, perf_join_probe, perf_join_probe_zipf and perf_scan_rates were run
-before this tree's changes to opw_hjoin, opw_rd and opw_merge, and the others
-were not repeated. Synthesis and layout results are in doc/implementation.rst.
+before this tree's changes to opw_hjoin, opw_rd and opw_merge, perf_sort_1m,
+perf_merge_skewed and test_join_large_build were run on this tree, and
+perf_sort_long_keys was not repeated. Synthesis and layout results are in
+doc/implementation.rst.
 
 ## 4. Running the tests
 
@@ -175,9 +178,9 @@ test` and are listed in dv/tests/known_issues.list.
 | The partitioner scatters one record a cycle (4.00 in the histogram pass) | The scatter pass handles one record a cycle to its write-combining buffers |
 | Long string predicates run at 0.49 rows a cycle for 64-byte strings | A string column over 8 bytes is compared 8 bytes a cycle for one value at a time |
 | An error log entry is lost when a job error is followed by an error on its completion record write, and a filter program read error logs the last program address rather than that of the failing burst | The retire interface carries one status and one address, and the program read multiplexer keeps no queue of burst addresses |
-| Run generation of the 1 Mi-record sort reached 3.37 records a cycle against 3.4 (perf_sort_1m) | No per-stage stall count was added, so the loss is not located. The figure predates this tree's changes to the sort path |
+| Run generation of the 1 Mi-record sort reaches 3.395 records a cycle against 3.4 (perf_sort_1m) | No per-stage stall count was added, so the loss is not located |
 | Merge of four key values at 0.78 records a cycle, and of sorted or all-equal 64-byte keys at 0.56, in the merge unit testbench | Long keys still move one record at a time through the full-key compare, and few-key input changes leaf often |
-| perf_merge_skewed was not run at the top level | The unit figures above are the only ones after the change of the merge tree |
+| Sorted input sorts at 2.97 records a cycle in run generation and 2.99 in the merge pass at the top level, against 3.4 (perf_merge_skewed) | The merge unit testbench reaches 3.64 on the same shape, so the loss lies outside the tree and is not yet located |
 | Bitonic run generator below port rate for 32-byte slots (1.21 records a cycle) and all-equal 80-byte keys (0.11) | Keys over 8 bytes are sorted one group at a time through the tie-break rounds |
 | A suspended SORT resumes by running the suspended pass again and skipping the records already emitted, and a JOIN by building and probing again (a partitioned JOIN partitions again and goes to the saved partition) | The continuation holds the emitted count and the partition position, not the per-leaf positions of a merge pass |
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
