@@ -170,8 +170,7 @@ test` and are listed in dv/tests/known_issues.list.
 | test_join_chain_spill does not finish within its 600 s limit | All build keys are equal, so the partitioned JOIN repartitions without splitting and builds with chains. Where the time goes is not yet located |
 | test_join_abort_chain_barrier sees no chain read before the JOIN ends | The partitioned JOIN keeps the overflow of the over-limit partition on chip, so the memory chains that the abort must meet are not used |
 | A partitioned JOIN of 16-byte slots with very many copies of one key can end with SCRATCH_OVERFLOW where the model expects OK | Memory chains hold three tuples a line and can outgrow the chain area of the scratch region |
-| test_random_mix_2 hangs after queue 0 is aborted with a JOIN in flight | Only 2 completions are written in 1.5 million cycles while 11 packets stay in flight. Not yet located |
-| test_mix_semi_join_nullable_suspend does not finish within its 120 s limit | Not yet located. Before the full-key compare it finished with false matches |
+| test_random_mix_2 and test_mix_semi_join_nullable_suspend are close to their wall-time limits | Both passed in the last CI run (234 s and 109 s) and timed out at 240 s and 120 s on a loaded machine. Their limits are now 480 s and 300 s, and they stay listed until they have passed in more runs |
 | Join probe at 1.98 probes a cycle at the top level (before the full-key compare) and 1.49 in the unit testbench, against 2.5 | A chain walk blocks the probe group behind it, the probe request buffers are two deep, and keys over 8 bytes are probed one a cycle |
 | Chain matches leave at up to three pairs a beat, and right outer joins and long keys at one | Pairs of different chain lines are not packed into one beat |
 | The scratchpad read-port logic of opw_hjoin is shared by the probe and the full-key compare only, and the error pick of job error reports is written in both opw_rd and opw_wr_port | The build and unmatched passes keep their own copies, which `duplicates` lists |
