@@ -80,6 +80,10 @@ endif
 # 870 um, so its core is set by the pins rather than by the cells
 ifeq ($(DESIGN_NAME),opw_spm_bank)
 export CORE_UTILIZATION   = 25
+# Global routing of the slice ends with a few overflowed edges after its 30
+# congestion iterations; they are left to the detailed router
+export GLOBAL_ROUTE_ARGS  = -congestion_iterations 30 -congestion_report_iter_step 5 \
+                            -allow_congestion -verbose
 endif
 
 # Reset recovery and removal are timed from clock tree synthesis on
