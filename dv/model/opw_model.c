@@ -1398,6 +1398,19 @@ int opw_model_take_queue_error(int j) {
   return 0;
 }
 
+int opw_model_fail_job(int queue, uint32_t index, int status) {
+  int j;
+  for (j = 0; j < MAX_MODEL_JOBS; j++) {
+    mjob_t *job = &jobs[j];
+    if (!job->used || job->e.queue != queue || job->e.index != index) continue;
+    if (job->e.kind >= OPW_PKT_BARRIER_AND) return 0;
+    if (job->e.status == OPW_ST_ABORTED || job->e.status == OPW_ST_QUEUE_ERROR) return 1;
+    set_error(job, status);
+    return 1;
+  }
+  return 0;
+}
+
 int opw_model_expect(int j, opw_expect_t *expect) {
   if (j < 0 || j >= MAX_MODEL_JOBS || !jobs[j].used) return 0;
   *expect = jobs[j].e;

@@ -169,6 +169,11 @@ int      opw_model_use_unaborted(int job);
    error of its own. */
 int      opw_model_take_queue_error(int job);
 
+/* A fault outside the memory image, such as an uncorrectable scratchpad
+   error, ends a launched job with the given status. Returns 0 when no job of
+   that queue and packet index is pending. */
+int      opw_model_fail_job(int queue, uint32_t index, int status);
+
 /* Expected completion and output of a pending job */
 typedef struct {
   int      queue;

@@ -410,11 +410,19 @@ int tb_model_queue(int q, int what) {
     case 2:  return (int)opw_model_queue_index(q, 0);
     case 3:  return (int)opw_model_queue_index(q, 1);
     case 4:  return (int)opw_model_queue_held(q);
+    case 5:  return opw_model_queue_inflight(q);
     default: return 0;
   }
 }
 
 int tb_model_pending(void) { return opw_model_pending(); }
+
+/* A fault the model cannot see ends this packet's job with the given status */
+int tb_fail_job(int q, int index, int status) {
+  int found = opw_model_fail_job(q, (uint32_t)index, status);
+  if (!found) SB_ERROR("queue %d packet %d has no job in flight to fail", q, index);
+  return found;
+}
 
 /* Block reset: the model takes memory as the design left it */
 void tb_block_reset(void) {

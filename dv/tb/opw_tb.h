@@ -39,6 +39,7 @@ int     tb_unlaunched(int q, int rd_index);
 int     tb_model_queue(int q, int what);
 int     tb_model_pending(void);
 void    tb_block_reset(void);
+int     tb_fail_job(int q, int index, int status);
 
 /* Scoreboard */
 void    tb_watch(int slot, int pasid, int64_t va, int64_t bytes);

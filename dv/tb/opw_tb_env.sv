@@ -28,8 +28,9 @@ package opw_tb_env_pkg;
     int               ring_pasid     [MaxQueues];
     int               next_index     [MaxQueues];
 
-    // Dispatch measurement
+    // Dispatch measurement and doorbell count
     longint           doorbell_cycle;
+    longint           doorbells_rung;
 
 
     task fail(input string message);
@@ -232,6 +233,7 @@ package opw_tb_env_pkg;
     task ring_doorbell(input int q, input int index);
       logic [1:0] resp;
       tb_doorbell(q, index);
+      doorbells_rung++;
       axil_write(doorbell_reg(q), index, resp);
       doorbell_cycle = write_handshake_cycle;
       if (resp != 2'b00) fail($sformatf("doorbell of queue %0d returned %0d", q, resp));
@@ -441,6 +443,19 @@ package opw_tb_env_pkg;
     // =========================================================================
 
     `include "opw_tests.svh"
+    `include "opw_tests_ecc.svh"
+
+    task run_named_test(input string name);
+      case (name)
+        "test_ecc_corrected":            test_ecc_corrected();
+        "test_ecc_uncorrectable":        test_ecc_uncorrectable();
+        "test_random_mix_4",
+        "test_random_mix_5",
+        "test_random_mix_6",
+        "test_random_mix_suspend_abort": test_random_mix();
+        default:                         run_test(name);
+      endcase
+    endtask
 
     // =========================================================================
     // Main sequence
@@ -496,6 +511,7 @@ package opw_tb_env_pkg;
       axil_idle();
       axil_busy = 1'b0;
       failures = 0;
+      doorbells_rung = 0;
       vif.fetch_cycle = -1;
       vif.watch_addr = -1;
       if (!$value$plusargs("test=%s", test_name)) test_name = "test_reset_idle";
@@ -515,7 +531,7 @@ package opw_tb_env_pkg;
       wait_cycles(4);
       vif.rst_n = 1'b1;
       wait_cycles(8);
-      run_test(test_name);
+      run_named_test(test_name);
       finish_test();
     endtask
 

@@ -33,4 +33,15 @@ interface opw_tb_if (
   longint                     watch_addr;
   longint                     fetch_cycle;
 
+  // Scratchpad fault injection
+  int                         ecc_flips_left;
+  int                         ecc_flip_bits;
+  int                         ecc_flip_every;
+  longint                     ecc_word_writes;
+  longint                     ecc_flips_placed;
+  longint                     ecc_single_reads;
+  longint                     ecc_double_reads;
+  int                         ecc_fail_queue;
+  int                         ecc_fail_index;
+
 endinterface

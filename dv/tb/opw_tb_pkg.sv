@@ -108,6 +108,11 @@ package opw_tb_pkg;
   );
   import "DPI-C" function int tb_model_pending();
   import "DPI-C" function void tb_block_reset();
+  import "DPI-C" function int tb_fail_job(
+    input int q,
+    input int index,
+    input int status
+  );
 
   // ===========================================================================
   // Scoreboard

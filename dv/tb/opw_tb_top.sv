@@ -3,6 +3,7 @@
 // =============================================================================
 
 `timescale 1ns / 100ps
+`include "dv/tb/opw_tb_stalls.sv"
 
 module opw_tb_top;
 
@@ -169,6 +170,93 @@ module opw_tb_top;
       .rready (m_axi_rready)
   );
 
+
+  // ===========================================================================
+  // Scratchpad fault injection
+  // ===========================================================================
+
+  // Each bank holds one single-port RAM per 32-bit word of a line, each entry
+  // a SECDED codeword. A flip is placed on a word just written, in the
+  // following half cycle, and at most one word of a bank line is flipped at a
+  // time, so a read of the line meets exactly one bad codeword.
+  localparam int unsigned SpmRamDepth = OpwDefaultCfg.SpmBankLines;
+  localparam int unsigned SpmCodeWidth = 32 + SpmEccWidth;
+
+  int                      flip_word[SpmBanks][SpmRamDepth];
+  logic [SpmCodeWidth-1:0] flip_mask[SpmBanks][SpmRamDepth];
+
+  initial begin
+    foreach (flip_word[b, line]) flip_word[b][line] = -1;
+    tb_if.ecc_flips_left   = 0;
+    tb_if.ecc_flip_bits    = 1;
+    tb_if.ecc_flip_every   = 1;
+    tb_if.ecc_word_writes  = 0;
+    tb_if.ecc_flips_placed = 0;
+    tb_if.ecc_single_reads = 0;
+    tb_if.ecc_double_reads = 0;
+    tb_if.ecc_fail_queue   = -1;
+    tb_if.ecc_fail_index   = 0;
+  end
+
+  function automatic logic [SpmCodeWidth-1:0] flip_pattern(input int bits);
+    int first = $urandom_range(0, SpmCodeWidth - 1);
+    int second = (first + $urandom_range(1, SpmCodeWidth - 1)) % SpmCodeWidth;
+    logic [SpmCodeWidth-1:0] mask = '0;
+    mask[first] = 1'b1;
+    if (bits > 1) mask[second] = 1'b1;
+    return mask;
+  endfunction
+
+  for (genvar b = 0; b < SpmBanks; b++) begin : g_fault_bank
+    for (genvar w = 0; w < SpmWords; w++) begin : g_fault_word
+      logic                               req;
+      logic                               we;
+      logic [$clog2(SpmRamDepth)-1:0]     addr;
+      bit                                 pending;
+      int                                 pending_line;
+
+      assign req  = u_dut.u_spm.g_bank[b].u_bank.g_word[w].u_ram.req_i;
+      assign we   = u_dut.u_spm.g_bank[b].u_bank.g_word[w].u_ram.we_i;
+      assign addr = u_dut.u_spm.g_bank[b].u_bank.g_word[w].u_ram.addr_i;
+
+      initial pending = 0;
+
+      // Writes clear or place a flip, reads of a flipped word are counted
+      always @(posedge clk) begin
+        if (rst_n && req && we) begin
+          tb_if.ecc_word_writes++;
+          if (flip_word[b][addr] == w) flip_word[b][addr] = -1;
+          if (tb_if.ecc_flips_left > 0 && flip_word[b][addr] < 0 &&
+              tb_if.ecc_word_writes % tb_if.ecc_flip_every == 0) begin
+            flip_word[b][addr] = w;
+            flip_mask[b][addr] = flip_pattern(tb_if.ecc_flip_bits);
+            tb_if.ecc_flips_left--;
+            tb_if.ecc_flips_placed++;
+            pending      = 1;
+            pending_line = int'(addr);
+          end
+        end else if (rst_n && req && flip_word[b][addr] == w) begin
+          if ($countones(flip_mask[b][addr]) == 1) begin
+            tb_if.ecc_single_reads++;
+          end else begin
+            tb_if.ecc_double_reads++;
+            if (tb_if.ecc_fail_queue >= 0) begin
+              void'(tb_fail_job(tb_if.ecc_fail_queue, tb_if.ecc_fail_index, CodeEccError));
+              tb_if.ecc_fail_queue = -1;
+            end
+          end
+        end
+      end
+
+      always @(negedge clk) begin
+        if (pending) begin
+          u_dut.u_spm.g_bank[b].u_bank.g_word[w].u_ram.g_model.mem_q[pending_line] ^=
+              flip_mask[b][pending_line];
+          pending = 0;
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Dispatch probe, watchdog and test

@@ -36,6 +36,13 @@
   endtask
 
   task test_counters_irq();
+    logic [15:0] perf_registers[5] = '{
+        RegPerfDoorbells,
+        RegPerfLaunched,
+        RegPerfRdBeats,
+        RegPerfWrBeats,
+        RegPerfCyclesHi
+    };
     job_t        job        [3];
     longint      barrier;
     longint      clear_first;
@@ -112,11 +119,26 @@
     wait_cycles(8);
     expect_register("ERRLOG_COUNT after an overflow", RegErrlogCount, 32'h8000_0010);
     expect_register("IRQ_STATUS after an overflow", RegIrqStatus, 32'h3);
-    for (int i = 1; i <= 16; i++) expect_log(2, CodeBadDoorbell, i, 0);
+
+    // Cause 1 alone raises irq_o and clears alone
+    reg_write(RegIrqEnable, 32'h2);
+    wait_cycles(2);
+    expect_equal("irq_o with only ERRLOG_OVERFLOW enabled", vif.irq, 1);
+    reg_write(RegIrqStatus, 32'h2);
+    wait_cycles(2);
+    expect_register("IRQ_STATUS after W1C of ERRLOG_OVERFLOW", RegIrqStatus, 32'h1);
+    expect_equal("irq_o after W1C of ERRLOG_OVERFLOW", vif.irq, 0);
+    reg_write(RegIrqEnable, 32'h3);
+
+    // The first pop takes one entry and clears OVERFLOW
+    expect_log(2, CodeBadDoorbell, 1, 0);
+    expect_register("ERRLOG_COUNT after the first pop", RegErrlogCount, 15);
+    for (int i = 2; i <= 16; i++) expect_log(2, CodeBadDoorbell, i, 0);
     expect_register("ERRLOG_COUNT after 16 pops", RegErrlogCount, 0);
     expect_register("ERRLOG_INFO of an empty log", RegErrlogInfo, 0);
     expect_register("ERRLOG_INDEX of an empty log", RegErrlogIndex, 0);
     expect_register("ERRLOG_ADDR_LO of an empty log", RegErrlogAddrLo, 0);
+    expect_register("ERRLOG_ADDR_HI of an empty log", RegErrlogAddrHi, 0);
     reg_write(RegErrlogPop, 0);
     expect_register("ERRLOG_COUNT after a pop of an empty log", RegErrlogCount, 0);
     reg_write(RegIrqStatus, 32'hF);
@@ -130,6 +152,21 @@
     expect_register("PERF_RETIRED after a clear", RegPerfRetired, 0);
     expect_register("PERF_RD_BEATS after a clear", RegPerfRdBeats, 0);
     expect_register("PERF_WR_BEATS after a clear", RegPerfWrBeats, 0);
+
+    // So do writes to each of the other five, made after one doorbell
+    foreach (perf_registers[i]) begin
+      ring_doorbell(2, 40);
+      wait_cycles(8);
+      expect_register("PERF_DOORBELLS before a clear", RegPerfDoorbells, 1);
+      reg_write(perf_registers[i], 32'hFFFF_FFFF);
+      clear_first = write_handshake_cycle;
+      clear_last  = vif.cycle;
+      expect_register($sformatf("PERF_DOORBELLS after a write to 0x%03h", perf_registers[i]),
+                      RegPerfDoorbells, 0);
+      check_cycles(clear_first, clear_last);
+      reg_write(RegErrlogPop, 0);
+    end
+    reg_write(RegIrqStatus, 32'hF);
     expect_register("ECC_CORRECTED at the end", RegEccCorrected, 0);
     drain();
   endtask
@@ -248,6 +285,10 @@
 
   mix_job_t mix_jobs[$];
   string    mix_note;
+  int       mix_short_percent;
+  int       mix_abort_percent;
+  bit       mix_recover;
+  int       mix_aborts;
   longint   mix_signals[$];
   table_t   mix_table[4];
   key_t     mix_keys[4][4];
@@ -285,7 +326,8 @@
     table_t none = '{default: 0, column: '{default: '{default: 0}}};
     int     pasid = ring_pasid[q];
     int     pick;
-    int     short_region = $urandom_range(0, 3) == 0;
+    int     short_region = mix_short_percent < 0 ? $urandom_range(0, 3) == 0 :
+        $urandom_range(0, 99) < mix_short_percent;
     longint out_bytes;
     if (kind == 0) begin
       pick = $urandom_range(0, 2);
@@ -370,6 +412,10 @@
     int q;
     if (!$value$plusargs("mix_ops=%d", mix_ops)) mix_ops = 7;
     if (!$value$plusargs("mix_packets=%d", packets)) packets = 40;
+    if (!$value$plusargs("mix_short=%d", mix_short_percent)) mix_short_percent = -1;
+    if (!$value$plusargs("mix_abort=%d", mix_abort_percent)) mix_abort_percent = 3;
+    mix_recover = $test$plusargs("mix_recover");
+    mix_aborts = 0;
     void'($urandom(seed));
     setup_queues(MixQueues, 4, 1);
     foreach (names[i]) load_table(names[i], 1, mix_table[i], mix_keys[i], mix_num_keys[i]);
@@ -381,6 +427,7 @@
         $display("mix [%0d]: latency %0d/%0d stall %0d%%", vif.cycle, tb_latency(0), tb_latency(1),
                  tb_latency(2));
       end
+      if (mix_recover) mix_recover_queue();
       q = $urandom_range(0, ResumeQueue - 1);
       if (!queue_usable(q)) begin
         wait_cycles(500);
@@ -402,9 +449,10 @@
         tb_error_range(1, job.output_base + 64 * error_beat, 64);
         mix_note = $sformatf("sort of table 0, write error at beat %0d", error_beat);
         mix_submit(q, PktSort, 0, job, 1);
-      end else if (choice < 90 && tb_model_queue(AbortQueue, 0) == 1) begin
+      end else if (choice < 87 + mix_abort_percent && tb_model_queue(AbortQueue, 0) == 1) begin
         tb_abort(AbortQueue);
         reg_write(queue_reg(AbortQueue, QwCtrl), 2);
+        mix_aborts++;
         $display("mix [%0d]: queue %0d aborted", vif.cycle, AbortQueue);
       end else begin
         wait_cycles($urandom_range(200, 4000));
@@ -431,8 +479,61 @@
       if (waiting == 0 && tb_model_pending() == 0) break;
       wait_cycles(10_000);
     end
-    $display("random mix: %0d packets, %0d completions checked", mix_jobs.size(), tb_completions());
+    $display("random mix: %0d packets, %0d completions checked, %0d aborts", mix_jobs.size(),
+             tb_completions(), mix_aborts);
     drain();
+    check_mix_totals();
+  endtask
+
+  // The aborted queue is disabled, its packets left in the ring are skipped
+  // and cancelled by the host, and it is enabled again
+  task mix_recover_queue();
+    logic [31:0] status;
+    logic [31:0] rd_index;
+    int          pasid = ring_pasid[AbortQueue];
+    if (tb_model_queue(AbortQueue, 0) != QueueError) return;
+    reg_read(queue_reg(AbortQueue, QwStatus), status);
+    if (status[1:0] != QueueError || status[15:8] != 0) return;
+    reg_read(queue_reg(AbortQueue, QwRdIndex), rd_index);
+    void'(tb_unlaunched(AbortQueue, rd_index));
+    if (tb_model_queue(AbortQueue, 0) != QueueError || tb_model_queue(AbortQueue, 5) != 0)
+      return;
+    foreach (mix_jobs[i]) begin
+      if (mix_jobs[i].queue != AbortQueue || tb_host_read(pasid, mix_jobs[i].job.completion, 8) != 1)
+        continue;
+      tb_host_write(pasid, mix_jobs[i].job.completion, -1, 8);
+    end
+    reg_write(queue_reg(AbortQueue, QwCtrl), 0);
+    tb_queue_enable(AbortQueue, 0);
+    for (int index = int'(rd_index); index != next_index[AbortQueue]; index++)
+      tb_host_write(pasid, slot_va(AbortQueue, index), 0, 2);
+    reg_write(queue_reg(AbortQueue, QwRdIndex), next_index[AbortQueue]);
+    tb_host_write(pasid, rdidx_va[AbortQueue], next_index[AbortQueue], 4);
+    tb_queue_config(AbortQueue, ring_va[AbortQueue], ring_log2[AbortQueue], pasid,
+                    rdidx_va[AbortQueue], next_index[AbortQueue]);
+    reg_write(queue_reg(AbortQueue, QwCtrl), 1);
+    tb_queue_enable(AbortQueue, 1);
+    tb_model_step();
+    $display("mix [%0d]: queue %0d enabled again at packet %0d, %0d packets skipped", vif.cycle,
+             AbortQueue, next_index[AbortQueue], next_index[AbortQueue] - int'(rd_index));
+  endtask
+
+  // Every record the design wrote was checked, and the counters agree with
+  // the testbench's own counts
+  task check_mix_totals();
+    int written = 0;
+    foreach (mix_jobs[i]) begin
+      longint signal = tb_host_read(1, mix_jobs[i].job.completion, 8);
+      if (signal != 1 && signal != -1) written++;
+    end
+    expect_equal("completion records checked by the scoreboard", tb_completions(), written);
+    expect_register("PERF_DOORBELLS of the mix", RegPerfDoorbells, doorbells_rung);
+    expect_register("PERF_LAUNCHED of the mix", RegPerfLaunched, tb_completions());
+    expect_register("PERF_RETIRED of the mix", RegPerfRetired, tb_completions());
+    expect_register("PERF_RD_BEATS of the mix", RegPerfRdBeats, tb_beats(0));
+    expect_register("PERF_WR_BEATS of the mix", RegPerfWrBeats, tb_beats(1));
+    expect_register("ECC_CORRECTED of the mix", RegEccCorrected, 0);
+    expect_register("ECC_UNCORRECTABLE of the mix", RegEccUncorrectable, 0);
   endtask
 
   // =============================================================================
