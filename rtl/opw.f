@@ -7,6 +7,7 @@ rtl/lib/opw_ram_1r1w.sv
 rtl/lib/opw_secded_enc.sv
 rtl/lib/opw_secded_dec.sv
 rtl/lib/opw_rst_sync.sv
+rtl/lib/opw_err_pick.sv
 rtl/cmdq/opw_cmdq.sv
 rtl/cmdq/opw_cmdq_barrier.sv
 rtl/cmdq/opw_cmdq_core.sv
@@ -44,6 +45,8 @@ rtl/wr/opw_wr.sv
 rtl/wr/opw_wr_burst.sv
 rtl/wr/opw_wr_ctrl.sv
 rtl/wr/opw_wr_port.sv
+rtl/wr/opw_wr_port_err.sv
+rtl/wr/opw_wr_port_w.sv
 rtl/wr/opw_wr_stream.sv
 rtl/spm/opw_spm.sv
 rtl/spm/opw_spm_bank.sv

@@ -97,11 +97,6 @@ module opw_wr_port
   /* verilator lint_off PINCONNECTEMPTY */
 
   typedef struct packed {
-    src_t       source;
-    logic [4:0] beats;
-  } worder_t;
-
-  typedef struct packed {
     beat_t data;
     strb_t strb;
   } single_t;
@@ -362,102 +357,32 @@ module opw_wr_port
   // W ordering
   // ===========================================================================
 
-  worder_t       worder_head;
-  logic          worder_valid;
-  logic          worder_pop;
-  single_t       single_head;
-  logic          single_valid;
-  logic          single_pop;
-  logic    [4:0] w_index_q;
-  logic          w_load;
-  logic          w_have;
-  logic          w_last;
-  logic          w_from_stream;
-  logic          w_from_burst;
-  axi_w_t        w_q;
-  logic          w_valid_q;
-  logic    [1:0] w_stream;
-
-  opw_fifo #(
-      .T    (worder_t),
-      .Depth(Cfg.WrOutstanding)
-  ) u_worder (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  ('{source: src_pick, beats: grant_beats}),
-      .in_valid_i (grant),
-      .in_ready_o (worder_ready),
-      .out_data_o (worder_head),
-      .out_valid_o(worder_valid),
-      .out_ready_i(worder_pop),
-      .count_o    ()
+  opw_wr_port_w #(
+      .Cfg     (Cfg),
+      .SrcWidth(SrcWidth),
+      .single_t(single_t)
+  ) u_w (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .grant_i           (grant),
+      .grant_source_i    (src_pick),
+      .grant_beats_i     (grant_beats),
+      .grant_single_i    (grant_is_single),
+      .grant_data_i      (grant_single),
+      .order_ready_o     (worder_ready),
+      .single_ready_o    (single_ready),
+      .stream_wdata_i    (stream_wdata),
+      .stream_wstrb_i    (stream_wstrb),
+      .stream_wvalid_i   (stream_wvalid),
+      .stream_wtake_o    (stream_wtake),
+      .burst_beat_i      (burst_w_head),
+      .burst_beat_valid_i(burst_w_valid),
+      .burst_beat_pop_o  (burst_w_pop),
+      .w_o               (w_o),
+      .w_valid_o         (w_valid_o),
+      .w_ready_i         (w_ready_i),
+      .beat_o            (beat_o)
   );
-
-  // Control and completion writes are rare, so two single beats are queued
-  opw_fifo #(
-      .T    (single_t),
-      .Depth(2)
-  ) u_single (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (grant_single),
-      .in_valid_i (grant && grant_is_single),
-      .in_ready_o (single_ready),
-      .out_data_o (single_head),
-      .out_valid_o(single_valid),
-      .out_ready_i(single_pop),
-      .count_o    ()
-  );
-
-  assign w_stream      = worder_head.source[1:0];
-  assign w_from_stream = (32'(worder_head.source) < NumStreams);
-  assign w_from_burst  = (worder_head.source == src_t'(SrcBurst));
-  assign w_load        = !w_valid_q || w_ready_i;
-  assign w_last        = (w_index_q == worder_head.beats - 5'd1);
-
-  always_comb begin
-    w_have = single_valid;
-    if (w_from_stream) w_have = stream_wvalid[w_stream];
-    else if (w_from_burst) w_have = burst_w_valid;
-    w_have = w_have && worder_valid;
-  end
-
-  assign worder_pop  = w_load && w_have && w_last;
-  assign single_pop  = w_load && w_have && !w_from_stream && !w_from_burst;
-  assign burst_w_pop = w_load && w_have && w_from_burst;
-
-  always_comb begin
-    stream_wtake = '0;
-    if (w_load && w_have && w_from_stream) stream_wtake[w_stream] = 1'b1;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_valid_q <= 1'b0;
-      w_index_q <= '0;
-    end else if (w_load) begin
-      w_valid_q <= w_have;
-      if (w_have) w_index_q <= w_last ? 5'd0 : w_index_q + 5'd1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (w_load && w_have) begin
-      if (w_from_stream) begin
-        w_q <= '{data: stream_wdata[w_stream], strb: stream_wstrb[w_stream], last: w_last};
-      end else if (w_from_burst) begin
-        w_q <= '{data: burst_w_head.data, strb: burst_w_head.strb, last: w_last};
-      end else begin
-        w_q <= '{data: single_head.data, strb: single_head.strb, last: 1'b1};
-      end
-    end
-  end
-
-  assign w_o       = w_q;
-  assign w_valid_o = w_valid_q;
-  assign beat_o    = w_valid_q && w_ready_i;
 
   // ===========================================================================
   // B responses
@@ -567,132 +492,29 @@ module opw_wr_port
   end
 
   // ===========================================================================
-  // Write addresses
+  // Write addresses and error reports
   // ===========================================================================
 
-  // AxADDR of every write on the port is kept in a RAM, one ring of
-  // WrOutstanding entries a source, and read back only for an error report.
-  // The completion record never reports, so its ring holds the burst client.
-  localparam int unsigned AddrRings = 8;
-  localparam int unsigned RingWidth = $clog2(Cfg.WrOutstanding);
-  localparam int unsigned BeatAddrWidth = AxiAddrWidth - 6;
-
-  typedef logic [$clog2(AddrRings)-1:0] ring_t;
-
-  function automatic ring_t addr_ring(input src_t source);
-    return (source == src_t'(SrcBurst)) ? ring_t'(SrcCmpl) : ring_t'(source);
-  endfunction
-
-  logic  [    AddrRings-1:0][RingWidth-1:0] ring_wptr_q;
-  logic  [    AddrRings-1:0][RingWidth-1:0] ring_rptr_q;
-  logic                                     ring_we;
-  logic                                     ring_take;
-  ring_t                                    ring_w;
-  ring_t                                    ring_r;
-  logic  [BeatAddrWidth-1:0]                ring_rdata;
-
-  assign ring_w    = addr_ring(src_pick);
-  assign ring_r    = addr_ring(b_source);
-  assign ring_we   = grant && (src_pick != src_t'(SrcCmpl));
-  assign ring_take = b_take && (b_source != src_t'(SrcCmpl));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ring_wptr_q <= '0;
-      ring_rptr_q <= '0;
-    end else begin
-      if (ring_we) ring_wptr_q[ring_w] <= ring_wptr_q[ring_w] + RingWidth'(1);
-      if (ring_take) ring_rptr_q[ring_r] <= ring_rptr_q[ring_r] + RingWidth'(1);
-    end
-  end
-
-  opw_ram_1r1w #(
-      .Depth(AddrRings * Cfg.WrOutstanding),
-      .Width(BeatAddrWidth)
-  ) u_addr_ring (
-      .clk_i  (clk_i),
-      .we_i   (ring_we),
-      .waddr_i({ring_w, ring_wptr_q[ring_w]}),
-      .wdata_i(grant_ax.addr[AxiAddrWidth-1:6]),
-      .re_i   (ring_take && b_error),
-      .raddr_i({ring_r, ring_rptr_q[ring_r]}),
-      .rdata_o(ring_rdata)
+  opw_wr_port_err #(
+      .Cfg     (Cfg),
+      .SrcWidth(SrcWidth)
+  ) u_err (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .grant_i          (grant),
+      .grant_source_i   (src_pick),
+      .grant_beat_addr_i(grant_ax.addr[AxiAddrWidth-1:6]),
+      .b_take_i         (b_take),
+      .b_source_i       (b_source),
+      .b_error_i        (b_error),
+      .stream_job_i     (stream_job),
+      .burst_job_i      (bmeta_head),
+      .ctrl_meta_i      (cm_head),
+      .err_o            (err_o),
+      .err_valid_o      (err_valid_o),
+      .err_ready_i      (err_ready_i),
+      .job_kill_i       (job_kill_i)
   );
-
-  // ===========================================================================
-  // Error report, one a job until the job is killed
-  // ===========================================================================
-
-  job_mask_t                     err_pending_q;
-  job_mask_t                     reported_q;
-  job_mask_t                     kill_q;
-  logic      [BeatAddrWidth-1:0] err_addr_q    [MaxJobs];
-  logic                          err_valid_q;
-  job_err_t                      err_q;
-  job_id_t                       err_pick;
-  logic                          err_load;
-  logic                          b_report;
-  job_id_t                       b_job;
-  logic                          report_q;
-  job_id_t                       report_job_q;
-
-  always_comb begin
-    b_report = 1'b0;
-    b_job    = '0;
-    if (b_take && b_error) begin
-      if (32'(b_source) < NumStreams) begin
-        b_report = 1'b1;
-        b_job    = stream_job[b_source[1:0]];
-      end else if (b_source == src_t'(SrcBurst)) begin
-        b_report = 1'b1;
-        b_job    = bmeta_head;
-      end else if (b_source != src_t'(SrcCmpl)) begin
-        b_report = cm_head[b_source-src_t'(SrcCtrl0)].job_write;
-        b_job    = cm_head[b_source-src_t'(SrcCtrl0)].job;
-      end
-    end
-  end
-
-  assign err_load = !err_valid_q || err_ready_i;
-
-  always_comb begin
-    err_pick = '0;
-    for (int j = MaxJobs - 1; j >= 0; j--) begin
-      if (err_pending_q[j]) err_pick = job_id_t'(j);
-    end
-  end
-
-  // The address comes from the ring a cycle after the B, so the report follows
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_pending_q <= '0;
-      reported_q    <= '0;
-      kill_q        <= '0;
-      err_valid_q   <= 1'b0;
-      report_q      <= 1'b0;
-    end else begin
-      kill_q     <= job_kill_i;
-      reported_q <= reported_q & ~(kill_q & ~job_kill_i);
-      report_q   <= b_report && !reported_q[b_job];
-      if (b_report && !reported_q[b_job]) reported_q[b_job] <= 1'b1;
-      if (report_q) err_pending_q[report_job_q] <= 1'b1;
-      if (err_load) begin
-        err_valid_q <= (err_pending_q != '0);
-        if (err_pending_q != '0) err_pending_q[err_pick] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (b_report) report_job_q <= b_job;
-    if (report_q) err_addr_q[report_job_q] <= ring_rdata;
-    if (err_load && (err_pending_q != '0)) begin
-      err_q <= '{job: err_pick, code: StatusMemoryError, addr: {err_addr_q[err_pick], 6'd0}};
-    end
-  end
-
-  assign err_o       = err_q;
-  assign err_valid_o = err_valid_q;
 
   // ===========================================================================
   // Assertions
@@ -703,18 +525,6 @@ module opw_wr_port
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
       aw_o
-  ));
-
-  w_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      w_valid_o && !w_ready_i |=> w_valid_o && $stable(
-      w_o
-  ));
-
-  err_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      err_valid_o && !err_ready_i |=> err_valid_o && $stable(
-      err_o
   ));
 
   outstanding_bound :
@@ -730,9 +540,6 @@ module opw_wr_port
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmpl_issue |-> job_pending_q[cmpl_q.job] == '0);
 
-  burst_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      burst_w_pop |-> burst_w_head.last == w_last);
 `endif
 
 endmodule

@@ -8,9 +8,12 @@ BUILD ?= $(ROOT)/build/unit_wr
 RTL := $(ROOT)/rtl/pkg/opw_pkg.sv \
        $(ROOT)/rtl/lib/opw_fifo.sv \
        $(ROOT)/rtl/lib/opw_ram_1r1w.sv \
+       $(ROOT)/rtl/lib/opw_err_pick.sv \
        $(ROOT)/rtl/wr/opw_wr_stream.sv \
        $(ROOT)/rtl/wr/opw_wr_ctrl.sv \
        $(ROOT)/rtl/wr/opw_wr_burst.sv \
+       $(ROOT)/rtl/wr/opw_wr_port_w.sv \
+       $(ROOT)/rtl/wr/opw_wr_port_err.sv \
        $(ROOT)/rtl/wr/opw_wr_port.sv \
        $(ROOT)/rtl/wr/opw_wr.sv
 
