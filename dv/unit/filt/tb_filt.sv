@@ -644,6 +644,15 @@ module tb_filt;
     end
   endfunction
 
+  // The program load reports to the front end only out of reset, at the
+  // first reset and at every reset in mid-pass
+  always @(negedge clk) begin
+    if (!rst_n && dut.u_front.load_done) begin
+      $display("ERROR: the program load signals done in reset");
+      monitor_errors++;
+    end
+  end
+
   always_ff @(posedge clk) begin
     rec_ready <= rst_n && ($urandom % 100 >= out_stall);
     if (rst_n && filt_done_valid) filt_dones.push_back(filt_done);
