@@ -77,6 +77,9 @@ rtl/part/opw_part_pkg.sv
 rtl/part/opw_part_align.sv
 rtl/part/opw_part_hash.sv
 rtl/part/opw_part_hist.sv
+rtl/part/opw_part_dispatch.sv
+rtl/part/opw_part_bank.sv
+rtl/part/opw_part_port.sv
 rtl/part/opw_part_scatter.sv
 rtl/part/opw_part_out.sv
 rtl/part/opw_part_ctrl.sv

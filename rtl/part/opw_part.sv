@@ -188,13 +188,13 @@ module opw_part
   // Scatter
   // ===========================================================================
 
-  flush_t  stage;
-  logic    stage_valid;
-  logic    stage_ready;
-  part_t   query_part;
-  staged_t query_slot;
-  logic    hazard;
-  logic    wr_accept;
+  flush_t                     stage;
+  logic                       stage_valid;
+  logic                       stage_ready;
+  part_t   [ScatterBanks-1:0] query_part;
+  staged_t [ScatterBanks-1:0] query_slot;
+  logic    [ScatterBanks-1:0] hazard;
+  logic                       wr_accept;
 
   opw_part_scatter u_scatter (
       .clk_i             (clk_i),

@@ -226,9 +226,8 @@ module opw_part_ctrl
 
   assign run = (state_q == PartRun) && !killed;
 
-  // The scatter pass takes one record a cycle
   logic [2:0] max_records;
-  assign max_records = cmd_q.scatter ? 3'd1 : (cmd_q.hash ? 3'(HashLanes) : 3'(GroupRecords));
+  assign max_records = cmd_q.hash ? 3'(HashLanes) : 3'(GroupRecords);
   assign dropping = (state_q == PartDrop);
 
   // A killed pass drops the rest of its input while the kill is held

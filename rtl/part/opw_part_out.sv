@@ -6,41 +6,41 @@ module opw_part_out
   import opw_pkg::*;
   import opw_part_pkg::*;
 (
-    input  logic            clk_i,
-    input  logic            rst_ni,
-    input  logic            flush_i,
-    input  logic            kill_i,
-    input  job_id_t         job_i,
-    input  pasid_t          pasid_i,
-    input  addr_t           out_base_i,
-    input  logic      [3:0] bits_i,
-    input  lanes_t          lanes_i,
-    input  flush_t          stage_i,
-    input  logic            stage_valid_i,
-    output logic            stage_ready_o,
-    input  part_t           query_part_i,
-    input  staged_t         query_slot_i,
-    output logic            hazard_o,
-    input  logic            wr_accept_i,
-    output spm_req_t        spm_rd_req_o,
-    output logic            spm_rd_req_valid_o,
-    input  logic            spm_rd_req_ready_i,
-    input  spm_rsp_t        spm_rd_rsp_i,
-    input  logic            spm_rd_rsp_valid_i,
-    input  logic            header_i,
-    output logic            header_done_o,
-    output logic            count_re_o,
-    output part_t           count_addr_o,
-    input  count_t          count_i,
-    output wr_burst_t       wr_aw_o,
-    output logic            wr_aw_valid_o,
-    input  logic            wr_aw_ready_i,
-    output wr_beat_t        wr_w_o,
-    output logic            wr_w_valid_o,
-    input  logic            wr_w_ready_i,
-    output logic            reads_idle_o,
-    output logic            idle_o,
-    output logic            quiet_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         flush_i,
+    input  logic                         kill_i,
+    input  job_id_t                      job_i,
+    input  pasid_t                       pasid_i,
+    input  addr_t                        out_base_i,
+    input  logic      [             3:0] bits_i,
+    input  lanes_t                       lanes_i,
+    input  flush_t                       stage_i,
+    input  logic                         stage_valid_i,
+    output logic                         stage_ready_o,
+    input  part_t     [ScatterBanks-1:0] query_part_i,
+    input  staged_t   [ScatterBanks-1:0] query_slot_i,
+    output logic      [ScatterBanks-1:0] hazard_o,
+    input  logic                         wr_accept_i,
+    output spm_req_t                     spm_rd_req_o,
+    output logic                         spm_rd_req_valid_o,
+    input  logic                         spm_rd_req_ready_i,
+    input  spm_rsp_t                     spm_rd_rsp_i,
+    input  logic                         spm_rd_rsp_valid_i,
+    input  logic                         header_i,
+    output logic                         header_done_o,
+    output logic                         count_re_o,
+    output part_t                        count_addr_o,
+    input  count_t                       count_i,
+    output wr_burst_t                    wr_aw_o,
+    output logic                         wr_aw_valid_o,
+    input  logic                         wr_aw_ready_i,
+    output wr_beat_t                     wr_w_o,
+    output logic                         wr_w_valid_o,
+    input  logic                         wr_w_ready_i,
+    output logic                         reads_idle_o,
+    output logic                         idle_o,
+    output logic                         quiet_o
 );
 
   localparam int unsigned QueueWidth = $clog2(FlushEntries);
@@ -85,14 +85,16 @@ module opw_part_out
 
   // A staging slot is free again only once the flush reading it was granted
   always_comb begin
-    hazard_o = 1'b0;
-    for (int e = 0; e < FlushEntries; e++) begin
-      logic [QueueWidth-1:0] age;
-      age = QueueWidth'(e) - head_q;
-      if ((QueueWidth + 1)'(age) < queue_count_q && queue_q[e].part == query_part_i &&
-          query_slot_i < queue_q[e].lines &&
-          (age != '0 || query_slot_i >= read_count_q)) begin
-        hazard_o = 1'b1;
+    hazard_o = '0;
+    for (int b = 0; b < ScatterBanks; b++) begin
+      for (int e = 0; e < FlushEntries; e++) begin
+        logic [QueueWidth-1:0] age;
+        age = QueueWidth'(e) - head_q;
+        if ((QueueWidth + 1)'(age) < queue_count_q && queue_q[e].part == query_part_i[b] &&
+            query_slot_i[b] < queue_q[e].lines &&
+            (age != '0 || query_slot_i[b] >= read_count_q)) begin
+          hazard_o[b] = 1'b1;
+        end
       end
     end
   end

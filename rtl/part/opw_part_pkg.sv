@@ -26,6 +26,13 @@ package opw_part_pkg;
   // Records a cycle that are hashed, each lane holding one 64-bit multiplier
   localparam int unsigned HashLanes = 4;
 
+  // Scatter banks, each owning the partitions of one value of the low bits
+  localparam int unsigned ScatterBanks = 8;
+  localparam int unsigned BankBits = 3;
+  localparam int unsigned BankDepth = MaxParts / ScatterBanks;
+  localparam int unsigned BankQueueDepth = 4;
+  localparam int unsigned BankCountWidth = $clog2(BankQueueDepth + 1);
+
   typedef logic [LaneWidth-1:0] lane_t;
   typedef logic [MaxPartBits-1:0] part_t;
   typedef logic [CountWidth-1:0] count_t;
@@ -33,6 +40,8 @@ package opw_part_pkg;
   typedef logic [StagedWidth-1:0] staged_t;
   typedef logic [2:0] lanes_t;
   typedef logic [LanesPerBeat-1:0] lane_mask_t;
+  typedef logic [MaxPartBits-BankBits-1:0] bank_addr_t;
+  typedef logic [BankCountWidth-1:0] bank_count_t;
 
   // ===========================================================================
   // Record groups
@@ -50,6 +59,15 @@ package opw_part_pkg;
     logic [2:0]               records;
     logic                     eop;
   } group_part_t;
+
+  // Records of one group that fall in one scatter bank, in input order, or
+  // one partition to drain
+  typedef struct packed {
+    lane_t [WindowLanes-1:0]  lane;
+    part_t [GroupRecords-1:0] part;
+    logic [2:0]               records;
+    logic                     drain;
+  } bank_entry_t;
 
   // ===========================================================================
   // Scatter state and staging flushes

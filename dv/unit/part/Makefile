@@ -14,6 +14,9 @@ SOURCES := \
 	$(ROOT)/rtl/part/opw_part_align.sv \
 	$(ROOT)/rtl/part/opw_part_hash.sv \
 	$(ROOT)/rtl/part/opw_part_hist.sv \
+	$(ROOT)/rtl/part/opw_part_dispatch.sv \
+	$(ROOT)/rtl/part/opw_part_bank.sv \
+	$(ROOT)/rtl/part/opw_part_port.sv \
 	$(ROOT)/rtl/part/opw_part_scatter.sv \
 	$(ROOT)/rtl/part/opw_part_out.sv \
 	$(ROOT)/rtl/part/opw_part_ctrl.sv \

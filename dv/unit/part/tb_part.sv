@@ -90,6 +90,11 @@ module tb_part;
     if (errors <= 20) $display("[%0d] ERROR %s", cycle, msg);
   endfunction
 
+  // The header write reports to the pass control only out of reset
+  always @(negedge clk) begin
+    if (!rst_n && u_dut.header_done) fail("header done in reset");
+  end
+
   // Stall percentages of each port
   int unsigned rec_gap = 0;
   int unsigned spm_wr_stall = 0;
@@ -145,8 +150,31 @@ module tb_part;
     KeysRandom,
     KeysSame,
     KeysFew,
-    KeysSorted
+    KeysSorted,
+    KeysZipf
   } keys_e;
+
+  // Skewed keys: one of ZipfKeys distinct keys, key i drawn with weight 1 / (i + 1)
+  localparam int unsigned ZipfKeys = 1024;
+
+  logic [7:0] zipf_key[ZipfKeys][MaxKeyBytes];
+  real        zipf_cdf[ZipfKeys];
+
+  function automatic int unsigned zipf_pick();
+    real         u;
+    int unsigned low;
+    int unsigned high;
+    u    = zipf_cdf[ZipfKeys-1] * (real'($urandom) / 4294967296.0);
+    low  = 0;
+    high = ZipfKeys - 1;
+    while (low < high) begin
+      int unsigned mid;
+      mid = (low + high) / 2;
+      if (zipf_cdf[mid] > u) high = mid;
+      else low = mid + 1;
+    end
+    return low;
+  endfunction
 
   logic        [7:0] slot_mem      [MaxRecords][MaxSlotBytes];
   int unsigned       rec_part      [MaxRecords];
@@ -170,9 +198,21 @@ module tb_part;
     key_bytes   = kb;
     slot_bytes  = slot_of(kb);
     for (int unsigned i = 0; i < MaxKeyBytes; i++) base_key[i] = 8'($urandom);
+    if (kind == KeysZipf) begin
+      real total;
+      total = 0.0;
+      for (int unsigned k = 0; k < ZipfKeys; k++) begin
+        for (int unsigned i = 0; i < MaxKeyBytes; i++) zipf_key[k][i] = 8'($urandom);
+        total       = total + 1.0 / real'(k + 1);
+        zipf_cdf[k] = total;
+      end
+    end
     for (int unsigned r = 0; r < n; r++) begin
+      int unsigned pick;
+      pick = (kind == KeysZipf) ? zipf_pick() : 0;
       for (int unsigned i = 0; i < MaxKeyBytes; i++) begin
         unique case (kind)
+          KeysZipf:   key[i] = zipf_key[pick][i];
           KeysSame:   key[i] = base_key[i];
           KeysFew:    key[i] = (i == kb - 1) ? 8'($urandom_range(3)) : base_key[i];
           KeysSorted: key[i] = (i < 4) ? 8'((r * 977) >> (8 * (3 - i))) : base_key[i];
@@ -628,21 +668,23 @@ module tb_part;
     finish_case("hash examples of section 11.1", errors_before);
   endtask
 
-  task automatic rate_case(int unsigned bits);
+  task automatic rate_case(int unsigned bits, keys_e kind);
     int unsigned errors_before;
     int unsigned hist_cycles;
     int unsigned scatter_cycles;
+    string       name;
     errors_before = errors;
+    name          = $sformatf("rate p=%0d %s", bits, (kind == KeysZipf) ? "skewed" : "uniform");
     set_stalls(0);
     area_lines    = 16384;
     area_base     = 0;
     out_base      = 64'h0000_0000_2000_0000;
-    make_records(MaxRecords, 8, KeysRandom, 1'b1, bits, 0);
-    run_passes($sformatf("rate p=%0d", bits), 1'b1, bits, 0, hist_cycles, scatter_cycles);
-    $display("RATE p=%0d 16-byte records: histogram %0.2f records/cycle, scatter %0.2f records/cycle",
-             bits, real'(num_records) / real'(hist_cycles),
+    make_records(MaxRecords, 8, kind, 1'b1, bits, 0);
+    run_passes(name, 1'b1, bits, 0, hist_cycles, scatter_cycles);
+    $display("RATE %s, 16-byte records: histogram %0.2f records/cycle, scatter %0.2f records/cycle",
+             name, real'(num_records) / real'(hist_cycles),
              real'(num_records) / real'(scatter_cycles));
-    finish_case($sformatf("rate p=%0d", bits), errors_before);
+    finish_case(name, errors_before);
   endtask
 
   // A kill in mid-scatter ends the pass with every issued burst complete
@@ -812,11 +854,15 @@ module tb_part;
     reset_case("reset in histogram", 300, 1'b0);
     reset_case("reset in scatter", 500, 1'b1);
 
-    rate_case(10);
-    rate_case(4);
+    rate_case(10, KeysRandom);
+    rate_case(4, KeysRandom);
+    rate_case(1, KeysRandom);
+    rate_case(10, KeysZipf);
+    rate_case(4, KeysZipf);
+    rate_case(1, KeysZipf);
 
     $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "opw_part unit tests failed");
+    if (failed != 0 || errors != 0) $fatal(1, "opw_part unit tests failed");
     $finish;
   end
 
