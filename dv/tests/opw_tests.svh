@@ -896,6 +896,7 @@
       "test_join_chain_spill":                 test_join_chain_spill();
       "test_join_chain_error":                 test_join_chain_error();
       "test_join_abort_chain_barrier":         test_join_abort_chain_barrier();
+      "test_join_dup_key_chain_area":          test_join_dup_key_chain_area();
       "test_partition_bits":                   test_partition_bits();
       "test_partition_one_bucket":             test_partition_one_bucket();
       "test_partition_empty":                  test_partition_empty();

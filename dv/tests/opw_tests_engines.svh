@@ -246,6 +246,19 @@
     drain();
   endtask
 
+  // 100,000 copies of one 8-byte key stay in one partition at both levels,
+  // and nearly all of them are chained in the smallest scratch region that
+  // the job may be given
+  task test_join_dup_key_chain_area();
+    job_t job;
+    int   index;
+    setup_queues(1, 4);
+    prepare_join(0, "join_dup_key_build", "join_single", JoinInner, 1 << 21, job);
+    submit(0, job_packet(PktJoin, 0, job), 1, index);
+    expect_done(0, job, 0);
+    drain();
+  endtask
+
   // =============================================================================
   // PARTITION
   // =============================================================================
