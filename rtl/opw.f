@@ -41,6 +41,7 @@ rtl/rd/opw_rd_scan.sv
 rtl/rd/opw_rd_scan_issue.sv
 rtl/rd/opw_rd_split.sv
 rtl/rd/opw_rd_stripe.sv
+rtl/rd/opw_rd_track.sv
 rtl/wr/opw_wr.sv
 rtl/wr/opw_wr_burst.sv
 rtl/wr/opw_wr_ctrl.sv
@@ -77,9 +78,6 @@ rtl/part/opw_part_pkg.sv
 rtl/part/opw_part_align.sv
 rtl/part/opw_part_hash.sv
 rtl/part/opw_part_hist.sv
-rtl/part/opw_part_dispatch.sv
-rtl/part/opw_part_bank.sv
-rtl/part/opw_part_port.sv
 rtl/part/opw_part_scatter.sv
 rtl/part/opw_part_out.sv
 rtl/part/opw_part_ctrl.sv

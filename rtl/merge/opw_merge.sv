@@ -348,51 +348,59 @@ module opw_merge
   // Datapath
   // ===========================================================================
 
-  logic        [      Leaves-1:0]      pool_avail;
-  spm_line_t   [      Leaves-1:0]      pool_line;
-  logic                                pool_pop;
-  leaf_t                               pool_pop_leaf;
-  logic                                store_we;
-  leaf_t                               store_leaf;
-  store_line_t                         store_line;
-  beat_t                               store_data;
-  logic        [      Leaves-1:0][1:0] release_lines;
-  burst_t      [      Leaves-1:0]      leaf_elem;
-  logic        [      Leaves-1:0]      leaf_elem_valid;
-  logic        [      Leaves-1:0]      leaf_elem_ready;
-  elem_t       [   RootWidth-1:0]      root_elem;
-  logic        [   RootWidth-1:0]      root_mask;
-  logic                                root_end;
-  logic                                root_valid;
-  logic                                root_ready;
-  tie_req_t                            tie_req;
-  logic                                tie_req_valid;
-  logic                                tie_req_ready;
-  logic                                tie_done;
-  leaf_t                               tie_node;
-  leaf_t                               tie_done_node;
-  logic                                tie_a_first;
-  code_t                               tie_code;
-  logic        [LanesPerBeat-1:0]      store_start_mask;
-  logic                                store_spill;
-  logic                                store_run_first;
-  code_t       [LanesPerBeat-1:0]      line_codes;
-  pack_item_t                          item;
-  logic                                item_valid;
-  logic                                item_ready;
-  set_info_t                           set_info;
-  logic                                set_info_valid;
-  logic                                set_info_pop;
-  out_beat_t                           beat;
-  logic                                beat_valid;
-  logic                                beat_ready;
-  spm_req_t                            pool_wr_req;
-  logic                                pool_wr_valid;
-  logic                                pool_wr_ready;
-  spm_req_t                            out_wr_req;
-  logic                                out_wr_valid;
-  logic                                out_wr_ready;
-  logic                                refill_rsp_ready;
+  logic        [       Leaves-1:0]                    pool_avail;
+  spm_line_t   [       Leaves-1:0]                    pool_line;
+  logic                                               pool_pop;
+  leaf_t                                              pool_pop_leaf;
+  logic                                               store_we;
+  leaf_t                                              store_leaf;
+  store_line_t                                        store_line;
+  beat_t                                              store_data;
+  logic        [       Leaves-1:0][              1:0] release_lines;
+  burst_t      [       Leaves-1:0]                    leaf_elem;
+  logic        [       Leaves-1:0]                    leaf_elem_valid;
+  logic        [       Leaves-1:0]                    leaf_elem_ready;
+  elem_t       [    RootWidth-1:0]                    root_elem;
+  logic        [    RootWidth-1:0]                    root_mask;
+  logic                                               root_end;
+  logic                                               root_valid;
+  logic                                               root_ready;
+  tie_req_t                                           tie_req;
+  logic                                               tie_req_valid;
+  logic                                               tie_req_ready;
+  logic                                               tie_done;
+  leaf_t                                              tie_node;
+  leaf_t                                              tie_done_node;
+  logic                                               tie_a_first;
+  code_t                                              tie_code;
+  logic        [ LanesPerBeat-1:0]                    store_start_mask;
+  logic                                               store_spill;
+  logic                                               store_run_first;
+  code_t       [ LanesPerBeat-1:0]                    line_codes;
+  logic                                               code_read;
+  logic        [StoreRowWidth-1:0]                    code_read_even;
+  logic        [StoreRowWidth-1:0]                    code_read_odd;
+  logic        [    RootWidth-1:0]                    store_read;
+  logic        [    RootWidth-1:0][StoreRowWidth-1:0] store_read_even;
+  logic        [    RootWidth-1:0][StoreRowWidth-1:0] store_read_odd;
+  beat_t       [    RootWidth-1:0]                    store_even_data;
+  beat_t       [    RootWidth-1:0]                    store_odd_data;
+  pack_item_t                                         item;
+  logic                                               item_valid;
+  logic                                               item_ready;
+  set_info_t                                          set_info;
+  logic                                               set_info_valid;
+  logic                                               set_info_pop;
+  out_beat_t                                          beat;
+  logic                                               beat_valid;
+  logic                                               beat_ready;
+  spm_req_t                                           pool_wr_req;
+  logic                                               pool_wr_valid;
+  logic                                               pool_wr_ready;
+  spm_req_t                                           out_wr_req;
+  logic                                               out_wr_valid;
+  logic                                               out_wr_ready;
+  logic                                               refill_rsp_ready;
 
   opw_merge_refill #(
       .Cfg(Cfg)
@@ -494,38 +502,80 @@ module opw_merge
   opw_merge_root #(
       .Cfg(Cfg)
   ) u_root (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush),
+      .slot_lanes_i    (slot_lanes),
+      .release_o       (release_lines),
+      .code_read_i     (code_read),
+      .code_read_even_i(code_read_even),
+      .code_read_odd_i (code_read_odd),
+      .read_enable_o   (store_read),
+      .read_even_o     (store_read_even),
+      .read_odd_o      (store_read_odd),
+      .read_even_data_i(store_even_data),
+      .read_odd_data_i (store_odd_data),
+      .narrow_i        (long_keys),
+      .elem_i          (root_elem),
+      .mask_i          (root_mask),
+      .end_i           (root_end),
+      .elem_valid_i    (root_valid),
+      .elem_ready_o    (root_ready),
+      .tie_req_i       (tie_req),
+      .tie_req_valid_i (tie_req_valid),
+      .tie_node_i      (tie_node),
+      .tie_req_ready_o (tie_req_ready),
+      .tie_done_o      (tie_done),
+      .tie_done_node_o (tie_done_node),
+      .tie_a_first_o   (tie_a_first),
+      .tie_code_o      (tie_code),
+      .item_o          (item),
+      .item_valid_o    (item_valid),
+      .item_ready_i    (item_ready),
+      .busy_o          (root_busy)
+  );
+
+  opw_merge_lcode #(
+      .Cfg(Cfg)
+  ) u_lcode (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .flush_i           (flush),
       .slot_lanes_i      (slot_lanes),
+      .narrow_i          (long_keys),
       .store_we_i        (store_we),
       .store_leaf_i      (store_leaf),
       .store_line_i      (store_line),
       .store_data_i      (store_data),
-      .release_o         (release_lines),
       .store_start_mask_i(store_start_mask),
       .store_spill_i     (store_spill),
       .store_run_first_i (store_run_first),
-      .line_codes_o      (line_codes),
-      .narrow_i          (long_keys),
-      .elem_i            (root_elem),
-      .mask_i            (root_mask),
-      .end_i             (root_end),
-      .elem_valid_i      (root_valid),
-      .elem_ready_o      (root_ready),
-      .tie_req_i         (tie_req),
-      .tie_req_valid_i   (tie_req_valid),
-      .tie_node_i        (tie_node),
-      .tie_req_ready_o   (tie_req_ready),
-      .tie_done_o        (tie_done),
-      .tie_done_node_o   (tie_done_node),
-      .tie_a_first_o     (tie_a_first),
-      .tie_code_o        (tie_code),
-      .item_o            (item),
-      .item_valid_o      (item_valid),
-      .item_ready_i      (item_ready),
-      .busy_o            (root_busy)
+      .line_read_o       (code_read),
+      .line_even_o       (code_read_even),
+      .line_odd_o        (code_read_odd),
+      .line_even_data_i  (store_even_data[3]),
+      .line_odd_data_i   (store_odd_data[3]),
+      .line_codes_o      (line_codes)
   );
+
+  // Leaf storage, one copy a root read port
+  for (genvar c = 0; c < RootWidth; c++) begin : g_store
+    opw_merge_store #(
+        .Cfg(Cfg)
+    ) u_store (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .we_i       (store_we),
+        .leaf_i     (store_leaf),
+        .line_i     (store_line),
+        .data_i     (store_data),
+        .re_i       (store_read[c]),
+        .read_even_i(store_read_even[c]),
+        .read_odd_i (store_read_odd[c]),
+        .even_o     (store_even_data[c]),
+        .odd_o      (store_odd_data[c])
+    );
+  end
 
   // The set builder pushes only with room, so occupancy is not needed
   /* verilator lint_off PINCONNECTEMPTY */

@@ -136,6 +136,8 @@ module opw_merge_fetch
   logic                                                     req_valid_q;
   logic                                                     s1_valid_q;
   tag_t                                                     s1_tag_q;
+  logic                                                     s2_valid_q;
+  tag_t                                                     s2_tag_q;
   logic                                                     direct_push;
 
   // ===========================================================================
@@ -314,7 +316,7 @@ module opw_merge_fetch
         inflight = inflight_q[l];
         if (took) inflight = inflight + CodeCountWidth'(1);
         if (direct_push && tag_head.leaf == leaf_t'(l)) inflight = inflight - CodeCountWidth'(1);
-        if (s1_valid_q && s1_tag_q.leaf == leaf_t'(l)) inflight = inflight - CodeCountWidth'(1);
+        if (s2_valid_q && s2_tag_q.leaf == leaf_t'(l)) inflight = inflight - CodeCountWidth'(1);
         inflight_q[l] <= inflight;
       end
     end
@@ -384,41 +386,45 @@ module opw_merge_fetch
     end
   end
 
-  assign busy_o             = draining_q || req_valid_q || (tag_count != '0) || s1_valid_q;
+  assign busy_o = draining_q || req_valid_q || (tag_count != '0) || s1_valid_q || s2_valid_q;
 
-  assign store_we_o         = rsp_take && !draining_q;
-  assign store_leaf_o       = tag_head.leaf;
-  assign store_line_o       = tag_head.line;
-  assign store_data_o       = spm_rsp_i.rdata;
+  assign store_we_o = rsp_take && !draining_q;
+  assign store_leaf_o = tag_head.leaf;
+  assign store_line_o = tag_head.line;
+  assign store_data_o = spm_rsp_i.rdata;
 
   // ===========================================================================
   // Key codes
   // ===========================================================================
 
   // Short-key codes are the first key bytes and go in with the line. Long-key
-  // codes come from the leaf storage one cycle later, and the entry waits.
-  assign direct_push        = store_we_o && !long_keys_i;
+  // codes come from the leaf storage two cycles later, and the entry waits.
+  assign direct_push = store_we_o && !long_keys_i;
   assign store_start_mask_o = tag_head.start_mask;
-  assign store_spill_o      = tag_head.spill;
-  assign store_run_first_o  = tag_head.run_first;
+  assign store_spill_o = tag_head.spill;
+  assign store_run_first_o = tag_head.run_first;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
     end else if (flush_i) begin
       s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
     end else begin
       s1_valid_q <= store_we_o && long_keys_i;
+      s2_valid_q <= s1_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (store_we_o && long_keys_i) s1_tag_q <= tag_head;
+    if (s1_valid_q) s2_tag_q <= s1_tag_q;
   end
 
   // Halves and run starts are used when the line arrives
   logic unused_tag;
-  assign unused_tag = s1_tag_q.half ^ s1_tag_q.run_first;
+  assign unused_tag = s2_tag_q.half ^ s2_tag_q.run_first;
 
   // Scratchpad ECC errors reach the scheduler from opw_spm itself
   logic unused_ecc;
@@ -469,16 +475,16 @@ module opw_merge_fetch
         code_in[l].set_end    = tag_head.set_end;
       end else begin
         code_in[l].codes      = line_codes_i;
-        code_in[l].start_mask = s1_tag_q.start_mask;
-        code_in[l].last_mask  = s1_tag_q.last_mask;
-        code_in[l].line       = s1_tag_q.line;
-        code_in[l].spill      = s1_tag_q.spill;
-        code_in[l].set_end    = s1_tag_q.set_end;
+        code_in[l].start_mask = s2_tag_q.start_mask;
+        code_in[l].last_mask  = s2_tag_q.last_mask;
+        code_in[l].line       = s2_tag_q.line;
+        code_in[l].spill      = s2_tag_q.spill;
+        code_in[l].set_end    = s2_tag_q.set_end;
       end
     end
 
     assign code_push[l] = null_push[l] || (direct_push && tag_head.leaf == leaf_t'(l)) ||
-        (s1_valid_q && s1_tag_q.leaf == leaf_t'(l));
+        (s2_valid_q && s2_tag_q.leaf == leaf_t'(l));
 
     // Entry ring. The read credit reserves an entry for every line in flight.
     // The second entry is visible, because a record left open at the end of

@@ -200,6 +200,14 @@ package opw_merge_pkg;
     return code;
   endfunction
 
+  // Storage rows of the line holding a record start and of the line after it,
+  // even row first
+  function automatic logic [2*StoreRowWidth-1:0] rows_of(leaf_t leaf, store_line_t line);
+    logic [StoreLineWidth-2:0] even;
+    even = (StoreLineWidth - 1)'((line + store_line_t'(1)) >> 1);
+    return {leaf, even, leaf, line[StoreLineWidth-1:1]};
+  endfunction
+
   // x times lanes a record (1 to 5) with shifts and adds
   function automatic logic [63:0] times_lanes(logic [63:0] x, slot_lanes_t n);
     logic [63:0] result;

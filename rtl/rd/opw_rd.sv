@@ -78,24 +78,21 @@ module opw_rd
 
   // Control IDs own a slot each, used as a ring. Bulk IDs map one to one on
   // the remaining slots, so a bulk ID is reused only once its slot is empty.
-  localparam int unsigned IdFetch = 0;
   localparam int unsigned IdChain = 3;
   localparam int unsigned NumCtrl = 4;
   localparam int unsigned CtrlBursts = 4;
 
   localparam int unsigned BulkLimit = Cfg.RdOutstanding - Cfg.RdFetchPool - 3 * CtrlBursts;
-  localparam int unsigned BulkCountWidth = $clog2(Cfg.RdOutstanding + 1);
+  localparam int unsigned CountWidth = $clog2(NumSlots + 1);
 
   // Bulk issue sources
   localparam int unsigned BulkScan = 0;
   localparam int unsigned ScanStreams = MaxColumns + 1;
-  localparam int unsigned ScanHeldWidth = $clog2(Cfg.RdScanCap + 1);
   localparam int unsigned BulkRefill0 = 1;
   localparam int unsigned BulkList = 3;
   localparam int unsigned NumBulk = 4;
 
   // Read-out clients of the reorder buffer
-  localparam int unsigned RcChain = 3;
   localparam int unsigned RcScan = 6;
   localparam int unsigned RcList = 7;
   localparam int unsigned NumRsp = 7;
@@ -139,9 +136,6 @@ module opw_rd
     logic                    last;
   } issue_t;
 
-  function automatic int unsigned rsp_depth(input int unsigned client);
-    return (client < 3) ? CtrlRspDepth : RspDepth;
-  endfunction
 
   // ===========================================================================
   // Client requests and burst splitters
@@ -280,41 +274,38 @@ module opw_rd
   // Issue state
   // ===========================================================================
 
-  logic       [       NumCtrl-1:0][4:0] ctrl_free_q;  // ring beats not yet reserved
-  logic       [       NumCtrl-1:0][4:0] ctrl_out_q;  // bursts on the port
-  logic       [BulkCountWidth-1:0]      bulk_out_q;
-  logic       [      NumSlots-1:0]      id_free_q;
+  logic       [   NumCtrl-1:0][4:0] ctrl_free;  // ring beats not yet reserved
+  logic       [   NumCtrl-1:0][4:0] ctrl_out;  // bursts on the port
+  logic       [CountWidth-1:0]      bulk_out;
+  logic       [  NumSlots-1:0]      id_free;
+  logic       [   NumBulk-1:0]      bulk_ready;
 
-  logic       [       NumCtrl-1:0]      ctrl_meta_push;
-  ctrl_meta_t [       NumCtrl-1:0]      ctrl_meta;
-  logic       [       NumCtrl-1:0]      ctrl_meta_valid;
-  logic       [       NumCtrl-1:0]      ctrl_meta_ready;
-  logic       [       NumCtrl-1:0]      ctrl_meta_pop;
+  ctrl_meta_t [   NumCtrl-1:0]      ctrl_meta;
+  logic       [   NumCtrl-1:0]      ctrl_meta_valid;
+  logic       [   NumCtrl-1:0]      ctrl_meta_ready;
+  logic       [   NumCtrl-1:0]      ctrl_meta_pop;
 
-  logic       [       NumBulk-1:0]      order_ready;
-  logic       [       NumBulk-1:0]      order_pop;
-  logic                                 scan_ready;
-  logic                                 list_ready;
-  logic                                 scan_grant;
-  logic                                 scan_release;
+  logic       [   NumBulk-1:0]      order_ready;
+  logic       [   NumBulk-1:0]      order_pop;
+  logic                             scan_grant;
 
   // ===========================================================================
   // AR arbitration
   // ===========================================================================
 
-  issue_t     [       NumCtrl-1:0]      ctrl_issue;
-  issue_t     [       NumBulk-1:0]      bulk_issue;
-  logic       [       NumCtrl-1:0]      ctrl_take;
-  logic       [       NumBulk-1:0]      bulk_take;
-  logic       [               2:0]      ctrl_pick;
-  logic       [               2:0]      bulk_pick;
-  logic                                 grant_ctrl;
-  logic                                 grant_bulk;
+  issue_t     [   NumCtrl-1:0]      ctrl_issue;
+  issue_t     [   NumBulk-1:0]      bulk_issue;
+  logic       [   NumCtrl-1:0]      ctrl_take;
+  logic       [   NumBulk-1:0]      bulk_take;
+  logic       [           2:0]      ctrl_pick;
+  logic       [           2:0]      bulk_pick;
+  logic                             grant_ctrl;
+  logic                             grant_bulk;
   // The PASID of a grant is used on AR only, inside opw_rd_ar
   /* verilator lint_off UNUSEDSIGNAL */
-  issue_t                               grant_req;
+  issue_t                           grant_req;
   /* verilator lint_on UNUSEDSIGNAL */
-  axi_id_t                              free_id;
+  axi_id_t                          free_id;
 
   for (genvar c = 0; c < 3; c++) begin : g_ctrl_issue
     assign ctrl_issue[c] = '{
@@ -372,7 +363,6 @@ module opw_rd
       .FetchPool (Cfg.RdFetchPool),
       .CtrlBursts(CtrlBursts),
       .BulkLimit (BulkLimit),
-      .BulkCountWidth(BulkCountWidth),
       .issue_t   (issue_t)
   ) u_ar (
       .clk_i            (clk_i),
@@ -380,13 +370,13 @@ module opw_rd
       .ctrl_issue_i     (ctrl_issue),
       .ctrl_valid_i     ({chain_valid, ctrl_req_valid}),
       .ctrl_meta_ready_i(ctrl_meta_ready),
-      .ctrl_free_i      (ctrl_free_q),
-      .ctrl_out_i       (ctrl_out_q),
+      .ctrl_free_i      (ctrl_free),
+      .ctrl_out_i       (ctrl_out),
       .bulk_issue_i     (bulk_issue),
       .bulk_valid_i     ({list_valid, refill_valid, scan_valid}),
-      .order_ready_i    ({list_ready, order_ready[BulkRefill0+1:BulkRefill0], scan_ready}),
-      .id_free_i        (id_free_q),
-      .bulk_out_i       (bulk_out_q),
+      .order_ready_i    (bulk_ready),
+      .id_free_i        (id_free),
+      .bulk_out_i       (bulk_out),
       .ctrl_take_o      (ctrl_take),
       .bulk_take_o      (bulk_take),
       .grant_ctrl_o     (grant_ctrl),
@@ -407,130 +397,63 @@ module opw_rd
   assign list_take    = bulk_take[BulkList];
 
   // ===========================================================================
-  // Per-ID bookkeeping
+  // ID pool, burst counts and caps
   // ===========================================================================
 
-  // Only the chain reader reports an address, and only packet fetches keep
-  // more than CtrlBursts bursts in their slot
-  typedef struct packed {
-    logic [4:0]              beats;
-    logic [QueueIdWidth-1:0] tag;
-    job_id_t                 job;
-    logic                    last;
-  } ctrl_short_t;
+  logic          rob_re;
+  logic    [2:0] rc_pick;
+  logic          rd_burst_end;
+  logic          scan_empty;
+  logic          keep_beat;
+  logic    [3:0] grant_stream;
+  axi_id_t       bulk_free_id;
+  logic          r_last;
+  axi_id_t       r_id;
 
-  ctrl_short_t ctrl_short;
-
-  assign ctrl_short = '{
-          beats: grant_req.beats,
-          tag: grant_req.tag,
-          job: grant_req.job,
-          last: grant_req.last
-      };
-
-  for (genvar c = 0; c < NumCtrl; c++) begin : g_ctrl_meta
-    assign ctrl_meta_push[c] = grant_ctrl && (ctrl_pick == 3'(c));
-
-    if (c == IdChain) begin : g_chain
-      opw_fifo #(
-          .T    (ctrl_meta_t),
-          .Depth(CtrlBursts)
-      ) u_meta (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .flush_i    (1'b0),
-          .in_data_i  ({grant_req.addr[AxiAddrWidth-1:6], ctrl_short}),
-          .in_valid_i (ctrl_meta_push[c]),
-          .in_ready_o (ctrl_meta_ready[c]),
-          .out_data_o (ctrl_meta[c]),
-          .out_valid_o(ctrl_meta_valid[c]),
-          .out_ready_i(ctrl_meta_pop[c]),
-          .count_o    ()
-      );
-    end else begin : g_short
-      ctrl_short_t head;
-
-      opw_fifo #(
-          .T    (ctrl_short_t),
-          .Depth((c == IdFetch) ? Cfg.RdFetchPool : CtrlBursts)
-      ) u_meta (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .flush_i    (1'b0),
-          .in_data_i  (ctrl_short),
-          .in_valid_i (ctrl_meta_push[c]),
-          .in_ready_o (ctrl_meta_ready[c]),
-          .out_data_o (head),
-          .out_valid_o(ctrl_meta_valid[c]),
-          .out_ready_i(ctrl_meta_pop[c]),
-          .count_o    ()
-      );
-
-      assign ctrl_meta[c] = {BeatAddrWidth'(0), head};
-    end
-  end
-
-  // The scan is capped on the IDs it holds, queued or being read
-  logic                     rob_re;
-  logic [              2:0] rc_pick;
-  logic                     rd_burst_end;
-  logic                     scan_empty;
-  logic [ScanHeldWidth-1:0] scan_held_q;
-  logic [             16:0] plan_index_q;
-  logic                     plan_last;
-  logic                     keep_beat;
-  logic                     scan_read;
-  logic [              3:0] grant_stream;
-
-  assign grant_stream = (bulk_pick == 3'(BulkScan)) ? scan_stream : 4'd0;
-  // The row-ID list reads of a gather share the scan cap
-  assign scan_ready = (32'(scan_held_q) < Cfg.RdScanCap) && order_ready[BulkScan];
-  assign list_ready = (32'(scan_held_q) < Cfg.RdScanCap) && order_ready[BulkList];
-  assign scan_grant = grant_bulk && (bulk_pick == 3'(BulkScan) || bulk_pick == 3'(BulkList));
-  assign scan_release = order_pop[BulkScan] || order_pop[BulkList];
-
-  // The last beat of a plan step that the next tile also uses stays in its slot
-  assign plan_last = (plan_index_q == plan_beats - 17'd1);
-  assign keep_beat = scan_striped && !scan_flush && plan_last && plan_keep;
-  assign scan_read = rob_re && (rc_pick == 3'(RcScan));
-  assign plan_take = scan_read && scan_striped && !scan_flush && plan_last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scan_held_q  <= '0;
-      plan_index_q <= '0;
-    end else begin
-      scan_held_q <= scan_held_q + ScanHeldWidth'(scan_grant) - ScanHeldWidth'(scan_release);
-      if (scan_flush) plan_index_q <= '0;
-      else if (plan_take) plan_index_q <= '0;
-      else if (scan_read && scan_striped) plan_index_q <= plan_index_q + 17'd1;
-    end
-  end
-
-  // ===========================================================================
-  // R capture
-  // ===========================================================================
-
-  logic   r_ready_q;
-  logic   r_valid_q;
-  axi_r_t r_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_ready_q <= 1'b0;
-      r_valid_q <= 1'b0;
-    end else begin
-      r_ready_q <= 1'b1;
-      r_valid_q <= r_valid_i && r_ready_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (r_valid_i && r_ready_q) r_q <= r_i;
-  end
-
-  assign r_ready_o = r_ready_q;
-  assign beat_o    = r_valid_i && r_ready_q;
+  opw_rd_track #(
+      .Cfg        (Cfg),
+      .NumCtrl    (NumCtrl),
+      .NumBulk    (NumBulk),
+      .NumSlots   (NumSlots),
+      .CtrlBursts (CtrlBursts),
+      .ctrl_meta_t(ctrl_meta_t),
+      .issue_t    (issue_t)
+  ) u_track (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .grant_ctrl_i     (grant_ctrl),
+      .grant_bulk_i     (grant_bulk),
+      .ctrl_pick_i      (ctrl_pick),
+      .bulk_pick_i      (bulk_pick),
+      .grant_req_i      (grant_req),
+      .free_id_i        (free_id),
+      .r_last_i         (r_last),
+      .r_id_i           (r_id),
+      .rob_re_i         (rob_re),
+      .rc_pick_i        (rc_pick),
+      .rd_burst_end_i   (rd_burst_end),
+      .rd_slot_i        (bulk_free_id),
+      .order_pop_i      (order_pop),
+      .order_ready_i    (order_ready),
+      .ctrl_meta_o      (ctrl_meta),
+      .ctrl_meta_valid_o(ctrl_meta_valid),
+      .ctrl_meta_ready_o(ctrl_meta_ready),
+      .ctrl_meta_pop_i  (ctrl_meta_pop),
+      .ctrl_free_o      (ctrl_free),
+      .ctrl_out_o       (ctrl_out),
+      .bulk_out_o       (bulk_out),
+      .id_free_o        (id_free),
+      .bulk_ready_o     (bulk_ready),
+      .scan_grant_o     (scan_grant),
+      .striped_i        (scan_striped),
+      .flush_i          (scan_flush),
+      .plan_beats_i     (plan_beats),
+      .plan_keep_i      (plan_keep),
+      .scan_stream_i    (scan_stream),
+      .grant_stream_o   (grant_stream),
+      .keep_beat_o      (keep_beat),
+      .plan_take_o      (plan_take)
+  );
 
   // ===========================================================================
   // Reorder buffer read-out
@@ -549,7 +472,6 @@ module opw_rd
 
   logic     rd2_valid_q;
   rd_meta_t rd2_q;
-  axi_id_t  bulk_free_id;
 
   opw_rd_readout #(
       .NumCtrl      (NumCtrl),
@@ -577,9 +499,12 @@ module opw_rd
       .grant_last_i     (grant_req.last),
       .grant_stream_i   (grant_stream),
       .order_ready_o    (order_ready),
-      .we_i             (r_valid_q),
-      .wid_i            (r_q.id),
-      .wdata_i          ({r_q.resp[1], r_q.data}),
+      .r_i              (r_i),
+      .r_valid_i        (r_valid_i),
+      .r_ready_o        (r_ready_o),
+      .r_last_o         (r_last),
+      .r_id_o           (r_id),
+      .beat_o           (beat_o),
       .ctrl_meta_i      (ctrl_meta),
       .ctrl_meta_valid_i(ctrl_meta_valid),
       .ctrl_meta_pop_o  (ctrl_meta_pop),
@@ -602,107 +527,28 @@ module opw_rd
   );
 
   // ===========================================================================
-  // Counters
-  // ===========================================================================
-
-  logic [NumCtrl-1:0] ctrl_issue_now;
-  logic [NumCtrl-1:0] ctrl_read_now;
-  logic [NumCtrl-1:0] ctrl_done_now;
-  logic               bulk_done_now;
-
-  always_comb begin
-    for (int c = 0; c < NumCtrl; c++) begin
-      ctrl_issue_now[c] = ctrl_meta_push[c];
-      ctrl_read_now[c]  = rob_re && (rc_pick == 3'(c));
-      ctrl_done_now[c]  = r_valid_q && r_q.last && (r_q.id == axi_id_t'(c));
-    end
-    bulk_done_now = r_valid_q && r_q.last && (32'(r_q.id) >= NumCtrl);
-  end
-
-  for (genvar c = 0; c < NumCtrl; c++) begin : g_ctrl_count
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ctrl_free_q[c] <= 5'(SlotBeats);
-        ctrl_out_q[c]  <= '0;
-      end else begin
-        ctrl_free_q[c] <= ctrl_free_q[c] - (ctrl_issue_now[c] ? grant_req.beats : 5'd0) +
-            5'(ctrl_read_now[c]);
-        ctrl_out_q[c] <= ctrl_out_q[c] + 5'(ctrl_issue_now[c]) - 5'(ctrl_done_now[c]);
-      end
-    end
-  end
-
-  // A bulk ID returns to the pool after the last beat of its burst is read
-  logic bulk_free_now;
-
-
-  assign bulk_free_now = rob_re && rd_burst_end && (rc_pick >= 3'(NumCtrl));
-
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bulk_out_q <= '0;
-      id_free_q  <= '0;
-      for (int i = NumCtrl; i < NumSlots; i++) id_free_q[i] <= 1'b1;
-    end else begin
-      bulk_out_q <= bulk_out_q + BulkCountWidth'(grant_bulk) - BulkCountWidth'(bulk_done_now);
-      if (bulk_free_now) id_free_q[bulk_free_id] <= 1'b1;
-      if (grant_bulk) id_free_q[free_id] <= 1'b0;
-    end
-  end
-
-
-  // ===========================================================================
   // Delivery, drop and error report
   // ===========================================================================
-
-  logic                     rd2_bulk;
-  logic                     rd2_error;
-  logic                     rd2_drop;
-  logic                     rd2_keep;
-  rd_ctrl_rsp_t             ctrl_rsp;
-  rd_bulk_rsp_t             bulk_rsp;
-  logic         [NumRc-1:0] rc_push;
-
-  assign rd2_bulk = (rd2_q.client >= 3'(RcChain));
-  assign rd2_error = rob_rdata[AxiDataWidth];
-  assign rd2_drop = rd2_bulk && dead_jobs[rd2_q.job];
-  assign rd2_keep = rd2_valid_q && !rd2_drop;
-
-  assign ctrl_rsp = '{
-          data: rob_rdata[AxiDataWidth-1:0],
-          tag: rd2_q.tag,
-          last: rd2_q.last,
-          error: rd2_error
-      };
-
-  assign bulk_rsp = '{
-          data: rob_rdata[AxiDataWidth-1:0],
-          job: rd2_q.job,
-          last: rd2_q.last,
-          error: rd2_error
-      };
-
-  always_comb begin
-    rc_push = '0;
-    rc_push[rd2_q.client] = rd2_keep;
-  end
-
-  assign list_push = rc_push[RcList];
 
   opw_rd_deliver #(
       .NumRc        (NumRsp),
       .RspDepth     (RspDepth),
       .CtrlRspDepth (CtrlRspDepth),
-      .RspCountWidth(RspCountWidth)
+      .RspCountWidth(RspCountWidth),
+      .rd_meta_t    (rd_meta_t)
   ) u_deliver (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .push_i            (rc_push[NumRsp-1:0]),
-      .ctrl_rsp_i        (ctrl_rsp),
-      .bulk_rsp_i        (bulk_rsp),
+      .rd2_valid_i       (rd2_valid_q),
+      .rd2_i             (rd2_q),
+      .rdata_i           (rob_rdata),
+      .list_push_o       (list_push),
       .count_o           (rc_count),
       .job_kill_i        (job_kill_i),
+      .errored_o         (errored_q),
+      .err_o             (err_o),
+      .err_valid_o       (err_valid_o),
+      .err_ready_i       (err_ready_i),
       .fetch_rsp_o       (fetch_rsp_o),
       .fetch_rsp_valid_o (fetch_rsp_valid_o),
       .fetch_rsp_ready_i (fetch_rsp_ready_i),
@@ -726,95 +572,17 @@ module opw_rd
   assign scan_drained = scan_empty && (rc_count[RcScan] == '0) &&
       !rc_pending_q[RcScan] && !rc_pending_q[RcList] && !scan_grant;
 
-  // Errors are reported once a job, and the bit clears when the job kill ends
-  job_mask_t                     err_pending_q;
-  job_mask_t                     kill_q;
-  logic      [BeatAddrWidth-1:0] err_addr_q    [MaxJobs];
-  logic                          err_valid_q;
-  job_err_t                      err_q;
-  logic                          rd2_report;
-  job_id_t                       err_pick;
-  logic                          err_load;
-
-  assign rd2_report = rd2_keep && rd2_bulk && rd2_error;
-  assign err_load   = !err_valid_q || err_ready_i;
-
-  always_comb begin
-    err_pick = '0;
-    for (int j = MaxJobs - 1; j >= 0; j--) begin
-      if (err_pending_q[j]) err_pick = job_id_t'(j);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      errored_q     <= '0;
-      err_pending_q <= '0;
-      kill_q        <= '0;
-      err_valid_q   <= 1'b0;
-    end else begin
-      kill_q    <= job_kill_i;
-      errored_q <= errored_q & ~(kill_q & ~job_kill_i);
-      if (rd2_report) begin
-        errored_q[rd2_q.job]     <= 1'b1;
-        err_pending_q[rd2_q.job] <= 1'b1;
-      end
-      if (err_load) begin
-        err_valid_q <= (err_pending_q != '0);
-        if (err_pending_q != '0) err_pending_q[err_pick] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rd2_report) begin
-      err_addr_q[rd2_q.job] <= rd2_q.beat_addr;
-    end
-    if (err_load && (err_pending_q != '0)) begin
-      err_q <= '{job: err_pick, code: StatusMemoryError, addr: {err_addr_q[err_pick], 6'd0}};
-    end
-  end
-
-  assign err_o       = err_q;
-  assign err_valid_o = err_valid_q;
-
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  err_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      err_valid_o && !err_ready_i |=> err_valid_o && $stable(
-      err_o
-  ));
-
-  r_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      r_valid_q |-> (32'(r_q.id) < NumCtrl) ? ctrl_out_q[r_q.id[1:0]] != '0 : !id_free_q[r_q.id]);
-
-  bulk_within_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(bulk_out_q) <= BulkLimit);
-
-  ctrl_ring_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ctrl_free_q[0] <= 5'(SlotBeats) && ctrl_free_q[1] <= 5'(SlotBeats) &&
-      ctrl_free_q[2] <= 5'(SlotBeats) && ctrl_free_q[3] <= 5'(SlotBeats));
-
   ctrl_request_in_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant_ctrl && ctrl_pick != 3'(IdChain) |->
       grant_req.beats != 5'd0 && grant_req.beats <= 5'(SlotBeats) &&
       (7'(grant_req.addr[11:6]) + 7'(grant_req.beats)) <= 7'd64);
 
-  scan_within_cap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(scan_held_q) <= Cfg.RdScanCap);
-
-  delivery_has_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd2_keep && rd2_q.client != 3'(RcList) |-> 32'(rc_count[rd2_q.client]) < rsp_depth(
-      32'(rd2_q.client)
-  ));
 `endif
 
 endmodule

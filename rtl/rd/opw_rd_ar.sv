@@ -5,42 +5,42 @@
 module opw_rd_ar
   import opw_pkg::*;
 #(
-    parameter int unsigned NumCtrl        = 4,
-    parameter int unsigned NumBulk        = 3,
-    parameter int unsigned NumSlots       = 64,
-    parameter int unsigned FetchPool      = 16,
-    parameter int unsigned CtrlBursts     = 4,
-    parameter int unsigned BulkLimit      = 36,
-    parameter int unsigned BulkCountWidth = 7,
-    parameter type         issue_t        = logic
+    parameter int unsigned NumCtrl    = 4,
+    parameter int unsigned NumBulk    = 3,
+    parameter int unsigned NumSlots   = 64,
+    parameter int unsigned FetchPool  = 16,
+    parameter int unsigned CtrlBursts = 4,
+    parameter int unsigned BulkLimit  = 36,
+    parameter int unsigned CountWidth = $clog2(NumSlots + 1),
+    parameter type         issue_t    = logic
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // control IDs, one each
-    input  issue_t  [       NumCtrl-1:0]      ctrl_issue_i,
-    input  logic    [       NumCtrl-1:0]      ctrl_valid_i,
-    input  logic    [       NumCtrl-1:0]      ctrl_meta_ready_i,
-    input  logic    [       NumCtrl-1:0][4:0] ctrl_free_i,
-    input  logic    [       NumCtrl-1:0][4:0] ctrl_out_i,
+    input  issue_t  [   NumCtrl-1:0]      ctrl_issue_i,
+    input  logic    [   NumCtrl-1:0]      ctrl_valid_i,
+    input  logic    [   NumCtrl-1:0]      ctrl_meta_ready_i,
+    input  logic    [   NumCtrl-1:0][4:0] ctrl_free_i,
+    input  logic    [   NumCtrl-1:0][4:0] ctrl_out_i,
     // bulk sources on the shared IDs
-    input  issue_t  [       NumBulk-1:0]      bulk_issue_i,
-    input  logic    [       NumBulk-1:0]      bulk_valid_i,
-    input  logic    [       NumBulk-1:0]      order_ready_i,
-    input  logic    [      NumSlots-1:0]      id_free_i,
-    input  logic    [BulkCountWidth-1:0]      bulk_out_i,
+    input  issue_t  [   NumBulk-1:0]      bulk_issue_i,
+    input  logic    [   NumBulk-1:0]      bulk_valid_i,
+    input  logic    [   NumBulk-1:0]      order_ready_i,
+    input  logic    [  NumSlots-1:0]      id_free_i,
+    input  logic    [CountWidth-1:0]      bulk_out_i,
     // grant
-    output logic    [       NumCtrl-1:0]      ctrl_take_o,
-    output logic    [       NumBulk-1:0]      bulk_take_o,
-    output logic                              grant_ctrl_o,
-    output logic                              grant_bulk_o,
-    output logic    [               2:0]      ctrl_pick_o,
-    output logic    [               2:0]      bulk_pick_o,
-    output issue_t                            grant_req_o,
-    output axi_id_t                           free_id_o,
+    output logic    [   NumCtrl-1:0]      ctrl_take_o,
+    output logic    [   NumBulk-1:0]      bulk_take_o,
+    output logic                          grant_ctrl_o,
+    output logic                          grant_bulk_o,
+    output logic    [           2:0]      ctrl_pick_o,
+    output logic    [           2:0]      bulk_pick_o,
+    output issue_t                        grant_req_o,
+    output axi_id_t                       free_id_o,
     // AXI4 AR channel
-    output axi_ax_t                           ar_o,
-    output logic                              ar_valid_o,
-    input  logic                              ar_ready_i
+    output axi_ax_t                       ar_o,
+    output logic                          ar_valid_o,
+    input  logic                          ar_ready_i
 );
 
   localparam int unsigned IdFetch = 0;

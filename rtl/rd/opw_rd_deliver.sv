@@ -8,33 +8,41 @@ module opw_rd_deliver
     parameter int unsigned NumRc         = 7,
     parameter int unsigned RspDepth      = 3,
     parameter int unsigned CtrlRspDepth  = 2,
-    parameter int unsigned RspCountWidth = 2
+    parameter int unsigned RspCountWidth = 2,
+    parameter type         rd_meta_t     = logic
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic         [NumRc-1:0]                    push_i,
-    input  rd_ctrl_rsp_t                                ctrl_rsp_i,
-    input  rd_bulk_rsp_t                                bulk_rsp_i,
-    output logic         [NumRc-1:0][RspCountWidth-1:0] count_o,
-    input  job_mask_t                                   job_kill_i,
-    output rd_ctrl_rsp_t                                fetch_rsp_o,
-    output logic                                        fetch_rsp_valid_o,
-    input  logic                                        fetch_rsp_ready_i,
-    output rd_ctrl_rsp_t                                signal_rsp_o,
-    output logic                                        signal_rsp_valid_o,
-    input  logic                                        signal_rsp_ready_i,
-    output rd_ctrl_rsp_t                                sched_rsp_o,
-    output logic                                        sched_rsp_valid_o,
-    input  logic                                        sched_rsp_ready_i,
-    output rd_bulk_rsp_t                                chain_rsp_o,
-    output logic                                        chain_rsp_valid_o,
-    input  logic                                        chain_rsp_ready_i,
-    output rd_bulk_rsp_t [      1:0]                    refill_rsp_o,
-    output logic         [      1:0]                    refill_rsp_valid_o,
-    input  logic         [      1:0]                    refill_rsp_ready_i,
-    output beat_t                                       scan_src_o,
-    output logic                                        scan_src_valid_o,
-    input  logic                                        scan_src_ready_i
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    // read data and its client
+    input  logic                                             rd2_valid_i,
+    input  rd_meta_t                                         rd2_i,
+    input  logic         [AxiDataWidth:0]                    rdata_i,
+    output logic                                             list_push_o,
+    output logic         [     NumRc-1:0][RspCountWidth-1:0] count_o,
+    // errors and kill
+    input  job_mask_t                                        job_kill_i,
+    output job_mask_t                                        errored_o,
+    output job_err_t                                         err_o,
+    output logic                                             err_valid_o,
+    input  logic                                             err_ready_i,
+    output rd_ctrl_rsp_t                                     fetch_rsp_o,
+    output logic                                             fetch_rsp_valid_o,
+    input  logic                                             fetch_rsp_ready_i,
+    output rd_ctrl_rsp_t                                     signal_rsp_o,
+    output logic                                             signal_rsp_valid_o,
+    input  logic                                             signal_rsp_ready_i,
+    output rd_ctrl_rsp_t                                     sched_rsp_o,
+    output logic                                             sched_rsp_valid_o,
+    input  logic                                             sched_rsp_ready_i,
+    output rd_bulk_rsp_t                                     chain_rsp_o,
+    output logic                                             chain_rsp_valid_o,
+    input  logic                                             chain_rsp_ready_i,
+    output rd_bulk_rsp_t [           1:0]                    refill_rsp_o,
+    output logic         [           1:0]                    refill_rsp_valid_o,
+    input  logic         [           1:0]                    refill_rsp_ready_i,
+    output beat_t                                            scan_src_o,
+    output logic                                             scan_src_valid_o,
+    input  logic                                             scan_src_ready_i
 );
 
   localparam int unsigned IdFetch = 0;
@@ -43,9 +51,87 @@ module opw_rd_deliver
   localparam int unsigned RcChain = 3;
   localparam int unsigned RcRefill0 = 4;
   localparam int unsigned RcScan = 6;
+  localparam int unsigned RcList = 7;
+
+  function automatic int unsigned rsp_depth(input int unsigned client);
+    return (client < 3) ? CtrlRspDepth : RspDepth;
+  endfunction
 
   // Pushes are credited by the caller, so the FIFO readies are not needed
   /* verilator lint_off PINCONNECTEMPTY */
+
+  // ===========================================================================
+  // Drop and error report
+  // ===========================================================================
+
+  job_mask_t                errored_q;
+  job_mask_t                kill_q;
+  logic                     rd2_bulk;
+  logic                     rd2_error;
+  logic                     rd2_drop;
+  logic                     rd2_keep;
+  logic                     rd2_report;
+  rd_ctrl_rsp_t             ctrl_rsp;
+  rd_bulk_rsp_t             bulk_rsp;
+  logic         [NumRc-1:0] push;
+  logic         [  NumRc:0] rc_push;
+
+  assign rd2_bulk = (rd2_i.client >= 3'(RcChain));
+  assign rd2_error = rdata_i[AxiDataWidth];
+  assign rd2_drop = rd2_bulk && (errored_q[rd2_i.job] || job_kill_i[rd2_i.job]);
+  assign rd2_keep = rd2_valid_i && !rd2_drop;
+  assign rd2_report = rd2_keep && rd2_bulk && rd2_error;
+
+  assign ctrl_rsp = '{
+          data: rdata_i[AxiDataWidth-1:0],
+          tag: rd2_i.tag,
+          last: rd2_i.last,
+          error: rd2_error
+      };
+
+  assign bulk_rsp = '{
+          data: rdata_i[AxiDataWidth-1:0],
+          job: rd2_i.job,
+          last: rd2_i.last,
+          error: rd2_error
+      };
+
+  always_comb begin
+    rc_push = '0;
+    rc_push[rd2_i.client] = rd2_keep;
+  end
+
+  assign push        = rc_push[NumRc-1:0];
+  assign list_push_o = rc_push[RcList];
+
+  // Errors are reported once a job, and the bit clears when the job kill ends
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      errored_q <= '0;
+      kill_q    <= '0;
+    end else begin
+      kill_q    <= job_kill_i;
+      errored_q <= errored_q & ~(kill_q & ~job_kill_i);
+      if (rd2_report) errored_q[rd2_i.job] <= 1'b1;
+    end
+  end
+
+  assign errored_o = errored_q;
+
+  opw_err_pick u_err (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .report_i   (rd2_report),
+      .job_i      (rd2_i.job),
+      .beat_addr_i(rd2_i.beat_addr),
+      .err_o      (err_o),
+      .err_valid_o(err_valid_o),
+      .err_ready_i(err_ready_i)
+  );
+
+  // ===========================================================================
+  // Control responses
+  // ===========================================================================
 
   // Control responses are single beats or short descriptors, so two entries
   // each are enough
@@ -60,8 +146,8 @@ module opw_rd_deliver
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_data_i  (ctrl_rsp_i),
-      .in_valid_i (push_i[IdFetch]),
+      .in_data_i  (ctrl_rsp),
+      .in_valid_i (push[IdFetch]),
       .in_ready_o (),
       .out_data_o (fetch_rsp_o),
       .out_valid_o(fetch_rsp_valid_o),
@@ -76,8 +162,8 @@ module opw_rd_deliver
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_data_i  (ctrl_rsp_i),
-      .in_valid_i (push_i[IdSignal]),
+      .in_data_i  (ctrl_rsp),
+      .in_valid_i (push[IdSignal]),
       .in_ready_o (),
       .out_data_o (signal_rsp_o),
       .out_valid_o(signal_rsp_valid_o),
@@ -92,8 +178,8 @@ module opw_rd_deliver
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_data_i  (ctrl_rsp_i),
-      .in_valid_i (push_i[IdSched]),
+      .in_data_i  (ctrl_rsp),
+      .in_valid_i (push[IdSched]),
       .in_ready_o (),
       .out_data_o (sched_rsp_o),
       .out_valid_o(sched_rsp_valid_o),
@@ -104,6 +190,10 @@ module opw_rd_deliver
   for (genvar c = 0; c < 3; c++) begin : g_ctrl_count
     assign count_o[c] = RspCountWidth'(ctrl_rsp_count[c]);
   end
+
+  // ===========================================================================
+  // Bulk responses
+  // ===========================================================================
 
   // Beats of a job killed after they were queued are dropped at the output
   logic       chain_head_valid;
@@ -124,8 +214,8 @@ module opw_rd_deliver
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_data_i  (bulk_rsp_i),
-      .in_valid_i (push_i[RcChain]),
+      .in_data_i  (bulk_rsp),
+      .in_valid_i (push[RcChain]),
       .in_ready_o (),
       .out_data_o (chain_rsp_o),
       .out_valid_o(chain_head_valid),
@@ -141,8 +231,8 @@ module opw_rd_deliver
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (1'b0),
-        .in_data_i  (bulk_rsp_i),
-        .in_valid_i (push_i[RcRefill0+k]),
+        .in_data_i  (bulk_rsp),
+        .in_valid_i (push[RcRefill0+k]),
         .in_ready_o (),
         .out_data_o (refill_rsp_o[k]),
         .out_valid_o(refill_head_valid[k]),
@@ -158,13 +248,25 @@ module opw_rd_deliver
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_data_i  (bulk_rsp_i.data),
-      .in_valid_i (push_i[RcScan]),
+      .in_data_i  (bulk_rsp.data),
+      .in_valid_i (push[RcScan]),
       .in_ready_o (),
       .out_data_o (scan_src_o),
       .out_valid_o(scan_src_valid_o),
       .out_ready_i(scan_src_ready_i),
       .count_o    (count_o[RcScan])
   );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  delivery_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd2_keep && rd2_i.client != 3'(RcList) |-> 32'(count_o[rd2_i.client]) < rsp_depth(
+      32'(rd2_i.client)
+  ));
+`endif
 
 endmodule

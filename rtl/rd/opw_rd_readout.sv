@@ -33,10 +33,13 @@ module opw_rd_readout
     input  logic                                           grant_last_i,
     input  logic       [           3:0]                    grant_stream_i,
     output logic       [   NumBulk-1:0]                    order_ready_o,
-    // R beats
-    input  logic                                           we_i,
-    input  axi_id_t                                        wid_i,
-    input  logic       [AxiDataWidth:0]                    wdata_i,
+    // AXI4 R channel
+    input  axi_r_t                                         r_i,
+    input  logic                                           r_valid_i,
+    output logic                                           r_ready_o,
+    output logic                                           r_last_o,
+    output axi_id_t                                        r_id_o,
+    output logic                                           beat_o,
     // control slots
     input  ctrl_meta_t [   NumCtrl-1:0]                    ctrl_meta_i,
     input  logic       [   NumCtrl-1:0]                    ctrl_meta_valid_i,
@@ -105,6 +108,37 @@ module opw_rd_readout
   } slot_info_t;
 
   // ===========================================================================
+  // R capture
+  // ===========================================================================
+
+  logic                     r_ready_q;
+  logic                     write_q;
+  axi_r_t                   r_q;
+  axi_id_t                  write_id;
+  logic    [AxiDataWidth:0] write_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_ready_q <= 1'b0;
+      write_q   <= 1'b0;
+    end else begin
+      r_ready_q <= 1'b1;
+      write_q   <= r_valid_i && r_ready_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_i && r_ready_q) r_q <= r_i;
+  end
+
+  assign write_id   = r_q.id;
+  assign write_data = {r_q.resp[1], r_q.data};
+  assign r_ready_o  = r_ready_q;
+  assign r_last_o   = write_q && r_q.last;
+  assign r_id_o     = r_q.id;
+  assign beat_o     = r_valid_i && r_ready_q;
+
+  // ===========================================================================
   // Write side: per-ID beat count
   // ===========================================================================
 
@@ -113,13 +147,13 @@ module opw_rd_readout
   logic [NumCtrl-1:0][3:0] ctrl_index_q;
   logic [RobAddrWidth-1:0] rob_waddr;
 
-  assign rob_waddr = {wid_i, wcount_q[wid_i][3:0]};
+  assign rob_waddr = {write_id, wcount_q[write_id][3:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wcount_q <= '0;
     end else begin
-      if (we_i) wcount_q[wid_i] <= wcount_q[wid_i] + 5'd1;
+      if (write_q) wcount_q[write_id] <= wcount_q[write_id] + 5'd1;
       if (grant_i) wcount_q[grant_id_i] <= '0;
     end
   end
@@ -268,7 +302,7 @@ module opw_rd_readout
 
   always_comb begin
     for (int k = 0; k < NumBulk; k++) begin
-      head_arrived[k] = wcount_q[order_head[k].id] + 5'(we_i && wid_i == order_head[k].id);
+      head_arrived[k] = wcount_q[order_head[k].id] + 5'(write_q && write_id == order_head[k].id);
     end
   end
 
@@ -278,7 +312,7 @@ module opw_rd_readout
       bulk_q <= '0;
     end else begin
       for (int s = 0; s < ScanStreams; s++) begin
-        if (we_i && scan_q[s].valid && wid_i == scan_q[s].id) begin
+        if (write_q && scan_q[s].valid && write_id == scan_q[s].id) begin
           scan_q[s].arrived <= scan_q[s].arrived + 5'd1;
         end
       end
@@ -296,7 +330,7 @@ module opw_rd_readout
         };
       end
       for (int k = 1; k < NumBulk; k++) begin
-        if (we_i && bulk_q[k].valid && wid_i == bulk_q[k].id) begin
+        if (write_q && bulk_q[k].valid && write_id == bulk_q[k].id) begin
           bulk_q[k].arrived <= bulk_q[k].arrived + 5'd1;
         end
         if (bulk_read[k]) begin
@@ -328,9 +362,9 @@ module opw_rd_readout
       .Width(AxiDataWidth + 1)
   ) u_rob (
       .clk_i  (clk_i),
-      .we_i   (we_i),
+      .we_i   (write_q),
       .waddr_i(rob_waddr),
-      .wdata_i(wdata_i),
+      .wdata_i(write_data),
       .re_i   (rob_re),
       .raddr_i(rob_raddr),
       .rdata_o(rdata_o)
@@ -441,11 +475,11 @@ module opw_rd_readout
 `ifndef SYNTHESIS
   slot_not_overrun :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      we_i && 32'(wid_i) < NumCtrl |-> (wcount_q[wid_i] - ctrl_rcount_q[wid_i[1:0]]) < 5'd16);
+      write_q && 32'(write_id) < NumCtrl |-> (wcount_q[write_id] - ctrl_rcount_q[write_id[1:0]]) < 5'd16);
 
   bulk_beat_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      we_i && 32'(wid_i) >= NumCtrl |-> wcount_q[wid_i] < 5'd16);
+      write_q && 32'(write_id) >= NumCtrl |-> wcount_q[write_id] < 5'd16);
 
   scan_arrived_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -18,16 +18,23 @@ SOURCES := \
 	$(ROOT)/rtl/merge/opw_merge_wide.sv \
 	$(ROOT)/rtl/merge/opw_merge_subtree.sv \
 	$(ROOT)/rtl/merge/opw_merge_tree.sv \
+	$(ROOT)/rtl/merge/opw_merge_lcode.sv \
 	$(ROOT)/rtl/merge/opw_merge_root.sv \
+	$(ROOT)/rtl/merge/opw_merge_store.sv \
 	$(ROOT)/rtl/merge/opw_merge_pack.sv \
 	$(ROOT)/rtl/merge/opw_merge_out.sv \
 	$(ROOT)/rtl/merge/opw_merge.sv \
 	tb_merge.sv
 
-.PHONY: test build
+.PHONY: test quick build
 
 test: build
 	$(BUILD)/Vtb_merge +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# Short set for mutant runs, built without C++ optimization because the build
+# takes most of its time
+quick: $(BUILD)/quick/Vtb_merge
+	$(BUILD)/quick/Vtb_merge +quick +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 build: $(BUILD)/Vtb_merge
 
@@ -35,3 +42,9 @@ $(BUILD)/Vtb_merge: $(SOURCES) Makefile
 	@mkdir -p $(BUILD)
 	verilator --binary --timing --assert -j 2 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 \
 		--top-module tb_merge -Mdir $(BUILD) -o Vtb_merge $(SOURCES)
+
+$(BUILD)/quick/Vtb_merge: $(SOURCES) Makefile
+	@mkdir -p $(BUILD)/quick
+	verilator --binary --timing --assert -j 2 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O0 \
+		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+		--top-module tb_merge -Mdir $(BUILD)/quick -o Vtb_merge $(SOURCES)

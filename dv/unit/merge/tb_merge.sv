@@ -8,8 +8,10 @@ module tb_merge;
 
   localparam int unsigned MaxSets = 8;
   localparam int unsigned Ways = 32;
-  localparam int unsigned SpmLatency = 3;
   localparam int unsigned KeyBits = 68 * 8;
+
+  // Scratchpad read latency in cycles after acceptance (opw_spm takes 5)
+  int unsigned spm_latency = 3;
 
   typedef logic [MaxSlotBytes*8-1:0] rec_t;
   typedef logic [KeyBits-1:0] key_t;
@@ -112,11 +114,32 @@ module tb_merge;
   int unsigned seed = 1;
   int unsigned refill_cap = OpwDefaultCfg.RdRefillCap;  // bursts the read DMA lets one refill hold
   string       only_test = "";
+  bit          quick = 1'b0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
   bit debug = 1'b0;
   initial debug = $test$plusargs("debug");
+
+  // Short set for mutant runs, chosen to cover every merge mutant row
+  string quick_tests[] = '{
+      "memory_random_8b",
+      "memory_skewed",
+      "memory_long_ties",
+      "spm_blocks_8b",
+      "spm_runs_stream",
+      "pool_choice",
+      "kill_mid_pass"
+  };
+
+  // A named test runs alone, +quick runs the short set, and a plain run takes
+  // every test
+  function automatic bit selected(string name);
+    if (only_test != "") return only_test == name;
+    if (!quick) return 1'b1;
+    foreach (quick_tests[i]) if (quick_tests[i] == name) return 1'b1;
+    return 1'b0;
+  endfunction
 
   function automatic bit stall();
     return ($urandom_range(99) < stall_pct);
@@ -145,7 +168,7 @@ module tb_merge;
     end else begin
       if (spm_rd_req_valid && spm_rd_req_ready) begin
         rd_data_q.push_back(spm_line(32'(spm_rd_req.line)));
-        rd_due_q.push_back(cycle + SpmLatency);
+        rd_due_q.push_back(cycle + spm_latency);
       end
       if (spm_wr_req_valid && spm_wr_req_ready) begin
         spm_mem[32'(spm_wr_req.line)] = spm_wr_req.wdata;
@@ -1076,22 +1099,22 @@ module tb_merge;
     foreach (prefixes[i]) begin
       name = $sformatf("memory_prefix_%0d", prefixes[i]);
       prefix_bytes = prefixes[i];
-      if (only_test == "" || only_test == name) begin
+      if (selected(name)) begin
         run_memory_pass(name, KeysPrefix, 64, 2, 40, 32, 1'b1, 1'b0);
       end
     end
     prefix_bytes = 9;
-    if (only_test == "" || only_test == "memory_prefix_key_24b") begin
+    if (selected("memory_prefix_key_24b")) begin
       run_memory_pass("memory_prefix_key_24b", KeysPrefix, 24, 2, 40, 32, 1'b1, 1'b0);
     end
     prefix_bytes = 17;
-    if (only_test == "" || only_test == "memory_prefix_key_40b") begin
+    if (selected("memory_prefix_key_40b")) begin
       run_memory_pass("memory_prefix_key_40b", KeysPrefix, 40, 2, 40, 32, 1'b1, 1'b0);
     end
-    if (only_test == "" || only_test == "spm_runs_prefix") begin
+    if (selected("spm_runs_prefix")) begin
       run_spm_pass("spm_runs_prefix", KeysPrefix, 40, 2, 16, MergeToStream, 4);
     end
-    if (only_test == "" || only_test == "memory_long_equal") begin
+    if (selected("memory_long_equal")) begin
       run_memory_pass("memory_long_equal", KeysEqual, 64, 2, 30, 32, 1'b1, 1'b0);
     end
 
@@ -1100,7 +1123,7 @@ module tb_merge;
     mem_latency    = 300;
     prefix_bytes   = 8;
     prefix_letters = 256;
-    if (only_test == "" || only_test == "perf_merge_64b_prefix8") begin
+    if (selected("perf_merge_64b_prefix8")) begin
       run_memory_pass("perf_merge_64b_prefix8", KeysPrefix, 64, 1, 512, 32, 1'b0, 1'b0);
     end
   endtask
@@ -1172,6 +1195,8 @@ module tb_merge;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("test=%s", only_test));
+    quick = $test$plusargs("quick");
+    void'($value$plusargs("spm_latency=%d", spm_latency));
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     void'($urandom(seed));
     cmd_valid      = 1'b0;
@@ -1186,7 +1211,7 @@ module tb_merge;
     wait_cycles(5);
 
     for (int t = 0; t < NumTests; t++) begin
-      if (only_test != "" && only_test != tests[t].name) continue;
+      if (!selected(tests[t].name)) continue;
       // The full-size run takes minutes and runs only when named
       if (only_test == "" && tests[t].records > 16384) continue;
       if (debug) $display("start %s", tests[t].name);
@@ -1203,10 +1228,10 @@ module tb_merge;
       end
     end
 
-    if (only_test == "" || only_test == "pool_choice") run_pool_choice("pool_choice");
+    if (selected("pool_choice")) run_pool_choice("pool_choice");
     run_prefix_tests();
-    if (only_test == "" || only_test == "kill_mid_pass") run_interrupted("kill_mid_pass", 1'b0);
-    if (only_test == "" || only_test == "reset_mid_pass") run_interrupted("reset_mid_pass", 1'b1);
+    if (selected("kill_mid_pass")) run_interrupted("kill_mid_pass", 1'b0);
+    if (selected("reset_mid_pass")) run_interrupted("reset_mid_pass", 1'b1);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "merge unit test failed");

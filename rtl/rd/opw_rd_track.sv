@@ -1,0 +1,269 @@
+// =============================================================================
+// opw_rd_track.sv : Read DMA ID pool, burst counts and caps
+// =============================================================================
+
+module opw_rd_track
+  import opw_pkg::*;
+#(
+    parameter  opw_cfg_t    Cfg         = OpwDefaultCfg,
+    parameter  int unsigned NumCtrl     = 4,
+    parameter  int unsigned NumBulk     = 4,
+    parameter  int unsigned NumSlots    = 64,
+    parameter  int unsigned CtrlBursts  = 4,
+    parameter  type         ctrl_meta_t = logic,
+    parameter  type         issue_t     = logic,
+    localparam int unsigned CountWidth  = $clog2(NumSlots + 1)
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // AR grants
+    input  logic                             grant_ctrl_i,
+    input  logic                             grant_bulk_i,
+    input  logic       [           2:0]      ctrl_pick_i,
+    input  logic       [           2:0]      bulk_pick_i,
+    // The PASID of a grant is used on AR only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  issue_t                           grant_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  axi_id_t                          free_id_i,
+    // last R beat of a burst
+    input  logic                             r_last_i,
+    input  axi_id_t                          r_id_i,
+    // reorder buffer read-out
+    input  logic                             rob_re_i,
+    input  logic       [           2:0]      rc_pick_i,
+    input  logic                             rd_burst_end_i,
+    input  axi_id_t                          rd_slot_i,
+    input  logic       [   NumBulk-1:0]      order_pop_i,
+    input  logic       [   NumBulk-1:0]      order_ready_i,
+    // control slot metadata
+    output ctrl_meta_t [   NumCtrl-1:0]      ctrl_meta_o,
+    output logic       [   NumCtrl-1:0]      ctrl_meta_valid_o,
+    output logic       [   NumCtrl-1:0]      ctrl_meta_ready_o,
+    input  logic       [   NumCtrl-1:0]      ctrl_meta_pop_i,
+    // issue state
+    output logic       [   NumCtrl-1:0][4:0] ctrl_free_o,
+    output logic       [   NumCtrl-1:0][4:0] ctrl_out_o,
+    output logic       [CountWidth-1:0]      bulk_out_o,
+    output logic       [  NumSlots-1:0]      id_free_o,
+    output logic       [   NumBulk-1:0]      bulk_ready_o,
+    output logic                             scan_grant_o,
+    // scan delivery plan
+    input  logic                             striped_i,
+    input  logic                             flush_i,
+    input  logic       [          16:0]      plan_beats_i,
+    input  logic                             plan_keep_i,
+    input  logic       [           3:0]      scan_stream_i,
+    output logic       [           3:0]      grant_stream_o,
+    output logic                             keep_beat_o,
+    output logic                             plan_take_o
+);
+
+  localparam int unsigned IdFetch = 0;
+  localparam int unsigned IdChain = 3;
+  localparam int unsigned BulkScan = 0;
+  localparam int unsigned BulkList = 3;
+  localparam int unsigned RcScan = 6;
+  localparam int unsigned SlotBeats = MaxBurstBeats;
+  localparam int unsigned BeatAddrWidth = AxiAddrWidth - 6;
+
+  // Open FIFO counts are not needed here
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  // ===========================================================================
+  // Control slot metadata
+  // ===========================================================================
+
+  // Only the chain reader reports an address, and only packet fetches keep
+  // more than CtrlBursts bursts in their slot
+  typedef struct packed {
+    logic [4:0]              beats;
+    logic [QueueIdWidth-1:0] tag;
+    job_id_t                 job;
+    logic                    last;
+  } ctrl_short_t;
+
+  ctrl_short_t               ctrl_short;
+  logic        [NumCtrl-1:0] ctrl_push;
+
+  assign ctrl_short = '{
+          beats: grant_req_i.beats,
+          tag: grant_req_i.tag,
+          job: grant_req_i.job,
+          last: grant_req_i.last
+      };
+
+  for (genvar c = 0; c < NumCtrl; c++) begin : g_ctrl_meta
+    assign ctrl_push[c] = grant_ctrl_i && (ctrl_pick_i == 3'(c));
+
+    if (c == IdChain) begin : g_chain
+      opw_fifo #(
+          .T    (ctrl_meta_t),
+          .Depth(CtrlBursts)
+      ) u_meta (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .flush_i    (1'b0),
+          .in_data_i  ({grant_req_i.addr[AxiAddrWidth-1:6], ctrl_short}),
+          .in_valid_i (ctrl_push[c]),
+          .in_ready_o (ctrl_meta_ready_o[c]),
+          .out_data_o (ctrl_meta_o[c]),
+          .out_valid_o(ctrl_meta_valid_o[c]),
+          .out_ready_i(ctrl_meta_pop_i[c]),
+          .count_o    ()
+      );
+    end else begin : g_short
+      ctrl_short_t head;
+
+      opw_fifo #(
+          .T    (ctrl_short_t),
+          .Depth((c == IdFetch) ? Cfg.RdFetchPool : CtrlBursts)
+      ) u_meta (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .flush_i    (1'b0),
+          .in_data_i  (ctrl_short),
+          .in_valid_i (ctrl_push[c]),
+          .in_ready_o (ctrl_meta_ready_o[c]),
+          .out_data_o (head),
+          .out_valid_o(ctrl_meta_valid_o[c]),
+          .out_ready_i(ctrl_meta_pop_i[c]),
+          .count_o    ()
+      );
+
+      assign ctrl_meta_o[c] = {BeatAddrWidth'(0), head};
+    end
+  end
+
+  // ===========================================================================
+  // Control rings and bursts on the port
+  // ===========================================================================
+
+  logic [   NumCtrl-1:0][4:0] ctrl_free_q;
+  logic [   NumCtrl-1:0][4:0] ctrl_out_q;
+  logic [CountWidth-1:0]      bulk_out_q;
+  logic [  NumSlots-1:0]      id_free_q;
+  logic [   NumCtrl-1:0]      ctrl_read_now;
+  logic [   NumCtrl-1:0]      ctrl_done_now;
+  logic                       bulk_free_now;
+
+  always_comb begin
+    for (int c = 0; c < NumCtrl; c++) begin
+      ctrl_read_now[c] = rob_re_i && (rc_pick_i == 3'(c));
+      ctrl_done_now[c] = r_last_i && (r_id_i == axi_id_t'(c));
+    end
+  end
+
+  for (genvar c = 0; c < NumCtrl; c++) begin : g_ctrl_count
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ctrl_free_q[c] <= 5'(SlotBeats);
+        ctrl_out_q[c]  <= '0;
+      end else begin
+        ctrl_free_q[c] <= ctrl_free_q[c] - (ctrl_push[c] ? grant_req_i.beats : 5'd0) +
+            5'(ctrl_read_now[c]);
+        ctrl_out_q[c] <= ctrl_out_q[c] + 5'(ctrl_push[c]) - 5'(ctrl_done_now[c]);
+      end
+    end
+  end
+
+  // A bulk ID returns to the pool after the last beat of its burst is read
+  assign bulk_free_now = rob_re_i && rd_burst_end_i && (rc_pick_i >= 3'(NumCtrl));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bulk_out_q <= '0;
+      id_free_q  <= '0;
+      for (int i = NumCtrl; i < NumSlots; i++) id_free_q[i] <= 1'b1;
+    end else begin
+      bulk_out_q <= bulk_out_q + CountWidth'(grant_bulk_i) -
+          CountWidth'(r_last_i && (32'(r_id_i) >= NumCtrl));
+      if (bulk_free_now) id_free_q[rd_slot_i] <= 1'b1;
+      if (grant_bulk_i) id_free_q[free_id_i] <= 1'b0;
+    end
+  end
+
+  assign ctrl_free_o = ctrl_free_q;
+  assign ctrl_out_o  = ctrl_out_q;
+  assign bulk_out_o  = bulk_out_q;
+  assign id_free_o   = id_free_q;
+
+  // ===========================================================================
+  // Bulk caps
+  // ===========================================================================
+
+  // The scan is capped on the IDs it holds, queued or being read
+  logic [CountWidth-1:0] scan_held_q;
+  logic                  scan_release;
+  logic                  scan_room;
+
+  assign scan_grant_o = grant_bulk_i &&
+      (bulk_pick_i == 3'(BulkScan) || bulk_pick_i == 3'(BulkList));
+  assign scan_release = order_pop_i[BulkScan] || order_pop_i[BulkList];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_held_q <= '0;
+    end else begin
+      scan_held_q <= scan_held_q + CountWidth'(scan_grant_o) - CountWidth'(scan_release);
+    end
+  end
+
+  // The row-ID list reads of a gather share the scan cap
+  assign scan_room = (32'(scan_held_q) < Cfg.RdScanCap);
+
+  always_comb begin
+    bulk_ready_o           = order_ready_i;
+    bulk_ready_o[BulkScan] = scan_room && order_ready_i[BulkScan];
+    bulk_ready_o[BulkList] = scan_room && order_ready_i[BulkList];
+  end
+
+  // ===========================================================================
+  // Scan delivery plan
+  // ===========================================================================
+
+  logic [16:0] plan_index_q;
+  logic        plan_last;
+  logic        scan_read;
+
+  assign grant_stream_o = (bulk_pick_i == 3'(BulkScan)) ? scan_stream_i : 4'd0;
+
+  // The last beat of a plan step that the next tile also uses stays in its slot
+  assign plan_last = (plan_index_q == plan_beats_i - 17'd1);
+  assign keep_beat_o = striped_i && !flush_i && plan_last && plan_keep_i;
+  assign scan_read = rob_re_i && (rc_pick_i == 3'(RcScan));
+  assign plan_take_o = scan_read && striped_i && !flush_i && plan_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_index_q <= '0;
+    end else if (flush_i || plan_take_o) begin
+      plan_index_q <= '0;
+    end else if (scan_read && striped_i) begin
+      plan_index_q <= plan_index_q + 17'd1;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  bulk_within_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(bulk_out_q) <= Cfg.RdOutstanding - Cfg.RdFetchPool - 3 * CtrlBursts);
+
+  scan_within_cap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(scan_held_q) <= Cfg.RdScanCap);
+
+  ctrl_ring_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_free_q[0] <= 5'(SlotBeats) && ctrl_free_q[1] <= 5'(SlotBeats) &&
+      ctrl_free_q[2] <= 5'(SlotBeats) && ctrl_free_q[3] <= 5'(SlotBeats));
+
+  r_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r_last_i |-> ((32'(r_id_i) < NumCtrl) ? ctrl_out_q[r_id_i[1:0]] != '0 : bulk_out_q != '0));
+`endif
+
+endmodule
