@@ -65,11 +65,13 @@ rtl/bsort/opw_bsort_refine.sv
 rtl/merge/opw_merge_pkg.sv
 rtl/merge/opw_merge.sv
 rtl/merge/opw_merge_fetch.sv
+rtl/merge/opw_merge_lcode.sv
 rtl/merge/opw_merge_node.sv
 rtl/merge/opw_merge_out.sv
 rtl/merge/opw_merge_pack.sv
 rtl/merge/opw_merge_refill.sv
 rtl/merge/opw_merge_root.sv
+rtl/merge/opw_merge_store.sv
 rtl/merge/opw_merge_subtree.sv
 rtl/merge/opw_merge_tree.sv
 rtl/merge/opw_merge_wide.sv
@@ -78,6 +80,9 @@ rtl/part/opw_part_pkg.sv
 rtl/part/opw_part_align.sv
 rtl/part/opw_part_hash.sv
 rtl/part/opw_part_hist.sv
+rtl/part/opw_part_dispatch.sv
+rtl/part/opw_part_bank.sv
+rtl/part/opw_part_port.sv
 rtl/part/opw_part_scatter.sv
 rtl/part/opw_part_out.sv
 rtl/part/opw_part_ctrl.sv
