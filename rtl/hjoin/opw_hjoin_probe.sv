@@ -53,8 +53,10 @@ module opw_hjoin_probe
   localparam int unsigned Ports = 2 * Lanes;
   localparam int unsigned PortWidth = $clog2(Ports);
   localparam int unsigned WalkPort = Ports - 1;
+  localparam int unsigned WalkVerifyPort = 2;
   localparam int unsigned VerifyPort = 4;
-  localparam int unsigned KeyDepth = 32;  // long-key probes between unpack and load
+  localparam int unsigned KeyDepth = 32;  // long-key probes between unpack and confirm
+  localparam int unsigned ConfirmDepth = 16;  // long-key probes and compares in flight
   localparam int unsigned RspDepth = 8;
   localparam int unsigned WindowGroups = 16;  // 64 probes
   localparam int unsigned LaneItems = 10;  // eight slots, chain, fallback
@@ -155,10 +157,10 @@ module opw_hjoin_probe
 
   assign pick_mark = mark_valid && !walk_hold_q && (mark_hold_q || !walk_valid);
 
-  // Ports 4 and 5 serve the full-key compare when keys are long, because
-  // long-key groups hold one probe and leave lanes 1 to 3 idle
-  spm_req_t [1:0] verify_req;
-  logic [1:0] verify_req_valid;
+  // Long-key groups hold one probe and leave lanes 1 to 3 idle, so ports 4
+  // and 5 serve the full-key compare and ports 2 and 3 the chain compare
+  spm_req_t [3:0] verify_req;
+  logic [3:0] verify_req_valid;
   logic [Ports-1:0] port_idle;
 
   for (genvar p = 0; p < Ports; p++) begin : g_port
@@ -194,10 +196,10 @@ module opw_hjoin_probe
         req_pop[p] = !side_grant && req_head_valid[p] && spm_rd_req_ready_i[p];
         rsp_push[p] = spm_rd_rsp_valid_i[p] && tag_valid && !tag_head[0];
       end
-    end else if (p == VerifyPort || p == VerifyPort + 1) begin : g_verify
+    end else if (p >= WalkVerifyPort && p < VerifyPort + 2) begin : g_verify
       always_comb begin
-        spm_rd_req_valid_o[p] = long_i ? verify_req_valid[p-VerifyPort] : req_head_valid[p];
-        spm_rd_req_o[p] = long_i ? verify_req[p-VerifyPort] : req_head[p];
+        spm_rd_req_valid_o[p] = long_i ? verify_req_valid[p-WalkVerifyPort] : req_head_valid[p];
+        spm_rd_req_o[p] = long_i ? verify_req[p-WalkVerifyPort] : req_head[p];
         req_pop[p] = !long_i && req_head_valid[p] && spm_rd_req_ready_i[p];
         rsp_push[p] = !long_i && spm_rd_rsp_valid_i[p];
       end
@@ -310,9 +312,23 @@ module opw_hjoin_probe
   // ===========================================================================
 
   // The rest of each long probe key waits in a ring, in probe order, until its
-  // group reaches the head. A prefix match is then confirmed against the tuple
-  // store before the group is loaded, and a chain match before it is emitted.
+  // group reaches the window head. There every prefix match is sent to the
+  // full-key compare with its own copy of the key, and the group moves on to
+  // the confirm queue, so the compares of many probes overlap. A group is
+  // loaded for emission once the results of all its compares are back.
   localparam int unsigned KeyPtrWidth = $clog2(KeyDepth);
+
+  typedef struct packed {
+    logic                      valid;
+    logic                      need;
+    hj_rec_t                   rec;
+    logic [2*SlotsPerLine-1:0] compared;  // slots sent to the compare
+    logic [1:0]                walk;
+    link_t [1:0]               link;
+    spm_line_t [1:0]           line;
+    logic                      ecc;
+    logic                      walk_key;  // key kept for a chain walk
+  } confirm_t;
 
   logic walk_done;
   logic walk_start;
@@ -327,14 +343,17 @@ module opw_hjoin_probe
 
   logic [KeyPtrWidth-1:0] key_wr_q;
   logic [KeyPtrWidth-1:0] key_rd_q;
+  logic [KeyPtrWidth-1:0] key_rd_next;
   logic [KeyPtrWidth:0] key_count_q;
-  logic key_settled_q;
   logic [511:0] head_key;
   logic [511:0] walk_key_q;
   logic key_pop;
 
-  assign key_room_o = 32'(key_count_q) < KeyDepth;
+  assign key_room_o  = 32'(key_count_q) < KeyDepth;
+  assign key_rd_next = key_pop ? key_rd_q + 1'b1 : key_rd_q;
 
+  // The read address runs one pop ahead, so the key of a new head is ready
+  // in the cycle after the pop
   opw_ram_1r1w #(
       .Depth(KeyDepth),
       .Width(512)
@@ -344,88 +363,98 @@ module opw_hjoin_probe
       .waddr_i(key_wr_q),
       .wdata_i(key_i),
       .re_i   (1'b1),
-      .raddr_i(key_rd_q),
+      .raddr_i(key_rd_next),
       .rdata_o(head_key)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      key_wr_q      <= '0;
-      key_rd_q      <= '0;
-      key_count_q   <= '0;
-      key_settled_q <= 1'b0;
+      key_wr_q    <= '0;
+      key_rd_q    <= '0;
+      key_count_q <= '0;
     end else if (start_i) begin
-      key_wr_q      <= '0;
-      key_rd_q      <= '0;
-      key_count_q   <= '0;
-      key_settled_q <= 1'b0;
+      key_wr_q    <= '0;
+      key_rd_q    <= '0;
+      key_count_q <= '0;
     end else begin
       if (key_push_i) key_wr_q <= key_wr_q + 1'b1;
-      if (key_pop) key_rd_q <= key_rd_q + 1'b1;
-      key_count_q   <= key_count_q + (KeyPtrWidth + 1)'(key_push_i) - (KeyPtrWidth + 1)'(key_pop);
-      key_settled_q <= !key_pop;
+      key_rd_q    <= key_rd_next;
+      key_count_q <= key_count_q + (KeyPtrWidth + 1)'(key_push_i) - (KeyPtrWidth + 1)'(key_pop);
     end
   end
 
-  // Head group candidates, lowest slot first
-  logic [2*SlotsPerLine-1:0] check_q;
-  logic [2*SlotsPerLine-1:0] checked_q;
-  logic [2*SlotsPerLine-1:0] equal_q;
-  logic [2*SlotsPerLine-1:0][63:0] equal_row_q;
-  logic [2*SlotsPerLine-1:0] to_check;
-  logic [2*SlotsPerLine-1:0] check_pick;
-  logic [2*SlotsPerLine-1:0] result_pick;
-  logic [2:0] check_slot;
-  logic head_go;
-  logic head_verified;
+  // Compare issue at the window head, lowest slot first
+  logic [2*SlotsPerLine-1:0] issued_q;
+  logic [2*SlotsPerLine-1:0] to_issue;
+  logic [2*SlotsPerLine-1:0] issue_pick;
+  logic [2:0] issue_slot;
+  tuple_t issue_index;
   logic verify_valid;
   logic verify_ready;
-  tuple_t verify_index;
+  logic verify_issue;
   logic verify_equal;
   logic [63:0] verify_row;
   logic verify_bad;
   logic verify_out_valid;
   logic verify_take;
   logic verify_idle;
-  logic walk_take_long;
-  logic walk_check_valid;
-  logic walk_equal_take;
-  logic [PosWidth-1:0] walk_check_pos;
-  logic walk_end_q;
-  logic walk_equal_found_q;
-  logic walk_finish;
+  logic confirm_go;
+  logic confirm_take;
+  logic confirm_ready;
+  logic walk_key_ready;
+  logic walk_key_push;
+  confirm_t confirm_new;
 
-  assign head_go = long_i && head_ready && !head_ecc && !stop_q && key_settled_q &&
-      items_left == '0 && !walk_active_q && !walk_busy;
-  assign to_check = lane_match[0] & ~check_q;
-  assign check_pick = to_check & (~to_check + 1'b1);
-  assign result_pick = check_q & ~checked_q & (~(check_q & ~checked_q) + 1'b1);
-  assign head_verified = to_check == '0 && check_q == checked_q;
+  assign to_issue = (head_ecc || stop_q) ? '0 : lane_match[0] & ~issued_q;
+  assign issue_pick = to_issue & (~to_issue + 1'b1);
+  assign walk_key_push = head.need[0] && lane_walk[0] != '0 && !head_ecc && !stop_q;
+  assign confirm_go = long_i && head_ready && confirm_ready && (walk_key_ready || !walk_key_push);
+  assign verify_valid = confirm_go && to_issue != '0;
+  assign verify_issue = verify_valid && verify_ready;
+  assign confirm_take = confirm_go && (to_issue == '0 || (verify_issue && to_issue == issue_pick));
+  assign key_pop = long_i && key_count_q != '0 && (confirm_take || stop_q);
 
   always_comb begin
-    check_slot = '0;
-    for (int s = 2 * SlotsPerLine - 1; s >= 0; s--) if (to_check[s]) check_slot = 3'(s);
+    issue_slot = '0;
+    for (int s = 2 * SlotsPerLine - 1; s >= 0; s--) if (to_issue[s]) issue_slot = 3'(s);
+    issue_index =
+        tuple_t'(get_slot(rsp_head[head.src[issue_slot[2]]].rdata, 32'(issue_slot[1:0])) [127:64]);
   end
 
   always_comb begin
-    if (walk_active_q) begin
-      verify_valid = long_i && walk_match_valid && !stop_q;
-      verify_index = tuple_t'(walk_row);
-    end else begin
-      verify_valid = head_go && to_check != '0;
-      verify_index = tuple_t
-          '(get_slot(rsp_head[head.src[check_slot[2]]].rdata, 32'(check_slot[1:0])) [127:64]);
+    confirm_new.valid    = head.valid[0];
+    confirm_new.need     = head.need[0];
+    confirm_new.rec      = head.rec[0];
+    confirm_new.compared = issued_q | (verify_issue ? issue_pick : '0);
+    confirm_new.walk     = lane_walk[0];
+    confirm_new.link[0]  = port_link[head.src[0]];
+    confirm_new.link[1]  = port_link[head.src[1]];
+    confirm_new.line[0]  = head.line[0];
+    confirm_new.line[1]  = head.line[1];
+    confirm_new.ecc      = head_ecc;
+    confirm_new.walk_key = walk_key_push;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+    end else if (start_i || confirm_take) begin
+      issued_q <= '0;
+    end else if (verify_issue) begin
+      issued_q <= issued_q | issue_pick;
     end
   end
 
-  opw_hjoin_verify u_verify (
+  opw_hjoin_verify #(
+      .Inflight(ConfirmDepth)
+  ) u_verify (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .job_i             (job_i),
       .base_i            (tuple_base_i),
       .slot_lanes_i      (slot_lanes_i),
-      .key_i             (walk_active_q ? walk_key_q : head_key),
-      .index_i           (verify_index),
+      .key_i             (head_key),
+      .index_i           (issue_index),
       .valid_i           (verify_valid),
       .ready_o           (verify_ready),
       .equal_o           (verify_equal),
@@ -434,41 +463,146 @@ module opw_hjoin_probe
       .out_valid_o       (verify_out_valid),
       .out_ready_i       (verify_take),
       .idle_o            (verify_idle),
-      .spm_rd_req_o      (verify_req),
-      .spm_rd_req_valid_o(verify_req_valid),
+      .spm_rd_req_o      (verify_req[3:2]),
+      .spm_rd_req_valid_o(verify_req_valid[3:2]),
       .spm_rd_req_ready_i(spm_rd_req_ready_i[VerifyPort+:2]),
       .spm_rd_rsp_i      (spm_rd_rsp_i[VerifyPort+:2]),
       .spm_rd_rsp_valid_i(spm_rd_rsp_valid_i[VerifyPort+:2] & {2{long_i}})
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_q   <= '0;
-      checked_q <= '0;
-      equal_q   <= '0;
-    end else if (start_i || load) begin
-      check_q   <= '0;
-      checked_q <= '0;
-      equal_q   <= '0;
-    end else begin
-      if (!walk_active_q && verify_valid && verify_ready) check_q <= check_q | check_pick;
-      if (!walk_active_q && verify_take) begin
-        checked_q <= checked_q | result_pick;
-        if (verify_equal) equal_q <= equal_q | result_pick;
+  // Confirm queue
+  confirm_t confirm_head;
+  logic confirm_valid;
+  logic confirm_pop;
+
+  opw_fifo #(
+      .T    (confirm_t),
+      .Depth(ConfirmDepth)
+  ) u_confirm (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (confirm_new),
+      .in_valid_i (confirm_take),
+      .in_ready_o (confirm_ready),
+      .out_data_o (confirm_head),
+      .out_valid_o(confirm_valid),
+      .out_ready_i(confirm_pop),
+      .count_o    ()
+  );
+
+  logic [511:0] walk_key_head;
+  logic walk_key_valid;
+
+  opw_fifo #(
+      .T    (logic [511:0]),
+      .Depth(2)
+  ) u_walk_key (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (head_key),
+      .in_valid_i (confirm_take && walk_key_push),
+      .in_ready_o (walk_key_ready),
+      .out_data_o (walk_key_head),
+      .out_valid_o(walk_key_valid),
+      .out_ready_i(confirm_pop && confirm_head.walk_key),
+      .count_o    ()
+  );
+
+  // Results of the confirm head, in slot order
+  logic [2*SlotsPerLine-1:0] collected_q;
+  logic [2*SlotsPerLine-1:0] equal_q;
+  logic [2*SlotsPerLine-1:0][63:0] equal_row_q;
+  logic [2*SlotsPerLine-1:0] to_collect;
+  logic [2*SlotsPerLine-1:0] collect_pick;
+  logic [2*SlotsPerLine-1:0] equal_now;
+  logic [2*SlotsPerLine-1:0][63:0] equal_row_now;
+  logic confirm_complete;
+
+  assign to_collect = confirm_valid ? confirm_head.compared & ~collected_q : '0;
+  assign collect_pick = to_collect & (~to_collect + 1'b1);
+  assign verify_take = verify_out_valid && to_collect != '0;
+  assign confirm_complete = confirm_valid &&
+      (to_collect == '0 || (verify_take && to_collect == collect_pick));
+
+  always_comb begin
+    equal_now = equal_q;
+    equal_row_now = equal_row_q;
+    for (int s = 0; s < 2 * SlotsPerLine; s++) begin
+      if (verify_take && collect_pick[s]) begin
+        equal_now[s] = verify_equal;
+        equal_row_now[s] = verify_row;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (load) walk_key_q <= head_key;
-    for (int s = 0; s < 2 * SlotsPerLine; s++) begin
-      if (!walk_active_q && verify_take && result_pick[s]) equal_row_q[s] <= verify_row;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      collected_q <= '0;
+      equal_q     <= '0;
+    end else if (start_i || confirm_pop) begin
+      collected_q <= '0;
+      equal_q     <= '0;
+    end else if (verify_take) begin
+      collected_q <= collected_q | collect_pick;
+      equal_q     <= equal_now;
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    equal_row_q <= equal_row_now;
+  end
+
+  // Chain walk compares, on a second compare unit of their own
+  logic wverify_valid;
+  logic wverify_ready;
+  logic wverify_equal;
+  logic [63:0] wverify_row;
+  logic wverify_bad;
+  logic wverify_out_valid;
+  logic wverify_take;
+  logic wverify_idle;
+  logic walk_take_long;
+  logic walk_check_valid;
+  logic walk_equal_take;
+  logic [PosWidth-1:0] walk_check_pos;
+  logic walk_end_q;
+  logic walk_equal_found_q;
+  logic walk_finish;
+
+  assign wverify_valid = long_i && walk_active_q && walk_match_valid && !stop_q;
+
+  opw_hjoin_verify u_walk_verify (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .job_i             (job_i),
+      .base_i            (tuple_base_i),
+      .slot_lanes_i      (slot_lanes_i),
+      .key_i             (walk_key_q),
+      .index_i           (tuple_t'(walk_row)),
+      .valid_i           (wverify_valid),
+      .ready_o           (wverify_ready),
+      .equal_o           (wverify_equal),
+      .row_o             (wverify_row),
+      .bad_o             (wverify_bad),
+      .out_valid_o       (wverify_out_valid),
+      .out_ready_i       (wverify_take),
+      .idle_o            (wverify_idle),
+      .spm_rd_req_o      (verify_req[1:0]),
+      .spm_rd_req_valid_o(verify_req_valid[1:0]),
+      .spm_rd_req_ready_i(spm_rd_req_ready_i[WalkVerifyPort+:2]),
+      .spm_rd_rsp_i      (spm_rd_rsp_i[WalkVerifyPort+:2]),
+      .spm_rd_rsp_valid_i(spm_rd_rsp_valid_i[WalkVerifyPort+:2] & {2{long_i}})
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (confirm_pop && confirm_head.walk_key) walk_key_q <= walk_key_head;
+  end
+
   // Chain matches: the position of each one waits for its compare
-  assign walk_take_long  = walk_match_valid && (stop_q || verify_ready);
-  assign walk_equal_take = walk_active_q && verify_out_valid && verify_equal && !stop_q;
+  assign walk_take_long  = walk_match_valid && (stop_q || wverify_ready);
+  assign walk_equal_take = walk_active_q && wverify_out_valid && wverify_equal && !stop_q;
 
   opw_fifo #(
       .T    (logic [PosWidth-1:0]),
@@ -482,17 +616,17 @@ module opw_hjoin_probe
       .in_ready_o (),
       .out_data_o (walk_check_pos),
       .out_valid_o(walk_check_valid),
-      .out_ready_i(walk_active_q && verify_take),
+      .out_ready_i(wverify_take),
       .count_o    ()
   );
 
   always_comb begin
-    verify_take = verify_out_valid;
-    if (walk_active_q && verify_equal && !stop_q && emit_pairs && !emit_free) verify_take = 1'b0;
+    wverify_take = wverify_out_valid;
+    if (wverify_equal && !stop_q && emit_pairs && !emit_free) wverify_take = 1'b0;
   end
 
   assign walk_finish = long_i ? walk_active_q && (walk_done || walk_end_q) && !walk_busy &&
-      verify_idle && !verify_out_valid : walk_done;
+      wverify_idle && !wverify_out_valid : walk_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -504,7 +638,58 @@ module opw_hjoin_probe
     end else begin
       if (walk_done) walk_end_q <= 1'b1;
       if (walk_finish) walk_end_q <= 1'b0;
-      if (walk_equal_take && verify_take) walk_equal_found_q <= 1'b1;
+      if (walk_equal_take && wverify_take) walk_equal_found_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Group loaded for emission
+  // ===========================================================================
+
+  // Short keys load the window head, long keys the confirm head. The push
+  // flags matter only at the window head.
+  /* verilator lint_off UNUSEDSIGNAL */
+  group_t emit_group;
+  /* verilator lint_on UNUSEDSIGNAL */
+  link_t [Ports-1:0] emit_link;
+  logic [Lanes-1:0][1:0] emit_walk;
+  logic [Ports-1:0][SlotsPerLine-1:0][63:0] emit_row;
+  logic emit_ready;
+  logic emit_ecc;
+  logic [Lanes-1:0][2*SlotsPerLine-1:0] load_match;
+
+  always_comb begin
+    emit_group = head;
+    emit_link  = port_link;
+    emit_walk  = lane_walk;
+    emit_ready = head_ready;
+    emit_ecc   = head_ecc;
+    load_match = lane_match;
+    for (int p = 0; p < Ports; p++) begin
+      for (int s = 0; s < SlotsPerLine; s++)
+      emit_row[p][s] = get_slot(rsp_head[p].rdata, s) [127:64];
+    end
+    if (long_i) begin
+      emit_group        = '0;
+      emit_group.valid  = Lanes'(confirm_head.valid);
+      emit_group.need   = Lanes'(confirm_head.need);
+      emit_group.rec[0] = confirm_head.rec;
+      for (int p = 0; p < Ports; p++) emit_group.src[p] = PortWidth'(p);
+      emit_group.line[0] = confirm_head.line[0];
+      emit_group.line[1] = confirm_head.line[1];
+      emit_link          = '0;
+      emit_link[0]       = confirm_head.link[0];
+      emit_link[1]       = confirm_head.link[1];
+      emit_walk          = '0;
+      emit_walk[0]       = confirm_head.walk;
+      emit_ready         = confirm_complete;
+      emit_ecc           = confirm_head.ecc;
+      load_match         = '0;
+      load_match[0]      = equal_now;
+      emit_row           = '0;
+      for (int s = 0; s < 2 * SlotsPerLine; s++) begin
+        emit_row[s/SlotsPerLine][s%SlotsPerLine] = equal_row_now[s];
+      end
     end
   end
 
@@ -531,7 +716,6 @@ module opw_hjoin_probe
   logic [3:0][Items-1:0] pick;
   logic [Items-1:0] picked;
   logic [2:0] pick_count;
-  logic [Lanes-1:0][2*SlotsPerLine-1:0] load_match;
   logic eop_q;
   logic mark_push_ready;
   logic mark_push;
@@ -618,9 +802,9 @@ module opw_hjoin_probe
   assign walk_take_all = !long_i && !right && walk_match_valid &&
       (stop_q || !emit_pairs || emit_free);
   assign walk_emit_all = walk_take_all && emit_pairs && !stop_q;
-  assign walk_emit = long_i ? walk_equal_take && verify_take && emit_pairs :
+  assign walk_emit = long_i ? walk_equal_take && wverify_take && emit_pairs :
       walk_take && emit_pairs && !stop_q;
-  assign walk_emit_row = long_i ? verify_row : walk_row;
+  assign walk_emit_row = long_i ? wverify_row : walk_row;
   assign walk_emit_pos = long_i ? walk_check_pos : walk_pos;
   assign walk_any = long_i ? walk_equal_found_q : walk_found;
 
@@ -662,17 +846,12 @@ module opw_hjoin_probe
       .chain_rd_rsp_ready_o(chain_rd_rsp_ready_o)
   );
 
-  assign load = head_ready && items_left == '0 && !walk_active_q && !walk_busy &&
-      (!long_i || stop_q || head_ecc || (head_go && head_verified));
-  assign key_pop = load && long_i;
+  assign load = emit_ready && items_left == '0 && !walk_active_q && !walk_busy;
+  assign confirm_pop = long_i && load;
+  assign head_pop = long_i ? confirm_take : load;
 
   always_comb begin
-    load_match = lane_match;
-    if (long_i) load_match[0] = equal_q;
-  end
-  assign head_pop = load;
-  always_comb begin
-    for (int p = 0; p < Ports; p++) rsp_pop[p] = load && head.push[p];
+    for (int p = 0; p < Ports; p++) rsp_pop[p] = head_pop && head.push[p];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -711,13 +890,13 @@ module opw_hjoin_probe
           logic any;
           logic chain;
           any = load_match[l] != '0;
-          chain = head.need[l] && lane_walk[l] != '0 && !(fallback_any && any) &&
+          chain = emit_group.need[l] && emit_walk[l] != '0 && !(fallback_any && any) &&
               !(join_type_i == JoinAnti && any);
-          walk_q[l] <= lane_walk[l];
+          walk_q[l] <= emit_walk[l];
           any_q[l]  <= any;
           next_items[l*LaneItems+:2*SlotsPerLine] = emit_pairs ? load_match[l] : '0;
           next_items[l*LaneItems+ChainItem] = chain;
-          next_items[l*LaneItems+FallbackItem] = head.valid[l] && !chain &&
+          next_items[l*LaneItems+FallbackItem] = emit_group.valid[l] && !chain &&
               ((fallback_none && !any) || (fallback_any && any));
         end
       end
@@ -731,20 +910,13 @@ module opw_hjoin_probe
   always_ff @(posedge clk_i) begin
     if (load) begin
       for (int l = 0; l < Lanes; l++) begin
-        probe_q[l] <= head.rec[l].row_id;
-        key_q[l]   <= head.rec[l].key;
+        probe_q[l] <= emit_group.rec[l].row_id;
+        key_q[l]   <= emit_group.rec[l].key;
       end
-      src_q  <= head.src;
-      line_q <= head.line;
-      for (int p = 0; p < Ports; p++) begin
-        link_q[p] <= port_link[p];
-        for (int s = 0; s < SlotsPerLine; s++)
-        row_q[p][s] <= get_slot(rsp_head[p].rdata, s) [127:64];
-      end
-      if (long_i) begin
-        for (int s = 0; s < 2 * SlotsPerLine; s++)
-        row_q[s/SlotsPerLine][s%SlotsPerLine] <= equal_row_q[s];
-      end
+      src_q  <= emit_group.src;
+      line_q <= emit_group.line;
+      link_q <= emit_link;
+      row_q  <= emit_row;
     end
     if (out_free) begin
       out_q <= '0;
@@ -849,10 +1021,10 @@ module opw_hjoin_probe
   logic eop_sent_q;
 
   always_comb begin
-    mark_flush = running_q && !head_valid && items_q == '0 && !walk_busy && !walk_active_q &&
-        !mark_pos_valid;
+    mark_flush = running_q && !head_valid && !confirm_valid && items_q == '0 && !walk_busy &&
+        !walk_active_q && !mark_pos_valid;
     drained = mark_flush && mark_idle && !out_valid_q && !eop_q && req_head_valid == '0;
-    if (port_idle != '1 || !verify_idle) drained = 1'b0;
+    if (port_idle != '1 || !verify_idle || !wverify_idle) drained = 1'b0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -870,7 +1042,7 @@ module opw_hjoin_probe
         status_q  <= StatusOk;
         eop_q     <= 1'b0;
       end else if (running_q) begin
-        if (!stop_q && load && head_ecc) begin
+        if (!stop_q && load && emit_ecc) begin
           stop_q   <= 1'b1;
           status_q <= StatusEccError;
         end
@@ -878,7 +1050,8 @@ module opw_hjoin_probe
           stop_q   <= 1'b1;
           status_q <= StatusEccError;
         end
-        if (!stop_q && long_i && verify_out_valid && verify_take && verify_bad) begin
+        if (!stop_q && long_i && ((verify_take && verify_bad) || (wverify_take && wverify_bad)))
+        begin
           stop_q   <= 1'b1;
           status_q <= StatusEccError;
         end
@@ -935,7 +1108,15 @@ module opw_hjoin_probe
 
   walk_position_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      long_i && walk_active_q && verify_take |-> walk_check_valid);
+      long_i && walk_active_q && wverify_take |-> walk_check_valid);
+
+  walk_key_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      confirm_pop && confirm_head.walk_key |-> walk_key_valid);
+
+  compares_in_slot_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      confirm_take |-> !long_i || stop_q || head_ecc || confirm_new.compared == lane_match[0]);
 
   walker_excludes_picks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

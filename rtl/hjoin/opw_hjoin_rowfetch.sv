@@ -91,7 +91,9 @@ module opw_hjoin_rowfetch
     if (in_valid_i && in_ready_o) beat_q <= in_i;
   end
 
-  opw_hjoin_verify u_verify (
+  opw_hjoin_verify #(
+      .Compare(1'b0)
+  ) u_verify (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .job_i             (job_i),

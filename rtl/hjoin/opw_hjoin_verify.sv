@@ -5,13 +5,16 @@
 module opw_hjoin_verify
   import opw_pkg::*;
   import opw_hjoin_pkg::*;
-(
+#(
+    parameter int unsigned Inflight = 8,
+    parameter bit          Compare  = 1'b1  // keep a key with each request
+) (
     input  logic              clk_i,
     input  logic              rst_ni,
     input  job_id_t           job_i,
     input  spm_line_t         base_i,
     input  logic      [  2:0] slot_lanes_i,
-    input  logic      [511:0] key_i,               // probe key bytes 8 to 71
+    input  logic      [511:0] key_i,               // probe key bytes 8 to 71, taken at issue
     input  tuple_t            index_i,
     input  logic              valid_i,
     output logic              ready_o,
@@ -28,7 +31,6 @@ module opw_hjoin_verify
     input  logic      [  1:0] spm_rd_rsp_valid_i
 );
 
-  localparam int unsigned Inflight = 8;
   localparam int unsigned CreditWidth = $clog2(Inflight + 1);
   localparam int unsigned LaneWidth = LaneBytes * 8;
 
@@ -109,6 +111,32 @@ module opw_hjoin_verify
       .count_o    ()
   );
 
+  // Each compare keeps its own key, so requests of several probes can be in
+  // flight at once
+  logic [511:0] key_head;
+
+  if (Compare) begin : g_keys
+    opw_fifo #(
+        .T    (logic [511:0]),
+        .Depth(Inflight)
+    ) u_key (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_data_i  (key_i),
+        .in_valid_i (issue),
+        .in_ready_o (),
+        .out_data_o (key_head),
+        .out_valid_o(),
+        .out_ready_i(arrive),
+        .count_o    ()
+    );
+  end else begin : g_no_keys
+    logic unused_key;
+    assign unused_key = ^key_i;
+    assign key_head   = '0;
+  end
+
   // ===========================================================================
   // Record select, then compare
   // ===========================================================================
@@ -118,6 +146,7 @@ module opw_hjoin_verify
   logic [2*LineWidth-1:0] pair;
   wide_t record;
   wide_t record_q;
+  logic [511:0] key_q;
   logic [2:0] lanes_q;
   logic [1:0] stage_q;
   logic [MaxKeyWords-1:1] word_equal_q;
@@ -143,11 +172,12 @@ module opw_hjoin_verify
     if (compare_free) begin
       if (arrive) begin
         record_q <= record;
+        key_q    <= key_head;
         lanes_q  <= slot_lanes_i;
         bad_q    <= bad_d;
       end
       for (int w = 1; w < MaxKeyWords; w++) begin
-        word_equal_q[w] <= record_q[64*w+:64] == key_i[64*(w-1)+:64] ||
+        word_equal_q[w] <= record_q[64*w+:64] == key_q[64*(w-1)+:64] ||
             32'(8 * w + 8) > 32'(16 * lanes_q - 8);
       end
       row_q <= record_q[(LaneWidth*lanes_q-64)+:64];
