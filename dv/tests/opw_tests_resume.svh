@@ -88,3 +88,80 @@
     expect_log_entry(2, CodeInvalidDescriptor, 0, suspended.descriptor);
     if (log_entries.size() != 0) fail($sformatf("%0d unexpected error log entries", log_entries.size()));
   endtask
+
+  // =============================================================================
+  // Exact resume of a merge pass
+  // =============================================================================
+
+  // 70,000 records with 40 distinct keys in three runs, so every key has equal
+  // records in every run. Regions of 15,000 records suspend the merge pass four
+  // times. The read beats of the whole chain must stay near those of one
+  // unsuspended job: the key column once, the runs once, and for each packet
+  // its control reads and what a stopped tree read ahead, at most the 128 KiB
+  // staging pool and 32 lines of leaf storage for each of its 32 leaves.
+  task test_sort_resume_equal_runs();
+    localparam longint Rows = 70000;
+    localparam longint RegionRecords = 15000;
+    localparam longint PacketBeats = 2048 + 32 * 32 + 64;
+    job_t   job;
+    job_t   next_job;
+    int     index;
+    int     packets;
+    longint signal;
+    longint first_beat;
+    longint first_cycle;
+    longint beats;
+    longint bound;
+    setup_queues(1, 4);
+    first_beat  = tb_beats(0);
+    first_cycle = vif.cycle;
+    sort_case("sort_resume_equal", 0, RegionRecords, 0, job, index);
+    expect_signal(0, job, 2);
+    packets = 1;
+    signal  = 2;
+    while (signal == 2 && packets < 8) begin
+      resume_job(0, 0, job, RegionRecords * 16, next_job, index);
+      signal = (packets * RegionRecords + RegionRecords < Rows) ? 2 : 0;
+      expect_signal(0, next_job, signal);
+      job = next_job;
+      packets++;
+    end
+    expect_equal("packets of the chain", packets, 5);
+    beats = tb_beats(0) - first_beat;
+    bound = Rows * 8 / 64 + Rows * 16 / 64 + packets * PacketBeats;
+    $display("resume chain: %0d packets, %0d read beats (bound %0d), %0d cycles", packets, beats,
+             bound, vif.cycle - first_cycle);
+    if (beats > bound) fail($sformatf("%0d read beats over the bound of %0d", beats, bound));
+    drain();
+  endtask
+
+  // A leaf position one past its run is refused like a bad magic, and the
+  // repaired record then resumes. Leaf 1 of the suspended merge holds the one
+  // record of the second run.
+  task test_resume_bad_leaf_position();
+    job_t        suspended;
+    job_t        bad;
+    job_t        good;
+    logic [31:0] value;
+    longint      position;
+    int          index;
+    setup_queues(3, 4, 1);
+    sort_case("sort_multirun_fence", 0, 20000, 0, suspended, index);
+    expect_signal(0, suspended, 2);
+    position = tb_host_read(1, suspended.continuation + 64 + 8, 8);
+    if (position > 1) fail($sformatf("leaf 1 position %0d beyond its run of one", position));
+
+    tb_host_write(1, suspended.continuation + 64 + 8, 2, 8);
+    resume_job(1, 0, suspended, 32769 * 16, bad, index);
+    expect_signal(1, bad, -CodeInvalidDescriptor);
+    reg_read(queue_reg(0, QwHeld), value);
+    expect_equal("HELD of queue 0 after a refused resume", value, 1);
+
+    tb_host_write(1, suspended.continuation + 64 + 8, position, 8);
+    resume_job(2, 0, suspended, 32769 * 16, good, index);
+    expect_signal(2, good, 0);
+    drain();
+    collect_log();
+    expect_log_entry(1, CodeInvalidDescriptor, 0, suspended.descriptor);
+    if (log_entries.size() != 0) fail($sformatf("%0d unexpected error log entries", log_entries.size()));
+  endtask
