@@ -107,6 +107,10 @@ module opw_sched_res
   seg_mask_t [ MaxJobs-1:0] seg_owned_q;
   logic                     part_hold_q;
   job_id_t                  part_holder_q;
+  logic      [NumTrees-1:0] cut_q;
+  logic      [NumTrees-1:0] stop_q;
+  logic      [NumTrees-1:0] hold_q;
+  job_id_t   [NumTrees-1:0] hold_job_q;
 
   // opw_part keeps the counts of a histogram pass for the scatter of the same
   // job, so no other histogram may start in between
@@ -169,11 +173,6 @@ module opw_sched_res
   // past the region. Once the stream has written what fits, the pass is
   // killed without ending the job. The tree then keeps its leaf positions
   // until the continuation has been written.
-  logic    [NumTrees-1:0] cut_q;
-  logic    [NumTrees-1:0] stop_q;
-  logic    [NumTrees-1:0] hold_q;
-  job_id_t [NumTrees-1:0] hold_job_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cut_q      <= '0;
