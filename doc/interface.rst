@@ -1074,6 +1074,25 @@ Nb <= C           Nb S
 Nb > C            2 (Nb + Np) S + Nb S
 ================  ==========================================
 
+12.4 Overflow chains
+--------------------
+
+A build tuple is placed in the less occupied of its two candidate buckets, and
+each bucket holds four tuples. A tuple that finds both full is chained. The
+chained bucket gives one of its slots to the link of the chain, and a chain
+line holds three tuples. Chain lines are taken first from the on-chip overflow
+area, which is the part of the job's scratchpad allocation that the buckets,
+the tuple store of keys longer than 8 bytes and the match bits of a right
+outer join leave free. When that area is full a chain continues in the scratch
+region, and the probe reads those lines with read ID 3 (section 16.2).
+
+A partition that is still above C after the second level uses at most
+floor((C - 7) / 3) lines of the on-chip overflow area, which is 4,366 lines
+for 80-byte slots at full size. The two candidate buckets of one key hold
+seven of its tuples, so a partition of one key keeps at most C tuples on chip
+and chains the rest in the scratch region. The on-chip JOIN and partitions of
+at most C build tuples use the whole overflow area.
+
 ======================
 13. Suspend and resume
 ======================

@@ -29,10 +29,14 @@ module opw_sched_join
   localparam int unsigned TotalSegments = SpmBanks * Cfg.SpmBankLines / SpmSegLines;
   localparam int unsigned MaxSegClass = $clog2(TotalSegments);
   localparam logic [3:0] MaxBits = 4'd10;
+  localparam int unsigned AreaLimit = SpmBanks * Cfg.SpmBankLines;
+  localparam int unsigned RowsWidth = 24;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     StepIdle,
     StepSum,
+    StepTable,
+    StepRight,
     StepDecide
   } state_e;
 
@@ -109,6 +113,69 @@ module opw_sched_join
   end
 
   // ===========================================================================
+  // Hash table of a partition above C
+  // ===========================================================================
+
+  // The lines are counted as the hash-join engine places its buckets, tuple
+  // store and match bits, plus the on-chip chain lines that the partition may
+  // use. Two buckets hold seven tuples of one key and a chain line three, so
+  // a partition of one key keeps at most C tuples on chip and chains the rest
+  // in the scratch region.
+  function automatic logic [SpmLineWidth:0] chain_room(logic [2:0] weight);
+    logic [SpmLineWidth:0] lines;
+    lines = '0;
+    for (int u = 0; u <= 5; u++) begin
+      if (weight == 3'(u)) begin
+        lines = (SpmLineWidth + 1)'(((SegWeightBytes << MaxSegClass) / (20 + 16 * u) - 7) / 3);
+      end
+    end
+    return lines;
+  endfunction
+
+  logic [ RowsWidth-1:0] table_rows;
+  logic [           2:0] slot_lanes;
+  logic [ RowsWidth-6:0] groups_q;
+  logic [ RowsWidth+2:0] tuple_span_q;
+  logic [SpmLineWidth:0] bucket_lines;
+  logic [SpmLineWidth:0] tuple_lines;
+  logic [ RowsWidth+2:0] table_sum_q;
+  logic [ RowsWidth+2:0] table_lines_q;
+  logic [ RowsWidth+2:0] class_lines;
+
+  assign table_rows = (walk.build_rows > 64'((1 << RowsWidth) - 1)) ? '1 :
+      RowsWidth'(walk.build_rows);
+  assign slot_lanes = ctx_q.shape.slot_bytes[6:4];
+
+  always_comb begin
+    bucket_lines = (groups_q == '0) ? (SpmLineWidth + 1)'(16) :
+        (32'(groups_q) > AreaLimit / 16) ? (SpmLineWidth + 1)'(AreaLimit) :
+        (SpmLineWidth + 1)'({groups_q, 4'd0});
+    tuple_lines = (tuple_span_q > (RowsWidth + 3)'(AreaLimit)) ? (SpmLineWidth + 1)'(AreaLimit) :
+        (SpmLineWidth + 1)'(tuple_span_q);
+    class_lines = (RowsWidth + 3)'(SpmSegLines) <<
+        build_class(walk.build_rows, ctx_q.shape, MaxSegClass);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StepSum) begin
+      groups_q <= (RowsWidth - 5)'(((RowsWidth + 3)'(table_rows) * 5 + 255) >> 8);
+      tuple_span_q <= (slot_lanes > 3'd1) ?
+          ((RowsWidth + 3)'(table_rows) * (RowsWidth + 3)'(slot_lanes) + (RowsWidth + 3)'(3)) >> 2 :
+          '0;
+    end
+    if (state_q == StepTable) begin
+      table_sum_q <= (RowsWidth + 3)'(bucket_lines) + (RowsWidth + 3)'(tuple_lines) +
+          (RowsWidth + 3)'(chain_room(weight_units(ctx_q.shape)));
+    end
+
+    // A right outer join adds its match bits, one line for 64 of the table
+    if (state_q == StepRight) begin
+      table_lines_q <= (type_q == JoinRight) ?
+          table_sum_q + (table_sum_q >> 6) + (RowsWidth + 3)'(1) : table_sum_q;
+    end
+  end
+
+  // ===========================================================================
   // Next step
   // ===========================================================================
 
@@ -151,6 +218,7 @@ module opw_sched_join
           next.build_rows  = table_rows_q;
           next.chain_base  = ctx_q.scratch_base;
           next.chain_bytes = size_q;
+          next.table_lines = '0;
           step.pass        = PassBuild;
         end else begin
           next.bits1 = split_bits(table_rows_q, walk.capacity, MaxBits);
@@ -193,9 +261,13 @@ module opw_sched_join
               step.ctx.seg_class =
                   part_class(split_bits(walk.build_rows, walk.capacity, MaxBits), MaxSegClass);
             end else begin
-              next.chain_base    = walk.sub ? walk.end2 : walk.end1;
-              next.chain_bytes   = scratch_end_q - (walk.sub ? walk.end2 : walk.end1);
-              next.seeking       = 1'b0;
+              next.chain_base  = walk.sub ? walk.end2 : walk.end1;
+              next.chain_bytes = scratch_end_q - (walk.sub ? walk.end2 : walk.end1);
+              next.seeking     = 1'b0;
+              next.table_lines = '0;
+              if (walk.build_rows > 64'(walk.capacity) && table_lines_q < class_lines) begin
+                next.table_lines = spm_line_t'(table_lines_q);
+              end
               step.pass          = PassBuild;
               step.ctx.seg_class = build_class(walk.build_rows, ctx_q.shape, MaxSegClass);
             end
@@ -301,14 +373,16 @@ module opw_sched_join
     end else begin
       done_o <= 1'b0;
       unique case (state_q)
-        StepIdle: if (start_i) state_q <= StepSum;
-        StepSum:  state_q <= StepDecide;
+        StepIdle:  if (start_i) state_q <= StepSum;
+        StepSum:   state_q <= StepTable;
+        StepTable: state_q <= StepRight;
+        StepRight: state_q <= StepDecide;
         StepDecide: begin
           step_o  <= step;
           done_o  <= 1'b1;
           state_q <= StepIdle;
         end
-        default:  state_q <= StepIdle;
+        default:   state_q <= StepIdle;
       endcase
     end
   end
@@ -320,6 +394,11 @@ module opw_sched_join
 `ifndef SYNTHESIS
   no_restart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == StepIdle);
+
+  table_only_above_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_o && step_o.ctx.walk.table_lines != '0 |->
+      step_o.ctx.walk.build_rows > 64'(step_o.ctx.walk.capacity));
 
   head_of_split_join :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

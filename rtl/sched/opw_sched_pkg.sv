@@ -132,6 +132,7 @@ package opw_sched_pkg;
     addr_t       probe_addr;
     addr_t       chain_base;
     logic [63:0] chain_bytes;
+    spm_line_t   table_lines;  // hash table of a partition above C, 0 for the allocation
     logic        seeking;      // RESUME on its way to the saved partition
     logic        target_sub;
     part_index_t target1;
@@ -510,6 +511,7 @@ package opw_sched_pkg;
     cmd.area_lines  = (SpmLineWidth + 1)'(SpmSegLines) << ctx.seg_class;
     cmd.chain_base  = ctx.walk.chain_base;
     cmd.chain_bytes = ctx.walk.chain_bytes;
+    if (ctx.walk.table_lines != '0) cmd.area_lines = (SpmLineWidth + 1)'(ctx.walk.table_lines);
     offset          = '0;
     for (int k = 0; k < MaxKeyCols; k++) begin
       if (3'(k) < desc.num_keys[2:0]) begin
