@@ -53,19 +53,24 @@ module opw_merge_fetch
     output logic                                busy_o
 );
 
-  localparam int unsigned CodeDepth = 6;  // covers the scratchpad read for one leaf at a line a cycle
+  // Covers the scratchpad read for one leaf at a line a cycle. A power of two,
+  // because code RAM slots wrap with the ring pointers.
+  localparam int unsigned CodeDepth = 8;
   localparam int unsigned CodeCountWidth = $clog2(CodeDepth + 1);
   localparam int unsigned CodePtrWidth = $clog2(CodeDepth);
+  localparam int unsigned FrontDepth = 3;  // codes held in flops, from the head on
+  localparam int unsigned FrontCountWidth = $clog2(FrontDepth + 1);
   localparam int unsigned UsedWidth = $clog2(StoreLines + 1);
   localparam int unsigned TagDepth = 16;
 
+  typedef code_t [LanesPerBeat-1:0] line_codes_t;
+
   typedef struct packed {
-    code_t [LanesPerBeat-1:0] codes;
-    logic [LanesPerBeat-1:0]  start_mask;
-    logic [LanesPerBeat-1:0]  last_mask;
-    store_line_t              line;
-    logic                     spill;
-    logic                     set_end;
+    logic [LanesPerBeat-1:0] start_mask;
+    logic [LanesPerBeat-1:0] last_mask;
+    store_line_t             line;
+    logic                    spill;
+    logic                    set_end;
   } code_entry_t;
 
   typedef struct packed {
@@ -111,6 +116,7 @@ module opw_merge_fetch
   code_entry_t [            Leaves-1:0]                     code_in;
   code_entry_t [            Leaves-1:0]                     code_head;
   logic        [            Leaves-1:0]                     code_head_valid;
+  line_codes_t [            Leaves-1:0]                     codes_in;
   logic        [            Leaves-1:0]                     code_pop;
 
   line_plan_t  [            Leaves-1:0]                     plan;
@@ -447,26 +453,51 @@ module opw_merge_fetch
   // Code entries and emitters
   // ===========================================================================
 
+  // Entries past the first few keep their codes in one RAM, read back one
+  // line a cycle into the front of the leaf that needs it most
+
+  logic                                                       code_write;
+  logic        [LeafWidth+CodePtrWidth-1:0]                   code_waddr;
+  line_codes_t                                                code_wdata;
+  logic        [                Leaves-1:0]                   code_to_ram;
+  logic        [                Leaves-1:0]                   fill_want;
+  logic                                                       fill_valid;
+  leaf_t                                                      fill_leaf;
+  logic        [LeafWidth+CodePtrWidth-1:0]                   fill_addr;
+  logic                                                       fill_valid_q;
+  leaf_t                                                      fill_leaf_q;
+  leaf_t                                                      last_fill_q;
+  line_codes_t                                                fill_data;
+  logic        [                Leaves-1:0][CodePtrWidth-1:0] fill_slot;
+  logic        [                Leaves-1:0][CodePtrWidth-1:0] write_slot;
+
   for (genvar l = 0; l < Leaves; l++) begin : g_leaf
-    logic        [  LanesPerBeat-1:0] sent_q;
-    logic        [  LanesPerBeat-1:0] remaining;
-    logic        [               1:0] lane;
-    logic                             single;
-    logic                             whole;
-    code_entry_t                      head;
-    code_entry_t [     CodeDepth-1:0] entry_q;
-    logic        [  CodePtrWidth-1:0] read_q;
-    logic        [  CodePtrWidth-1:0] write_q;
-    logic        [  CodePtrWidth-1:0] next_read;
-    logic        [CodeCountWidth-1:0] count_q;
+    logic        [   LanesPerBeat-1:0] sent_q;
+    logic        [   LanesPerBeat-1:0] remaining;
+    logic        [                1:0] lane;
+    logic                              single;
+    logic                              whole;
+    code_entry_t                       head;
+    code_entry_t [      CodeDepth-1:0] entry_q;
+    logic        [   CodePtrWidth-1:0] read_q;
+    logic        [   CodePtrWidth-1:0] write_q;
+    logic        [   CodePtrWidth-1:0] next_read;
+    logic        [ CodeCountWidth-1:0] count_q;
+    line_codes_t [     FrontDepth-1:0] front_q;
+    logic        [FrontCountWidth-1:0] front_count_q;
+    logic                              fill_back;
+    logic        [FrontCountWidth-1:0] front_after_pop;
+    logic        [FrontCountWidth-1:0] front_after_fill;
+    logic                              push_front;
 
     always_comb begin
-      code_in[l] = '0;
+      code_in[l]  = '0;
+      codes_in[l] = '0;
       if (null_push[l]) begin
         code_in[l].set_end = 1'b1;
       end else if (!long_keys_i) begin
         for (int j = 0; j < LanesPerBeat; j++) begin
-          code_in[l].codes[j] = lane_code(spm_rsp_i.rdata[j*LaneWidth+:LaneWidth]);
+          codes_in[l][j] = lane_code(spm_rsp_i.rdata[j*LaneWidth+:LaneWidth]);
         end
         code_in[l].start_mask = tag_head.start_mask;
         code_in[l].last_mask  = tag_head.last_mask;
@@ -474,7 +505,7 @@ module opw_merge_fetch
         code_in[l].spill      = tag_head.spill;
         code_in[l].set_end    = tag_head.set_end;
       end else begin
-        code_in[l].codes      = line_codes_i;
+        codes_in[l]           = line_codes_i;
         code_in[l].start_mask = s2_tag_q.start_mask;
         code_in[l].last_mask  = s2_tag_q.last_mask;
         code_in[l].line       = s2_tag_q.line;
@@ -487,8 +518,6 @@ module opw_merge_fetch
         (s2_valid_q && s2_tag_q.leaf == leaf_t'(l));
 
     // Entry ring. The read credit reserves an entry for every line in flight.
-    // The second entry is visible, because a record left open at the end of
-    // the head line takes its code from there.
     assign next_read = (read_q == CodePtrWidth'(CodeDepth - 1)) ? '0 : read_q + CodePtrWidth'(1);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -513,11 +542,49 @@ module opw_merge_fetch
       if (code_push[l]) entry_q[write_q] <= code_in[l];
     end
 
-    assign code_count[l]      = count_q;
-    assign code_head[l]       = entry_q[read_q];
-    assign code_head_valid[l] = (count_q != '0);
-    assign head               = code_head[l];
-    assign remaining          = head.start_mask & ~sent_q;
+    // Front of the ring: the codes of the first front_count_q entries. The
+    // line read back from the RAM always belongs to the entry right behind
+    // them, and a pushed entry joins the front directly when every entry
+    // ahead of it is there. An end-only entry never writes the RAM, because
+    // its codes are never used.
+    assign fill_back = fill_valid_q && fill_leaf_q == leaf_t'(l);
+    assign front_after_pop = front_count_q - FrontCountWidth'(code_pop[l]);
+    assign front_after_fill = front_after_pop + FrontCountWidth'(fill_back);
+    assign push_front       = code_push[l] &&
+        (32'(count_q) - 32'(code_pop[l]) == 32'(front_after_fill)) &&
+        (32'(front_after_fill) < FrontDepth);
+    assign code_to_ram[l] = code_push[l] && !push_front && !null_push[l];
+    assign write_slot[l] = write_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        front_count_q <= '0;
+      end else if (flush_i) begin
+        front_count_q <= '0;
+      end else begin
+        front_count_q <= front_after_fill + FrontCountWidth'(push_front);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      for (int k = 0; k < int'(FrontDepth); k++) begin
+        if (code_pop[l] && k + 1 < int'(FrontDepth)) front_q[k] <= front_q[k+1];
+        if (fill_back && 32'(front_after_pop) == 32'(k)) front_q[k] <= fill_data;
+        if (push_front && 32'(front_after_fill) == 32'(k)) front_q[k] <= codes_in[l];
+      end
+    end
+
+    // A fill is asked for from registered counts, so it never waits on the
+    // tree. It names the entry behind the front and the line coming back.
+    assign fill_want[l] = (32'(front_count_q) + 32'(fill_back) < FrontDepth) &&
+        (32'(count_q) > 32'(front_count_q) + 32'(fill_back));
+    assign fill_slot[l] = read_q + CodePtrWidth'(front_count_q) + CodePtrWidth'(fill_back);
+
+    assign code_count[l] = count_q;
+    assign code_head[l] = entry_q[read_q];
+    assign code_head_valid[l] = (count_q != '0) && (front_count_q != '0);
+    assign head = code_head[l];
+    assign remaining = head.start_mask & ~sent_q;
 
     always_comb begin
       lane = 2'd0;
@@ -530,23 +597,25 @@ module opw_merge_fetch
     // Short keys leave a line at a time as one burst, long keys a record at a time
     assign whole = !long_keys_i || single;
 
+    // A record that runs into the next line takes its code from the second
+    // entry, and waits until that line is stored and its codes are in front
     always_comb begin
       elem_o[l]          = '0;
       elem_o[l].leaf     = leaf_t'(l);
       elem_o[l].lane     = {head.line, lane};
       elem_o[l].end_mark = (remaining == '0);
       if (long_keys_i) begin
-        elem_o[l].code[0] = single && head.spill ? entry_q[next_read].codes[0] : head.codes[lane];
+        elem_o[l].code[0] = single && head.spill ? front_q[1][0] : front_q[0][lane];
         elem_o[l].mask[0] = (remaining != '0);
         elem_o[l].last[0] = head.last_mask[lane];
       end else begin
-        elem_o[l].code = head.codes >> (CodeWidth * 32'(lane));
+        elem_o[l].code = front_q[0] >> (CodeWidth * 32'(lane));
         elem_o[l].mask = remaining >> lane;
         elem_o[l].last = head.last_mask >> lane;
       end
-      // A record that runs into the next line waits until that line is stored
       elem_valid_o[l]    = code_head_valid[l] && ((remaining != '0) || head.set_end) &&
-          !(single && remaining != '0 && head.spill && code_count[l] < CodeCountWidth'(2));
+          !(single && remaining != '0 && head.spill &&
+            (code_count[l] < CodeCountWidth'(2) || front_count_q < FrontCountWidth'(2)));
     end
 
     // Pop after the last record, or after the end marker of the set
@@ -576,6 +645,69 @@ module opw_merge_fetch
     end
   end
 
+
+  // ===========================================================================
+  // Code RAM
+  // ===========================================================================
+
+  // One line of codes arrives a cycle, so at most one leaf writes the RAM
+  always_comb begin
+    code_write = 1'b0;
+    code_waddr = '0;
+    code_wdata = '0;
+    for (int l = 0; l < Leaves; l++) begin
+      if (code_to_ram[l]) begin
+        code_write = 1'b1;
+        code_waddr = {leaf_t'(l), write_slot[l]};
+        code_wdata = codes_in[l];
+      end
+    end
+  end
+
+  // Fills go round the leaves from the one after the last fill
+  always_comb begin
+    fill_valid = 1'b0;
+    fill_leaf  = '0;
+    for (int k = Leaves; k >= 1; k--) begin
+      leaf_t candidate;
+      candidate = last_fill_q + leaf_t'(k);
+      if (fill_want[candidate]) begin
+        fill_valid = 1'b1;
+        fill_leaf  = candidate;
+      end
+    end
+    fill_addr = {fill_leaf, fill_slot[fill_leaf]};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_valid_q <= 1'b0;
+      last_fill_q  <= leaf_t'(Leaves - 1);
+    end else if (flush_i) begin
+      fill_valid_q <= 1'b0;
+    end else begin
+      fill_valid_q <= fill_valid;
+      if (fill_valid) last_fill_q <= fill_leaf;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_valid) fill_leaf_q <= fill_leaf;
+  end
+
+  opw_ram_1r1w #(
+      .Depth(Leaves * CodeDepth),
+      .Width(LanesPerBeat * CodeWidth)
+  ) u_codes (
+      .clk_i  (clk_i),
+      .we_i   (code_write),
+      .waddr_i(code_waddr),
+      .wdata_i(code_wdata),
+      .re_i   (fill_valid),
+      .raddr_i(fill_addr),
+      .rdata_o(fill_data)
+  );
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -591,6 +723,10 @@ module opw_merge_fetch
   ));
 
   for (genvar l = 0; l < Leaves; l++) begin : g_check
+    front_in_ring :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(g_leaf[l].front_count_q) <= 32'(code_count[l]));
+
     code_no_overflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         code_push[l] |-> 32'(code_count[l]) < CodeDepth || code_pop[l]);

@@ -1196,6 +1196,8 @@ module tb_merge;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("test=%s", only_test));
     quick = $test$plusargs("quick");
+    // Every quick test ends within 10,000 cycles, so a hang is caught early
+    if (quick) watchdog_cycles = 200000;
     void'($value$plusargs("spm_latency=%d", spm_latency));
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     void'($urandom(seed));
