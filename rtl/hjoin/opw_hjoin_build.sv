@@ -48,7 +48,6 @@ module opw_hjoin_build
   localparam int unsigned Window = 16;  // inserts between read issue and write
   localparam int unsigned WindowWidth = $clog2(Window);
   localparam int unsigned RspDepth = 8;
-  localparam int unsigned CreditWidth = $clog2(RspDepth + 1);
   localparam int unsigned CacheLines = 4;
   localparam int unsigned WriteDepth = 3;
   localparam int unsigned OwedWidth = 6;
@@ -93,8 +92,8 @@ module opw_hjoin_build
   // Read issue
   // ===========================================================================
 
-  logic [1:0][CreditWidth-1:0] credit_q;
-  logic [1:0] req_fifo_ready;
+  logic [1:0] port_ready;
+  logic [1:0] port_idle;
   logic [1:0] rsp_pop;
   spm_rsp_t [1:0] rsp_head;
   logic [1:0] rsp_head_valid;
@@ -109,50 +108,30 @@ module opw_hjoin_build
   // Null keys are dropped before they take a sequence number, except for a
   // right outer join, which keeps them so that the unmatched pass emits them.
   assign drop = in_valid_i && (stop_q || (in_i.rec.is_null && !keep_null_i));
-  assign issue = in_valid_i && !drop && phase_q == PhaseRun && (&req_fifo_ready) && pend_ready &&
-      credit_q[0] != '0 && credit_q[1] != '0 && 32'(seq_t'(issue_seq_q - done_seq_q)) < Window - 1;
+  assign issue = in_valid_i && !drop && phase_q == PhaseRun && (&port_ready) && pend_ready &&
+      32'(seq_t'(issue_seq_q - done_seq_q)) < Window - 1;
   assign in_ready_o = (phase_q == PhaseRun) && (drop || issue);
 
   for (genvar p = 0; p < 2; p++) begin : g_port
-    opw_fifo #(
-        .T    (spm_req_t),
-        .Depth(2)
-    ) u_req (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_data_i  ('{write: 1'b0, line: issue_line[p], wdata: '0, job: job_i}),
-        .in_valid_i (issue),
-        .in_ready_o (req_fifo_ready[p]),
-        .out_data_o (spm_rd_req_o[p]),
-        .out_valid_o(spm_rd_req_valid_o[p]),
-        .out_ready_i(spm_rd_req_ready_i[p]),
-        .count_o    ()
+    opw_hjoin_rdport #(
+        .RspDepth(RspDepth)
+    ) u_port (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .job_i       (job_i),
+        .line_i      (issue_line[p]),
+        .push_i      (issue),
+        .ready_o     (port_ready[p]),
+        .req_o       (spm_rd_req_o[p]),
+        .req_valid_o (spm_rd_req_valid_o[p]),
+        .req_pop_i   (spm_rd_req_valid_o[p] && spm_rd_req_ready_i[p]),
+        .rsp_i       (spm_rd_rsp_i[p]),
+        .rsp_push_i  (spm_rd_rsp_valid_i[p]),
+        .head_o      (rsp_head[p]),
+        .head_valid_o(rsp_head_valid[p]),
+        .head_pop_i  (rsp_pop[p]),
+        .idle_o      (port_idle[p])
     );
-
-    opw_fifo #(
-        .T    (spm_rsp_t),
-        .Depth(RspDepth)
-    ) u_rsp (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_data_i  (spm_rd_rsp_i[p]),
-        .in_valid_i (spm_rd_rsp_valid_i[p]),
-        .in_ready_o (),
-        .out_data_o (rsp_head[p]),
-        .out_valid_o(rsp_head_valid[p]),
-        .out_ready_i(rsp_pop[p]),
-        .count_o    ()
-    );
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        credit_q[p] <= CreditWidth'(RspDepth);
-      end else begin
-        credit_q[p] <= credit_q[p] - CreditWidth'(issue) + CreditWidth'(rsp_pop[p]);
-      end
-    end
   end
 
   pend_t pend_head;
@@ -517,8 +496,7 @@ module opw_hjoin_build
   // ===========================================================================
 
   logic idle_inside;
-  assign idle_inside = !pend_valid && !write_valid && owed_q == '0 &&
-      credit_q[0] == CreditWidth'(RspDepth) && credit_q[1] == CreditWidth'(RspDepth);
+  assign idle_inside = !pend_valid && !write_valid && owed_q == '0 && (&port_idle);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -589,10 +567,6 @@ module opw_hjoin_build
   window_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(seq_t'(issue_seq_q - done_seq_q)) < Window);
-
-  response_has_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      credit_q[0] <= CreditWidth'(RspDepth) && credit_q[1] <= CreditWidth'(RspDepth));
 
   placed_somewhere :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -39,7 +39,6 @@ module opw_hjoin_unmatched
 );
 
   localparam int unsigned RspDepth = 8;
-  localparam int unsigned CreditWidth = $clog2(RspDepth + 1);
   localparam int unsigned BitWidth = $clog2(LineWidth);
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -64,8 +63,8 @@ module opw_hjoin_unmatched
   // Requests: table line on port 0, its bitmap line on port 1
   // ===========================================================================
 
-  logic [CreditWidth-1:0] credit_q;
-  logic [1:0] req_ready;
+  logic [1:0] port_ready;
+  logic [1:0] port_idle;
   logic issue;
   logic in_chip;
   logic [PosWidth-1:0] first_pos;
@@ -80,61 +79,45 @@ module opw_hjoin_unmatched
   assign first_pos = in_chip ? PosWidth'(table_line - area_base_i) << 2 :
       PosWidth'(32'(area_lines_i) + next_q - chip_lines_q) << 2;
   assign bitmap_line = bitmap_base_i + SpmLineWidth'(first_pos >> BitWidth);
-  assign meta_issue = state_q == ScanMeta && req_ready[0];
-  assign issue = state_q == ScanLines && next_q < total_q && credit_q != '0 && (&req_ready) &&
+  assign meta_issue = state_q == ScanMeta && port_ready[0];
+  assign issue = state_q == ScanLines && next_q < total_q && (&port_ready) &&
       (in_chip || chain_ready);
 
-  spm_req_t [1:0] req_new;
+  spm_line_t [1:0] req_line;
   logic [1:0] req_push;
+  logic [1:0] rsp_pop;
   logic [1:0] rsp_valid;
   spm_rsp_t [1:0] rsp_head;
   logic line_pop;
   logic tag_chip;
   logic tag_valid;
 
-  always_comb begin
-    req_new[0] = '{
-        write: 1'b0,
-        line: meta_issue ? meta_line_i : table_line,
-        wdata: '0,
-        job: job_i
-    };
-    req_new[1] = '{write: 1'b0, line: bitmap_line, wdata: '0, job: job_i};
-    req_push[0] = meta_issue || (issue && in_chip);
-    req_push[1] = issue;
-  end
+  assign req_line[0] = meta_issue ? meta_line_i : table_line;
+  assign req_line[1] = bitmap_line;
+  assign req_push[0] = meta_issue || (issue && in_chip);
+  assign req_push[1] = issue;
+  assign rsp_pop[0]  = (line_pop && tag_chip) || (state_q == ScanMetaWait && rsp_valid[0]);
+  assign rsp_pop[1]  = line_pop;
 
   for (genvar p = 0; p < 2; p++) begin : g_port
-    opw_fifo #(
-        .T    (spm_req_t),
-        .Depth(2)
-    ) u_req (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_data_i  (req_new[p]),
-        .in_valid_i (req_push[p]),
-        .in_ready_o (req_ready[p]),
-        .out_data_o (spm_rd_req_o[p]),
-        .out_valid_o(spm_rd_req_valid_o[p]),
-        .out_ready_i(spm_rd_req_ready_i[p]),
-        .count_o    ()
-    );
-
-    opw_fifo #(
-        .T    (spm_rsp_t),
-        .Depth(RspDepth)
-    ) u_rsp (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_data_i  (spm_rd_rsp_i[p]),
-        .in_valid_i (spm_rd_rsp_valid_i[p]),
-        .in_ready_o (),
-        .out_data_o (rsp_head[p]),
-        .out_valid_o(rsp_valid[p]),
-        .out_ready_i((p == 0) ? (line_pop && tag_chip) || (state_q == ScanMetaWait) : line_pop),
-        .count_o    ()
+    opw_hjoin_rdport #(
+        .RspDepth(RspDepth)
+    ) u_port (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .job_i       (job_i),
+        .line_i      (req_line[p]),
+        .push_i      (req_push[p]),
+        .ready_o     (port_ready[p]),
+        .req_o       (spm_rd_req_o[p]),
+        .req_valid_o (spm_rd_req_valid_o[p]),
+        .req_pop_i   (spm_rd_req_valid_o[p] && spm_rd_req_ready_i[p]),
+        .rsp_i       (spm_rd_rsp_i[p]),
+        .rsp_push_i  (spm_rd_rsp_valid_i[p]),
+        .head_o      (rsp_head[p]),
+        .head_valid_o(rsp_valid[p]),
+        .head_pop_i  (rsp_pop[p]),
+        .idle_o      (port_idle[p])
     );
   end
 
@@ -220,14 +203,6 @@ module opw_hjoin_unmatched
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_q <= CreditWidth'(RspDepth);
-    end else begin
-      credit_q <= credit_q - CreditWidth'(issue) + CreditWidth'(line_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
       out_valid_q <= 1'b0;
     end else if (start_i) begin
       out_valid_q <= 1'b0;
@@ -307,7 +282,7 @@ module opw_hjoin_unmatched
             end
           end
           ScanDrain: begin
-            if (credit_q == CreditWidth'(RspDepth) && !out_valid_q && !chain_rd_req_valid_o) begin
+            if ((&port_idle) && !tag_valid && !out_valid_q && !chain_rd_req_valid_o) begin
               state_q <= status_q == StatusAborted ? ScanDone : ScanEop;
               done_o  <= status_q == StatusAborted;
             end
@@ -342,8 +317,8 @@ module opw_hjoin_unmatched
       stream_o
   ));
 
-  credit_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditWidth'(RspDepth));
+  line_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_pop |-> tag_valid);
 `endif
 
 endmodule

@@ -771,6 +771,30 @@ module tb_hjoin;
     check(name, status == StatusOk && out_records.size() >= probes, "rate run did not complete");
   endtask
 
+  // Nullable 9-byte keys, each prefix match confirmed on the tuple store
+  task automatic long_rate_case(string name, int unsigned builds, int unsigned probes);
+    status_e status;
+    longint unsigned build_cycles;
+    longint unsigned probe_cycles;
+    string why;
+    key_bytes = 9;
+    shared_prefix = 7;
+    nullable = 1;
+    fill(builds, probes, builds, 2);
+    reference(JoinInner);
+    set_stalls(0);
+    run_pass(make_cmd(HjoinBuild, JoinInner, builds, 4096, 64'h10_0000), status, build_cycles);
+    out_records.delete();
+    eop_seen = 0;
+    run_pass(make_cmd(HjoinProbe, JoinInner, builds, 4096, 64'h10_0000), status, probe_cycles);
+    $display("PERF %s %0d probes in %0d cycles, %.2f probes a cycle", name, probes, probe_cycles,
+             real'(probes) / real'(probe_cycles));
+    check(name, status == StatusOk && same_multiset(out_records, expected, why), why);
+    nullable = 0;
+    shared_prefix = 0;
+    key_bytes = 8;
+  endtask
+
   // Every build key equal, so each probe walks the whole chain. More than one
   // pair a cycle needs chain lines requested ahead and several pairs a beat.
   task automatic chain_rate_case(string name, int unsigned builds, int unsigned probes);
@@ -958,6 +982,8 @@ module tb_hjoin;
 
     // A rate run alone skips the functional tests
     if (!$test$plusargs("perf_only")) functional_tests();
+
+    long_rate_case("rate_long_9_nullable", 2000, 4000);
 
     // Probe rate, 8-byte keys, uniform and Zipf-like
     if ($test$plusargs("perf_full")) begin
