@@ -572,14 +572,6 @@ Offset  Size  Field           Content
 A testbench compares only magic, origin_queue and emitted. The private fields
 and bytes 32 to 511 must not be compared.
 
-A SORT that suspends in a merge pass also saves the position of every leaf of
-that pass, so that a RESUME restarts each run exactly where its last written
-record came from. The position of leaf i (0 to 31) is a 64-bit little-endian
-count at byte 64 + 8 i, and it gives the records of the leaf's run that lie
-inside the output regions already written. Leaves that the pass does not use
-hold 0. A testbench may change a position to check the refusal of check 12 in
-section 7.5, but must not compare them.
-
 =====================
 7. Job descriptor
 =====================
@@ -705,9 +697,7 @@ the output or scratch region.
 11. num_predicates <= 8, and when it is not 0, filter_addr is not 0 and is
     64-byte aligned and the filter program passes the checks of section 9.4.
 12. For a RESUME, the continuation record's magic is 0x4F50574E and its
-    origin_queue is below 64. For a SORT that suspended in a merge pass, no
-    leaf position (section 6.5) exceeds the record count of its run at that
-    merge level.
+    origin_queue is below 64.
 
 The scratch size is checked next (sections 10, 11 and 12), and a shortfall ends
 the job with SCRATCH_OVERFLOW, also before any pass starts.
@@ -1124,14 +1114,7 @@ A RESUME packet continues a suspended job. It reads the continuation record and
 the descriptor, rebuilds what the suspended pass needs, and writes the records
 not yet emitted to the new output region from its start. Every pass is
 deterministic, so across the suspended job and its RESUME packets every output
-record is written exactly once.
-
-A SORT suspended in a merge pass resumes that pass with every leaf at its saved
-position, so no record is merged twice and ties still go out in leaf order.
-The tree stops at the first record that does not fit the region, so a
-suspended merge pass reads its runs only up to the region end and the staging
-pool ahead of it. A single-run SORT, a PARTITION and a JOIN run the suspended
-pass again from its start and drop the emitted records. The rows_written of a RESUME counts only the
+record is written exactly once. The rows_written of a RESUME counts only the
 records in its own region. A RESUME may itself suspend, and it then writes a
 new continuation record at the same continuation_addr, with the emitted count
 covering every earlier region and the origin_queue unchanged.

@@ -889,33 +889,7 @@ static void emit_records(mjob_t *job, const uint8_t *records, uint64_t total, ui
   }
 }
 
-/*
- * A RESUME of a merge pass restarts every leaf of the last merge level at the
- * position saved for it at byte 64 + 8 i of the continuation. A position past
- * the records of its run fails check 12.
- */
-static int leaf_positions_ok(uint32_t pasid, uint64_t cont_addr, uint64_t rows,
-                             uint64_t run_records) {
-  uint8_t saved[256];
-  uint64_t runs = (rows + run_records - 1) / run_records;
-  uint64_t length = run_records;
-  uint64_t i;
-  if (runs <= 1) return 1;
-  while (runs > 32) {
-    runs = (runs + 31) / 32;
-    length *= 32;
-  }
-  vread(pasid, cont_addr + 64, saved, sizeof(saved));
-  for (i = 0; i < runs; i++) {
-    uint64_t start = i * length;
-    uint64_t records = rows > start ? (rows - start < length ? rows - start : length) : 0;
-    if (get_le(saved + 8 * i, 8) > records) return 0;
-  }
-  return 1;
-}
-
-static void run_sort(mjob_t *job, desc_t *d, const opw_key_t *keys, int kb, uint64_t skip,
-                     uint64_t cont_addr) {
+static void run_sort(mjob_t *job, desc_t *d, const opw_key_t *keys, int kb, uint64_t skip) {
   uint32_t pasid = job->e.pasid;
   scan_t s;
   uint64_t *order;
@@ -944,12 +918,6 @@ static void run_sort(mjob_t *job, desc_t *d, const opw_key_t *keys, int kb, uint
   }
 
   scan_table(pasid, d, 0, keys, kb, &s);
-  if (cont_addr && !leaf_positions_ok(pasid, cont_addr, s.rows, run_records)) {
-    scan_free(&s);
-    job->e.origin_queue = -1;
-    set_error(job, OPW_ST_INVALID_DESCRIPTOR);
-    return;
-  }
   order = (uint64_t *)malloc((size_t)(s.rows ? s.rows : 1) * sizeof(uint64_t));
   opw_sort_order(s.keys, s.rows, kb, order);
   records = (uint8_t *)malloc((size_t)((s.rows ? s.rows : 1) * record_bytes));
@@ -1213,7 +1181,7 @@ static void run_command(mjob_t *job, const uint8_t *packet) {
   }
 
   if (d.op == OPW_PKT_SORT)
-    run_sort(job, &d, keys0, kb0, skip, job->e.kind == OPW_PKT_RESUME ? cont_addr : 0);
+    run_sort(job, &d, keys0, kb0, skip);
   else if (d.op == OPW_PKT_PARTITION)
     run_partition(job, &d, keys0, kb0);
   else

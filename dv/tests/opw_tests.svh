@@ -911,8 +911,6 @@
       "test_sort_resume_chain":                test_sort_resume_chain();
       "test_sort_resume_after_abort":          test_sort_resume_after_abort();
       "test_resume_bad_continuation":          test_resume_bad_continuation();
-      "test_sort_resume_equal_runs":           test_sort_resume_equal_runs();
-      "test_resume_bad_leaf_position":         test_resume_bad_leaf_position();
       "test_random_mix_1",
       "test_random_mix_2",
       "test_random_mix_3":                     test_random_mix();

@@ -45,16 +45,10 @@ module opw_merge
     input  logic                refill_rsp_valid_i,
     output logic                refill_rsp_ready_o,
     // record stream to opw_wr (dst = MergeToStream)
-    output slot_beat_t          stream_o,
-    output logic                stream_valid_o,
-    input  logic                stream_ready_i,
-    input  job_mask_t           job_kill_i,
-    // output region cut and leaf positions of a suspended pass
-    input  logic                cut_valid_i = 1'b0,
-    input  logic         [63:0] cut_bytes_i = '0,
-    input  logic         [ 7:0] cut_record_bytes_i = '0,
-    input  logic         [ 1:0] position_select_i = '0,
-    output beat_t               position_o
+    output slot_beat_t   stream_o,
+    output logic         stream_valid_o,
+    input  logic         stream_ready_i,
+    input  job_mask_t    job_kill_i
 );
 
   typedef enum logic [1:0] {
@@ -622,40 +616,29 @@ module opw_merge
   opw_merge_out #(
       .Cfg(Cfg)
   ) u_out (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .flush_i           (flush),
-      .to_spm_i          (to_spm),
-      .slot_lanes_i      (slot_lanes),
-      .job_i             (cmd_q.job),
-      .out_base_i        (cmd_q.out_base),
-      .out_lines_i       (cmd_q.out_lines),
-      .beat_i            (beat),
-      .beat_valid_i      (beat_valid),
-      .beat_ready_o      (beat_ready),
-      .stream_o          (stream_o),
-      .stream_valid_o    (stream_valid_o),
-      .stream_ready_i    (stream_ready_i),
-      .spm_req_o         (out_wr_req),
-      .spm_req_valid_o   (out_wr_valid),
-      .spm_req_ready_i   (out_wr_ready),
-      .token_o           (out_token_o),
-      .token_valid_o     (out_token_valid_o),
-      .token_ready_i     (out_token_ready_i),
-      .free_i            (out_free_i),
-      .pass_done_o       (pass_done),
-      .busy_o            (out_busy),
-      .cut_valid_i       (cut_valid_i),
-      .cut_bytes_i       (cut_bytes_i),
-      .cut_record_bytes_i(cut_record_bytes_i),
-      .leaf_take_i       (leaf_take),
-      .leaf_i            (leaf_i),
-      .root_elem_i       (root_elem),
-      .root_mask_i       (root_mask),
-      .root_end_i        (root_end),
-      .root_take_i       (root_valid && root_ready),
-      .position_select_i (position_select_i),
-      .position_o        (position_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush),
+      .to_spm_i       (to_spm),
+      .slot_lanes_i   (slot_lanes),
+      .job_i          (cmd_q.job),
+      .out_base_i     (cmd_q.out_base),
+      .out_lines_i    (cmd_q.out_lines),
+      .beat_i         (beat),
+      .beat_valid_i   (beat_valid),
+      .beat_ready_o   (beat_ready),
+      .stream_o       (stream_o),
+      .stream_valid_o (stream_valid_o),
+      .stream_ready_i (stream_ready_i),
+      .spm_req_o      (out_wr_req),
+      .spm_req_valid_o(out_wr_valid),
+      .spm_req_ready_i(out_wr_ready),
+      .token_o        (out_token_o),
+      .token_valid_o  (out_token_valid_o),
+      .token_ready_i  (out_token_ready_i),
+      .free_i         (out_free_i),
+      .pass_done_o    (pass_done),
+      .busy_o         (out_busy)
   );
 
   // Block writes go ahead of pool refills on the shared write port. A write

@@ -92,9 +92,6 @@ module opw_sched
     input  logic           [           1:0] merge_leaf_ready_i,
     input  engine_done_t   [           1:0] merge_done_i,
     input  logic           [           1:0] merge_done_valid_i,
-    output logic           [           1:0] merge_cut_valid_o,
-    output logic           [           1:0] position_select_o,
-    input  beat_t          [           1:0] merge_position_i,
     // opw_wr
     output stream_cfg_t    [NumStreams-1:0] stream_cfg_o,
     output logic           [NumStreams-1:0] stream_cfg_valid_o,
@@ -117,51 +114,44 @@ module opw_sched
   // Job table
   // ===========================================================================
 
-  phase_e         [      MaxJobs-1:0] phase;
-  pkt_type_e      [      MaxJobs-1:0] kind;
-  status_e        [      MaxJobs-1:0] status;
-  job_mask_t                          resume;
-  job_mask_t                          cont_ok;
-  job_mask_t                          killed;
-  job_mask_t                          merge_next;
-  pass_e          [      MaxJobs-1:0] pass;
-  job_mask_t                          out_pass;
-  job_mask_t                          wide;
-  job_mask_t                          tree;
-  job_mask_t                          running;
-  job_mask_t                          service;
-  job_mask_t                          pick;
-  job_mask_t                          free_onehot;
-  addr_t          [      MaxJobs-1:0] err_addr;
-  err_src_e       [      MaxJobs-1:0] err_src;
-  logic                               ready;
-  logic                               front_mbox;
-  logic           [     NumTrees-1:0] merge_mbox;
-  logic                               wr_mbox;
-  logic                               cmpl_mbox;
-  logic                               retire_mbox;
-  logic                               front_free;
-  logic           [     NumTrees-1:0] tree_free;
-  logic                               pool_fit;
-  logic                               narrow_fit;
-  logic                               wide_fit;
-  spm_line_t                          rungen_line;
-  spm_line_t                          pool_line;
-  job_mask_t                          pass_complete;
-  logic           [NumSegClasses-1:0] class_fit;
-  logic                               hjoin_free;
-  logic                               join_stream_free;
-  logic                               part_hold;
-  job_id_t                            part_holder;
-  spm_line_t                          class_line;
-  spm_line_t                          hjoin_line;
-  job_mask_t                          stop;
-  logic                               bad_position;
-  job_id_t                            bad_job;
-  logic                               position_we;
-  position_addr_t                     position_addr;
-  position_word_t                     position_word;
-  logic                               exact;
+  phase_e    [      MaxJobs-1:0] phase;
+  pkt_type_e [      MaxJobs-1:0] kind;
+  status_e   [      MaxJobs-1:0] status;
+  job_mask_t                     resume;
+  job_mask_t                     cont_ok;
+  job_mask_t                     killed;
+  job_mask_t                     merge_next;
+  pass_e     [      MaxJobs-1:0] pass;
+  job_mask_t                     out_pass;
+  job_mask_t                     wide;
+  job_mask_t                     tree;
+  job_mask_t                     running;
+  job_mask_t                     service;
+  job_mask_t                     pick;
+  job_mask_t                     free_onehot;
+  addr_t     [      MaxJobs-1:0] err_addr;
+  err_src_e  [      MaxJobs-1:0] err_src;
+  logic                          ready;
+  logic                          front_mbox;
+  logic      [     NumTrees-1:0] merge_mbox;
+  logic                          wr_mbox;
+  logic                          cmpl_mbox;
+  logic                          retire_mbox;
+  logic                          front_free;
+  logic      [     NumTrees-1:0] tree_free;
+  logic                          pool_fit;
+  logic                          narrow_fit;
+  logic                          wide_fit;
+  spm_line_t                     rungen_line;
+  spm_line_t                     pool_line;
+  job_mask_t                     pass_complete;
+  logic      [NumSegClasses-1:0] class_fit;
+  logic                          hjoin_free;
+  logic                          join_stream_free;
+  logic                          part_hold;
+  job_id_t                       part_holder;
+  spm_line_t                     class_line;
+  spm_line_t                     hjoin_line;
 
   // Ready outputs stay low while in reset
   assign abort_ready_o   = ready;
@@ -234,10 +224,6 @@ module opw_sched
   logic         [                         63:0] plan_rows;
 
   assign cont_response = wr_rsp_valid_i && ready;
-
-
-  // A RESUME of a merge pass restarts every leaf at its saved position
-  assign exact = resume[sel] && cont_ok[sel] && (ctx.cont_pass == ContPassMerge[2:0]);
 
   opw_sched_seq #(
       .Cfg(Cfg)
@@ -368,7 +354,6 @@ module opw_sched
       .cmpl_mbox_i       (cmpl_mbox),
       .retire_mbox_i     (retire_mbox),
       .wr_busy_i         (wr_busy_i),
-      .stop_i            (stop),
       .abort_queue_i     (abort_queue_i),
       .abort_code_i      (abort_code_i),
       .abort_valid_i     (abort_valid_i),
@@ -399,8 +384,6 @@ module opw_sched
       .wr_rsp_i          (wr_rsp_i),
       .cmpl_rsp_i        (cmpl_rsp_i),
       .cmpl_rsp_valid_i  (cmpl_rsp_valid_i),
-      .bad_position_i    (bad_position),
-      .bad_job_i         (bad_job),
       .retire_take_i     (retire_valid_o && retire_ready_i),
       .retire_job_i      (retire_o.job),
       .phase_o           (phase),
@@ -424,25 +407,22 @@ module opw_sched
   );
 
   opw_sched_fetch u_fetch (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cmd_i          (fetch_cmd),
-      .cmd_valid_i    (fetch_cmd_valid),
-      .cmd_ready_o    (fetch_cmd_ready),
-      .done_o         (fetch_done),
-      .done_valid_o   (fetch_done_valid),
-      .desc_re_i      (desc_re),
-      .desc_raddr_i   (desc_raddr),
-      .desc_rdata_o   (desc_rdata),
-      .rd_req_o       (fetch_rd_req),
-      .rd_req_valid_o (fetch_rd_req_valid),
-      .rd_req_ready_i (fetch_rd_req_ready),
-      .rd_rsp_i       (fetch_rd_rsp),
-      .rd_rsp_valid_i (fetch_rd_rsp_valid),
-      .rd_rsp_ready_o (fetch_rd_rsp_ready),
-      .position_we_o  (position_we),
-      .position_addr_o(position_addr),
-      .position_o     (position_word)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cmd_i         (fetch_cmd),
+      .cmd_valid_i   (fetch_cmd_valid),
+      .cmd_ready_o   (fetch_cmd_ready),
+      .done_o        (fetch_done),
+      .done_valid_o  (fetch_done_valid),
+      .desc_re_i     (desc_re),
+      .desc_raddr_i  (desc_raddr),
+      .desc_rdata_o  (desc_rdata),
+      .rd_req_o      (fetch_rd_req),
+      .rd_req_valid_o(fetch_rd_req_valid),
+      .rd_req_ready_i(fetch_rd_req_ready),
+      .rd_rsp_i      (fetch_rd_rsp),
+      .rd_rsp_valid_i(fetch_rd_rsp_valid),
+      .rd_rsp_ready_o(fetch_rd_rsp_ready)
   );
 
   opw_sched_rdmux u_rdmux (
@@ -490,10 +470,7 @@ module opw_sched
       .release_i         (pass_release),
       .job_end_i         (job_end),
       .leaf_plan_i       (leaves_plan),
-      .exact_i           (exact),
-      .merge_output_i    (merge_to_output),
       .killed_i          (killed),
-      .phase_i           (phase),
       .running_i         (running),
       .front_mbox_i      (front_mbox),
       .merge_mbox_i      (merge_mbox),
@@ -512,12 +489,6 @@ module opw_sched
       .pass_complete_o   (pass_complete),
       .part_hold_o       (part_hold),
       .part_holder_o     (part_holder),
-      .stop_o            (stop),
-      .bad_position_o    (bad_position),
-      .bad_job_o         (bad_job),
-      .position_we_i     (position_we),
-      .position_addr_i   (position_addr),
-      .position_i        (position_word),
       .scan_done_i       (scan_done_valid_i),
       .norm_done_i       (norm_done_valid_i),
       .bsort_done_i      (bsort_done_valid_i),
@@ -527,7 +498,6 @@ module opw_sched
       .join_stream_done_i(stream_status_i[StreamJoin].done),
       .merge_done_i      (merge_done_valid_i),
       .stream_done_i     ({stream_status_i[StreamMerge1].done, stream_status_i[StreamMerge0].done}),
-      .stream_full_i     ({stream_status_i[StreamMerge1].full, stream_status_i[StreamMerge0].full}),
       .merge_leaf_o      (merge_leaf_o),
       .merge_leaf_valid_o(merge_leaf_valid_o),
       .merge_leaf_ready_i(merge_leaf_ready_i)
@@ -566,7 +536,6 @@ module opw_sched
       .err_addr_i(err_addr[sel]),
       .err_src_i(err_src[sel]),
       .resume_i(resume[sel] && cont_ok[sel]),
-      .exact_i(exact),
       .front_mbox_o(front_mbox),
       .merge_mbox_o(merge_mbox),
       .wr_mbox_o(wr_mbox),
@@ -593,9 +562,6 @@ module opw_sched
       .merge_cmd_o(merge_cmd_o),
       .merge_cmd_valid_o(merge_cmd_valid_o),
       .merge_cmd_ready_i(merge_cmd_ready_i),
-      .merge_cut_valid_o(merge_cut_valid_o),
-      .position_select_o(position_select_o),
-      .merge_position_i(merge_position_i),
       .stream_cfg_o(stream_cfg_o),
       .stream_cfg_valid_o(stream_cfg_valid_o),
       .wr_req_o(wr_req_o),

@@ -6,82 +6,78 @@ module opw_sched_cmd
   import opw_pkg::*;
   import opw_sched_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // sequencer
-    input job_id_t sel_i,
-    input logic tree_i,
-    input job_ctx_t ctx_i,
-    input beat_t [6:0] stage_i,  // descriptor beats 0 to 6
-    input logic rungen_issue_i,
-    input logic merge_issue_i,
-    input logic check_issue_i,
-    input logic part_issue_i,
-    input logic scatter_i,
-    input logic records_i,  // record scan of a partition
-    input logic build_issue_i,
-    input logic probe_issue_i,
-    input logic unmatched_issue_i,
-    input spm_line_t class_line_i,
-    input spm_line_t hjoin_line_i,
-    input logic cont_push_i,
-    input logic complete_i,
-    input logic retire_i,
-    input spm_line_t rungen_line_i,
-    input spm_line_t pool_line_i,
-    input logic [5:0] merge_ways_i,
-    input logic [15:0] merge_sets_i,
-    input logic merge_to_output_i,
-    input addr_t merge_out_base_i,
-    input logic [2:0] cont_beat_i,
-    input logic [31:0] cont_kind_i,
-    input status_e status_i,
-    input addr_t err_addr_i,
-    input err_src_e err_src_i,
-    input logic resume_i,
-    input logic exact_i,  // merge pass resumes at positions
-    output logic front_mbox_o,
-    output logic [NumTrees-1:0] merge_mbox_o,
-    output logic wr_mbox_o,
-    output logic cmpl_mbox_o,
-    output logic retire_mbox_o,
+    input  job_id_t                       sel_i,
+    input  logic                          tree_i,
+    input  job_ctx_t                      ctx_i,
+    input  beat_t        [           6:0] stage_i,             // descriptor beats 0 to 6
+    input  logic                          rungen_issue_i,
+    input  logic                          merge_issue_i,
+    input  logic                          check_issue_i,
+    input  logic                          part_issue_i,
+    input  logic                          scatter_i,
+    input  logic                          records_i,           // record scan of a partition
+    input  logic                          build_issue_i,
+    input  logic                          probe_issue_i,
+    input  logic                          unmatched_issue_i,
+    input  spm_line_t                     class_line_i,
+    input  spm_line_t                     hjoin_line_i,
+    input  logic                          cont_push_i,
+    input  logic                          complete_i,
+    input  logic                          retire_i,
+    input  spm_line_t                     rungen_line_i,
+    input  spm_line_t                     pool_line_i,
+    input  logic         [           5:0] merge_ways_i,
+    input  logic         [          15:0] merge_sets_i,
+    input  logic                          merge_to_output_i,
+    input  addr_t                         merge_out_base_i,
+    input  logic         [           2:0] cont_beat_i,
+    input  logic         [          31:0] cont_kind_i,
+    input  status_e                       status_i,
+    input  addr_t                         err_addr_i,
+    input  err_src_e                      err_src_i,
+    input  logic                          resume_i,
+    output logic                          front_mbox_o,
+    output logic         [  NumTrees-1:0] merge_mbox_o,
+    output logic                          wr_mbox_o,
+    output logic                          cmpl_mbox_o,
+    output logic                          retire_mbox_o,
     // engines
-    output scan_cmd_t scan_cmd_o,
-    output logic scan_cmd_valid_o,
-    input logic scan_cmd_ready_i,
-    output norm_cmd_t norm_cmd_o,
-    output logic norm_cmd_valid_o,
-    input logic norm_cmd_ready_i,
-    output bsort_cmd_t bsort_cmd_o,
-    output logic bsort_cmd_valid_o,
-    input logic bsort_cmd_ready_i,
-    output filt_cmd_t filt_cmd_o,
-    output logic filt_cmd_valid_o,
-    input logic filt_cmd_ready_i,
-    output part_cmd_t part_cmd_o,
-    output logic part_cmd_valid_o,
-    input logic part_cmd_ready_i,
-    output hjoin_cmd_t hjoin_cmd_o,
-    output logic hjoin_cmd_valid_o,
-    input logic hjoin_cmd_ready_i,
-    output merge_cmd_t [NumTrees-1:0] merge_cmd_o,
-    output logic [NumTrees-1:0] merge_cmd_valid_o,
-    input logic [NumTrees-1:0] merge_cmd_ready_i,
-    output logic [NumTrees-1:0] merge_cut_valid_o,
-    output logic [1:0] position_select_o,
-    input beat_t [NumTrees-1:0] merge_position_i,
+    output scan_cmd_t                     scan_cmd_o,
+    output logic                          scan_cmd_valid_o,
+    input  logic                          scan_cmd_ready_i,
+    output norm_cmd_t                     norm_cmd_o,
+    output logic                          norm_cmd_valid_o,
+    input  logic                          norm_cmd_ready_i,
+    output bsort_cmd_t                    bsort_cmd_o,
+    output logic                          bsort_cmd_valid_o,
+    input  logic                          bsort_cmd_ready_i,
+    output filt_cmd_t                     filt_cmd_o,
+    output logic                          filt_cmd_valid_o,
+    input  logic                          filt_cmd_ready_i,
+    output part_cmd_t                     part_cmd_o,
+    output logic                          part_cmd_valid_o,
+    input  logic                          part_cmd_ready_i,
+    output hjoin_cmd_t                    hjoin_cmd_o,
+    output logic                          hjoin_cmd_valid_o,
+    input  logic                          hjoin_cmd_ready_i,
+    output merge_cmd_t   [  NumTrees-1:0] merge_cmd_o,
+    output logic         [  NumTrees-1:0] merge_cmd_valid_o,
+    input  logic         [  NumTrees-1:0] merge_cmd_ready_i,
     // opw_wr and opw_cmdq
-    output stream_cfg_t [NumStreams-1:0] stream_cfg_o,
-    output logic [NumStreams-1:0] stream_cfg_valid_o,
-    output wr_ctrl_req_t wr_req_o,
-    output logic wr_req_valid_o,
-    input logic wr_req_ready_i,
-    output cmpl_req_t cmpl_req_o,
-    output logic cmpl_req_valid_o,
-    input logic cmpl_req_ready_i,
-    output retire_t retire_o,
-    output logic retire_valid_o,
-    input logic retire_ready_i
+    output stream_cfg_t  [NumStreams-1:0] stream_cfg_o,
+    output logic         [NumStreams-1:0] stream_cfg_valid_o,
+    output wr_ctrl_req_t                  wr_req_o,
+    output logic                          wr_req_valid_o,
+    input  logic                          wr_req_ready_i,
+    output cmpl_req_t                     cmpl_req_o,
+    output logic                          cmpl_req_valid_o,
+    input  logic                          cmpl_req_ready_i,
+    output retire_t                       retire_o,
+    output logic                          retire_valid_o,
+    input  logic                          retire_ready_i
 );
 
   desc_job_t              desc_job;
@@ -236,16 +232,6 @@ module opw_sched_cmd
     end
   end
 
-  // An output pass stops its tree at the region of its stream
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      merge_cut_valid_o <= '0;
-    end else begin
-      if (rungen_issue_i) merge_cut_valid_o <= '0;
-      if (merge_issue_i) merge_cut_valid_o[tree_i] <= merge_to_output_i;
-    end
-  end
-
   // ===========================================================================
   // Stream loads
   // ===========================================================================
@@ -292,7 +278,7 @@ module opw_sched_cmd
         stream_cfg_q[tree_i].base         <= ctx_i.output_base;
         stream_cfg_q[tree_i].limit_bytes  <= ctx_i.output_size;
         stream_cfg_q[tree_i].compact      <= 1'b1;
-        stream_cfg_q[tree_i].skip_records <= exact_i ? '0 : ctx_i.skip;
+        stream_cfg_q[tree_i].skip_records <= ctx_i.skip;
       end else begin
         stream_cfg_q[tree_i].base        <= merge_out_base_i;
         stream_cfg_q[tree_i].limit_bytes <= ctx_i.area_bytes;
@@ -348,27 +334,16 @@ module opw_sched_cmd
   // Record writes and retire
   // ===========================================================================
 
-  // Beats 1 to 4 of a merge pass continuation hold the leaf positions of its tree
-  logic [2:0] position_beat;
-  logic       position_push;
-
-  assign position_beat = cont_beat_i - ContFirstPositionBeat;
-  assign position_select_o = position_beat[1:0];
-  assign position_push     = (cont_kind_i == ContPassMerge) && (cont_beat_i != '0) &&
-      (32'(position_beat) < PositionBeats);
-
   always_ff @(posedge clk_i) begin
     if (cont_push_i) begin
-      wr_req_o <= '0;
-      wr_req_o.addr <= ctx_i.continuation_addr + addr_t'({cont_beat_i, 6'd0});
-      wr_req_o.data <= (cont_beat_i == '0) ? build_continuation(
-          ctx_i, cont_kind_i
-      ) : position_push ? merge_position_i[tree_i] : '0;
-      wr_req_o.strb <= '1;
-      wr_req_o.pasid <= ctx_i.pasid;
-      wr_req_o.job <= sel_i;
+      wr_req_o           <= '0;
+      wr_req_o.addr      <= ctx_i.continuation_addr + addr_t'({cont_beat_i, 6'd0});
+      wr_req_o.data      <= (cont_beat_i == '0) ? build_continuation(ctx_i, cont_kind_i) : '0;
+      wr_req_o.strb      <= '1;
+      wr_req_o.pasid     <= ctx_i.pasid;
+      wr_req_o.job       <= sel_i;
       wr_req_o.job_write <= 1'b1;
-      wr_req_o.tag <= QueueIdWidth'(sel_i);
+      wr_req_o.tag       <= QueueIdWidth'(sel_i);
     end
 
     if (complete_i) begin

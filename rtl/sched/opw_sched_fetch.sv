@@ -8,32 +8,28 @@ module opw_sched_fetch
 #(
     localparam int unsigned DescAddrWidth = $clog2(MaxJobs * DescBeats)
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     // requests from the sequencer
-    input  fetch_cmd_t                         cmd_i,
-    input  logic                               cmd_valid_i,
-    output logic                               cmd_ready_o,
-    output fetch_done_t                        done_o,
-    output logic                               done_valid_o,
+    input  fetch_cmd_t                       cmd_i,
+    input  logic                             cmd_valid_i,
+    output logic                             cmd_ready_o,
+    output fetch_done_t                      done_o,
+    output logic                             done_valid_o,
     // descriptor RAM read port
-    input  logic                               desc_re_i,
-    input  logic           [DescAddrWidth-1:0] desc_raddr_i,
-    output beat_t                              desc_rdata_o,
+    input  logic                             desc_re_i,
+    input  logic         [DescAddrWidth-1:0] desc_raddr_i,
+    output beat_t                            desc_rdata_o,
     // opw_rd control client
-    output rd_ctrl_req_t                       rd_req_o,
-    output logic                               rd_req_valid_o,
-    input  logic                               rd_req_ready_i,
+    output rd_ctrl_req_t                     rd_req_o,
+    output logic                             rd_req_valid_o,
+    input  logic                             rd_req_ready_i,
     // Responses are matched by order, so the tag is not read back
     /* verilator lint_off UNUSEDSIGNAL */
-    input  rd_ctrl_rsp_t                       rd_rsp_i,
+    input  rd_ctrl_rsp_t                     rd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                               rd_rsp_valid_i,
-    output logic                               rd_rsp_ready_o,
-    // leaf positions of a continuation
-    output logic                               position_we_o,
-    output position_addr_t                     position_addr_o,
-    output position_word_t                     position_o
+    input  logic                             rd_rsp_valid_i,
+    output logic                             rd_rsp_ready_o
 );
 
   localparam int unsigned TrackDepth = 4;
@@ -202,15 +198,6 @@ module opw_sched_fetch
       end
     end
   end
-
-  // Continuation beats 1 to 4 go to the leaf position RAM
-  logic [2:0] position_beat;
-
-  assign position_beat = beat_index[2:0] - ContFirstPositionBeat;
-  assign position_we_o   = beat_take && track_head.cont && !beat_index[3] &&
-      (beat_index[2:0] >= ContFirstPositionBeat) && (32'(position_beat) < PositionBeats);
-  assign position_addr_o = {track_head.job, position_beat[1:0]};
-  assign position_o = positions_of(rd_rsp_i.data);
 
   opw_ram_1r1w #(
       .Depth(MaxJobs * DescBeats),

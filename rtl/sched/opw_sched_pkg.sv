@@ -18,25 +18,6 @@ package opw_sched_pkg;
   localparam logic [31:0] ContPassUnmatched = 32'd3;
   localparam logic [31:0] ContPassPartition = 32'd4;
 
-  // Leaf positions of a suspended merge pass, continuation beats 1 to 4 with
-  // eight 64-bit positions each, held on chip in 48 bits
-  localparam int unsigned PositionWidth = 48;
-  localparam int unsigned PositionBeats = MaxMergeWays / 8;
-  localparam logic [2:0] ContFirstPositionBeat = 3'd1;
-
-  typedef logic [PositionWidth-1:0] position_t;
-  typedef position_t [7:0] position_word_t;
-  typedef logic [$clog2(MaxJobs*PositionBeats)-1:0] position_addr_t;
-
-  // A position too wide for the chip is kept as all ones, beyond any run
-  function automatic position_word_t positions_of(beat_t beat);
-    position_word_t word;
-    for (int i = 0; i < 8; i++) begin
-      word[i] = (beat[64*i+PositionWidth+:64-PositionWidth] != '0) ? '1 : beat[64*i+:PositionWidth];
-    end
-    return word;
-  endfunction
-
   // Scratchpad segments are given out in aligned powers of two, 2^class
   localparam int unsigned SegClassWidth = 3;
   localparam int unsigned NumSegClasses = 6;

@@ -8,68 +8,57 @@ module opw_sched_res
 #(
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // sequencer
-    input job_id_t sel_i,
-    input logic tree_i,  // tree of a merge pass
-    input logic wide_i,  // run generation needs 18 segments
-    input logic rungen_issue_i,
-    input logic merge_issue_i,
-    input logic check_issue_i,  // filter program check
-    input logic part_issue_i,  // histogram or scatter
-    input logic scatter_i,
-    input logic build_issue_i,
-    input logic probe_issue_i,
-    input logic unmatched_issue_i,
-    input logic records_i,  // no normalizer in the pass
-    input logic [SegClassWidth-1:0] class_i,  // segments of a partition or build
-    input logic release_i,  // end of the pass of sel_i
-    input logic job_end_i,  // sel_i gives up the hash table
-    input leaf_plan_t leaf_plan_i,
-    input logic exact_i,  // merge pass resumes at positions
-    input logic merge_output_i,  // merge pass writes the output
-    input job_mask_t killed_i,
-    input phase_e [MaxJobs-1:0] phase_i,
-    input job_mask_t running_i,
-    input logic front_mbox_i,  // a front-end command is waiting
-    input logic [NumTrees-1:0] merge_mbox_i,
-    output logic front_free_o,
-    output logic [NumTrees-1:0] tree_free_o,
-    output logic pool_fit_o,
-    output logic narrow_fit_o,
-    output logic wide_fit_o,
-    output logic [NumSegClasses-1:0] class_fit_o,
-    output logic hjoin_free_o,
-    output logic join_stream_free_o,
-    output spm_line_t class_line_o,
-    output spm_line_t hjoin_line_o,
-    output spm_line_t rungen_line_o,
-    output spm_line_t pool_line_o,
-    output job_mask_t pass_complete_o,
-    output logic part_hold_o,  // histogram kept for its scatter
-    output job_id_t part_holder_o,
-    output job_mask_t stop_o,  // output pass cut at its region
-    output logic bad_position_o,
-    output job_id_t bad_job_o,
-    // leaf positions of continuations
-    input logic position_we_i,
-    input position_addr_t position_addr_i,
-    input position_word_t position_i,
+    input  job_id_t                         sel_i,
+    input  logic                            tree_i,              // tree of a merge pass
+    input  logic                            wide_i,              // run generation needs 18 segments
+    input  logic                            rungen_issue_i,
+    input  logic                            merge_issue_i,
+    input  logic                            check_issue_i,       // filter program check
+    input  logic                            part_issue_i,        // histogram or scatter
+    input  logic                            scatter_i,
+    input  logic                            build_issue_i,
+    input  logic                            probe_issue_i,
+    input  logic                            unmatched_issue_i,
+    input  logic                            records_i,           // no normalizer in the pass
+    input  logic        [SegClassWidth-1:0] class_i,             // segments of a partition or build
+    input  logic                            release_i,           // end of the pass of sel_i
+    input  logic                            job_end_i,           // sel_i gives up the hash table
+    input  leaf_plan_t                      leaf_plan_i,
+    input  job_mask_t                       killed_i,
+    input  job_mask_t                       running_i,
+    input  logic                            front_mbox_i,        // a front-end command is waiting
+    input  logic        [     NumTrees-1:0] merge_mbox_i,
+    output logic                            front_free_o,
+    output logic        [     NumTrees-1:0] tree_free_o,
+    output logic                            pool_fit_o,
+    output logic                            narrow_fit_o,
+    output logic                            wide_fit_o,
+    output logic        [NumSegClasses-1:0] class_fit_o,
+    output logic                            hjoin_free_o,
+    output logic                            join_stream_free_o,
+    output spm_line_t                       class_line_o,
+    output spm_line_t                       hjoin_line_o,
+    output spm_line_t                       rungen_line_o,
+    output spm_line_t                       pool_line_o,
+    output job_mask_t                       pass_complete_o,
+    output logic                            part_hold_o,         // histogram kept for its scatter
+    output job_id_t                         part_holder_o,
     // engines
-    input logic scan_done_i,
-    input logic norm_done_i,
-    input logic bsort_done_i,
-    input logic filt_done_i,
-    input logic part_done_i,
-    input logic hjoin_done_i,
-    input logic join_stream_done_i,
-    input logic [NumTrees-1:0] merge_done_i,
-    input logic [NumTrees-1:0] stream_done_i,
-    input logic [NumTrees-1:0] stream_full_i,
-    output merge_leaf_t [NumTrees-1:0] merge_leaf_o,
-    output logic [NumTrees-1:0] merge_leaf_valid_o,
-    input logic [NumTrees-1:0] merge_leaf_ready_i
+    input  logic                            scan_done_i,
+    input  logic                            norm_done_i,
+    input  logic                            bsort_done_i,
+    input  logic                            filt_done_i,
+    input  logic                            part_done_i,
+    input  logic                            hjoin_done_i,
+    input  logic                            join_stream_done_i,
+    input  logic        [     NumTrees-1:0] merge_done_i,
+    input  logic        [     NumTrees-1:0] stream_done_i,
+    output merge_leaf_t [     NumTrees-1:0] merge_leaf_o,
+    output logic        [     NumTrees-1:0] merge_leaf_valid_o,
+    input  logic        [     NumTrees-1:0] merge_leaf_ready_i
 );
 
   localparam int unsigned TotalSegments = SpmBanks * Cfg.SpmBankLines / SpmSegLines;
@@ -107,10 +96,6 @@ module opw_sched_res
   seg_mask_t [ MaxJobs-1:0] seg_owned_q;
   logic                     part_hold_q;
   job_id_t                  part_holder_q;
-  logic      [NumTrees-1:0] cut_q;
-  logic      [NumTrees-1:0] stop_q;
-  logic      [NumTrees-1:0] hold_q;
-  job_id_t   [NumTrees-1:0] hold_job_q;
 
   // opw_part keeps the counts of a histogram pass for the scatter of the same
   // job, so no other histogram may start in between
@@ -161,49 +146,7 @@ module opw_sched_res
 
   always_comb begin
     for (int t = 0; t < NumTrees; t++) begin
-      tree_free_o[t] = !tree_busy_q[t] && !merge_mbox_i[t] && !leaves_busy[t] && !hold_q[t];
-    end
-  end
-
-  // ===========================================================================
-  // Output passes cut at the region
-  // ===========================================================================
-
-  // A merge pass into the output region stops its tree at the first record
-  // past the region. Once the stream has written what fits, the pass is
-  // killed without ending the job. The tree then keeps its leaf positions
-  // until the continuation has been written.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cut_q      <= '0;
-      stop_q     <= '0;
-      hold_q     <= '0;
-      hold_job_q <= '0;
-    end else begin
-      for (int t = 0; t < NumTrees; t++) begin
-        if (merge_done_i[t]) begin
-          stop_q[t] <= 1'b0;
-        end else if (cut_q[t] && tree_busy_q[t] && merge_pend_q[t] && !stream_pend_q[t] &&
-                     stream_full_i[t] && !killed_i[tree_owner_q[t]]) begin
-          stop_q[t] <= 1'b1;
-        end
-        if (hold_q[t] && !(phase_i[hold_job_q[t]] inside {PhPassDone, PhSuspend})) begin
-          hold_q[t] <= 1'b0;
-        end
-        if (release_i && tree_busy_q[t] && tree_owner_q[t] == sel_i && cut_q[t]) begin
-          hold_q[t]     <= 1'b1;
-          hold_job_q[t] <= sel_i;
-        end
-      end
-      if (rungen_issue_i) cut_q <= '0;
-      if (merge_issue_i) cut_q[tree_i] <= merge_output_i;
-    end
-  end
-
-  always_comb begin
-    stop_o = '0;
-    for (int t = 0; t < NumTrees; t++) begin
-      if (stop_q[t]) stop_o[tree_owner_q[t]] = 1'b1;
+      tree_free_o[t] = !tree_busy_q[t] && !merge_mbox_i[t] && !leaves_busy[t];
     end
   end
 
@@ -401,53 +344,19 @@ module opw_sched_res
   // Leaf generators
   // ===========================================================================
 
-  logic           [NumTrees-1:0] position_req;
-  position_addr_t [NumTrees-1:0] position_addr;
-  logic           [NumTrees-1:0] position_grant;
-  position_word_t                position_word;
-  logic           [NumTrees-1:0] bad_position;
-  job_id_t        [NumTrees-1:0] bad_job;
-
   for (genvar t = 0; t < NumTrees; t++) begin : g_leaves
     opw_sched_leaves u_leaves (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .plan_i          (leaf_plan_i),
-        .exact_i         (exact_i),
-        .start_i         (merge_issue_i && (tree_i == 1'(t))),
-        .kill_i          (tree_busy_q[t] && (killed_i[tree_owner_q[t]] || stop_q[t])),
-        .busy_o          (leaves_busy[t]),
-        .leaf_o          (merge_leaf_o[t]),
-        .leaf_valid_o    (merge_leaf_valid_o[t]),
-        .leaf_ready_i    (merge_leaf_ready_i[t]),
-        .position_req_o  (position_req[t]),
-        .position_addr_o (position_addr[t]),
-        .position_grant_i(position_grant[t]),
-        .position_i      (position_word),
-        .bad_position_o  (bad_position[t]),
-        .bad_job_o       (bad_job[t])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .plan_i      (leaf_plan_i),
+        .start_i     (merge_issue_i && (tree_i == 1'(t))),
+        .kill_i      (tree_busy_q[t] && killed_i[tree_owner_q[t]]),
+        .busy_o      (leaves_busy[t]),
+        .leaf_o      (merge_leaf_o[t]),
+        .leaf_valid_o(merge_leaf_valid_o[t]),
+        .leaf_ready_i(merge_leaf_ready_i[t])
     );
   end
-
-  // Tree 0 reads first, a generator reads once every eight leaves
-  assign position_grant[0] = position_req[0];
-  assign position_grant[1] = position_req[1] && !position_req[0];
-
-  opw_ram_1r1w #(
-      .Depth(MaxJobs * PositionBeats),
-      .Width($bits(position_word_t))
-  ) u_position_ram (
-      .clk_i  (clk_i),
-      .we_i   (position_we_i),
-      .waddr_i(position_addr_i),
-      .wdata_i(position_i),
-      .re_i   (|position_req),
-      .raddr_i(position_req[0] ? position_addr[0] : position_addr[1]),
-      .rdata_o(position_word)
-  );
-
-  assign bad_position_o = |bad_position;
-  assign bad_job_o      = bad_position[0] ? bad_job[0] : bad_job[1];
 
   // ===========================================================================
   // Assertions
@@ -465,10 +374,6 @@ module opw_sched_res
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (rungen_issue_i |-> (seg_used_q & rungen_span) == '0) and
       (merge_issue_i |-> (seg_used_q & pool_span) == '0));
-
-  stop_after_stream :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (stop_q[0] |-> tree_busy_q[0]) and (stop_q[1] |-> tree_busy_q[1]));
 
   segments_found :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -56,7 +56,6 @@ module opw_sched_table
     input  logic                             cmpl_mbox_i,
     input  logic                             retire_mbox_i,
     input  job_mask_t                        wr_busy_i,
-    input  job_mask_t                        stop_i,
     // events
     input  queue_id_t                        abort_queue_i,
     input  status_e                          abort_code_i,
@@ -94,8 +93,6 @@ module opw_sched_table
     input  wr_ctrl_rsp_t                     wr_rsp_i,
     input  cmpl_rsp_t                        cmpl_rsp_i,
     input  logic                             cmpl_rsp_valid_i,
-    input  logic                             bad_position_i,
-    input  job_id_t                          bad_job_i,
     input  logic                             retire_take_i,
     input  job_id_t                          retire_job_i,
     // state seen by the sequencer
@@ -301,10 +298,9 @@ module opw_sched_table
         kill_status[j] = StatusMemoryError;
         kill_addr[j]   = fetch_done_i.error_addr;
       end
-      // The kill of a cut output pass is no error
       for (int t = 0; t < NumTrees; t++) begin
         if (merge_done_valid_i[t] && merge_done_i[t].status != StatusOk &&
-            merge_done_i[t].job == job_id_t'(j) && !stop_i[j]) begin
+            merge_done_i[t].job == job_id_t'(j)) begin
           kill[j]        = 1'b1;
           kill_status[j] = merge_done_i[t].status;
           kill_addr[j]   = '0;
@@ -344,11 +340,6 @@ module opw_sched_table
           hjoin_done_i.job == job_id_t'(j)) begin
         kill[j]        = 1'b1;
         kill_status[j] = hjoin_done_i.status;
-        kill_addr[j]   = '0;
-      end
-      if (bad_position_i && bad_job_i == job_id_t'(j)) begin
-        kill[j]        = 1'b1;
-        kill_status[j] = StatusInvalidDescriptor;
         kill_addr[j]   = '0;
       end
     end
@@ -464,10 +455,8 @@ module opw_sched_table
         end
       end
 
-      // Flags set by the sequencer. A continuation whose leaf positions fail
-      // their check counts as refused, so it changes no HELD count.
+      // Flags set by the sequencer
       if (cont_checked_i) cont_ok_q[sel_i] <= 1'b1;
-      if (bad_position_i) cont_ok_q[bad_job_i] <= 1'b0;
       if (cont_accept_i) begin
         merge_next_q[sel_i] <= cont_merge_i;
       end
@@ -498,8 +487,7 @@ module opw_sched_table
   // dropped before its completion record so that opw_wr does not discard it
   always_comb begin
     for (int j = 0; j < MaxJobs; j++) begin
-      job_kill_o[j] = killed_q[j] && (phase_q[j] inside {PhRunning, PhPassDone, PhDrain}) ||
-          stop_i[j];
+      job_kill_o[j] = killed_q[j] && (phase_q[j] inside {PhRunning, PhPassDone, PhDrain});
     end
   end
 

@@ -178,9 +178,6 @@ module opw_top
   logic           [            1:0] merge_cmd_valid;
   logic           [            1:0] merge_cmd_ready;
   merge_leaf_t    [            1:0] merge_leaf;
-  logic           [            1:0] merge_cut_valid;
-  logic           [            1:0] position_select;
-  beat_t          [            1:0] merge_position;
   logic           [            1:0] merge_leaf_valid;
   logic           [            1:0] merge_leaf_ready;
   engine_done_t   [            1:0] merge_done;
@@ -525,9 +522,6 @@ module opw_top
       .merge_leaf_ready_i (merge_leaf_ready),
       .merge_done_i       (merge_done),
       .merge_done_valid_i (merge_done_valid),
-      .merge_cut_valid_o  (merge_cut_valid),
-      .position_select_o  (position_select),
-      .merge_position_i   (merge_position),
       .stream_cfg_o       (stream_cfg),
       .stream_cfg_valid_o (stream_cfg_valid),
       .stream_status_i    (stream_status),
@@ -899,12 +893,7 @@ module opw_top
       .stream_o          (merge0_stream),
       .stream_valid_o    (merge0_stream_valid),
       .stream_ready_i    (stream_ready[StreamMerge0]),
-      .job_kill_i        (job_kill),
-      .cut_valid_i       (merge_cut_valid[0]),
-      .cut_bytes_i       (stream_cfg[StreamMerge0].limit_bytes),
-      .cut_record_bytes_i(stream_cfg[StreamMerge0].out_bytes),
-      .position_select_i (position_select),
-      .position_o        (merge_position[0])
+      .job_kill_i        (job_kill)
   );
 
   // merge1 is the last tree of run generation and always writes to the
@@ -947,12 +936,7 @@ module opw_top
       .stream_o          (merge1_stream),
       .stream_valid_o    (merge1_stream_valid),
       .stream_ready_i    (stream_ready[StreamMerge1]),
-      .job_kill_i        (job_kill),
-      .cut_valid_i       (merge_cut_valid[1]),
-      .cut_bytes_i       (stream_cfg[StreamMerge1].limit_bytes),
-      .cut_record_bytes_i(stream_cfg[StreamMerge1].out_bytes),
-      .position_select_i (position_select),
-      .position_o        (merge_position[1])
+      .job_kill_i        (job_kill)
   );
 
   // ===========================================================================

@@ -64,9 +64,6 @@ module tb_sched;
   logic           [           1:0] merge_leaf_ready;
   engine_done_t   [           1:0] merge_done;
   logic           [           1:0] merge_done_valid;
-  logic           [           1:0] merge_cut_valid;
-  logic           [           1:0] position_select;
-  beat_t          [           1:0] merge_position;
   stream_cfg_t    [NumStreams-1:0] stream_cfg;
   logic           [NumStreams-1:0] stream_cfg_valid;
   stream_status_t [NumStreams-1:0] stream_status;
@@ -181,9 +178,6 @@ module tb_sched;
       .merge_leaf_ready_i (merge_leaf_ready),
       .merge_done_i       (merge_done),
       .merge_done_valid_i (merge_done_valid),
-      .merge_cut_valid_o  (merge_cut_valid),
-      .position_select_o  (position_select),
-      .merge_position_i   (merge_position),
       .stream_cfg_o       (stream_cfg),
       .stream_cfg_valid_o (stream_cfg_valid),
       .stream_status_i    (stream_status),
@@ -445,17 +439,12 @@ module tb_sched;
   end
 
   // Merge trees and their streams. A merge from memory takes every leaf of
-  // every set, then finishes; the stream reports what was written. A pass cut
-  // at its output region that would not fit stalls after its leaves until the
-  // scheduler kills it, as the tree does. Each leaf moves its position by up
-  // to three records from its resume position.
+  // every set, then finishes; the stream reports what was written.
   typedef struct {
     logic       active;
     merge_cmd_t cmd;
-    logic       cut;
     int         leaves_left;
     int         timer;
-    longint     skip_sum;
   } tree_t;
 
   tree_t                 tree          [       2];
@@ -464,71 +453,32 @@ module tb_sched;
   int                    stream_timer  [       2];
   longint unsigned       total_rows    [job_id_t];  // rows of the job's table
   int                    busy_hold     [job_id_t];  // cycles wr_busy stays up after a pass
-  longint unsigned       tree_position [       2] [32];
-  int                    stop_log      [       2];  // cut passes ended by a kill
-
-  // Records the stream of tree t has left to write past its region
-  function automatic logic stream_overflows(int t);
-    longint unsigned rows;
-    rows = total_rows[scfg[t].job] - scfg[t].skip_records - tree[t].skip_sum;
-    return scfg[t].compact && (rows > scfg[t].limit_bytes / scfg[t].out_bytes);
-  endfunction
 
   for (genvar t = 0; t < 2; t++) begin : g_tree
-    logic stalled;
-    logic stall_q;
-    assign stalled = stall_q || tree[t].active && tree[t].cut && tree[t].leaves_left == 0 &&
-        stream_active[t] && stream_overflows(t);
-
-    always_ff @(posedge clk) begin
-      if (!rst_n || !tree[t].active) stall_q <= 1'b0;
-      else if (stalled) stall_q <= 1'b1;
-    end
-
-    always_comb begin
-      merge_position[t] = '0;
-      for (int k = 0; k < 8; k++) begin
-        merge_position[t][64*k+:64] = tree_position[t][8*position_select+k];
-      end
-    end
-
     always_ff @(posedge clk) begin
       merge_cmd_ready[t] <= rst_n && !tree[t].active && ($urandom % 2 == 0);
       merge_leaf_ready[t] <= rst_n && tree[t].active && !(merge_leaf_valid[t] && merge_leaf_ready[t] && tree[t].leaves_left == 1) && ($urandom % 4 != 0);
       merge_done_valid[t] <= 1'b0;
       if (!rst_n) begin
         tree[t].active <= 1'b0;
-        stop_log[t]    <= 0;
       end else begin
         if (merge_cmd_valid[t] && merge_cmd_ready[t]) begin
           merge_log[t].push_back(merge_cmd[t]);
           merge_cmd_cycle[t].push_back(cycle);
           tree[t].active <= 1'b1;
           tree[t].cmd <= merge_cmd[t];
-          tree[t].cut <= merge_cut_valid[t];
-          tree[t].skip_sum <= 0;
           tree[t].leaves_left <= (merge_cmd[t].src == MergeFromMemory) ?
               int'(merge_cmd[t].ways) * int'(merge_cmd[t].sets) : 0;
           tree[t].timer <= 0;
-          for (int l = 0; l < 32; l++) tree_position[t][l] <= 0;
         end
         if (merge_leaf_valid[t] && merge_leaf_ready[t]) begin
           leaf_log[t].push_back(merge_leaf[t]);
           leaf_all.push_back(merge_leaf[t]);
           tree[t].leaves_left <= tree[t].leaves_left - 1;
-          tree[t].skip_sum <= tree[t].skip_sum + merge_leaf[t].skip;
-          tree_position[t][merge_leaf[t].leaf] <= merge_leaf[t].skip +
-              ((merge_leaf[t].records - merge_leaf[t].skip > 3) ? 3 :
-              merge_leaf[t].records - merge_leaf[t].skip);
         end
-        if (tree[t].active && (tree[t].leaves_left == 0 || job_kill[tree[t].cmd.job])) begin
+        if (tree[t].active && tree[t].leaves_left == 0) begin
           tree[t].timer <= tree[t].timer + 1;
-          if (job_kill[tree[t].cmd.job] && tree[t].timer > 2) begin
-            merge_done_valid[t] <= 1'b1;
-            merge_done[t]       <= '{job: tree[t].cmd.job, status: StatusAborted};
-            tree[t].active      <= 1'b0;
-            if (stalled) stop_log[t] <= stop_log[t] + 1;
-          end else if (tree[t].timer >= 40 + 7 * t && !stalled) begin
+          if (tree[t].timer == 40 + 7 * t || job_kill[tree[t].cmd.job] && tree[t].timer > 2) begin
             merge_done_valid[t] <= 1'b1;
             merge_done[t]       <= '{job: tree[t].cmd.job, status: StatusOk};
             tree[t].active      <= 1'b0;
@@ -537,7 +487,7 @@ module tb_sched;
       end
     end
 
-    // Stream: done some cycles after the tree feeding it finished or stalled
+    // Stream: done some cycles after the tree feeding it finished
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         stream_active[t] <= 1'b0;
@@ -549,13 +499,13 @@ module tb_sched;
           stream_active[t] <= 1'b1;
           stream_timer[t]  <= 0;
           stream_status[t] <= '0;
-        end else if (stream_active[t] && (!tree[t].active || stalled) && !merge_cmd_valid[t]) begin
+        end else if (stream_active[t] && !tree[t].active && !merge_cmd_valid[t]) begin
           stream_timer[t] <= stream_timer[t] + 1;
           if (stream_timer[t] == 10) begin
             longint unsigned rows, fit, room;
             rows = total_rows[scfg[t].job];
             if (scfg[t].compact) begin
-              room = rows - scfg[t].skip_records - tree[t].skip_sum;
+              room = rows - scfg[t].skip_records;
               fit  = scfg[t].limit_bytes / scfg[t].out_bytes;
               stream_status[t].full <= (room > fit);
               rows = (room > fit) ? fit : room;

@@ -479,35 +479,21 @@ task automatic test_resume_merge_level();
   int    start_errors;
   sort_t s;
   beat_t cont;
-  beat_t saved;
-  int    stops;
   start_errors = errors;
   clear_logs();
   s              = plain_sort(3 * 32768 + 11);
   s.scratch_size = s.rows * 16;
   put_descriptor(64'h90000, s);
   for (int j = 0; j < 16; j++) total_rows[j] = s.rows;
-  stops = stop_log[0] + stop_log[1];
   send_launch(PktSort, 6'd20, 7, 64'h90000, 64'hA000_0000, 1000 * 16, 64'h7800, 64'hB000);
   wait_retires(1);
   cont = mem_read(64'h7800);
   check(cont[31:0] == 32'h4F50574E && cont[63:32] == 20, "merge continuation header");
-  check(cont[95:64] == 1, "merge continuation pass");
   check(cont[191:128] == 1000, "merge continuation emitted");
   check_completion(StatusSuspended, 1000, 16000, 6'd20, 7, 64'hB000);
-  check(stop_log[0] + stop_log[1] == stops + 1, "the cut merge pass is stopped by a kill");
 
-  // The tree model moved each of the four leaves by three records
-  saved = mem_read(64'h7800 + 64);
-  for (int l = 0; l < 8; l++) begin
-    check(saved[64*l+:64] == ((l < 4) ? 3 : 0), $sformatf("saved position of leaf %0d", l));
-  end
-  for (int b = 2; b <= 4; b++) begin
-    check(mem_read(64'h7800 + 64 * b) == '0, $sformatf("positions of beat %0d", b));
-  end
-
-  // Resume through another queue: no run generation, the four runs again
-  // from their positions and no records skipped in the stream
+  // Resume through another queue: no run generation, the merge of the four
+  // runs again
   clear_logs();
   send_launch(PktResume, 6'd21, 3, 64'h90000, 64'hA100_0000, 64'h1000_0000, 64'h7800, 64'hB040);
   wait_retires(1);
@@ -515,62 +501,19 @@ task automatic test_resume_merge_level();
   check(leaf_all.size() == 4, "resume merges the four runs again");
   if (leaf_all.size() == 4) begin
     check(leaf_all[0].addr == s.scratch_base && leaf_all[3].records == 11, "resume leaves");
-    foreach (leaf_all[i]) check(leaf_all[i].skip == 3, $sformatf("leaf %0d resumes at 3", i));
   end
   for (int t = 0; t < 2; t++) begin
     foreach (stream_log[t][i]) begin
       check(
-          stream_log[t][i].compact && stream_log[t][i].skip_records == 0 &&
+          stream_log[t][i].compact && stream_log[t][i].skip_records == 1000 &&
             stream_log[t][i].base == 64'hA100_0000,
-          "resumed merge stream starts at the leaf positions");
+          "resumed merge stream skips emitted records");
     end
   end
-  check_completion(StatusOk, s.rows - 12, (s.rows - 12) * 16, 6'd21, 3, 64'hB040);
+  check_completion(StatusOk, s.rows - 1000, (s.rows - 1000) * 16, 6'd21, 3, 64'hB040);
   check(retire_log.size() != 0 && retire_log[$].resume && retire_log[$].origin_queue == 20,
         "merge resume retire");
   finish_test("test_resume_merge_level", start_errors);
-endtask
-
-// ---------------------------------------------------------------------------
-// A leaf position past its run refuses the RESUME before any leaf is sent,
-// and the retire does not count it as a resume, so no HELD changes
-// ---------------------------------------------------------------------------
-
-task automatic test_resume_bad_position();
-  int    start_errors;
-  sort_t s;
-  beat_t saved;
-  start_errors = errors;
-  clear_logs();
-  s              = plain_sort(2 * 32768 + 11);
-  s.scratch_size = s.rows * 16;
-  put_descriptor(64'h98000, s);
-  for (int j = 0; j < 16; j++) total_rows[j] = s.rows;
-  send_launch(PktSort, 6'd22, 4, 64'h98000, 64'hA200_0000, 500 * 16, 64'h7C00, 64'hB080);
-  wait_retires(1);
-  check_completion(StatusSuspended, 500, 8000, 6'd22, 4, 64'hB080);
-
-  // Leaf 2 holds the last 11 records
-  saved = mem_read(64'h7C00 + 64);
-  check(saved[128+:64] == 3, "saved position of leaf 2");
-  saved[128+:64] = 12;
-  memory[(64'h7C00 + 64) >> 6] = saved;
-  clear_logs();
-  send_launch(PktResume, 6'd23, 5, 64'h98000, 64'hA300_0000, 64'h1000_0000, 64'h7C00, 64'hB0C0);
-  wait_retires(1);
-  check(leaf_all.size() == 0, "no leaf of a refused continuation reaches the tree");
-  check_completion(StatusInvalidDescriptor, 0, 0, 6'd23, 5, 64'hB0C0);
-  check(retire_log.size() != 0 && !retire_log[$].resume, "refused continuation is no resume");
-
-  // The repaired record resumes
-  saved[128+:64] = 11;
-  memory[(64'h7C00 + 64) >> 6] = saved;
-  clear_logs();
-  send_launch(PktResume, 6'd23, 6, 64'h98000, 64'hA300_0000, 64'h1000_0000, 64'h7C00, 64'hB100);
-  wait_retires(1);
-  check(leaf_all.size() == 3 && leaf_all[2].skip == 11, "repaired continuation resumes");
-  check_completion(StatusOk, s.rows - 17, (s.rows - 17) * 16, 6'd23, 6, 64'hB100);
-  finish_test("test_resume_bad_position", start_errors);
 endtask
 
 // ---------------------------------------------------------------------------
@@ -1167,7 +1110,6 @@ task automatic run_tests();
   test_abort_queue();
   test_concurrent();
   test_resume_merge_level();
-  test_resume_bad_position();
   test_table_full();
   test_unused_keys();
   test_partition();
