@@ -168,6 +168,9 @@ opw_cmdq_fetch            27,146    none                         +515.7 ps    sy
 opw_cmdq_barrier          16,841    none                         +271.6 ps    synth-unit
 opw_sched                 127,675   30                           -362.9 ps    synth-unit, with the partitioned
                                                                               JOIN
+opw_sched_seq             58,268    38                           -524.0 ps    synth-unit, on RTL with a per-leaf
+                                                                              resume that was withdrawn
+opw_sched_plan            14,123    none                         -114.5 ps    synth-unit, on the same RTL
 opw_rd                    258,993   80                           -2,708.0 ps  synth-unit, before the read-out
                                                                               and gather changes
 opw_rd_scan               143,864   8                            -364.6 ps    synth-unit, before the read-out
@@ -184,7 +187,12 @@ opw_merge_subtree         35,527    none                         +559.7 ps    sy
                                                                               eight)
 opw_merge_wide            28,831    none                         +569.5 ps    synth-unit (four-wide node, one of
                                                                               seven)
-opw_merge_root            94,306    269                          -7,288.0 ps  synth-unit
+opw_merge_root            47,437    none                         +409.7 ps    synth-unit, after the leaf storage
+                                                                              and leaf codes moved to their own
+                                                                              units (94,306 cells, 269 macros
+                                                                              and -7,288.0 ps before)
+opw_merge_store           not run   \-                           \-           queued run stopped, no free turn
+opw_merge_lcode           not run   \-                           \-           queued run stopped, no free turn
 opw_part_ctrl             11,570    14                           +312.4 ps    synth-unit
 opw_part_hash             18,633    none                         +649.2 ps    synth-unit
 opw_part_hist             8,988     32                           +171.9 ps    synth-unit
@@ -221,10 +229,16 @@ evaluators, and the library. The failing paths are listed below.
 * ``opw_rd_scan``: the 64-bit row add into the chunk RAM. The add now takes
   place in the first extraction stage, from a register, and has not been timed
   again.
-* ``opw_sched``: ``launch_valid_i`` into the sequencer state register through
-  a net with a fanout of 39.
-* ``opw_merge_root``: ``store_leaf_i`` to the read address of the leaf storage
-  macros, which hold 32 lines a leaf.
+* ``opw_sched`` and ``opw_sched_seq``: ``launch_valid_i`` (in the sequencer,
+  ``service_i``) into the sequencer state register through a net with a fanout
+  of 39.
+* ``opw_sched_plan``: ``job_i`` into the product register ``times_units_q``.
+
+The root of the merge tree failed by 7,288 ps from ``store_leaf_i`` to the
+read address of the leaf storage macros. The leaf storage now sits in four
+storage units and the leaf codes in a unit of their own, every storage request
+is registered, and the root meets timing with +409.7 ps. The macro count of the
+tree did not fall, because each storage unit holds 64 macros.
 
 Before placement, two inputs of ``opw_filt_eval`` and ``opw_filt_front`` reach
 a RAM macro pin directly (the word RAM write address and the record queue

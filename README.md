@@ -99,7 +99,7 @@ of the targets says so.
 | The same with Zipf-like probe keys                  | 1.5 probes a cycle | 2.29 probes a cycle before the full-key compare (2.33 in the unit testbench after it) | `make -f dv/test.mk perf` (perf_join_probe_zipf) |
 | Filter, 16-byte records, one to eight predicates on one column | 4 rows a cycle | 3.90 rows a cycle for each count | `make -C dv/unit/filt test` |
 | Filter, two predicates on the key and another column, and eight predicates on the key and seven 1-byte columns | 4 rows a cycle | 3.87 and 3.85 rows a cycle | `make -C dv/unit/filt test` |
-| Partitioner, 16-byte records, histogram and scatter passes, p = 10 | 4 records a cycle | 4.00 and 1.00 records a cycle | `make -C dv/unit/part test`        |
+| Partitioner, 16-byte records, histogram and scatter passes, p = 10 | 4 records a cycle | 4.00 and 3.62 records a cycle (scatter 3.48 with Zipf keys, 3.31 at p = 4, 3.15 at p = 1) | `make -C dv/unit/part test`        |
 | Scan of one dense 8-byte column, and of two 1-byte columns | 1 beat a cycle   | 0.92 and 0.91 beats a cycle | `make -C dv/unit/rd`                   |
 | Row-ID gather, 8-byte column, random and increasing row IDs | port-limited | 0.063 and 0.588 rows a cycle | `make -C dv/unit/rd`                     |
 | Row-ID gather SORT and narrow 8-column scan at the top level | port-limited | 0.050 and 1.745 rows a cycle | `make -f dv/test.mk perf` (perf_scan_rates) |
@@ -166,30 +166,27 @@ test` and are listed in dv/tests/known_issues.list.
 
 | Issue | Reason |
 |-------|--------|
-| test_join_types and test_join_probe_suspend exceed the 200,000-cycle watchdog of the test | opw_hjoin probes keys over 8 normalized bytes one key a cycle, and the 9-byte nullable key of these tests is such a key. With a 3,000,000-cycle watchdog, run by hand, both give the model's output |
 | test_join_chain_spill does not finish within its 600 s limit | All build keys are equal, so the partitioned JOIN repartitions without splitting and builds with chains. Where the time goes is not yet located |
-| test_join_abort_chain_barrier sees no chain read before the JOIN ends | The partitioned JOIN keeps the overflow of the over-limit partition on chip, so the memory chains that the abort must meet are not used |
-| A partitioned JOIN of 16-byte slots with very many copies of one key can end with SCRATCH_OVERFLOW where the model expects OK | Memory chains hold three tuples a line and can outgrow the chain area of the scratch region |
-| test_random_mix_2 and test_mix_semi_join_nullable_suspend are close to their wall-time limits | Both passed in the last CI run (234 s and 109 s) and timed out at 240 s and 120 s on a loaded machine. Their limits are now 480 s and 300 s, and they stay listed until they have passed in more runs |
-| Join probe at 1.98 probes a cycle at the top level (before the full-key compare) and 1.49 in the unit testbench, against 2.5 | A chain walk blocks the probe group behind it, the probe request buffers are two deep, and keys over 8 bytes are probed one a cycle |
+| test_join_abort_chain_barrier does not finish within its 600 s limit | A partition above the on-chip limit now keeps on chip only the chain lines that C tuples of one key need (section 12.4) and chains the rest in the scratch region. The memory chain walker has one chain line in flight, and where the time goes is not yet located |
+| A partitioned JOIN of 16-byte slots with very many copies of one key can end with SCRATCH_OVERFLOW where the model expects OK (test_join_dup_key_chain_area, 100,000 copies, also past its 900 s limit) | Memory chains hold three tuples a line, 21.3 bytes a tuple against the 16 bytes a tuple of the chain term of the scratch region size. A single-key partition fails above about 82,800 build rows |
+| Join probe at 1.98 probes a cycle at the top level (before the full-key compare) and 1.49 in the unit testbench, against 2.5, and 0.04 probes a cycle in the unit testbench when every long key shares one 8-byte prefix | A chain walk blocks the probe group behind it and the probe request buffers are two deep. Long keys now have up to 16 full-key compares in flight, but a chain walk of long keys waits for one compare result at a time |
 | Chain matches leave at up to three pairs a beat, and right outer joins and long keys at one | Pairs of different chain lines are not packed into one beat |
-| The scratchpad read-port logic of opw_hjoin is shared by the probe and the full-key compare only, and the error pick of job error reports is written in both opw_rd and opw_wr_port | The build and unmatched passes keep their own copies, which `duplicates` lists |
-| The partitioner scatters one record a cycle (4.00 in the histogram pass) | The scatter pass handles one record a cycle to its write-combining buffers |
+| `duplicates` still lists 31 pairs in rtl/hjoin, mostly port lists, stability assertions and instance blocks | The read-port logic of every pass now uses opw_hjoin_rdport and the error pick of both DMAs is opw_err_pick, and the remaining pairs were not reworked |
+| The partitioner scatters 3.15 to 3.62 records a cycle against 4 (3.62 at p = 10, 3.31 at p = 4, 3.15 at p = 1, `make -C dv/unit/part test`), and the new scatter modules have not been synthesized | The staging area of a partition is single-buffered, so a partition that has just flushed waits for the flush read before it stages its next line |
 | Long string predicates run at 0.49 rows a cycle for 64-byte strings | A string column over 8 bytes is compared 8 bytes a cycle for one value at a time |
 | An error log entry is lost when a job error is followed by an error on its completion record write, and a filter program read error logs the last program address rather than that of the failing burst | The retire interface carries one status and one address, and the program read multiplexer keeps no queue of burst addresses |
-| Run generation of the 1 Mi-record sort reaches 3.395 records a cycle against 3.4 (perf_sort_1m) | No per-stage stall count was added, so the loss is not located |
+| Run generation of the 1 Mi-record sort reaches 3.395 records a cycle against 3.4 (perf_sort_1m) | The per-link stall count of the top-level testbench (dv/tb/opw_tb_stalls.sv, printed on perf runs) has not yet been run on this test |
 | Merge of four key values at 0.78 records a cycle, and of sorted or all-equal 64-byte keys at 0.56, in the merge unit testbench | Long keys still move one record at a time through the full-key compare, and few-key input changes leaf often |
-| Sorted input sorts at 2.97 records a cycle in run generation and 2.99 in the merge pass at the top level, against 3.4 (perf_merge_skewed) | The merge unit testbench reaches 3.64 on the same shape, so the loss lies outside the tree and is not yet located |
+| Sorted input sorts at 2.97 records a cycle in run generation and 2.99 in the merge pass at the top level, against 3.4 (perf_merge_skewed), a figure measured before the merge fetch change | The entry ring of the merge fetch did not cover the scratchpad read latency of 5 cycles. With a ring of 8 lines the merge unit testbench gives 3.65 at that latency (`make -C dv/unit/merge test`, +spm_latency=5), and the top-level test has not been run again |
 | Bitonic run generator below port rate for 32-byte slots (1.21 records a cycle) and all-equal 80-byte keys (0.11) | Keys over 8 bytes are sorted one group at a time through the tie-break rounds |
-| A suspended SORT resumes by running the suspended pass again and skipping the records already emitted, and a JOIN by building and probing again (a partitioned JOIN partitions again and goes to the saved partition) | The continuation holds the emitted count and the partition position, not the per-leaf positions of a merge pass |
+| A suspended SORT resumes by running the suspended pass again and skipping the records already emitted, and a JOIN by building and probing again (a partitioned JOIN partitions again and goes to the saved partition) | A resume at the saved position of every leaf was built, but with it a suspended two-run merge (test_sort_suspend_merge) ran past its limit, so it was withdrawn with its two tests until the hang is located |
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
-| Several modules are over the 40,000-cell layout limit: opw_rd, opw_rd_scan, opw_sched (127,675 cells), opw_merge_root (94,306), opw_cmdq_table (78,032), and opw_merge_fetch (about 52,000 flops), with opw_norm, opw_bsort, opw_merge and opw_hjoin without a finished run | Flop-based tables and copies of the job context, 32 lines of leaf storage, and wide multiplexers. The units that fit are listed in doc/implementation.rst |
+| Several modules are over the 40,000-cell layout limit: opw_rd (about 131,700 generic gates), opw_rd_scan, opw_sched (127,675 cells) and opw_sched_seq (58,268), opw_merge_root (47,437), opw_cmdq_table (78,032), opw_bsort (about 165,100 generic gates) and opw_norm (about 164,200 generic gates), with opw_hjoin and the new partitioner scatter without a finished run | Flop-based tables and copies of the job context, the bitonic network and its tie-break, and the byte-placement shifters of the key encoder, which are logic rather than storage. The units that fit are listed in doc/implementation.rst |
 | The filter grew to about 301,600 cells in all (front end and eight evaluators of 33,681), against 57,208 before | Each predicate has its own evaluator with its own beat queue and value window. They are not yet pooled |
-| Negative setup slack after synthesis in opw_merge_root (-7,288 ps), opw_rd (-2,708 ps, before its changes), opw_sched (-363 ps), opw_rd_scan (-365 ps, before its changes) and opw_cmdq_table (-282 ps) | The paths are listed in doc/implementation.rst. The full-size `make synth` has not been run |
+| Negative setup slack after synthesis in opw_rd (-2,708 ps, before its changes), opw_sched_seq (-524 ps), opw_sched (-363 ps), opw_rd_scan (-365 ps, before its changes), opw_cmdq_table (-282 ps) and opw_sched_plan (-115 ps) | The paths are listed in doc/implementation.rst. The merge root now meets timing (+409.7 ps). The full-size `make synth` has not been run |
 | The bank slice opw_spm_bank is not routed | After two layout attempts, global routing ended with 14 overflowed edges. The best figure is -11.35 ps of setup slack after clock tree synthesis |
-| Random row-ID gathers run at 0.063 rows a cycle, and four-column random gathers at 0.016 | One burst per gathered row under the scan's cap of 20 read IDs |
-| opw_sched_seq.sv, opw_wr_port.sv, opw_rd.sv and opw_rd_scan.sv hold 780, 738, 820 and 930 lines | The files were split but not yet to about 600 lines of logic |
+| Random row-ID gathers run at 0.063 rows a cycle, and four-column random gathers at 0.016 | One burst per gathered row under the scan's cap of 20 read IDs. Two attempts to lend idle read IDs to the gather reached 0.174 and 0.114 rows a cycle in the rd unit testbench, but let control reads wait over the 600 cycles that test_rd_stalled_consumer allows, so neither was kept |
+| opw_sched_seq.sv and opw_rd_scan.sv hold 780 and 930 lines | opw_rd.sv (588) and opw_wr_port.sv (545) are now split, and these two are not |
 | The opw_cmdq pipeline model took 1,339 s, over the 5-minute limit of `make model` | The context read stage added for the RAM-based queue contexts grew the model by 16 percent. The run was made on a loaded machine and was not repeated after the split of opw_cmdq |
-| The mutant rows of opw_merge, opw_sched, opw_hjoin, opw_part and opw_filt do not run in CI | The merge rows did not finish within the 15-minute limit of a mutant run on a loaded machine. M21 of opw_sched survives its unit tests, and so do M31, M33, M34, M35 and M39 of the new units. The rows of the library, opw_bsort, opw_norm, opw_rd and opw_wr run in CI with every mutant killed except M18 and M25, which are waived as equivalent |
-| ECC counters and the ECC interrupt causes are checked only to stay at zero at the top level | The specification gives no means to inject a scratchpad bit error |
+| The mutant rows of opw_merge, opw_sched, opw_hjoin, opw_part and opw_filt do not run in CI | A quick merge test set (`make -C dv/unit/merge quick`) kills M05 but lets M07 survive. M21 of opw_sched and M42 of opw_part write only past the end of an array and were shown equivalent (M21 by a Yosys equivalence proof), and the waiver list already holds the two that its rules allow. M33, M34 and M39 of opw_hjoin still survive. M31 and M35 are now killed by reset checks of the unit testbenches |
 | Coverage and formal targets are not provided | They join CI once every unit runs at the top level |
