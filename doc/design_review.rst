@@ -186,9 +186,9 @@ F4    The input of a PARTITION changes between    Minor     Software must leave 
       its histogram and scatter passes, so the              tables and filter program unchanged until
       scatter finds more records for a                      the completion record (section 13.1).
       partition than were counted.
-F5    A filter on a non-key column of the build   Minor     Only passes that scan the input tables      Partitioned JOIN not built
-      side of a partitioned JOIN reaches the                are filtered, and record scans of
-      per-partition build pass, whose record                partitions get a pass-all command.
+F5    A filter on a non-key column of the build   Minor     Only passes that scan the input tables      None yet. No test filters a
+      side of a partitioned JOIN reaches the                are filtered, and record scans of          partitioned JOIN (known
+      per-partition build pass, whose record                partitions get a pass-all command.         issue)
       scan has no such column.
 F6    A memory chain line is written twice        Minor     Writes with one AWID are performed in       test_join_build_same_bucket
       while the first write awaits its B                    issue order, and the chain writer uses

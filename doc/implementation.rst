@@ -276,6 +276,11 @@ synthesis. A third run would allow the global router to leave the 14
 overflowed edges to the detailed router (``-allow_congestion`` in
 ``GLOBAL_ROUTE_ARGS``) or lower the placement density of the slice.
 
+``syn/config.mk`` now sets ``-allow_congestion`` for the bank slice. The third
+run with it reached detailed placement (global placement took 27.5 minutes on
+a loaded machine) and did not finish within the session, so it gives no new
+figure.
+
 =====================
 5. Findings
 =====================
