@@ -90,7 +90,7 @@ of the targets says so.
 | The same while two other queues run sorts           | 16 cycles or less | 9 cycles                 | `make test` (test_dispatch_under_load)          |
 | Sort of 1 Mi 16-byte records, run generation        | 3.4 records a cycle | 3.395 records a cycle (308,837 cycles) | `make -f dv/test.mk perf` (perf_sort_1m) |
 | Same job, merge pass of 32 runs                     | 3.4 records a cycle | 3.67 records a cycle | `make -f dv/test.mk perf` (perf_sort_1m) |
-| Sort of sorted input, run generation and merge pass | 3.4 records a cycle | 2.97 and 2.99 records a cycle | `make -f dv/test.mk perf` (perf_merge_skewed) |
+| Sort of sorted input, run generation and merge pass | 3.4 records a cycle | 3.39 and 3.66 records a cycle | `make -f dv/test.mk perf` (perf_merge_skewed) |
 | Merge of sorted, reverse-sorted and all-equal 16-byte records, 300 cycles of latency | 3.4 records a cycle | 3.64, 3.65 and 3.64 records a cycle | `make -C dv/unit/merge test` (perf_merge_sorted, perf_merge_reverse, perf_merge_equal) |
 | Merge of random 16-byte records, and of four key values | 3.4 records a cycle | 3.73 and 0.78 records a cycle | `make -C dv/unit/merge test` (perf_merge_16b, perf_merge_few_keys) |
 | Merge of 64-byte keys with tied 8-byte prefixes, sorted 64-byte keys and all-equal 64-byte keys | 75 % of the write port (0.67 records a cycle) | 0.74, 0.56 and 0.56 records a cycle | `make -C dv/unit/merge test` (perf_merge_64b_prefix8, perf_merge_64b_sorted, perf_merge_64b_equal) |
@@ -108,10 +108,11 @@ of the targets says so.
 
 All top-level performance runs use 300 cycles of read and write-response
 latency and 5 percent random stalls on every channel. Of the top-level runs of
-perf.list, perf_join_probe, perf_join_probe_zipf and perf_scan_rates were run
-before this tree's changes to opw_hjoin, opw_rd and opw_merge, perf_sort_1m,
-perf_merge_skewed and test_join_large_build were run on this tree, and
-perf_sort_long_keys was not repeated. Synthesis and layout results are in
+perf.list, perf_merge_skewed was run on this tree. perf_join_probe,
+perf_join_probe_zipf and perf_scan_rates were run before the earlier changes to
+opw_hjoin, opw_rd and opw_merge, perf_sort_1m and test_join_large_build before
+the changes to the merge root, the merge fetch, the long-key probe and the
+read DMA, and perf_sort_long_keys was not repeated. Synthesis and layout results are in
 doc/implementation.rst.
 
 ## 4. Running the tests
@@ -177,7 +178,7 @@ test` and are listed in dv/tests/known_issues.list.
 | An error log entry is lost when a job error is followed by an error on its completion record write, and a filter program read error logs the last program address rather than that of the failing burst | The retire interface carries one status and one address, and the program read multiplexer keeps no queue of burst addresses |
 | Run generation of the 1 Mi-record sort reaches 3.395 records a cycle against 3.4 (perf_sort_1m) | The per-link stall count of the top-level testbench (dv/tb/opw_tb_stalls.sv, printed on perf runs) has not yet been run on this test |
 | Merge of four key values at 0.78 records a cycle, and of sorted or all-equal 64-byte keys at 0.56, in the merge unit testbench | Long keys still move one record at a time through the full-key compare, and few-key input changes leaf often |
-| Sorted input sorts at 2.97 records a cycle in run generation and 2.99 in the merge pass at the top level, against 3.4 (perf_merge_skewed), a figure measured before the merge fetch change | The entry ring of the merge fetch did not cover the scratchpad read latency of 5 cycles. With a ring of 8 lines the merge unit testbench gives 3.65 at that latency (`make -C dv/unit/merge test`, +spm_latency=5), and the top-level test has not been run again |
+| Sorted input sorts at 3.39 records a cycle in run generation at the top level against 3.4 (perf_merge_skewed), and the merge pass meets it at 3.66 | The merge fetch now covers the scratchpad read latency (2.97 and 2.99 before). In the stall count of the run, the scan waits on the normalizer for 168,591 cycles and the normalizer output on the bitonic network for 37,570, so the normalizer and the network input now limit run generation |
 | Bitonic run generator below port rate for 32-byte slots (1.21 records a cycle) and all-equal 80-byte keys (0.11) | Keys over 8 bytes are sorted one group at a time through the tie-break rounds |
 | A suspended SORT resumes by running the suspended pass again and skipping the records already emitted, and a JOIN by building and probing again (a partitioned JOIN partitions again and goes to the saved partition) | A resume at the saved position of every leaf was built, but with it a suspended two-run merge (test_sort_suspend_merge) ran past its limit, so it was withdrawn with its two tests until the hang is located |
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
