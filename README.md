@@ -88,7 +88,7 @@ of the targets says so.
 |-----------------------------------------------------|------------------|---------------------------|-------------------------------------------------|
 | Doorbell handshake to fetch ARVALID, idle queue     | 16 cycles or less | 9 cycles                 | `make test` (test_dispatch_idle)                |
 | The same while two other queues run sorts           | 16 cycles or less | 9 cycles                 | `make test` (test_dispatch_under_load)          |
-| Sort of 1 Mi 16-byte records, run generation        | 3.4 records a cycle | 3.395 records a cycle (308,837 cycles) | `make -f dv/test.mk perf` (perf_sort_1m) |
+| Sort of 1 Mi 16-byte records, run generation        | 3.4 records a cycle | 3.38 records a cycle (309,883 cycles) | `make -f dv/test.mk perf` (perf_sort_1m) |
 | Same job, merge pass of 32 runs                     | 3.4 records a cycle | 3.67 records a cycle | `make -f dv/test.mk perf` (perf_sort_1m) |
 | Sort of sorted input, run generation and merge pass | 3.4 records a cycle | 3.39 and 3.66 records a cycle | `make -f dv/test.mk perf` (perf_merge_skewed) |
 | Merge of sorted, reverse-sorted and all-equal 16-byte records, 300 cycles of latency | 3.4 records a cycle | 3.64, 3.65 and 3.64 records a cycle | `make -C dv/unit/merge test` (perf_merge_sorted, perf_merge_reverse, perf_merge_equal) |
@@ -108,9 +108,9 @@ of the targets says so.
 
 All top-level performance runs use 300 cycles of read and write-response
 latency and 5 percent random stalls on every channel. Of the top-level runs of
-perf.list, perf_merge_skewed was run on this tree. perf_join_probe,
+perf.list, perf_merge_skewed and perf_sort_1m were run on this tree. perf_join_probe,
 perf_join_probe_zipf and perf_scan_rates were run before the earlier changes to
-opw_hjoin, opw_rd and opw_merge, perf_sort_1m and test_join_large_build before
+opw_hjoin, opw_rd and opw_merge, test_join_large_build before
 the changes to the merge root, the merge fetch, the long-key probe and the
 read DMA, and perf_sort_long_keys was not repeated. Synthesis and layout results are in
 doc/implementation.rst.
@@ -176,7 +176,7 @@ test` and are listed in dv/tests/known_issues.list.
 | The partitioner scatters 3.15 to 3.62 records a cycle against 4 (3.62 at p = 10, 3.31 at p = 4, 3.15 at p = 1, `make -C dv/unit/part test`), and the new scatter modules have not been synthesized | The staging area of a partition is single-buffered, so a partition that has just flushed waits for the flush read before it stages its next line |
 | Long string predicates run at 0.49 rows a cycle for 64-byte strings | A string column over 8 bytes is compared 8 bytes a cycle for one value at a time |
 | An error log entry is lost when a job error is followed by an error on its completion record write, and a filter program read error logs the last program address rather than that of the failing burst | The retire interface carries one status and one address, and the program read multiplexer keeps no queue of burst addresses |
-| Run generation of the 1 Mi-record sort reaches 3.395 records a cycle against 3.4 (perf_sort_1m) | The per-link stall count of the top-level testbench (dv/tb/opw_tb_stalls.sv, printed on perf runs) has not yet been run on this test |
+| Run generation of the 1 Mi-record sort reaches 3.38 records a cycle against 3.4 (perf_sort_1m), down from 3.395 before this tree's changes | The stall count of the run (dv/tb/opw_tb_stalls.sv, printed on perf runs) shows the scan waiting on the normalizer and the normalizer waiting on the bitonic network, as on sorted input. Which change of this tree cost the 0.015 is not located |
 | Merge of four key values at 0.78 records a cycle, and of sorted or all-equal 64-byte keys at 0.56, in the merge unit testbench | Long keys still move one record at a time through the full-key compare, and few-key input changes leaf often |
 | Sorted input sorts at 3.39 records a cycle in run generation at the top level against 3.4 (perf_merge_skewed), and the merge pass meets it at 3.66 | The merge fetch now covers the scratchpad read latency (2.97 and 2.99 before). In the stall count of the run, the scan waits on the normalizer for 168,591 cycles and the normalizer output on the bitonic network for 37,570, so the normalizer and the network input now limit run generation |
 | Bitonic run generator below port rate for 32-byte slots (1.21 records a cycle) and all-equal 80-byte keys (0.11) | Keys over 8 bytes are sorted one group at a time through the tie-break rounds |
