@@ -42,7 +42,7 @@ R3    Probes p0 to p3 enter together, p0          Critical  Probes retire in inp
       follows a chain while p1 and p2 emit,                 window of 64 sequence numbers and emit
       and the output region fills. One cursor               their matches in a fixed order, so the
       cannot describe what was emitted, so a                output order of a probe pass depends only
-      resume duplicates or loses matches.                   on the data. The continuation keeps the     (known issue)
+      resume duplicates or loses matches.                   on the data. The continuation keeps the
                                                             count of records emitted, and a RESUME
                                                             builds and probes again and skips them
                                                             (section 13).
@@ -56,9 +56,9 @@ R5    Four probes a cycle need eight bucket       Major     Eight read ports, tw
       at about 1.8 a cycle against 2.5.                     halves, reads of one line combined.         testbench rate
 R6    Build rows 5 and 6 share a bucket. Row 6    Critical  In-flight bucket lines are forwarded to     test_spm_order (opw_spm unit
       reads the line before row 5's write                   later inserts, and the scratchpad           test),
-      lands, both take slot 0 and a tuple is                performs a bank's accesses in grant         test_join_build_same_bucket
-      lost.                                                 order (section 15.1).                       (known issue), hash-join
-                                                                                                        unit testbench
+      lands, both take slot 0 and a tuple is                performs a bank's accesses in grant         test_join_build_same_bucket,
+      lost.                                                 order (section 15.1).                       hash-join unit
+                                                                                                        testbench
 R7    A nullable 64-byte string key needs 65      Major     Keys hold up to 64 value bytes and up to    test_sort_long_nullable_key
       bytes, and four nullable 16-byte                      68 bytes with null bytes, within the
       columns need 68, beyond a 64-byte key.                80-byte slot (section 8).
@@ -96,8 +96,8 @@ rule of the Interface Specification, listed below.
 ====  ==========================================  ========  ==========================================  ==============================
 Case  Failing case                                Severity  Rule                                        Test or run
 ====  ==========================================  ========  ==========================================  ==============================
-1     A join key is nullable on the build side    Critical  A key column pair is nullable when either   test_join_nullable_key (known
-      only. The build keys carry a null byte                side has nulls, and then both sides carry   issue)
+1     A join key is nullable on the build side    Critical  A key column pair is nullable when either   test_join_nullable_key
+      only. The build keys carry a null byte                side has nulls, and then both sides carry
       and the probe keys do not, so equal                   the null byte for hashing, partitioning
       values never match.                                   and comparison (section 8.2).
 2     Two producers claim slots 4 and 5 and       Major     A doorbell that does not move the write     test_doorbell_out_of_order
@@ -111,8 +111,8 @@ Case  Failing case                                Severity  Rule                
       flight and launches before the resumed                RESUME must go through another queue when
       work has finished.                                    a barrier-bit packet follows (section
                                                             13.3).
-4     A build side of billions of rows is         Major     Both sides are partitioned by hash, an      test_join_large_build (known
-      partitioned once, and a large partition               oversized partition is partitioned again    issue)
+4     A build side of billions of rows is         Major     Both sides are partitioned by hash, an      test_join_large_build (perf
+      partitioned once, and a large partition               oversized partition is partitioned again    list)
       spills into long memory chains that each              with fresh hash bits, and chains remain
       cost 300 cycles a hop.                                only for duplicates that hashing cannot
                                                             separate (section 12.3).
