@@ -19,7 +19,8 @@ frontend, so the RTL is elaborated exactly as the lint build sees it, with
 ``SYNTHESIS`` and ``OPW_ASAP7_MACROS`` defined and assertions ignored.
 
 The design is taken through the flow in two ways. The full-size ``opw_top`` with
-``OpwDefaultCfg`` is synthesized and timed at the end of synthesis. Layout is
+``OpwDefaultCfg`` is synthesized with its hierarchy kept and timed at the end of
+synthesis. Layout is
 run unit by unit with ``OpwLayoutCfg``, in which the scratchpad is reduced to
 256 KiB, because the whole block is far beyond the 40,000 cells that one layout
 run can hold on a 24 GB machine. Every run uses the one configuration file
@@ -57,6 +58,21 @@ library parts (FIFO on register-file macros, round-robin arbiter, SEC-DED
 encoder and decoder around a 2048x39 RAM macro, reset synchronizer) in one
 small unit that proves the flow end to end.
 
+The slang front end writes one module for every instance, so the full design
+reaches Yosys as 1,589 modules, one per copy. ``syn/dedupe.tcl`` runs after
+elaboration (``SYNTH_CANONICALIZE_TCL``). It points every module that is
+identical to an earlier one at that module, drops the copies and sets the keep
+attribute on every module that remains. ``syn/dedupe.py`` decides which modules
+are identical by comparing their text with the names that Yosys numbers
+automatically renumbered in order of appearance, children first. Of the 1,589
+modules 244 remain. The 16 bank slices, the 14 wide merge nodes, the eight
+filter evaluators and the eight partitioner banks are each mapped once, and the
+second merge tree adds no module of its own. The eight subtrees of a tree are
+not identical to each other and stay eight modules. The coarse passes then
+run once on the whole design, and their flatten step leaves every kept module
+in place. ``SYNTH_HIERARCHICAL`` is not used, because it runs the coarse passes
+twice. OpenROAD links the hierarchical netlist flat for timing.
+
 =====================
 2. Configuration
 =====================
@@ -80,6 +96,7 @@ Variable                             Value                                     R
 ``PLACE_DENSITY``                    0.60                                      Platform default
 ``NUM_CORES``                        ``nproc``, at most 3                      The machine is shared with other builds
 ``PRE_CTS_TCL``                      ``syn/reset_timing.tcl``                  Restores reset recovery checks after placement
+``SYNTH_CANONICALIZE_TCL``           ``syn/dedupe.tcl`` (``synth`` only)       Identical copies mapped once, every module kept
 ===================================  ========================================  =================================================
 
 The flow refuses an inferred memory over 4,096 bits, so every such array must

@@ -40,13 +40,12 @@ endif
 # An empty adder map leaves adders to ABC with the rest of the logic
 export ADDER_MAP_FILE :=
 
-# The full-size design is several million cells when flat. Every module is
-# kept (an empty keep size keeps them all) and identical copies are merged
-# after elaboration, so each unique module is mapped once.
+# The full-size design is several million cells when flat. Identical module
+# copies are merged after elaboration and every module is kept, so each unique
+# module is mapped once. The hook sets the keep attribute itself, because
+# SYNTH_HIERARCHICAL would run the coarse passes twice on the whole design.
 ifeq ($(DESIGN_NAME),opw_top)
-export SYNTH_HIERARCHICAL      = 1
-export SYNTH_MINIMUM_KEEP_SIZE :=
-export SYNTH_CANONICALIZE_TCL  = $(OPW_ROOT)/syn/dedupe.tcl
+export SYNTH_CANONICALIZE_TCL = $(OPW_ROOT)/syn/dedupe.tcl
 endif
 
 # =============================================================================

@@ -25,3 +25,6 @@ if {[llength $map_args] > 0} {
   chtype {*}$map_args
   hierarchy -top $::env(DESIGN_NAME)
 }
+
+# Keep every module through the flatten of the coarse passes
+setattr -mod -set keep_hierarchy 1 *
