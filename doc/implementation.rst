@@ -208,12 +208,18 @@ opw_merge_root            47,437    none                         +409.7 ps    sy
                                                                               and leaf codes moved to their own
                                                                               units (94,306 cells, 269 macros
                                                                               and -7,288.0 ps before)
-opw_merge_store           not run   \-                           \-           queued run stopped, no free turn
-opw_merge_lcode           not run   \-                           \-           queued run stopped, no free turn
+opw_merge_store           9,637     64 (128x64 register file)    +1,040.4 ps  synth-unit (one of four per
+                                                                              tree)
+opw_merge_lcode           25,266    13 (32x46 register file)     -81.8 ps     synth-unit
+opw_merge_out             1,606     none                         +437.2 ps    synth-unit
 opw_part_ctrl             11,570    14                           +312.4 ps    synth-unit
 opw_part_hash             18,633    none                         +649.2 ps    synth-unit
 opw_part_hist             8,988     32                           +171.9 ps    synth-unit
 opw_part_scatter          16,429    56                           +177.0 ps    synth-unit
+opw_part_bank             31,873    7 (128x64 register file)     +203.7 ps    synth-unit (one of eight)
+opw_part_dispatch         16,589    none                         +577.1 ps    synth-unit
+opw_part_align            7,112     none                         +288.7 ps    synth-unit
+opw_part_port             10,224    none                         +355.8 ps    synth-unit
 opw_part_out              12,295    12                           +489.5 ps    synth-unit
 opw_filt_front            32,126    12                           +360.9 ps    synth-unit
 opw_filt_eval             33,681    14                           +53.0 ps     synth-unit (one of eight)
@@ -221,18 +227,28 @@ opw_merge                 not run   \-                           \-           sy
                                                                               after 42 minutes at 3.1 GB
 opw_norm                  not run   \-                           \-           synth-unit not finished (145,474
                                                                               generic gates into mapping)
+opw_norm_pack             10,831    none                         +929.9 ps    synth-unit, on the tree before the
+                                                                              opw_norm changes
 opw_hjoin                 not run   \-                           \-           synth-unit stopped in ABC after
                                                                               25 minutes
 opw_hjoin_probe           not run   \-                           \-           synth-unit stopped in ABC after
                                                                               68 minutes
 opw_bsort                 not run   \-                           \-           not started
+opw_bsort_net             66,301    none                         +1,108.8 ps  synth-unit, on the tree before the
+                                                                              opw_bsort changes
+opw_bsort_refine          19,447    none                         +307.6 ps    synth-unit, on the tree before the
+                                                                              opw_bsort changes
+opw_bsort_out             17,917    none                         -40.5 ps     synth-unit, on the tree before the
+                                                                              opw_bsort changes
 ========================  ========  ===========================  ===========  ==================================
 
-The full-size ``make synth`` has not been run. Under the 40,000-cell limit of a
-layout unit are ``opw_csr``, the scratchpad slices, the command queue units
-other than ``opw_cmdq_table``, ``opw_wr_port``, ``opw_wr_stream``, the merge
-subtrees and wide nodes, every partitioner unit, the filter front end and
-evaluators, and the library. The failing paths are listed below.
+Under the 40,000-cell limit of a layout unit are ``opw_csr``, the scratchpad
+slices, the command queue units other than ``opw_cmdq_table``, ``opw_wr_port``,
+``opw_wr_stream``, the merge subtrees, wide nodes, leaf storage, leaf codes and
+output stage, every partitioner unit, the refinement and output stages of the
+sorter, the record packer of the key encoder, the filter front end and
+evaluators, and the library. The bitonic network ``opw_bsort_net`` is over the
+limit with 66,301 cells and meets timing. The failing paths are listed below.
 
 * ``opw_cmdq_table``: the doorbell read stage (index read, 32-bit subtract and
   ring-size compare). The index read address now comes from its own flop, and
@@ -250,6 +266,11 @@ evaluators, and the library. The failing paths are listed below.
   ``service_i``) into the sequencer state register through a net with a fanout
   of 39.
 * ``opw_sched_plan``: ``job_i`` into the product register ``times_units_q``.
+* ``opw_merge_lcode``: ``slot_lanes_i`` through 25 cells to ``line_codes_o``.
+  The path runs from port to port, so it has only the part of the cycle that the
+  input and output delays leave.
+* ``opw_bsort_out``: ``lanes_per_record_i`` through 22 cells to
+  ``store_row_o``, also from port to port.
 
 The root of the merge tree failed by 7,288 ps from ``store_leaf_i`` to the
 read address of the leaf storage macros. The leaf storage now sits in four
@@ -261,6 +282,9 @@ Before placement, two inputs of ``opw_filt_eval`` and ``opw_filt_front`` reach
 a RAM macro pin directly (the word RAM write address and the record queue
 data), and fail hold by 4.9 ps at the slow corner and 12.8 ps at the fast
 corner.
+In the same way ``init_state_i`` of ``opw_part_bank`` reaches the write data
+of its state RAM through two cells and fails hold by 2.8 ps at the fast corner
+before placement.
 
 4.2 Layout
 ----------
