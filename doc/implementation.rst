@@ -159,13 +159,47 @@ the reset is therefore timed on data pins only.
 4.1 Synthesis
 -------------
 
+4.1.1 Full-size design
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth NUM_CORES=2`` was run on the full-size design with the merge of
+identical module copies. The machine was shared with several simulator builds
+that kept its memory nearly full and its load near 45 on eight cores, so the
+elaboration got under a tenth of one core and the synthesis step about half.
+Its steps are listed in the table below, with the wall time of each.
+
+=============================================  ===========  ===========================================
+Step                                           Wall time    Result
+=============================================  ===========  ===========================================
+Elaboration and copy merge (canonicalize)      28.4 min     244 unique modules from 1,589, peak 0.9 GB
+Coarse passes and memory check                 27 min       Finished, no memory over 4,096 bits
+Fine passes up to technology mapping           13 min       Stopped in technology mapping at 4.8 GB
+Flop mapping, ABC and statistics               not run      \-
+Netlist timing at WC and BC (OpenROAD)         not run      \-
+=============================================  ===========  ===========================================
+
+The synthesis step grew to 4.8 GB in technology mapping and was stopped there
+when the machine had less than 600 MB left, so that the kernel would not kill
+other builds. The run therefore gives no cell count, area, macro count or
+slack, and the netlist has not been timed. The per-unit cell counts will come
+from the hierarchical statistics in ``synth_stat.txt`` of the run folder.
+
+Two earlier attempts were stopped. The first had no copy merge, so all 1,589
+modules would have been mapped. The second, with the merge and
+``SYNTH_HIERARCHICAL``, reached technology mapping after 30 minutes and was
+stopped when the machine ran short of memory, although the run itself held
+only 0.8 GB.
+
+4.1.2 Units
+~~~~~~~~~~~
+
 The synthesis runs are listed in the table below. Every run took the RTL at
 the layout configuration through ``make synth-unit UNIT=<module>`` (the same
 target as ``make -f syn/syn.mk synth-unit``). The slack is the worst setup
 slack at the slow corner (WC) as synthesized, with ideal clocks, no wires and
 no buffering of high fanout nets, so a negative figure that comes from one
-unbuffered net can change after placement. The commit column names the RTL
-that was run where it predates the tree.
+unbuffered net can change after placement. The run column names the RTL that
+was run where it predates the tree.
 
 ========================  ========  ===========================  ===========  ==================================
 Module                    Cells     Macros                       WC slack     Run
@@ -212,6 +246,9 @@ opw_merge_store           9,637     64 (128x64 register file)    +1,040.4 ps  sy
                                                                               tree)
 opw_merge_lcode           25,266    13 (32x46 register file)     -81.8 ps     synth-unit
 opw_merge_out             1,606     none                         +437.2 ps    synth-unit
+opw_merge_refill          not run   \-                           \-           synth-unit stopped in ABC after 45
+                                                                              minutes on a loaded machine
+opw_merge_fetch           not run   \-                           \-           not started
 opw_part_ctrl             11,570    14                           +312.4 ps    synth-unit
 opw_part_hash             18,633    none                         +649.2 ps    synth-unit
 opw_part_hist             8,988     32                           +171.9 ps    synth-unit
@@ -227,6 +264,9 @@ opw_merge                 not run   \-                           \-           sy
                                                                               after 42 minutes at 3.1 GB
 opw_norm                  not run   \-                           \-           synth-unit not finished (145,474
                                                                               generic gates into mapping)
+opw_norm_key              not run   \-                           \-           synth-unit stopped in its coarse
+                                                                              passes after 25 minutes on a
+                                                                              loaded machine
 opw_norm_pack             10,831    none                         +929.9 ps    synth-unit, on the tree before the
                                                                               opw_norm changes
 opw_hjoin                 not run   \-                           \-           synth-unit stopped in ABC after
@@ -321,6 +361,30 @@ overflowed edges to the detailed router (``-allow_congestion`` in
 run with it reached detailed placement (global placement took 27.5 minutes on
 a loaded machine) and did not finish within the session, so it gives no new
 figure.
+
+A fourth run, ``make pnr UNIT=opw_spm_bank NUM_CORES=2`` from an empty work
+folder, had reached global placement when it was stopped at the end of the session,
+after 2 hours 21 minutes. Its
+finished stages are listed in the table below. The slacks after floorplan are
+taken with ideal clocks and no wires, and the hold figure is the data pin of a
+bank macro, which the hold repair after clock tree synthesis handles.
+
+=====================  ===========  ==========================================================
+Stage                  Wall time    Figures
+=====================  ===========  ==========================================================
+Synthesis              4.1 min      15,775 cells and 32 macros
+Floorplan              6.1 min      16,326 instances, WC setup +336.9 ps, BC hold -11.2 ps
+Macro placement        22.0 min     \-
+Tap cells, power grid  1.0 min      \-
+Placement without IO   2.9 min      \-
+Pin placement          0.6 min      \-
+Global placement       102 min      Not finished, overflow 0.50 at iteration 2,980
+=====================  ===========  ==========================================================
+
+The global placer ran its routability mode, in which the estimated routing
+congestion of the densest 2 percent of the slice stayed above 1.1 after three
+inflation rounds. The run was slowed by the load of the machine, and gives no
+route, DRC count or extracted slack. The bank slice is still not routed.
 
 =====================
 5. Findings
