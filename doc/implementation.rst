@@ -19,7 +19,8 @@ frontend, so the RTL is elaborated exactly as the lint build sees it, with
 ``SYNTHESIS`` and ``OPW_ASAP7_MACROS`` defined and assertions ignored.
 
 The design is taken through the flow in two ways. The full-size ``opw_top`` with
-``OpwDefaultCfg`` is synthesized and timed at the end of synthesis. Layout is
+``OpwDefaultCfg`` is synthesized with its hierarchy kept and timed at the end of
+synthesis. Layout is
 run unit by unit with ``OpwLayoutCfg``, in which the scratchpad is reduced to
 256 KiB, because the whole block is far beyond the 40,000 cells that one layout
 run can hold on a 24 GB machine. Every run uses the one configuration file
@@ -57,6 +58,21 @@ library parts (FIFO on register-file macros, round-robin arbiter, SEC-DED
 encoder and decoder around a 2048x39 RAM macro, reset synchronizer) in one
 small unit that proves the flow end to end.
 
+The slang front end writes one module for every instance, so the full design
+reaches Yosys as 1,589 modules, one per copy. ``syn/dedupe.tcl`` runs after
+elaboration (``SYNTH_CANONICALIZE_TCL``). It points every module that is
+identical to an earlier one at that module, drops the copies and sets the keep
+attribute on every module that remains. ``syn/dedupe.py`` decides which modules
+are identical by comparing their text with the names that Yosys numbers
+automatically renumbered in order of appearance, children first. Of the 1,589
+modules 244 remain. The 16 bank slices, the 14 wide merge nodes, the eight
+filter evaluators and the eight partitioner banks are each mapped once, and the
+second merge tree adds no module of its own. The eight subtrees of a tree are
+not identical to each other and stay eight modules. The coarse passes then
+run once on the whole design, and their flatten step leaves every kept module
+in place. ``SYNTH_HIERARCHICAL`` is not used, because it runs the coarse passes
+twice. OpenROAD links the hierarchical netlist flat for timing.
+
 =====================
 2. Configuration
 =====================
@@ -80,6 +96,7 @@ Variable                             Value                                     R
 ``PLACE_DENSITY``                    0.60                                      Platform default
 ``NUM_CORES``                        ``nproc``, at most 3                      The machine is shared with other builds
 ``PRE_CTS_TCL``                      ``syn/reset_timing.tcl``                  Restores reset recovery checks after placement
+``SYNTH_CANONICALIZE_TCL``           ``syn/dedupe.tcl`` (``synth`` only)       Identical copies mapped once, every module kept
 ===================================  ========================================  =================================================
 
 The flow refuses an inferred memory over 4,096 bits, so every such array must
@@ -142,13 +159,47 @@ the reset is therefore timed on data pins only.
 4.1 Synthesis
 -------------
 
+4.1.1 Full-size design
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth NUM_CORES=2`` was run on the full-size design with the merge of
+identical module copies. The machine was shared with several simulator builds
+that kept its memory nearly full and its load near 45 on eight cores, so the
+elaboration got under a tenth of one core and the synthesis step about half.
+Its steps are listed in the table below, with the wall time of each.
+
+=============================================  ===========  ===========================================
+Step                                           Wall time    Result
+=============================================  ===========  ===========================================
+Elaboration and copy merge (canonicalize)      28.4 min     244 unique modules from 1,589, peak 0.9 GB
+Coarse passes and memory check                 27 min       Finished, no memory over 4,096 bits
+Fine passes up to technology mapping           13 min       Stopped in technology mapping at 4.8 GB
+Flop mapping, ABC and statistics               not run      \-
+Netlist timing at WC and BC (OpenROAD)         not run      \-
+=============================================  ===========  ===========================================
+
+The synthesis step grew to 4.8 GB in technology mapping and was stopped there
+when the machine had less than 600 MB left, so that the kernel would not kill
+other builds. The run therefore gives no cell count, area, macro count or
+slack, and the netlist has not been timed. The per-unit cell counts will come
+from the hierarchical statistics in ``synth_stat.txt`` of the run folder.
+
+Two earlier attempts were stopped. The first had no copy merge, so all 1,589
+modules would have been mapped. The second, with the merge and
+``SYNTH_HIERARCHICAL``, reached technology mapping after 30 minutes and was
+stopped when the machine ran short of memory, although the run itself held
+only 0.8 GB.
+
+4.1.2 Units
+~~~~~~~~~~~
+
 The synthesis runs are listed in the table below. Every run took the RTL at
 the layout configuration through ``make synth-unit UNIT=<module>`` (the same
 target as ``make -f syn/syn.mk synth-unit``). The slack is the worst setup
 slack at the slow corner (WC) as synthesized, with ideal clocks, no wires and
 no buffering of high fanout nets, so a negative figure that comes from one
-unbuffered net can change after placement. The commit column names the RTL
-that was run where it predates the tree.
+unbuffered net can change after placement. The run column names the RTL that
+was run where it predates the tree.
 
 ========================  ========  ===========================  ===========  ==================================
 Module                    Cells     Macros                       WC slack     Run
@@ -191,12 +242,21 @@ opw_merge_root            47,437    none                         +409.7 ps    sy
                                                                               and leaf codes moved to their own
                                                                               units (94,306 cells, 269 macros
                                                                               and -7,288.0 ps before)
-opw_merge_store           not run   \-                           \-           queued run stopped, no free turn
-opw_merge_lcode           not run   \-                           \-           queued run stopped, no free turn
+opw_merge_store           9,637     64 (128x64 register file)    +1,040.4 ps  synth-unit (one of four per
+                                                                              tree)
+opw_merge_lcode           25,266    13 (32x46 register file)     -81.8 ps     synth-unit
+opw_merge_out             1,606     none                         +437.2 ps    synth-unit
+opw_merge_refill          not run   \-                           \-           synth-unit stopped in ABC after 45
+                                                                              minutes on a loaded machine
+opw_merge_fetch           not run   \-                           \-           not started
 opw_part_ctrl             11,570    14                           +312.4 ps    synth-unit
 opw_part_hash             18,633    none                         +649.2 ps    synth-unit
 opw_part_hist             8,988     32                           +171.9 ps    synth-unit
 opw_part_scatter          16,429    56                           +177.0 ps    synth-unit
+opw_part_bank             31,873    7 (128x64 register file)     +203.7 ps    synth-unit (one of eight)
+opw_part_dispatch         16,589    none                         +577.1 ps    synth-unit
+opw_part_align            7,112     none                         +288.7 ps    synth-unit
+opw_part_port             10,224    none                         +355.8 ps    synth-unit
 opw_part_out              12,295    12                           +489.5 ps    synth-unit
 opw_filt_front            32,126    12                           +360.9 ps    synth-unit
 opw_filt_eval             33,681    14                           +53.0 ps     synth-unit (one of eight)
@@ -204,18 +264,31 @@ opw_merge                 not run   \-                           \-           sy
                                                                               after 42 minutes at 3.1 GB
 opw_norm                  not run   \-                           \-           synth-unit not finished (145,474
                                                                               generic gates into mapping)
+opw_norm_key              not run   \-                           \-           synth-unit stopped in its coarse
+                                                                              passes after 25 minutes on a
+                                                                              loaded machine
+opw_norm_pack             10,831    none                         +929.9 ps    synth-unit, on the tree before the
+                                                                              opw_norm changes
 opw_hjoin                 not run   \-                           \-           synth-unit stopped in ABC after
                                                                               25 minutes
 opw_hjoin_probe           not run   \-                           \-           synth-unit stopped in ABC after
                                                                               68 minutes
 opw_bsort                 not run   \-                           \-           not started
+opw_bsort_net             66,301    none                         +1,108.8 ps  synth-unit, on the tree before the
+                                                                              opw_bsort changes
+opw_bsort_refine          19,447    none                         +307.6 ps    synth-unit, on the tree before the
+                                                                              opw_bsort changes
+opw_bsort_out             17,917    none                         -40.5 ps     synth-unit, on the tree before the
+                                                                              opw_bsort changes
 ========================  ========  ===========================  ===========  ==================================
 
-The full-size ``make synth`` has not been run. Under the 40,000-cell limit of a
-layout unit are ``opw_csr``, the scratchpad slices, the command queue units
-other than ``opw_cmdq_table``, ``opw_wr_port``, ``opw_wr_stream``, the merge
-subtrees and wide nodes, every partitioner unit, the filter front end and
-evaluators, and the library. The failing paths are listed below.
+Under the 40,000-cell limit of a layout unit are ``opw_csr``, the scratchpad
+slices, the command queue units other than ``opw_cmdq_table``, ``opw_wr_port``,
+``opw_wr_stream``, the merge subtrees, wide nodes, leaf storage, leaf codes and
+output stage, every partitioner unit, the refinement and output stages of the
+sorter, the record packer of the key encoder, the filter front end and
+evaluators, and the library. The bitonic network ``opw_bsort_net`` is over the
+limit with 66,301 cells and meets timing. The failing paths are listed below.
 
 * ``opw_cmdq_table``: the doorbell read stage (index read, 32-bit subtract and
   ring-size compare). The index read address now comes from its own flop, and
@@ -233,6 +306,11 @@ evaluators, and the library. The failing paths are listed below.
   ``service_i``) into the sequencer state register through a net with a fanout
   of 39.
 * ``opw_sched_plan``: ``job_i`` into the product register ``times_units_q``.
+* ``opw_merge_lcode``: ``slot_lanes_i`` through 25 cells to ``line_codes_o``.
+  The path runs from port to port, so it has only the part of the cycle that the
+  input and output delays leave.
+* ``opw_bsort_out``: ``lanes_per_record_i`` through 22 cells to
+  ``store_row_o``, also from port to port.
 
 The root of the merge tree failed by 7,288 ps from ``store_leaf_i`` to the
 read address of the leaf storage macros. The leaf storage now sits in four
@@ -244,6 +322,9 @@ Before placement, two inputs of ``opw_filt_eval`` and ``opw_filt_front`` reach
 a RAM macro pin directly (the word RAM write address and the record queue
 data), and fail hold by 4.9 ps at the slow corner and 12.8 ps at the fast
 corner.
+In the same way ``init_state_i`` of ``opw_part_bank`` reaches the write data
+of its state RAM through two cells and fails hold by 2.8 ps at the fast corner
+before placement.
 
 4.2 Layout
 ----------
@@ -280,6 +361,30 @@ overflowed edges to the detailed router (``-allow_congestion`` in
 run with it reached detailed placement (global placement took 27.5 minutes on
 a loaded machine) and did not finish within the session, so it gives no new
 figure.
+
+A fourth run, ``make pnr UNIT=opw_spm_bank NUM_CORES=2`` from an empty work
+folder, had reached global placement when it was stopped at the end of the session,
+after 2 hours 21 minutes. Its
+finished stages are listed in the table below. The slacks after floorplan are
+taken with ideal clocks and no wires, and the hold figure is the data pin of a
+bank macro, which the hold repair after clock tree synthesis handles.
+
+=====================  ===========  ==========================================================
+Stage                  Wall time    Figures
+=====================  ===========  ==========================================================
+Synthesis              4.1 min      15,775 cells and 32 macros
+Floorplan              6.1 min      16,326 instances, WC setup +336.9 ps, BC hold -11.2 ps
+Macro placement        22.0 min     \-
+Tap cells, power grid  1.0 min      \-
+Placement without IO   2.9 min      \-
+Pin placement          0.6 min      \-
+Global placement       102 min      Not finished, overflow 0.50 at iteration 2,980
+=====================  ===========  ==========================================================
+
+The global placer ran its routability mode, in which the estimated routing
+congestion of the densest 2 percent of the slice stayed above 1.1 after three
+inflation rounds. The run was slowed by the load of the machine, and gives no
+route, DRC count or extracted slack. The bank slice is still not routed.
 
 =====================
 5. Findings

@@ -40,6 +40,14 @@ endif
 # An empty adder map leaves adders to ABC with the rest of the logic
 export ADDER_MAP_FILE :=
 
+# The full-size design is several million cells when flat. Identical module
+# copies are merged after elaboration and every module is kept, so each unique
+# module is mapped once. The hook sets the keep attribute itself, because
+# SYNTH_HIERARCHICAL would run the coarse passes twice on the whole design.
+ifeq ($(DESIGN_NAME),opw_top)
+export SYNTH_CANONICALIZE_TCL = $(OPW_ROOT)/syn/dedupe.tcl
+endif
+
 # =============================================================================
 # Macros
 # =============================================================================
