@@ -685,6 +685,7 @@ typedef struct {
   int          has_unaborted;
   opw_expect_t unaborted;
   uint64_t     cmpl_addr;
+  uint64_t     desc_addr;
   uint64_t     signal_addr[5];
   opw_expect_t e;
   uint8_t     *out;
@@ -716,9 +717,13 @@ typedef struct {
   uint64_t len;
 } remainder_t;
 
+#define MAX_LOG_ENTRIES 64
+
 static mqueue_t    queues[OPW_NUM_QUEUES];
 static mjob_t      jobs[MAX_MODEL_JOBS];
 static remainder_t remainders[MAX_REMAINDERS];
+static opw_log_t   log_entries[MAX_LOG_ENTRIES];
+static int         log_count;
 static int         model_ready;
 int                opw_model_verbose;
 
@@ -745,6 +750,7 @@ void opw_model_init(void) {
   }
   memset(jobs, 0, sizeof(jobs));
   clear_remainders();
+  log_count = 0;
   model_ready = 1;
 }
 
@@ -759,6 +765,7 @@ void opw_model_block_reset(void) {
     memset(&queues[q], 0, sizeof(queues[q]));
     queues[q].barrier_job = -1;
   }
+  log_count = 0;
 }
 
 void opw_model_queue_config(int q, uint64_t base, int size_log2, uint32_t pasid,
@@ -1146,6 +1153,7 @@ static void run_command(mjob_t *job, const uint8_t *packet) {
   job->e.status = OPW_ST_OK;
   job->e.signal = 0;
   job->e.origin_queue = job->e.kind == OPW_PKT_RESUME ? -1 : job->e.queue;
+  job->desc_addr = desc_addr;
 
   if (desc_addr % 64 || job->e.out_base % 64 || cont_addr % 64) {
     set_error(job, OPW_ST_INVALID_DESCRIPTOR);
@@ -1453,25 +1461,48 @@ int opw_model_unlaunch(int q, uint32_t rd_index) {
   return dropped;
 }
 
-void opw_model_commit(int j) {
+/* Error log of retired jobs */
+static void log_push(int queue, int code, uint32_t index, uint64_t addr) {
+  if (log_count == MAX_LOG_ENTRIES) return;
+  log_entries[log_count].queue = queue;
+  log_entries[log_count].code = code;
+  log_entries[log_count].index = index;
+  log_entries[log_count].addr = addr;
+  log_count++;
+}
+
+static uint64_t logged_addr(const mjob_t *job) {
+  if (job->e.kind >= OPW_PKT_BARRIER_AND) return OPW_LOG_ANY_ADDR;
+  switch (job->e.status) {
+    case OPW_ST_INVALID_DESCRIPTOR: return job->desc_addr;
+    case OPW_ST_SCRATCH_OVERFLOW:   return job->e.scratch_base;
+    case OPW_ST_ECC_ERROR:          return 0;
+    default:                        return OPW_LOG_ANY_ADDR;
+  }
+}
+
+static void retire_job(int j, int record_ok) {
   mjob_t *job = &jobs[j];
   mqueue_t *mq = &queues[job->e.queue];
   uint8_t record[64];
+  int own = own_error(job->e.status);
 
   if (job->e.check_data && job->out_len && !job->e.unordered)
     vwrite(job->e.pasid, job->e.out_base, job->out, job->out_len);
   if (job->has_cont) vwrite(job->e.pasid, job->e.cont_addr, job->cont, sizeof(job->cont));
 
-  memset(record, 0, sizeof(record));
-  put_le(record + 0, (uint64_t)job->e.signal, 8);
-  put_le(record + 8, (uint64_t)job->e.status, 2);
-  put_le(record + 10, (uint64_t)job->e.queue, 2);
-  put_le(record + 12, job->e.index, 4);
-  put_le(record + 16, job->e.rows, 8);
-  put_le(record + 24, job->e.bytes, 8);
-  put_le(record + 32, job->e.required, 8);
-  put_le(record + 40, job->e.cont_addr, 8);
-  vwrite(job->e.pasid, job->cmpl_addr, record, sizeof(record));
+  if (record_ok) {
+    memset(record, 0, sizeof(record));
+    put_le(record + 0, (uint64_t)job->e.signal, 8);
+    put_le(record + 8, (uint64_t)job->e.status, 2);
+    put_le(record + 10, (uint64_t)job->e.queue, 2);
+    put_le(record + 12, job->e.index, 4);
+    put_le(record + 16, job->e.rows, 8);
+    put_le(record + 24, job->e.bytes, 8);
+    put_le(record + 32, job->e.required, 8);
+    put_le(record + 40, job->e.cont_addr, 8);
+    vwrite(job->e.pasid, job->cmpl_addr, record, sizeof(record));
+  }
 
   mq->inflight--;
   if (mq->barrier_job == j) mq->barrier_job = -1;
@@ -1480,11 +1511,31 @@ void opw_model_commit(int j) {
   if (job->e.kind == OPW_PKT_RESUME && job->e.status != OPW_ST_SUSPENDED &&
       job->e.origin_queue >= 0)
     queues[job->e.origin_queue].held--;
-  if (job->e.status != OPW_ST_OK && job->e.status != OPW_ST_SUSPENDED &&
-      job->e.status != OPW_ST_QUEUE_ERROR && job->e.status != OPW_ST_ABORTED)
-    queue_error(job->e.queue, job->e.status);
+
+  /* The job error is logged ahead of the error on its completion record */
+  if (own) log_push(job->e.queue, job->e.status, job->e.index, logged_addr(job));
+  if (!record_ok) log_push(job->e.queue, OPW_ST_MEMORY_ERROR, job->e.index, job->cmpl_addr);
+  if (own) queue_error(job->e.queue, job->e.status);
+  else if (!record_ok) queue_error(job->e.queue, OPW_ST_MEMORY_ERROR);
 
   free(job->out);
   memset(job, 0, sizeof(*job));
   opw_model_step();
 }
+
+void opw_model_commit(int j) { retire_job(j, 1); }
+
+void opw_model_commit_failed(int j) { retire_job(j, 0); }
+
+int opw_model_record_fails(int j) {
+  return jobs[j].used && !opw_range_ok(jobs[j].e.pasid, jobs[j].cmpl_addr, 64);
+}
+
+int opw_model_log_count(void) { return log_count; }
+
+int opw_model_log_entry(int i, opw_log_t *entry) {
+  if (i < 0 || i >= log_count) return 0;
+  *entry = log_entries[i];
+  return 1;
+}
+

@@ -207,6 +207,27 @@ int      opw_model_expect(int job, opw_expect_t *expect);
 /* Apply the job's writes to the model image and retire it. */
 void     opw_model_commit(int job);
 
+/* Retire a job whose completion record write got an error response. The
+   record is not written, and the queue stops with the job's own error code,
+   or MEMORY_ERROR when the job had none. */
+void     opw_model_commit_failed(int job);
+
+/* The completion record of a pending job lies in an error range */
+int      opw_model_record_fails(int job);
+
+/* Error log entries of retired jobs and barriers, in the order they are due */
+#define OPW_LOG_ANY_ADDR (~0ull)  /* AxADDR of a failing burst, or a signal address */
+
+typedef struct {
+  int      queue;
+  int      code;
+  uint32_t index;
+  uint64_t addr;
+} opw_log_t;
+
+int      opw_model_log_count(void);
+int      opw_model_log_entry(int i, opw_log_t *entry);
+
 /* Unordered records still owed after a suspension, for the RESUME */
 void     opw_model_set_remainder(int job, const uint8_t *data, uint64_t len);
 

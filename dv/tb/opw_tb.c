@@ -417,6 +417,19 @@ int tb_model_queue(int q, int what) {
 
 int tb_model_pending(void) { return opw_model_pending(); }
 
+/* Field of the model's error log entry i: 0 queue, 1 code, 2 index, 3 address */
+int64_t tb_model_log(int i, int what) {
+  opw_log_t entry;
+  if (i < 0) return opw_model_log_count();
+  if (!opw_model_log_entry(i, &entry)) return -1;
+  switch (what) {
+    case 0:  return entry.queue;
+    case 1:  return entry.code;
+    case 2:  return (int64_t)entry.index;
+    default: return entry.addr == OPW_LOG_ANY_ADDR ? -1 : (int64_t)entry.addr;
+  }
+}
+
 /* A fault the model cannot see ends this packet's job with the given status */
 int tb_fail_job(int q, int index, int status) {
   int found = opw_model_fail_job(q, (uint32_t)index, status);
@@ -556,7 +569,9 @@ static void copy_to_model(uint32_t pasid, uint64_t va, uint64_t bytes) {
   }
 }
 
-static void check_completion(int job, uint64_t pa, const burst_t *own) {
+/* A record write that got an error response leaves memory unchanged, so the
+   model retires the job without it when it expects the same failure */
+static void check_completion(int job, uint64_t pa, const burst_t *own, int failed) {
   opw_expect_t e;
   uint8_t record[64];
   range_t ranges[3];
@@ -570,9 +585,12 @@ static void check_completion(int job, uint64_t pa, const burst_t *own) {
 
   opw_model_expect(job, &e);
   sb_completions++;
+  if (failed != opw_model_record_fails(job))
+    SB_ERROR("queue %d packet %u: completion record write %s where the model expects %s", e.queue,
+             e.index, failed ? "failed" : "landed", failed ? "it to land" : "an error response");
   opw_image_read(&dut_image, pa, record, 64);
-  signal = (int64_t)get_le(record, 8);
-  status = (int)get_le(record + 8, 2);
+  signal = failed ? e.signal : (int64_t)get_le(record, 8);
+  status = failed ? e.status : (int)get_le(record + 8, 2);
   if ((e.status == OPW_ST_ABORTED || e.status == OPW_ST_QUEUE_ERROR) && status != e.status &&
       opw_model_use_unaborted(job))
     opw_model_expect(job, &e);
@@ -612,7 +630,7 @@ static void check_completion(int job, uint64_t pa, const burst_t *own) {
   if (!opw_model_job_resolved(job)) {
     SB_ERROR("queue %d packet %u: completion record written while the model still waits",
              e.queue, e.index);
-  } else {
+  } else if (!failed) {
     uint64_t want[5];
     const char *names[5] = {"rows_written", "bytes_written", "required_bytes", "continuation_addr",
                             "bytes 48-63"};
@@ -654,10 +672,14 @@ static void check_completion(int job, uint64_t pa, const burst_t *own) {
   }
 
   /* Retire in the model, then take over the bytes that the model leaves free */
-  opw_model_commit(job);
+  if (failed) {
+    opw_model_commit_failed(job);
+  } else {
+    opw_model_commit(job);
+    opw_image_write(&opw_model_image, pa, record, 64);
+  }
   for (r = 0; r < 3; r++) range_push(&closed, ranges[r].pa, ranges[r].bytes);
   if (e.scratch_size) range_push(&excluded, ranges[1].pa, ranges[1].bytes);
-  opw_image_write(&opw_model_image, pa, record, 64);
   if (e.kind < OPW_PKT_BARRIER_AND) {
     /* An ended job leaves its regions undefined, a refused one writes nothing */
     int ended = e.status == OPW_ST_MEMORY_ERROR || e.status == OPW_ST_ECC_ERROR ||
@@ -701,12 +723,12 @@ static int is_completion_address(uint64_t pa) {
   return 0;
 }
 
-static void on_write_beat(uint64_t pa, const burst_t *burst) {
+static void on_write_beat(uint64_t pa, const burst_t *burst, int failed) {
   int job;
   if (pa % 64 || !is_completion_address(pa)) return;
   job = opw_model_find_job(pa);
   if (job >= 0)
-    check_completion(job, pa, burst);
+    check_completion(job, pa, burst, failed);
   else if (is_completion_address(pa))
     SB_ERROR("completion record at pa %llx written with no packet in flight there",
              (unsigned long long)pa);
@@ -947,6 +969,8 @@ static void apply_writes(int64_t cycle) {
     if (beat_error(b->pasid, b->addr + 64ull * (uint64_t)b->beat, &pa)) {
       if (!b->error) note_error_burst(b->addr);
       b->error = 1;
+      if (opw_translate(b->pasid, b->addr + 64ull * (uint64_t)b->beat, &pa))
+        on_write_beat(pa, b, 1);
     } else {
       uint8_t bytes[64];
       uint8_t old[64];
@@ -968,7 +992,7 @@ static void apply_writes(int64_t cycle) {
                w->last);
     wfifo_head = (wfifo_head + 1) % wfifo_capacity;
     wfifo_count--;
-    if (!b->error) on_write_beat(pa, b);
+    if (!b->error) on_write_beat(pa, b, 0);
     if (b->beat++ == b->len) {
       burst_t done = *b;
       done.ready = (uint64_t)cycle + (uint64_t)write_latency;

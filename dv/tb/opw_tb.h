@@ -40,6 +40,7 @@ int     tb_model_queue(int q, int what);
 int     tb_model_pending(void);
 void    tb_block_reset(void);
 int     tb_fail_job(int q, int index, int status);
+int64_t tb_model_log(int i, int what);
 
 /* Scoreboard */
 void    tb_watch(int slot, int pasid, int64_t va, int64_t bytes);

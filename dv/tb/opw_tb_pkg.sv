@@ -107,6 +107,10 @@ package opw_tb_pkg;
     input int what
   );
   import "DPI-C" function int tb_model_pending();
+  import "DPI-C" function longint tb_model_log(
+    input int i,
+    input int what
+  );
   import "DPI-C" function void tb_block_reset();
   import "DPI-C" function int tb_fail_job(
     input int q,
