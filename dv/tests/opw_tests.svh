@@ -843,6 +843,7 @@
   `include "opw_tests_engines.svh"
   `include "opw_tests_system.svh"
   `include "opw_tests_resume.svh"
+  `include "opw_tests_errlog.svh"
 
   // =============================================================================
   // Dispatch by name
@@ -917,6 +918,8 @@
       "test_mix_semi_join_nullable_suspend":   test_mix_semi_join_nullable_suspend();
       "test_mix_anti_join_nullable_key":       test_mix_anti_join_nullable_key();
       "test_mix_two_write_errors":             test_mix_two_write_errors();
+      "test_errlog_job_and_record":            test_errlog_job_and_record();
+      "test_errlog_program_burst":             test_errlog_program_burst();
       "perf_scan_rates":                       perf_scan_rates();
       "perf_sort_1m":                          perf_sort("perf_sort_1m", "sort 1 Mi records", 0);
       "perf_sort_long_keys":                   perf_sort("perf_sort_long_keys", "sort 64-byte keys", 1);
