@@ -1188,6 +1188,18 @@ response to the completion record write itself is logged as MEMORY_ERROR with
 the record's address and puts the queue into the error state. Errors in the
 header release or the read-index write-back are handled the same way.
 
+A job that ended with an error of its own and then gets an error response on
+its completion record write has two entries, both with its packet index. The
+job error is logged first and the MEMORY_ERROR of the record follows it. The
+queue error code is that of the job error. Each entry sets ERRLOG, and an
+entry that finds the log full is lost and sets OVERFLOW like any other. The
+job counts once in PERF_RETIRED. Its own outcome still applies to HELD, so
+HELD keeps counting a suspended packet whose record write failed until the
+queue is enabled again.
+
+When more than one burst of a job gets an error response, the logged address
+is the AxADDR of one of those bursts.
+
 14.2 Error state
 ----------------
 

@@ -225,6 +225,8 @@ module opw_cmdq_core
   logic                                retire_error;
   logic                                retire_log_valid_q;
   err_event_t                          retire_log_q;
+  logic                                record_log_valid_q;
+  err_event_t                          record_log_q;
 
   err_event_t      [NumLogSources-1:0] log_event;
   logic            [NumLogSources-1:0] log_valid;
@@ -539,26 +541,39 @@ module opw_cmdq_core
 
   // A job that ends with its own error code stops its queue and is logged.
   // Jobs ended by the queue error or by an abort carry QUEUE_ERROR or ABORTED
-  // and are not logged again.
+  // and are not logged again. An error on the completion record write adds a
+  // second entry, which waits behind the job error.
   assign retire_error = retire_i.status inside {StatusInvalidDescriptor, StatusMemoryError,
                                                 StatusScratchOverflow, StatusEccError};
-  assign retire_ready_o = !retire_log_valid_q || log_ready[4];
+  assign retire_ready_o = !record_log_valid_q && (!retire_log_valid_q || log_ready[4]);
   assign retire_taken = retire_valid_i && retire_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retire_log_valid_q <= 1'b0;
       retire_log_q       <= '0;
+      record_log_valid_q <= 1'b0;
+      record_log_q       <= '0;
     end else begin
       if (log_ready[4]) begin
-        retire_log_valid_q <= 1'b0;
+        retire_log_valid_q <= record_log_valid_q;
+        retire_log_q       <= record_log_q;
+        record_log_valid_q <= 1'b0;
       end
-      if (retire_taken && retire_error) begin
+
+      if (retire_taken && (retire_error || retire_i.cmpl_error)) begin
         retire_log_valid_q        <= 1'b1;
         retire_log_q.queue_id     <= retire_i.queue_id;
         retire_log_q.packet_index <= retire_i.packet_index;
-        retire_log_q.code         <= retire_i.status;
-        retire_log_q.addr         <= retire_i.err_addr;
+        retire_log_q.code         <= retire_error ? retire_i.status : StatusMemoryError;
+        retire_log_q.addr         <= retire_error ? retire_i.err_addr : retire_i.cmpl_addr;
+      end
+      if (retire_taken && retire_error && retire_i.cmpl_error) begin
+        record_log_valid_q        <= 1'b1;
+        record_log_q.queue_id     <= retire_i.queue_id;
+        record_log_q.packet_index <= retire_i.packet_index;
+        record_log_q.code         <= StatusMemoryError;
+        record_log_q.addr         <= retire_i.cmpl_addr;
       end
     end
   end
@@ -573,9 +588,9 @@ module opw_cmdq_core
   always_comb begin
     fail      = '0;
     fail_code = '{default: StatusOk};
-    if (retire_taken && retire_error) begin
+    if (retire_taken && (retire_error || retire_i.cmpl_error)) begin
       fail[retire_i.queue_id]      = 1'b1;
-      fail_code[retire_i.queue_id] = retire_i.status;
+      fail_code[retire_i.queue_id] = retire_error ? retire_i.status : StatusMemoryError;
     end
     if (write_rsp_taken && wr_rsp_i.error) begin
       fail[write_head.queue_id]      = 1'b1;
@@ -671,6 +686,10 @@ module opw_cmdq_core
 
   buffer_read_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(launch_read && barrier_read));
+
+  record_log_behind_retire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    record_log_valid_q |-> retire_log_valid_q && !retire_ready_o);
 `endif
 
 endmodule

@@ -532,8 +532,10 @@ package opw_pkg;
     logic      resume;
     index_t    packet_index;
     job_id_t   job;
-    status_e   status;
+    status_e   status;        // outcome of the job, also in its completion record
     addr_t     err_addr;      // logged address of a job error
+    logic      cmpl_error;    // error response on the completion record write
+    addr_t     cmpl_addr;     // logged address of that error
   } retire_t;
 
   typedef struct packed {

@@ -320,9 +320,8 @@ module opw_sched_cmd
       StatusScratchOverflow:   return ctx.scratch_base;
       StatusMemoryError: begin
         unique case (source)
-          ErrContinuation: return ctx.continuation_addr;
-          ErrCompletion:   return ctx.completion_addr;
-          default:         return reported;
+          ErrContinuation, ErrContinuationCmpl: return ctx.continuation_addr;
+          default:                              return reported;
         endcase
       end
       default:                 return '0;
@@ -361,6 +360,8 @@ module opw_sched_cmd
       retire_o.job          <= sel_i;
       retire_o.status       <= status_i;
       retire_o.err_addr     <= logged_addr(ctx_i, status_i, err_src_i, err_addr_i);
+      retire_o.cmpl_error   <= has_cmpl_error(err_src_i);
+      retire_o.cmpl_addr    <= ctx_i.completion_addr;
     end
   end
 

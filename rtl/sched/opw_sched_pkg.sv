@@ -77,13 +77,24 @@ package opw_sched_pkg;
     PhHeadDone
   } phase_e;
 
-  // Where the logged address of a failed job comes from
-  typedef enum logic [1:0] {
-    ErrFromStatus,    // descriptor_addr, scratch_base or 0 by status
-    ErrLogged,        // address reported with the job error
-    ErrContinuation,  // continuation write
-    ErrCompletion     // completion record write
+  // Where the logged address of a failed job comes from. The upper bit marks
+  // an error response on the completion record write, which is logged apart.
+  typedef enum logic [2:0] {
+    ErrFromStatus       = 3'b000,  // descriptor_addr, scratch_base or 0 by status
+    ErrLogged           = 3'b001,  // address reported with the job error
+    ErrContinuation     = 3'b010,  // continuation write
+    ErrFromStatusCmpl   = 3'b100,
+    ErrLoggedCmpl       = 3'b101,
+    ErrContinuationCmpl = 3'b110
   } err_src_e;
+
+  function automatic err_src_e with_cmpl_error(err_src_e source);
+    return err_src_e'(source | ErrFromStatusCmpl);
+  endfunction
+
+  function automatic logic has_cmpl_error(err_src_e source);
+    return source inside {ErrFromStatusCmpl, ErrLoggedCmpl, ErrContinuationCmpl};
+  endfunction
 
   // ===========================================================================
   // Job context, one word a job in the context RAM

@@ -420,10 +420,9 @@ module opw_sched_table
           PhCmplWait: begin
             if (cmpl_rsp_valid_i && cmpl_rsp_i.job == job_id_t'(j)) begin
               phase_q[j] <= PhRetire;
-              if (cmpl_rsp_i.error) begin
-                status_q[j]  <= StatusMemoryError;
-                err_src_q[j] <= ErrCompletion;
-              end
+
+              // The job keeps its own outcome, so both errors are logged
+              if (cmpl_rsp_i.error) err_src_q[j] <= with_cmpl_error(err_src_q[j]);
             end
           end
           PhRetireWait: begin

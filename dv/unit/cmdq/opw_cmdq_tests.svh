@@ -202,7 +202,7 @@ class opw_cmdq_tests extends opw_cmdq_host;
     tick(100);
     check(launched.size() == 1, "barrier-bit packet launched with a job in flight");
     retire_queue.push_back('{queue_id: 0, origin_queue: 0, resume: 0, packet_index: 0, job: 0,
-                           status: StatusOk, err_addr: '0});
+                           status: StatusOk, err_addr: '0, cmpl_error: 1'b0, cmpl_addr: '0});
     wait_launches(2);
     check_launch(1, 0, 1, command_beat(0, 1, PktSort, 1));
     end_test();
@@ -223,14 +223,14 @@ class opw_cmdq_tests extends opw_cmdq_host;
     ring(1, 1);
     wait_launches(2);
     retire_queue.push_back('{queue_id: 1, origin_queue: 0, resume: 1, packet_index: 0, job: 1,
-                           status: StatusOk, err_addr: '0});
+                           status: StatusOk, err_addr: '0, cmpl_error: 1'b0, cmpl_addr: '0});
     tick(10);
     qreg_read(0, 11, held);
     check(held == 32'hFFFF_FFFF, $sformatf(
           "HELD %0d while the suspended retire is pending", $signed(held)));
     check(launched.size() == 2, "barrier-bit packet launched with a job in flight");
     retire_queue.push_back('{queue_id: 0, origin_queue: 0, resume: 0, packet_index: 0, job: 0,
-                           status: StatusSuspended, err_addr: '0});
+                           status: StatusSuspended, err_addr: '0, cmpl_error: 1'b0, cmpl_addr: '0});
     wait_launches(3);
     qreg_read(0, 11, held);
     check(held == 0, "HELD after both retires");
@@ -249,7 +249,7 @@ class opw_cmdq_tests extends opw_cmdq_host;
     ring(0, 2);
     wait_launches(1);
     retire_queue.push_back('{queue_id: 0, origin_queue: 0, resume: 0, packet_index: 0, job: 0,
-                           status: StatusSuspended, err_addr: '0});
+                           status: StatusSuspended, err_addr: '0, cmpl_error: 1'b0, cmpl_addr: '0});
     tick(100);
     qreg_read(0, 11, held);
     check(held == 1, "HELD after a suspension");
@@ -258,7 +258,7 @@ class opw_cmdq_tests extends opw_cmdq_host;
     ring(1, 1);
     wait_launches(2);
     retire_queue.push_back('{queue_id: 1, origin_queue: 0, resume: 1, packet_index: 0, job: 1,
-                           status: StatusOk, err_addr: '0});
+                           status: StatusOk, err_addr: '0, cmpl_error: 1'b0, cmpl_addr: '0});
     wait_launches(3);
     check_launch(2, 0, 1, command_beat(0, 1, PktSort, 1));
     end_test();
@@ -468,7 +468,7 @@ class opw_cmdq_tests extends opw_cmdq_host;
     wait_launches(1);
     qreg_write(5, 6, 0, 1);
     retire_queue.push_back('{queue_id: 5, origin_queue: 5, resume: 0, packet_index: 0, job: 0,
-                           status: StatusOk, err_addr: '0});
+                           status: StatusOk, err_addr: '0, cmpl_error: 1'b0, cmpl_addr: '0});
     wait_idle();
     qreg_write(5, 6, 0);
     expect_status(5, 0, StatusOk);
@@ -826,6 +826,69 @@ class opw_cmdq_tests extends opw_cmdq_host;
     end_test();
   endtask
 
+  // A job error with a failed record write gives two entries of the packet,
+  // the job error first. Without a job error, the record error is logged
+  // alone, SUSPENDED included. The log is held shut while the retires arrive.
+  static task automatic test_record_error_entries();
+    status_e codes[3] = '{StatusInvalidDescriptor, StatusOk, StatusSuspended};
+    addr_t   job_addr = 64'h0000_0040_1234_5600;
+    retire_t entry;
+    int      first[3];
+    int      count[3];
+    begin_test("record_error_entries");
+    sched_auto_retire = 1'b0;
+    for (int q = 0; q < 3; q++) begin
+      setup_queue(q, 2);
+      submit(q, 0, command_beat(q, 0, PktSort, 0));
+      ring(q, 1);
+    end
+    wait_launches(3);
+
+    stall_percent = 100;
+    for (int q = 0; q < 3; q++) begin
+      entry              = '0;
+      entry.queue_id     = queue_id_t'(q);
+      entry.origin_queue = queue_id_t'(q);
+      entry.status       = codes[q];
+      entry.err_addr     = job_addr;
+      entry.cmpl_error   = 1'b1;
+      entry.cmpl_addr    = completion_addr(q, 0);
+      retire_queue.push_back(entry);
+    end
+    tick(12);
+    stall_percent = 60;
+    wait_idle();
+    stall_percent = 0;
+
+    for (int q = 0; q < 3; q++) begin
+      first[q] = -1;
+      count[q] = 0;
+      foreach (logged[n]) begin
+        if (logged[n].queue_id != queue_id_t'(q)) continue;
+        if (first[q] < 0) first[q] = n;
+        count[q]++;
+      end
+    end
+    check(count[0] == 2 && first[0] >= 0 && logged[first[0]].code == StatusInvalidDescriptor &&
+          logged[first[0]].addr == job_addr, "job error not logged first");
+    foreach (logged[n]) begin
+      if (n > first[0] && logged[n].queue_id == 0) begin
+        check(logged[n].code == StatusMemoryError && logged[n].addr == completion_addr(0, 0) &&
+              logged[n].packet_index == 0, "record error of a failed job");
+      end
+    end
+    for (int q = 1; q < 3; q++) begin
+      check(count[q] == 1 && logged[first[q]].code == StatusMemoryError &&
+            logged[first[q]].addr == completion_addr(q, 0),
+            $sformatf("queue %0d record error entry", q));
+    end
+    expect_status(0, 2, StatusInvalidDescriptor);
+    expect_status(1, 2, StatusMemoryError);
+    expect_status(2, 2, StatusMemoryError);
+    check(retire_stalls > 0, "retire port never stalled");
+    end_test();
+  endtask
+
   static task automatic run_test(int test);
     case (test)
       0: test_launch_order_and_release();
@@ -850,6 +913,7 @@ class opw_cmdq_tests extends opw_cmdq_host;
       19: test_job_error_stops_queue();
       20: test_doorbell_log_latency();
       21: test_job_error_address();
+      22: test_record_error_entries();
       default: ;
     endcase
   endtask

@@ -202,6 +202,7 @@ module tb_sched;
   beat_t memory[longint unsigned];
   longint unsigned error_addr_lo = '1;
   longint unsigned error_addr_hi = '0;
+  longint unsigned cmpl_error_addr = '1;
 
   function automatic beat_t mem_read(longint unsigned addr);
     if (memory.exists(addr >> 6)) return memory[addr>>6];
@@ -608,7 +609,7 @@ module tb_sched;
       if (cmpl_req_valid && cmpl_req_ready) begin
         cmpl_log.push_back(cmpl_req);
         cmpl_rsp_valid <= 1'b1;
-        cmpl_rsp       <= '{job: cmpl_req.job, error: 1'b0};
+        cmpl_rsp       <= '{job: cmpl_req.job, error: cmpl_req.addr == cmpl_error_addr};
         if (wr_busy[cmpl_req.job]) begin
           $display("NOTE: completion while writes are busy (fenced by opw_wr)");
         end

@@ -1098,6 +1098,57 @@ task automatic test_join_split_resume();
   finish_test("test_join_split_resume", start_errors);
 endtask
 
+// Error responses on the completion record of a job that failed its
+// descriptor check, of one that failed its descriptor read, and of one that
+// ended OK. The job outcome and its address must survive the record error.
+task automatic check_record_error(status_e status, longint err_addr, longint cmpl_addr);
+  check(retire_log.size() != 0, "no retire");
+  if (retire_log.size() == 0) return;
+  check(retire_log[$].status == status, $sformatf("retire status %0d, expected %0d",
+                                                  retire_log[$].status, status));
+  check(status == StatusOk || retire_log[$].err_addr == err_addr, "job error address");
+  check(retire_log[$].cmpl_error && retire_log[$].cmpl_addr == cmpl_addr,
+        "completion record error and address");
+endtask
+
+task automatic test_completion_error();
+  int    start_errors;
+  sort_t s;
+  start_errors = errors;
+  clear_logs();
+  s           = plain_sort(100);
+  s.bad_width = 1'b1;
+  put_descriptor(64'h40000, s);
+  cmpl_error_addr = 64'h90C0;
+  send_launch(PktSort, 6'd2, 1, 64'h40000, 64'h8300_0000, 64'h1000, 0, 64'h90C0);
+  wait_retires(1);
+  check_completion(StatusInvalidDescriptor, 0, 0, 6'd2, 1, 64'h90C0);
+  check_record_error(StatusInvalidDescriptor, 64'h40000, 64'h90C0);
+
+  clear_logs();
+  s = plain_sort(1000);
+  put_descriptor(64'h71000, s);
+  error_addr_lo   = 64'h71040;
+  error_addr_hi   = 64'h71080;
+  cmpl_error_addr = 64'h91C0;
+  send_launch(PktSort, 6'd5, 9, 64'h71000, 64'h8600_0000, 64'h100000, 0, 64'h91C0);
+  wait_retires(1);
+  error_addr_lo = '1;
+  error_addr_hi = '0;
+  check_record_error(StatusMemoryError, 64'h71000, 64'h91C0);
+
+  clear_logs();
+  s = plain_sort(1000);
+  put_descriptor(64'h72000, s);
+  for (int j = 0; j < 16; j++) total_rows[j] = 1000;
+  cmpl_error_addr = 64'h9200;
+  send_launch(PktSort, 6'd3, 18, 64'h72000, 64'h8000_0000, 64'h100000, 0, 64'h9200);
+  wait_retires(1);
+  check_record_error(StatusOk, 0, 64'h9200);
+  cmpl_error_addr = '1;
+  finish_test("test_completion_error", start_errors);
+endtask
+
 task automatic run_tests();
   test_single_run();
   test_two_runs_fence();
@@ -1107,6 +1158,7 @@ task automatic run_tests();
   test_suspend_resume();
   test_memory_error();
   test_descriptor_read_error();
+  test_completion_error();
   test_abort_queue();
   test_concurrent();
   test_resume_merge_level();
