@@ -170,25 +170,28 @@ below with their outcome.
 ID    Failing case                                Severity  Fix or reason for none                      Test or run
 ====  ==========================================  ========  ==========================================  ==============================
 F1    A SORT with a RANGE predicate on its key    Major     Each predicate has its own four-lane        Rate checks of the filter
-      and an EQ predicate on another column                 evaluator, and records wait for their      unit testbench
-      gets two predicate evaluations of four                tile's mask in a queue. Two predicates     (``make -C dv/unit/filt
-      rows a cycle, so opw_bsort receives 2.0               give 3.87 rows a cycle and eight on one    test``)
+      and an EQ predicate on another column                 evaluator, and records wait for their       unit testbench
+      gets two predicate evaluations of four                tile's mask in a queue. Two predicates      (``make -C dv/unit/filt
+      rows a cycle, so opw_bsort receives 2.0               give 3.87 rows a cycle and eight on one     test``)
       records a cycle, and eight predicates                 column 3.90.
       give 0.5.
-F2    A JOIN fails its filter check and the       Minor     None yet. The retire interface carries      Known issue (README)
-      write of its completion record returns                one status and one address, so the
-      SLVERR. Two log entries are expected,                 completion write error replaces the job
-      but only the completion error is logged.              error.
-F3    Two program bursts of a filter are in       Minor     None yet. The program read multiplexer      Known issue (README)
-      flight and the first returns SLVERR. The              needs a queue of burst addresses.
-      log shows the address of the second.
+F2    A JOIN fails its filter check and the       Minor     The retire interface carries the job        test_errlog_job_and_record
+      write of its completion record returns                error and the record write error apart,     (not yet run),
+      SLVERR. Two log entries are expected,                 and opw_cmdq logs the job error first and   record_error_entries (opw_cmdq
+      but only the completion error is logged.              the record error after it (section 14.1).   unit test),
+                                                                                                        test_completion_error
+                                                                                                        (opw_sched unit test)
+F3    Two program bursts of a filter are in       Minor     The program read multiplexer keeps the      test_errlog_program_burst
+      flight and the first returns SLVERR. The              AxADDR of each filter burst in flight in a  (not yet run)
+      log shows the address of the second.                  small FIFO and logs that of the burst
+                                                            whose response carries the error.
 F4    The input of a PARTITION changes between    Minor     Software must leave the descriptor,         Rule (section 13.1)
       its histogram and scatter passes, so the              tables and filter program unchanged until
       scatter finds more records for a                      the completion record (section 13.1).
       partition than were counted.
 F5    A filter on a non-key column of the build   Minor     Only passes that scan the input tables      None yet. No test filters a
-      side of a partitioned JOIN reaches the                are filtered, and record scans of          partitioned JOIN (known
-      per-partition build pass, whose record                partitions get a pass-all command.         issue)
+      side of a partitioned JOIN reaches the                are filtered, and record scans of           partitioned JOIN (known
+      per-partition build pass, whose record                partitions get a pass-all command.          issue)
       scan has no such column.
 F6    A memory chain line is written twice        Minor     Writes with one AWID are performed in       test_join_build_same_bucket
       while the first write awaits its B                    issue order, and the chain writer uses

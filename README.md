@@ -175,7 +175,7 @@ test` and are listed in dv/tests/known_issues.list.
 | `duplicates` still lists 31 pairs in rtl/hjoin, mostly port lists, stability assertions and instance blocks | The read-port logic of every pass now uses opw_hjoin_rdport and the error pick of both DMAs is opw_err_pick, and the remaining pairs were not reworked |
 | The partitioner scatters 3.15 to 3.62 records a cycle against 4 (3.62 at p = 10, 3.31 at p = 4, 3.15 at p = 1, `make -C dv/unit/part test`), and the new scatter modules have not been synthesized | The staging area of a partition is single-buffered, so a partition that has just flushed waits for the flush read before it stages its next line |
 | Long string predicates run at 0.49 rows a cycle for 64-byte strings | A string column over 8 bytes is compared 8 bytes a cycle for one value at a time |
-| An error log entry is lost when a job error is followed by an error on its completion record write, and a filter program read error logs the last program address rather than that of the failing burst | The retire interface carries one status and one address, and the program read multiplexer keeps no queue of burst addresses |
+| The fixes for a job error followed by an error on its completion record write (two log entries) and for the address of a failing filter program burst have not run at the top level (test_errlog_job_and_record, test_errlog_program_burst) | The top-level simulator was not rebuilt with them. The opw_cmdq and opw_sched unit testbenches pass with both fixes |
 | Run generation of the 1 Mi-record sort reaches 3.38 records a cycle against 3.4 (perf_sort_1m), down from 3.395 before this tree's changes | The stall count of the run (dv/tb/opw_tb_stalls.sv, printed on perf runs) shows the scan waiting on the normalizer and the normalizer waiting on the bitonic network, as on sorted input. Which change of this tree cost the 0.015 is not located |
 | Merge of four key values at 0.78 records a cycle, and of sorted or all-equal 64-byte keys at 0.56, in the merge unit testbench | Long keys still move one record at a time through the full-key compare, and few-key input changes leaf often |
 | Sorted input sorts at 3.39 records a cycle in run generation at the top level against 3.4 (perf_merge_skewed), and the merge pass meets it at 3.66 | The merge fetch now covers the scratchpad read latency (2.97 and 2.99 before). In the stall count of the run, the scan waits on the normalizer for 168,591 cycles and the normalizer output on the bitonic network for 37,570, so the normalizer and the network input now limit run generation |
