@@ -39,6 +39,8 @@ rtl/rd/opw_rd_mul.sv
 rtl/rd/opw_rd_readout.sv
 rtl/rd/opw_rd_scan.sv
 rtl/rd/opw_rd_scan_issue.sv
+rtl/rd/opw_rd_scan_seq.sv
+rtl/rd/opw_rd_scan_walk.sv
 rtl/rd/opw_rd_split.sv
 rtl/rd/opw_rd_stripe.sv
 rtl/rd/opw_rd_track.sv

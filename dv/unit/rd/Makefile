@@ -20,6 +20,8 @@ RTL := $(ROOT)/rtl/pkg/opw_pkg.sv \
        $(ROOT)/rtl/rd/opw_rd_mul.sv \
        $(ROOT)/rtl/rd/opw_rd_gather.sv \
        $(ROOT)/rtl/rd/opw_rd_scan_issue.sv \
+       $(ROOT)/rtl/rd/opw_rd_scan_seq.sv \
+       $(ROOT)/rtl/rd/opw_rd_scan_walk.sv \
        $(ROOT)/rtl/rd/opw_rd_scan.sv \
        $(ROOT)/rtl/rd/opw_rd.sv
 
