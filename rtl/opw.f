@@ -29,6 +29,7 @@ rtl/sched/opw_sched_route.sv
 rtl/sched/opw_sched_join.sv
 rtl/sched/opw_sched_seq.sv
 rtl/sched/opw_sched_records.sv
+rtl/rd/opw_rd_pkg.sv
 rtl/rd/opw_rd.sv
 rtl/rd/opw_rd_ar.sv
 rtl/rd/opw_rd_client.sv

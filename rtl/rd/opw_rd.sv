@@ -4,6 +4,7 @@
 
 module opw_rd
   import opw_pkg::*;
+  import opw_rd_pkg::*;
 #(
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
@@ -72,70 +73,20 @@ module opw_rd
   // Parameters
   // ===========================================================================
 
-  localparam int unsigned SlotBeats = MaxBurstBeats;
-  localparam int unsigned NumSlots = Cfg.RdRobBeats / SlotBeats;
-  localparam int unsigned BeatAddrWidth = AxiAddrWidth - 6;
+  localparam int unsigned BulkLimit = Cfg.RdOutstanding - Cfg.RdFetchPool - 3 * RdCtrlBursts;
 
-  // Control IDs own a slot each, used as a ring. Bulk IDs map one to one on
-  // the remaining slots, so a bulk ID is reused only once its slot is empty.
-  localparam int unsigned IdChain = 3;
-  localparam int unsigned NumCtrl = 4;
-  localparam int unsigned CtrlBursts = 4;
-
-  localparam int unsigned BulkLimit = Cfg.RdOutstanding - Cfg.RdFetchPool - 3 * CtrlBursts;
-  localparam int unsigned CountWidth = $clog2(NumSlots + 1);
-
-  // Bulk issue sources
-  localparam int unsigned BulkScan = 0;
-  localparam int unsigned ScanStreams = MaxColumns + 1;
-  localparam int unsigned BulkRefill0 = 1;
-  localparam int unsigned BulkList = 3;
-  localparam int unsigned NumBulk = 4;
-
-  // Read-out clients of the reorder buffer
-  localparam int unsigned RcScan = 6;
-  localparam int unsigned RcList = 7;
-  localparam int unsigned NumRsp = 7;
-  localparam int unsigned NumRc = 8;
-  localparam int unsigned RspDepth = 3;
-  localparam int unsigned CtrlRspDepth = 2;
-  localparam int unsigned RspCountWidth = $clog2(RspDepth + 1);
-
-  if (NumSlots != (1 << AxiIdWidth)) begin : g_bad_rob
+  if (Cfg.RdRobBeats / RdSlotBeats != RdNumSlots) begin : g_bad_rob
     $error("opw_rd needs one 16-beat reorder slot per read ID");
   end
-  if (Cfg.RdFetchPool > SlotBeats || Cfg.RdFetchPool == 0) begin : g_bad_pool
+  if (Cfg.RdFetchPool > RdSlotBeats || Cfg.RdFetchPool == 0) begin : g_bad_pool
     $error("opw_rd packet fetch pool must fit one slot");
   end
-  if (BulkLimit < 1 || Cfg.RdScanCap + 2 * Cfg.RdRefillCap > NumSlots - NumCtrl) begin : g_bad_caps
+  if (BulkLimit < 1 || Cfg.RdScanCap + 2 * Cfg.RdRefillCap > RdNumSlots - RdNumCtrl) begin : g_bad_caps
     $error("opw_rd bulk caps exceed the bulk IDs");
   end
 
   // Open outputs of the library blocks are not needed here
   /* verilator lint_off PINCONNECTEMPTY */
-
-  typedef struct packed {
-    pasid_t  pasid;
-    job_id_t job;
-  } bulk_meta_t;
-
-  typedef struct packed {
-    logic [BeatAddrWidth-1:0] beat_addr;
-    logic [4:0]               beats;
-    logic [QueueIdWidth-1:0]  tag;
-    job_id_t                  job;
-    logic                     last;
-  } ctrl_meta_t;
-
-  typedef struct packed {
-    addr_t                   addr;
-    logic [4:0]              beats;
-    pasid_t                  pasid;
-    job_id_t                 job;
-    logic [QueueIdWidth-1:0] tag;
-    logic                    last;
-  } issue_t;
-
 
   // ===========================================================================
   // Client requests and burst splitters
@@ -150,22 +101,22 @@ module opw_rd
 
   assign dead_jobs = errored_q | job_kill_i;
 
-  addr_t                 chain_addr;
-  logic       [4:0]      chain_beats;
-  logic                  chain_last;
-  bulk_meta_t            chain_meta;
-  logic                  chain_valid;
-  logic                  chain_take;
+  addr_t                    chain_addr;
+  logic          [4:0]      chain_beats;
+  logic                     chain_last;
+  rd_bulk_meta_t            chain_meta;
+  logic                     chain_valid;
+  logic                     chain_take;
 
-  addr_t      [1:0]      refill_addr;
-  logic       [1:0][4:0] refill_beats;
-  logic       [1:0]      refill_last;
-  bulk_meta_t [1:0]      refill_meta;
-  logic       [1:0]      refill_valid;
-  logic       [1:0]      refill_take;
+  addr_t         [1:0]      refill_addr;
+  logic          [1:0][4:0] refill_beats;
+  logic          [1:0]      refill_last;
+  rd_bulk_meta_t [1:0]      refill_meta;
+  logic          [1:0]      refill_valid;
+  logic          [1:0]      refill_take;
 
   opw_rd_client #(
-      .meta_t(bulk_meta_t)
+      .meta_t(rd_bulk_meta_t)
   ) u_client (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -274,38 +225,38 @@ module opw_rd
   // Issue state
   // ===========================================================================
 
-  logic       [   NumCtrl-1:0][4:0] ctrl_free;  // ring beats not yet reserved
-  logic       [   NumCtrl-1:0][4:0] ctrl_out;  // bursts on the port
-  logic       [CountWidth-1:0]      bulk_out;
-  logic       [  NumSlots-1:0]      id_free;
-  logic       [   NumBulk-1:0]      bulk_ready;
+  logic          [   RdNumCtrl-1:0][4:0] ctrl_free;  // ring beats not yet reserved
+  logic          [   RdNumCtrl-1:0][4:0] ctrl_out;  // bursts on the port
+  logic          [RdCountWidth-1:0]      bulk_out;
+  logic          [  RdNumSlots-1:0]      id_free;
+  logic          [   RdNumBulk-1:0]      bulk_ready;
 
-  ctrl_meta_t [   NumCtrl-1:0]      ctrl_meta;
-  logic       [   NumCtrl-1:0]      ctrl_meta_valid;
-  logic       [   NumCtrl-1:0]      ctrl_meta_ready;
-  logic       [   NumCtrl-1:0]      ctrl_meta_pop;
+  rd_ctrl_meta_t [   RdNumCtrl-1:0]      ctrl_meta;
+  logic          [   RdNumCtrl-1:0]      ctrl_meta_valid;
+  logic          [   RdNumCtrl-1:0]      ctrl_meta_ready;
+  logic          [   RdNumCtrl-1:0]      ctrl_meta_pop;
 
-  logic       [   NumBulk-1:0]      order_ready;
-  logic       [   NumBulk-1:0]      order_pop;
-  logic                             scan_grant;
+  logic          [   RdNumBulk-1:0]      order_ready;
+  logic          [   RdNumBulk-1:0]      order_pop;
+  logic                                  scan_grant;
 
   // ===========================================================================
   // AR arbitration
   // ===========================================================================
 
-  issue_t     [   NumCtrl-1:0]      ctrl_issue;
-  issue_t     [   NumBulk-1:0]      bulk_issue;
-  logic       [   NumCtrl-1:0]      ctrl_take;
-  logic       [   NumBulk-1:0]      bulk_take;
-  logic       [           2:0]      ctrl_pick;
-  logic       [           2:0]      bulk_pick;
-  logic                             grant_ctrl;
-  logic                             grant_bulk;
+  rd_issue_t     [   RdNumCtrl-1:0]      ctrl_issue;
+  rd_issue_t     [   RdNumBulk-1:0]      bulk_issue;
+  logic          [   RdNumCtrl-1:0]      ctrl_take;
+  logic          [   RdNumBulk-1:0]      bulk_take;
+  logic          [             2:0]      ctrl_pick;
+  logic          [             2:0]      bulk_pick;
+  logic                                  grant_ctrl;
+  logic                                  grant_bulk;
   // The PASID of a grant is used on AR only, inside opw_rd_ar
   /* verilator lint_off UNUSEDSIGNAL */
-  issue_t                           grant_req;
+  rd_issue_t                             grant_req;
   /* verilator lint_on UNUSEDSIGNAL */
-  axi_id_t                          free_id;
+  axi_id_t                               free_id;
 
   for (genvar c = 0; c < 3; c++) begin : g_ctrl_issue
     assign ctrl_issue[c] = '{
@@ -318,7 +269,7 @@ module opw_rd
         };
   end
 
-  assign ctrl_issue[IdChain] = '{
+  assign ctrl_issue[RdIdChain] = '{
           addr: chain_addr,
           beats: chain_beats,
           pasid: chain_meta.pasid,
@@ -327,7 +278,7 @@ module opw_rd
           last: chain_last
       };
 
-  assign bulk_issue[BulkScan] = '{
+  assign bulk_issue[RdBulkScan] = '{
           addr: scan_addr,
           beats: scan_beats,
           pasid: scan_pasid,
@@ -336,7 +287,7 @@ module opw_rd
           last: 1'b1
       };
 
-  assign bulk_issue[BulkList] = '{
+  assign bulk_issue[RdBulkList] = '{
           addr: list_addr,
           beats: list_beats,
           pasid: scan_pasid,
@@ -346,7 +297,7 @@ module opw_rd
       };
 
   for (genvar k = 0; k < 2; k++) begin : g_refill_issue
-    assign bulk_issue[BulkRefill0+k] = '{
+    assign bulk_issue[RdBulkRefill0+k] = '{
             addr: refill_addr[k],
             beats: refill_beats[k],
             pasid: refill_meta[k].pasid,
@@ -357,13 +308,13 @@ module opw_rd
   end
 
   opw_rd_ar #(
-      .NumCtrl   (NumCtrl),
-      .NumBulk   (NumBulk),
-      .NumSlots  (NumSlots),
+      .NumCtrl   (RdNumCtrl),
+      .NumBulk   (RdNumBulk),
+      .NumSlots  (RdNumSlots),
       .FetchPool (Cfg.RdFetchPool),
-      .CtrlBursts(CtrlBursts),
+      .CtrlBursts(RdCtrlBursts),
       .BulkLimit (BulkLimit),
-      .issue_t   (issue_t)
+      .issue_t   (rd_issue_t)
   ) u_ar (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -391,10 +342,10 @@ module opw_rd
   );
 
   assign ctrl_req_pop = ctrl_take[2:0];
-  assign chain_take   = ctrl_take[IdChain];
-  assign scan_take    = bulk_take[BulkScan];
-  assign refill_take  = bulk_take[BulkRefill0+:2];
-  assign list_take    = bulk_take[BulkList];
+  assign chain_take   = ctrl_take[RdIdChain];
+  assign scan_take    = bulk_take[RdBulkScan];
+  assign refill_take  = bulk_take[RdBulkRefill0+:2];
+  assign list_take    = bulk_take[RdBulkList];
 
   // ===========================================================================
   // ID pool, burst counts and caps
@@ -412,12 +363,12 @@ module opw_rd
 
   opw_rd_track #(
       .Cfg        (Cfg),
-      .NumCtrl    (NumCtrl),
-      .NumBulk    (NumBulk),
-      .NumSlots   (NumSlots),
-      .CtrlBursts (CtrlBursts),
-      .ctrl_meta_t(ctrl_meta_t),
-      .issue_t    (issue_t)
+      .NumCtrl    (RdNumCtrl),
+      .NumBulk    (RdNumBulk),
+      .NumSlots   (RdNumSlots),
+      .CtrlBursts (RdCtrlBursts),
+      .ctrl_meta_t(rd_ctrl_meta_t),
+      .issue_t    (rd_issue_t)
   ) u_track (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -459,34 +410,27 @@ module opw_rd
   // Reorder buffer read-out
   // ===========================================================================
 
-  logic [NumRsp-1:0][RspCountWidth-1:0] rc_count;
-  logic [NumRc-1:0] rc_pending_q;
+  logic          [RdNumRsp-1:0][RdRspCountWidth-1:0] rc_count;
+  logic          [ RdNumRc-1:0]                      rc_pending_q;
 
-  typedef struct packed {
-    logic [2:0]               client;
-    logic [QueueIdWidth-1:0]  tag;
-    job_id_t                  job;
-    logic                     last;
-    logic [BeatAddrWidth-1:0] beat_addr;
-  } rd_meta_t;
 
-  logic     rd2_valid_q;
-  rd_meta_t rd2_q;
+  logic                                              rd2_valid_q;
+  rd_read_meta_t                                     rd2_q;
 
   opw_rd_readout #(
-      .NumCtrl      (NumCtrl),
-      .NumBulk      (NumBulk),
-      .NumRc        (NumRc),
-      .NumSlots     (NumSlots),
+      .NumCtrl      (RdNumCtrl),
+      .NumBulk      (RdNumBulk),
+      .NumRc        (RdNumRc),
+      .NumSlots     (RdNumSlots),
       .RobBeats     (Cfg.RdRobBeats),
-      .ScanStreams  (ScanStreams),
+      .ScanStreams  (RdScanStreams),
       .ScanDepth    (Cfg.RdScanCap),
       .RefillDepth  (Cfg.RdRefillCap),
-      .RspDepth     (RspDepth),
-      .CtrlRspDepth (CtrlRspDepth),
-      .RspCountWidth(RspCountWidth),
-      .ctrl_meta_t  (ctrl_meta_t),
-      .rd_meta_t    (rd_meta_t)
+      .RspDepth     (RdRspDepth),
+      .CtrlRspDepth (RdCtrlRspDepth),
+      .RspCountWidth(RdRspCountWidth),
+      .ctrl_meta_t  (rd_ctrl_meta_t),
+      .rd_meta_t    (rd_read_meta_t)
   ) u_readout (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -513,7 +457,7 @@ module opw_rd
       .plan_stream_i    (plan_stream),
       .plan_valid_i     (plan_valid),
       .keep_beat_i      (keep_beat),
-      .rc_count_i       ({RspCountWidth'(0), rc_count}),
+      .rc_count_i       ({RdRspCountWidth'(0), rc_count}),
       .rob_re_o         (rob_re),
       .rc_pick_o        (rc_pick),
       .rd_slot_o        (bulk_free_id),
@@ -531,11 +475,11 @@ module opw_rd
   // ===========================================================================
 
   opw_rd_deliver #(
-      .NumRc        (NumRsp),
-      .RspDepth     (RspDepth),
-      .CtrlRspDepth (CtrlRspDepth),
-      .RspCountWidth(RspCountWidth),
-      .rd_meta_t    (rd_meta_t)
+      .NumRc        (RdNumRsp),
+      .RspDepth     (RdRspDepth),
+      .CtrlRspDepth (RdCtrlRspDepth),
+      .RspCountWidth(RdRspCountWidth),
+      .rd_meta_t    (rd_read_meta_t)
   ) u_deliver (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -569,8 +513,8 @@ module opw_rd
       .scan_src_ready_i  (scan_src_ready)
   );
 
-  assign scan_drained = scan_empty && (rc_count[RcScan] == '0) &&
-      !rc_pending_q[RcScan] && !rc_pending_q[RcList] && !scan_grant;
+  assign scan_drained = scan_empty && (rc_count[RdRcScan] == '0) &&
+      !rc_pending_q[RdRcScan] && !rc_pending_q[RdRcList] && !scan_grant;
 
   // ===========================================================================
   // Assertions
@@ -579,8 +523,8 @@ module opw_rd
 `ifndef SYNTHESIS
   ctrl_request_in_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_ctrl && ctrl_pick != 3'(IdChain) |->
-      grant_req.beats != 5'd0 && grant_req.beats <= 5'(SlotBeats) &&
+      grant_ctrl && ctrl_pick != 3'(RdIdChain) |->
+      grant_req.beats != 5'd0 && grant_req.beats <= 5'(RdSlotBeats) &&
       (7'(grant_req.addr[11:6]) + 7'(grant_req.beats)) <= 7'd64);
 
 `endif

@@ -5,14 +5,14 @@
 module opw_rd_ar
   import opw_pkg::*;
 #(
-    parameter int unsigned NumCtrl    = 4,
-    parameter int unsigned NumBulk    = 3,
-    parameter int unsigned NumSlots   = 64,
+    parameter int unsigned NumCtrl    = opw_rd_pkg::RdNumCtrl,
+    parameter int unsigned NumBulk    = opw_rd_pkg::RdNumBulk,
+    parameter int unsigned NumSlots   = opw_rd_pkg::RdNumSlots,
     parameter int unsigned FetchPool  = 16,
-    parameter int unsigned CtrlBursts = 4,
+    parameter int unsigned CtrlBursts = opw_rd_pkg::RdCtrlBursts,
     parameter int unsigned BulkLimit  = 36,
     parameter int unsigned CountWidth = $clog2(NumSlots + 1),
-    parameter type         issue_t    = logic
+    parameter type         issue_t    = opw_rd_pkg::rd_issue_t
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,

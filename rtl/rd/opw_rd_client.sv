@@ -5,7 +5,7 @@
 module opw_rd_client
   import opw_pkg::*;
 #(
-    parameter type meta_t = logic
+    parameter type meta_t = opw_rd_pkg::rd_bulk_meta_t
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,

@@ -5,11 +5,11 @@
 module opw_rd_deliver
   import opw_pkg::*;
 #(
-    parameter int unsigned NumRc         = 7,
-    parameter int unsigned RspDepth      = 3,
-    parameter int unsigned CtrlRspDepth  = 2,
-    parameter int unsigned RspCountWidth = 2,
-    parameter type         rd_meta_t     = logic
+    parameter int unsigned NumRc         = opw_rd_pkg::RdNumRsp,
+    parameter int unsigned RspDepth      = opw_rd_pkg::RdRspDepth,
+    parameter int unsigned CtrlRspDepth  = opw_rd_pkg::RdCtrlRspDepth,
+    parameter int unsigned RspCountWidth = opw_rd_pkg::RdRspCountWidth,
+    parameter type         rd_meta_t     = opw_rd_pkg::rd_read_meta_t
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,

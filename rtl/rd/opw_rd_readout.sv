@@ -5,20 +5,20 @@
 module opw_rd_readout
   import opw_pkg::*;
 #(
-    parameter  int unsigned NumCtrl       = 4,
-    parameter  int unsigned NumBulk       = 3,
-    parameter  int unsigned NumRc         = 7,
-    parameter  int unsigned NumSlots      = 64,
+    parameter  int unsigned NumCtrl       = opw_rd_pkg::RdNumCtrl,
+    parameter  int unsigned NumBulk       = opw_rd_pkg::RdNumBulk,
+    parameter  int unsigned NumRc         = opw_rd_pkg::RdNumRc,
+    parameter  int unsigned NumSlots      = opw_rd_pkg::RdNumSlots,
     parameter  int unsigned RobBeats      = 1024,
-    parameter  int unsigned ScanStreams   = 9,
+    parameter  int unsigned ScanStreams   = opw_rd_pkg::RdScanStreams,
     parameter  int unsigned ScanDepth     = 20,
     parameter  int unsigned RefillDepth   = 20,
     parameter  int unsigned ListDepth     = 4,
-    parameter  int unsigned RspDepth      = 3,
-    parameter  int unsigned CtrlRspDepth  = 2,
-    parameter  int unsigned RspCountWidth = 2,
-    parameter  type         ctrl_meta_t   = logic,
-    parameter  type         rd_meta_t     = logic,
+    parameter  int unsigned RspDepth      = opw_rd_pkg::RdRspDepth,
+    parameter  int unsigned CtrlRspDepth  = opw_rd_pkg::RdCtrlRspDepth,
+    parameter  int unsigned RspCountWidth = opw_rd_pkg::RdRspCountWidth,
+    parameter  type         ctrl_meta_t   = opw_rd_pkg::rd_ctrl_meta_t,
+    parameter  type         rd_meta_t     = opw_rd_pkg::rd_read_meta_t,
     localparam int unsigned RobAddrWidth  = $clog2(RobBeats)
 ) (
     input  logic                                           clk_i,

@@ -6,12 +6,12 @@ module opw_rd_track
   import opw_pkg::*;
 #(
     parameter  opw_cfg_t    Cfg         = OpwDefaultCfg,
-    parameter  int unsigned NumCtrl     = 4,
-    parameter  int unsigned NumBulk     = 4,
-    parameter  int unsigned NumSlots    = 64,
-    parameter  int unsigned CtrlBursts  = 4,
-    parameter  type         ctrl_meta_t = logic,
-    parameter  type         issue_t     = logic,
+    parameter  int unsigned NumCtrl     = opw_rd_pkg::RdNumCtrl,
+    parameter  int unsigned NumBulk     = opw_rd_pkg::RdNumBulk,
+    parameter  int unsigned NumSlots    = opw_rd_pkg::RdNumSlots,
+    parameter  int unsigned CtrlBursts  = opw_rd_pkg::RdCtrlBursts,
+    parameter  type         ctrl_meta_t = opw_rd_pkg::rd_ctrl_meta_t,
+    parameter  type         issue_t     = opw_rd_pkg::rd_issue_t,
     localparam int unsigned CountWidth  = $clog2(NumSlots + 1)
 ) (
     input  logic                             clk_i,

@@ -9,6 +9,7 @@ RTL := $(ROOT)/rtl/pkg/opw_pkg.sv \
        $(ROOT)/rtl/lib/opw_fifo.sv \
        $(ROOT)/rtl/lib/opw_ram_1r1w.sv \
        $(ROOT)/rtl/lib/opw_err_pick.sv \
+       $(ROOT)/rtl/rd/opw_rd_pkg.sv \
        $(ROOT)/rtl/rd/opw_rd_split.sv \
        $(ROOT)/rtl/rd/opw_rd_client.sv \
        $(ROOT)/rtl/rd/opw_rd_ar.sv \
