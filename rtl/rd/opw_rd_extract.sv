@@ -7,7 +7,7 @@ module opw_rd_extract
 #(
     parameter int unsigned PopWidth   = 17,
     parameter int unsigned ChunkDepth = 512,
-    parameter type         chunk_t    = logic
+    parameter type         chunk_t    = opw_rd_pkg::rd_chunk_t
 ) (
     input  logic      clk_i,
     input  logic      rst_ni,

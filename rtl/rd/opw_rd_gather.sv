@@ -6,7 +6,7 @@ module opw_rd_gather
   import opw_pkg::*;
 #(
     parameter int unsigned PopWidth = 17,
-    parameter type         chunk_t  = logic
+    parameter type         chunk_t  = opw_rd_pkg::rd_chunk_t
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,

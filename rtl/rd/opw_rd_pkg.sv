@@ -70,4 +70,68 @@ package opw_rd_pkg;
     logic [RdBeatAddrWidth-1:0] beat_addr;
   } rd_read_meta_t;
 
+  // ===========================================================================
+  // Scan chunks, segments and column tiles
+  // ===========================================================================
+
+  localparam int unsigned RdPopWidth = 17;
+  localparam int unsigned RdSegCountWidth = 48;
+
+  typedef struct packed {
+    logic [1:0]            kind;
+    logic [5:0]            offset;
+    logic [6:0]            len;
+    logic                  span2;
+    logic [5:0]            pos;
+    logic [RdPopWidth-1:0] pop;
+    logic                  emit;
+    logic [2:0]            bitsel;
+    logic [5:0]            index;
+    logic [6:0]            count;
+    logic                  clear;
+    logic                  nulls;
+    logic [ColIdWidth-1:0] column;
+    logic [63:0]           row;        // tile row, the value index is added at extraction
+    logic                  tile_last;
+    logic                  scan_last;
+  } rd_chunk_t;
+
+  typedef struct packed {
+    addr_t                      addr;
+    logic [RdSegCountWidth-1:0] beats;
+  } rd_segment_t;
+
+  typedef struct packed {
+    logic [2:0]  column;
+    logic [63:0] start;
+    logic [6:0]  n;
+    logic [63:0] tile_row;
+    logic [57:0] seg_last;
+    logic [63:0] tile_next;
+    logic        nulls;
+    logic [5:0]  nb_offset;
+    logic        mask_span2;
+    logic        last_tile;
+    logic        last_col;
+    logic [7:0]  width;
+    logic [15:0] stride;
+    logic        dense;
+    logic [6:0]  vpb;
+    logic [6:0]  full;
+  } rd_desc_t;
+
+  // Read item: a range of beats, or the beat a column stream must be read through
+  typedef struct packed {
+    logic                       column_item;
+    logic [2:0]                 column;
+    logic [57:0]                beat;
+    logic [RdSegCountWidth-1:0] count;
+  } rd_item_t;
+
+  typedef struct packed {
+    logic [3:0]            stream;
+    logic [RdPopWidth-1:0] beats;
+    logic                  keep;
+  } rd_plan_t;
+
 endpackage

@@ -4,6 +4,7 @@
 
 module opw_rd_scan
   import opw_pkg::*;
+  import opw_rd_pkg::*;
 (
     input  logic                clk_i,
     input  logic                rst_ni,
@@ -49,56 +50,14 @@ module opw_rd_scan
     input  job_mask_t           job_error_i
 );
 
-  localparam int unsigned PopWidth = 17;
-  localparam int unsigned SegCountWidth = 48;
+  localparam int unsigned PopWidth = RdPopWidth;
+  localparam int unsigned SegCountWidth = RdSegCountWidth;
   localparam int unsigned ChunkDepth = 512;
   localparam int unsigned PlanDepth = 64;
 
   // Open outputs of the library blocks are not needed here
   /* verilator lint_off PINCONNECTEMPTY */
 
-  typedef struct packed {
-    logic [1:0]            kind;
-    logic [5:0]            offset;
-    logic [6:0]            len;
-    logic                  span2;
-    logic [5:0]            pos;
-    logic [PopWidth-1:0]   pop;
-    logic                  emit;
-    logic [2:0]            bitsel;
-    logic [5:0]            index;
-    logic [6:0]            count;
-    logic                  clear;
-    logic                  nulls;
-    logic [ColIdWidth-1:0] column;
-    logic [63:0]           row;        // tile row, the value index is added at extraction
-    logic                  tile_last;
-    logic                  scan_last;
-  } chunk_t;
-
-  typedef struct packed {
-    addr_t                    addr;
-    logic [SegCountWidth-1:0] beats;
-  } segment_t;
-
-  typedef struct packed {
-    logic [2:0]  column;
-    logic [63:0] start;
-    logic [6:0]  n;
-    logic [63:0] tile_row;
-    logic [57:0] seg_last;
-    logic [63:0] tile_next;
-    logic        nulls;
-    logic [5:0]  nb_offset;
-    logic        mask_span2;
-    logic        last_tile;
-    logic        last_col;
-    logic [7:0]  width;
-    logic [15:0] stride;
-    logic        dense;
-    logic [6:0]  vpb;
-    logic [6:0]  full;
-  } desc_t;
 
   // ===========================================================================
   // Sequencer
@@ -106,107 +65,107 @@ module opw_rd_scan
 
   // The mode and slot size are read inside the sequencer only
   /* verilator lint_off UNUSEDSIGNAL */
-  scan_cmd_t                        cmd_q;
+  scan_cmd_t                          cmd_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  scan_col_t                        col_cfg;
-  logic                             accept;
-  logic                             whole;
-  logic                             striped;
-  logic                             dead;
-  logic                             flush;
-  logic                             col_head_valid;
-  logic                             col_taken;
+  scan_col_t                          col_cfg;
+  logic                               accept;
+  logic                               whole;
+  logic                               striped;
+  logic                               dead;
+  logic                               flush;
+  logic                               col_head_valid;
+  logic                               col_taken;
 
-  logic                             mul_start;
-  logic                             mul_busy;
-  logic      [          63:0]       mul_a;
-  logic      [          15:0]       mul_b;
-  logic      [          63:0]       mul_q;
+  logic                               mul_start;
+  logic                               mul_busy;
+  logic        [          63:0]       mul_a;
+  logic        [          15:0]       mul_b;
+  logic        [          63:0]       mul_q;
 
-  chunk_t                           walk_chunk;
-  chunk_t                           mask_chunk;
-  chunk_t                           empty_chunk;
-  logic      [           6:0]       nv;
-  logic                             tile_end;
-  logic                             last_tile;
-  logic                             last_column;
-  logic      [           6:0]       n_after;
-  logic      [          63:0]       rows_left;
-  logic      [          57:0]       start_beat;
-  logic      [          63:0]       seg_last;
-  logic      [          57:0]       list_beat;
-  logic      [          57:0]       list_end_beat;
-  logic      [MaxColumns-1:0][63:0] col_addr;
-  logic      [          63:0]       tile_row;
+  rd_chunk_t                          walk_chunk;
+  rd_chunk_t                          mask_chunk;
+  rd_chunk_t                          empty_chunk;
+  logic        [           6:0]       nv;
+  logic                               tile_end;
+  logic                               last_tile;
+  logic                               last_column;
+  logic        [           6:0]       n_after;
+  logic        [          63:0]       rows_left;
+  logic        [          57:0]       start_beat;
+  logic        [          63:0]       seg_last;
+  logic        [          57:0]       list_beat;
+  logic        [          57:0]       list_end_beat;
+  logic        [MaxColumns-1:0][63:0] col_addr;
+  logic        [          63:0]       tile_row;
   // The top width bit is read inside the walk only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [           7:0]       ctx_width;
+  logic        [           7:0]       ctx_width;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [          15:0]       ctx_stride;
-  logic                             ctx_dense;
-  logic      [           6:0]       ctx_vpb;
-  logic      [ColIdWidth-1:0]       ctx_column;
-  logic                             ctx_nulls;
-  addr_t                            ctx_bitmap;
-  addr_t                            ctx_base;
+  logic        [          15:0]       ctx_stride;
+  logic                               ctx_dense;
+  logic        [           6:0]       ctx_vpb;
+  logic        [ColIdWidth-1:0]       ctx_column;
+  logic                               ctx_nulls;
+  addr_t                              ctx_bitmap;
+  addr_t                              ctx_base;
 
-  logic      [           3:0]       col_index;
-  logic      [           1:0]       setup_step;
-  logic      [           6:0]       n;
-  logic      [           6:0]       rem;
-  logic      [           5:0]       j;
-  logic      [           5:0]       pos;
-  logic      [           5:0]       ob_first;
-  logic                             list_phase;
-  logic                             stripe_last_tile;
-  logic                             stripe_last_col;
-  logic                             stripe_span2;
+  logic        [           3:0]       col_index;
+  logic        [           1:0]       setup_step;
+  logic        [           6:0]       n;
+  logic        [           6:0]       rem;
+  logic        [           5:0]       j;
+  logic        [           5:0]       pos;
+  logic        [           5:0]       ob_first;
+  logic                               list_phase;
+  logic                               stripe_last_tile;
+  logic                               stripe_last_col;
+  logic                               stripe_span2;
 
-  logic                             setup_load;
-  logic                             seg_calc;
-  logic                             whole_seg;
-  logic                             column_start;
-  logic                             list_seg;
-  logic                             list_first;
-  logic                             chunk_done;
-  logic                             row_end;
-  logic                             setup_done;
-  logic                             setup_col_end;
+  logic                               setup_load;
+  logic                               seg_calc;
+  logic                               whole_seg;
+  logic                               column_start;
+  logic                               list_seg;
+  logic                               list_first;
+  logic                               chunk_done;
+  logic                               row_end;
+  logic                               setup_done;
+  logic                               setup_col_end;
 
-  desc_t                            desc;
-  logic                             desc_valid;
-  logic                             desc_take;
-  segment_t                         seg;
-  logic                             seg_push;
-  logic                             seg_ready;
-  chunk_t                           chunk;
-  logic                             chunk_push;
-  logic                             chunk_ready;
+  rd_desc_t                           desc;
+  logic                               desc_valid;
+  logic                               desc_take;
+  rd_segment_t                        seg;
+  logic                               seg_push;
+  logic                               seg_ready;
+  rd_chunk_t                          chunk;
+  logic                               chunk_push;
+  logic                               chunk_ready;
 
-  logic                             gather_begin;
-  logic                             tile_done;
-  logic                             null_active;
-  logic                             null_take;
-  logic                             null_done;
-  logic                             value_active;
-  logic                             tile_ready;
-  logic                             null_valid;
-  logic      [          57:0]       null_beat;
-  chunk_t                           null_chunk;
-  logic                             gather_mul_start;
-  logic      [          63:0]       gather_mul_a;
-  logic      [          57:0]       read_beat;
-  logic      [           1:0]       read_lines;
-  chunk_t                           value_chunk;
-  logic                             value_push;
-  logic                             row_push;
-  logic                             gather_last_row;
+  logic                               gather_begin;
+  logic                               tile_done;
+  logic                               null_active;
+  logic                               null_take;
+  logic                               null_done;
+  logic                               value_active;
+  logic                               tile_ready;
+  logic                               null_valid;
+  logic        [          57:0]       null_beat;
+  rd_chunk_t                          null_chunk;
+  logic                               gather_mul_start;
+  logic        [          63:0]       gather_mul_a;
+  logic        [          57:0]       read_beat;
+  logic        [           1:0]       read_lines;
+  rd_chunk_t                          value_chunk;
+  logic                               value_push;
+  logic                               row_push;
+  logic                               gather_last_row;
 
   opw_rd_scan_seq #(
       .SegCountWidth(SegCountWidth),
-      .chunk_t      (chunk_t),
-      .desc_t       (desc_t),
-      .segment_t    (segment_t)
+      .chunk_t      (rd_chunk_t),
+      .desc_t       (rd_desc_t),
+      .segment_t    (rd_segment_t)
   ) u_seq (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -325,8 +284,8 @@ module opw_rd_scan
 
   opw_rd_scan_walk #(
       .PopWidth(PopWidth),
-      .chunk_t (chunk_t),
-      .desc_t  (desc_t)
+      .chunk_t (rd_chunk_t),
+      .desc_t  (rd_desc_t)
   ) u_walk (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -391,7 +350,7 @@ module opw_rd_scan
       .PopWidth     (PopWidth),
       .SegCountWidth(SegCountWidth),
       .PlanDepth    (PlanDepth),
-      .desc_t       (desc_t)
+      .desc_t       (rd_desc_t)
   ) u_issue (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -432,7 +391,7 @@ module opw_rd_scan
   opw_rd_extract #(
       .PopWidth  (PopWidth),
       .ChunkDepth(ChunkDepth),
-      .chunk_t   (chunk_t)
+      .chunk_t   (rd_chunk_t)
   ) u_extract (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -455,7 +414,7 @@ module opw_rd_scan
 
   opw_rd_gather #(
       .PopWidth(PopWidth),
-      .chunk_t (chunk_t)
+      .chunk_t (rd_chunk_t)
   ) u_gather (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),

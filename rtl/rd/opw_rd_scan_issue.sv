@@ -4,11 +4,12 @@
 
 module opw_rd_scan_issue
   import opw_pkg::*;
+  import opw_rd_pkg::*;
 #(
     parameter int unsigned PopWidth      = 17,
     parameter int unsigned SegCountWidth = 48,
     parameter int unsigned PlanDepth     = 64,
-    parameter type         desc_t        = logic
+    parameter type         desc_t        = opw_rd_pkg::rd_desc_t
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -50,19 +51,6 @@ module opw_rd_scan_issue
   // Open outputs of the library blocks are not needed here
   /* verilator lint_off PINCONNECTEMPTY */
 
-  // Read item: a range of beats, or the beat a column stream must be read through
-  typedef struct packed {
-    logic                     column_item;
-    logic [2:0]               column;
-    logic [57:0]              beat;
-    logic [SegCountWidth-1:0] count;
-  } item_t;
-
-  typedef struct packed {
-    logic [3:0]          stream;
-    logic [PopWidth-1:0] beats;
-    logic                keep;
-  } plan_t;
 
   // ===========================================================================
   // Read items and delivery plan
@@ -71,17 +59,17 @@ module opw_rd_scan_issue
   logic [MaxColumns-1:0][57:0] col_end_q;
   logic [MaxColumns-1:0][57:0] cursor_q;
 
-  item_t item;
+  rd_item_t item;
   logic item_push;
-  item_t item_head;
+  rd_item_t item_head;
   logic item_head_valid;
   logic item_pop;
-  item_t stripe_item;
+  rd_item_t stripe_item;
   logic stripe_item_valid;
-  plan_t stripe_plan;
+  rd_plan_t stripe_plan;
   logic stripe_plan_valid;
   logic plan_ready;
-  plan_t plan_head;
+  rd_plan_t plan_head;
 
   // A range that continues the one before it joins it, up to one burst, so
   // gathered rows in neighbouring lines share a burst. A held range leaves
@@ -139,7 +127,7 @@ module opw_rd_scan_issue
   assign item_push = striped_i ? stripe_item_valid : held_out;
 
   opw_fifo #(
-      .T    (item_t),
+      .T    (rd_item_t),
       .Depth(4)
   ) u_items (
       .clk_i      (clk_i),
@@ -159,8 +147,8 @@ module opw_rd_scan_issue
   opw_rd_stripe #(
       .PopWidth(PopWidth),
       .Delivery(1'b0),
-      .item_t  (item_t),
-      .plan_t  (plan_t),
+      .item_t  (rd_item_t),
+      .plan_t  (rd_plan_t),
       .desc_t  (desc_t)
   ) u_stripe_issue (
       .clk_i        (clk_i),
@@ -186,8 +174,8 @@ module opw_rd_scan_issue
   opw_rd_stripe #(
       .PopWidth(PopWidth),
       .Delivery(1'b1),
-      .item_t  (item_t),
-      .plan_t  (plan_t),
+      .item_t  (rd_item_t),
+      .plan_t  (rd_plan_t),
       .desc_t  (desc_t)
   ) u_stripe (
       .clk_i        (clk_i),
@@ -211,7 +199,7 @@ module opw_rd_scan_issue
   );
 
   opw_fifo #(
-      .T    (plan_t),
+      .T    (rd_plan_t),
       .Depth(PlanDepth)
   ) u_plan (
       .clk_i      (clk_i),

@@ -6,9 +6,9 @@ module opw_rd_scan_seq
   import opw_pkg::*;
 #(
     parameter int unsigned SegCountWidth = 48,
-    parameter type         chunk_t       = logic,
-    parameter type         desc_t        = logic,
-    parameter type         segment_t     = logic
+    parameter type         chunk_t       = opw_rd_pkg::rd_chunk_t,
+    parameter type         desc_t        = opw_rd_pkg::rd_desc_t,
+    parameter type         segment_t     = opw_rd_pkg::rd_segment_t
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,

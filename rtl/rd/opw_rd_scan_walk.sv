@@ -6,8 +6,8 @@ module opw_rd_scan_walk
   import opw_pkg::*;
 #(
     parameter int unsigned PopWidth = 17,
-    parameter type         chunk_t  = logic,
-    parameter type         desc_t   = logic
+    parameter type         chunk_t  = opw_rd_pkg::rd_chunk_t,
+    parameter type         desc_t   = opw_rd_pkg::rd_desc_t
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,

@@ -7,9 +7,9 @@ module opw_rd_stripe
 #(
     parameter int unsigned PopWidth = 17,
     parameter bit          Delivery = 1'b1,
-    parameter type         item_t   = logic,
-    parameter type         plan_t   = logic,
-    parameter type         desc_t   = logic
+    parameter type         item_t   = opw_rd_pkg::rd_item_t,
+    parameter type         plan_t   = opw_rd_pkg::rd_plan_t,
+    parameter type         desc_t   = opw_rd_pkg::rd_desc_t
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
