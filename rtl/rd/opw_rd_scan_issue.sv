@@ -85,14 +85,37 @@ module opw_rd_scan_issue
   logic                     joins;
   logic                     held_out;
 
-  assign seg_take = seg_push_i && seg_ready_o;
-  assign joins = held_valid_q && (seg_beat_i == held_beat_q + 58'(held_count_q)) &&
-      (held_count_q + seg_beats_i <= SegCountWidth'(MaxBurstBeats)) &&
-      (held_beat_q[57:6] == seg_beat_i[57:6]);
+  // Segments are registered on entry. The gather computes its line window and
+  // the join compare would otherwise follow it in the same cycle.
+  logic                     seg_valid_q;
+  logic [             57:0] seg_beat_q;
+  logic [SegCountWidth-1:0] seg_beats_q;
+
+  assign seg_take = seg_valid_q && items_ready;
+  assign joins = held_valid_q && (seg_beat_q == held_beat_q + 58'(held_count_q)) &&
+      (held_count_q + seg_beats_q <= SegCountWidth'(MaxBurstBeats)) &&
+      (held_beat_q[57:6] == seg_beat_q[57:6]);
   assign held_out = held_valid_q && items_ready &&
       ((seg_take && !joins) || (!seg_take && 32'(idle_q) >= MergeIdle));
 
-  assign seg_ready_o = items_ready && !striped_i;
+  assign seg_ready_o = (!seg_valid_q || items_ready) && !striped_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      seg_valid_q <= 1'b0;
+    end else if (seg_ready_o) begin
+      seg_valid_q <= seg_push_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (seg_push_i && seg_ready_o) begin
+      seg_beat_q  <= seg_beat_i;
+      seg_beats_q <= seg_beats_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,10 +134,10 @@ module opw_rd_scan_issue
 
   always_ff @(posedge clk_i) begin
     if (seg_take && joins) begin
-      held_count_q <= held_count_q + seg_beats_i;
+      held_count_q <= held_count_q + seg_beats_q;
     end else if (seg_take) begin
-      held_beat_q  <= seg_beat_i;
-      held_count_q <= seg_beats_i;
+      held_beat_q  <= seg_beat_q;
+      held_count_q <= seg_beats_q;
     end
   end
 
@@ -291,6 +314,9 @@ module opw_rd_scan_issue
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  segment_stage_single_stream :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seg_valid_q |-> !striped_i);
+
   burst_in_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       burst_valid_o |-> burst_beats_o != 5'd0 &&
