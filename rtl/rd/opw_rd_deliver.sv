@@ -49,7 +49,6 @@ module opw_rd_deliver
   localparam int unsigned IdSignal = 1;
   localparam int unsigned IdSched = 2;
   localparam int unsigned RcChain = 3;
-  localparam int unsigned RcRefill0 = 4;
   localparam int unsigned RcScan = 6;
   localparam int unsigned RcList = 7;
 
@@ -195,66 +194,25 @@ module opw_rd_deliver
   // Bulk responses
   // ===========================================================================
 
-  // Beats of a job killed after they were queued are dropped at the output
-  logic       chain_head_valid;
-  logic       chain_head_dead;
-  logic [1:0] refill_head_valid;
-  logic [1:0] refill_head_dead;
-
-  assign chain_head_dead     = chain_head_valid && job_kill_i[chain_rsp_o.job];
-  assign chain_rsp_valid_o   = chain_head_valid && !chain_head_dead;
-  assign refill_head_dead[0] = refill_head_valid[0] && job_kill_i[refill_rsp_o[0].job];
-  assign refill_head_dead[1] = refill_head_valid[1] && job_kill_i[refill_rsp_o[1].job];
-  assign refill_rsp_valid_o  = refill_head_valid & ~refill_head_dead;
-
-  opw_fifo #(
-      .T    (rd_bulk_rsp_t),
-      .Depth(RspDepth)
-  ) u_chain_rsp (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (bulk_rsp),
-      .in_valid_i (push[RcChain]),
-      .in_ready_o (),
-      .out_data_o (chain_rsp_o),
-      .out_valid_o(chain_head_valid),
-      .out_ready_i(chain_rsp_ready_i || chain_head_dead),
-      .count_o    (count_o[RcChain])
-  );
-
-  for (genvar k = 0; k < 2; k++) begin : g_refill_rsp
-    opw_fifo #(
-        .T    (rd_bulk_rsp_t),
-        .Depth(RspDepth)
-    ) u_rsp (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_data_i  (bulk_rsp),
-        .in_valid_i (push[RcRefill0+k]),
-        .in_ready_o (),
-        .out_data_o (refill_rsp_o[k]),
-        .out_valid_o(refill_head_valid[k]),
-        .out_ready_i(refill_rsp_ready_i[k] || refill_head_dead[k]),
-        .count_o    (count_o[RcRefill0+k])
-    );
-  end
-
-  opw_fifo #(
-      .T    (beat_t),
-      .Depth(RspDepth)
-  ) u_scan_src (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (bulk_rsp.data),
-      .in_valid_i (push[RcScan]),
-      .in_ready_o (),
-      .out_data_o (scan_src_o),
-      .out_valid_o(scan_src_valid_o),
-      .out_ready_i(scan_src_ready_i),
-      .count_o    (count_o[RcScan])
+  opw_rd_deliver_bulk #(
+      .RspDepth     (RspDepth),
+      .RspCountWidth(RspCountWidth)
+  ) u_bulk (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .rsp_i             (bulk_rsp),
+      .push_i            (push[RcScan:RcChain]),
+      .count_o           (count_o[RcScan:RcChain]),
+      .job_kill_i        (job_kill_i),
+      .chain_rsp_o       (chain_rsp_o),
+      .chain_rsp_valid_o (chain_rsp_valid_o),
+      .chain_rsp_ready_i (chain_rsp_ready_i),
+      .refill_rsp_o      (refill_rsp_o),
+      .refill_rsp_valid_o(refill_rsp_valid_o),
+      .refill_rsp_ready_i(refill_rsp_ready_i),
+      .scan_src_o        (scan_src_o),
+      .scan_src_valid_o  (scan_src_valid_o),
+      .scan_src_ready_i  (scan_src_ready_i)
   );
 
   // ===========================================================================

@@ -1,0 +1,114 @@
+// =============================================================================
+// opw_rd_deliver_bulk.sv : Read DMA bulk and scan response queues
+// =============================================================================
+
+module opw_rd_deliver_bulk
+  import opw_pkg::*;
+#(
+    parameter int unsigned RspDepth      = opw_rd_pkg::RdRspDepth,
+    parameter int unsigned RspCountWidth = opw_rd_pkg::RdRspCountWidth
+) (
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    // read data of the chain reader, the refills and the scan
+    input  rd_bulk_rsp_t                          rsp_i,
+    input  logic         [3:0]                    push_i,
+    output logic         [3:0][RspCountWidth-1:0] count_o,
+    input  job_mask_t                             job_kill_i,
+    // clients
+    output rd_bulk_rsp_t                          chain_rsp_o,
+    output logic                                  chain_rsp_valid_o,
+    input  logic                                  chain_rsp_ready_i,
+    output rd_bulk_rsp_t [1:0]                    refill_rsp_o,
+    output logic         [1:0]                    refill_rsp_valid_o,
+    input  logic         [1:0]                    refill_rsp_ready_i,
+    output beat_t                                 scan_src_o,
+    output logic                                  scan_src_valid_o,
+    input  logic                                  scan_src_ready_i
+);
+
+  // Pushes are credited by the caller, so the FIFO readies are not needed
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  // ===========================================================================
+  // Bulk responses
+  // ===========================================================================
+
+  // Beats of a job killed after they were queued are dropped at the output
+  logic       chain_head_valid;
+  logic       chain_head_dead;
+  logic [1:0] refill_head_valid;
+  logic [1:0] refill_head_dead;
+
+  assign chain_head_dead     = chain_head_valid && job_kill_i[chain_rsp_o.job];
+  assign chain_rsp_valid_o   = chain_head_valid && !chain_head_dead;
+  assign refill_head_dead[0] = refill_head_valid[0] && job_kill_i[refill_rsp_o[0].job];
+  assign refill_head_dead[1] = refill_head_valid[1] && job_kill_i[refill_rsp_o[1].job];
+  assign refill_rsp_valid_o  = refill_head_valid & ~refill_head_dead;
+
+  opw_fifo #(
+      .T    (rd_bulk_rsp_t),
+      .Depth(RspDepth)
+  ) u_chain_rsp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (rsp_i),
+      .in_valid_i (push_i[0]),
+      .in_ready_o (),
+      .out_data_o (chain_rsp_o),
+      .out_valid_o(chain_head_valid),
+      .out_ready_i(chain_rsp_ready_i || chain_head_dead),
+      .count_o    (count_o[0])
+  );
+
+  for (genvar k = 0; k < 2; k++) begin : g_refill_rsp
+    opw_fifo #(
+        .T    (rd_bulk_rsp_t),
+        .Depth(RspDepth)
+    ) u_rsp (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_data_i  (rsp_i),
+        .in_valid_i (push_i[1+k]),
+        .in_ready_o (),
+        .out_data_o (refill_rsp_o[k]),
+        .out_valid_o(refill_head_valid[k]),
+        .out_ready_i(refill_rsp_ready_i[k] || refill_head_dead[k]),
+        .count_o    (count_o[1+k])
+    );
+  end
+
+  opw_fifo #(
+      .T    (beat_t),
+      .Depth(RspDepth)
+  ) u_scan_src (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (rsp_i.data),
+      .in_valid_i (push_i[3]),
+      .in_ready_o (),
+      .out_data_o (scan_src_o),
+      .out_valid_o(scan_src_valid_o),
+      .out_ready_i(scan_src_ready_i),
+      .count_o    (count_o[3])
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  for (genvar k = 0; k < 4; k++) begin : g_room
+    push_has_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        push_i[k] |-> 32'(count_o[k]) < RspDepth);
+  end
+
+  one_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(push_i));
+`endif
+
+endmodule
