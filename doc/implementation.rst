@@ -171,10 +171,11 @@ opw_sched                 127,675   30                           -362.9 ps    sy
 opw_sched_seq             58,268    38                           -524.0 ps    synth-unit, on RTL with a per-leaf
                                                                               resume that was withdrawn
 opw_sched_plan            14,123    none                         -114.5 ps    synth-unit, on the same RTL
-opw_rd                    258,993   80                           -2,708.0 ps  synth-unit, before the read-out
-                                                                              and gather changes
-opw_rd_scan               143,864   8                            -364.6 ps    synth-unit, before the read-out
-                                                                              and gather changes
+opw_rd                    211,378   90                           -2,621.4 ps  synth-unit with the hierarchy kept,
+                                                                              before the scan split
+opw_rd_scan               132,021   16                           -921.6 ps    synth-unit with the hierarchy kept,
+                                                                              before the scan split and the
+                                                                              segment register
 opw_wr                    191,770   54                           -88.5 ps     synth-unit with the hierarchy kept,
                                                                               before the split into streams,
                                                                               client queues and port (streams
@@ -222,13 +223,20 @@ evaluators, and the library. The failing paths are listed below.
   the path has not been timed again.
 * ``opw_rd``: the reorder-buffer read-out loop (scan state, order head, count
   lookup, pick, read address and count update), and at the slow corner mostly
-  unbuffered fanout from the R channel into the per-ID beat counts. The pick
-  now compares the arrived and read beats held with each client's current
-  burst, so no per-ID count is looked up ahead of it. This has not been timed
-  again.
-* ``opw_rd_scan``: the 64-bit row add into the chunk RAM. The add now takes
-  place in the first extraction stage, from a register, and has not been timed
-  again.
+  unbuffered fanout from the R channel into the per-ID beat counts, in the run
+  before the read-out changes. The pick now compares the arrived and read beats
+  held with each client's current burst, so no per-ID count is looked up ahead
+  of it. In the latest run the worst path starts at the scan state (flush and
+  stripe flags), selects the scan stream and makes the pick, and then drives
+  the bulk ID release into the ID pool of ``opw_rd_track`` through one
+  unbuffered net with a fanout of 75, which alone takes 2,390 ps. Registering
+  the release in ``opw_rd_track``, so that a bulk ID returns to the pool one
+  cycle later, would take the pool decode off this path. It has not been done.
+* ``opw_rd_scan``: the gather line window (the held line compare, the first
+  line to read and the line count) into the range join of the burst issue and
+  the item queue, 58 levels deep. The burst issue now registers each segment on
+  entry, so the window and the join fall in different cycles. This has not
+  been timed again.
 * ``opw_sched`` and ``opw_sched_seq``: ``launch_valid_i`` (in the sequencer,
   ``service_i``) into the sequencer state register through a net with a fanout
   of 39.
@@ -328,7 +336,47 @@ The write DMA ``opw_wr`` is split the same way into four record streams
 client (``opw_wr_burst``) and the port unit (``opw_wr_port``) that holds the
 AW and W issue, the B routing and the release fence.
 
-5.4 Synthesis front end
+5.4 Read DMA units
+------------------
+
+The read DMA is a wrapper of the client queues (``opw_rd_client``), the AR
+arbiter (``opw_rd_ar``), the ID pool and burst counts (``opw_rd_track``), the
+reorder buffer and read-out (``opw_rd_readout``), the delivery
+(``opw_rd_deliver``) and the scan (``opw_rd_scan``). The internal types and
+sizes are in ``opw_rd_pkg``, so every one of these modules and every scan stage
+can be taken through ``make synth-unit`` on its own. The cells of each part in
+the ``opw_rd`` run with the hierarchy kept (211,468 cells in the statistics of
+synthesis) are listed in the table below. The
+run predates the scan split, so the sequencer and walk appear together as the
+scan's own logic.
+
+================================  ========  ==========================================
+Part                              Cells     Contents
+================================  ========  ==========================================
+opw_rd_scan_issue                 56,933    Range join, item and plan queues, and the
+                                            two tile planners (21,096 and 15,920)
+opw_rd_deliver                    45,915    Seven response queues of 513-bit beats
+                                            and the error pick
+opw_rd_extract                    36,399    Chunk queue on eight register files,
+                                            byte alignment and placement
+opw_rd_scan (own logic)           21,678    Command, sequencer and walk registers
+opw_rd_readout                    21,397    R capture, order queues, pick, and the
+                                            reorder buffer on 72 register files
+opw_rd_gather                     11,690    Row-ID ring, address queue, line reuse
+opw_rd_mul                        5,628     Shared 64 by 16 bit multiplier
+opw_rd_client                     4,800     Request queues and three splitters
+opw_rd_track                      4,711     ID pool, control rings, scan cap
+opw_rd_ar                         2,053     AR pick and register
+================================  ========  ==========================================
+
+Two parts are over the 40,000-cell limit. The bulk and scan response queues
+of the delivery now sit in ``opw_rd_deliver_bulk`` (27,344 cells by the same
+run) inside ``opw_rd_deliver``, which keeps the control queues, the drop rule
+and the error pick (18,571 cells). The burst issue of the scan still holds both
+tile planners and is not yet split. None of the parts has been synthesized on
+its own, and neither the split delivery nor the split scan has been run.
+
+5.5 Synthesis front end
 -----------------------
 
 The slang front end of Yosys does not accept ``$onehot`` in synthesized logic.
