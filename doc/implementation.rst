@@ -173,6 +173,7 @@ opw_sched_seq             58,268    38                           -524.0 ps    sy
 opw_sched_plan            14,123    none                         -114.5 ps    synth-unit, on the same RTL
 opw_rd                    211,378   90                           -2,621.4 ps  synth-unit with the hierarchy kept,
                                                                               before the scan split
+opw_rd_readout            22,180    74                           -2,831.0 ps  synth-unit
 opw_rd_scan               132,021   16                           -921.6 ps    synth-unit with the hierarchy kept,
                                                                               before the scan split and the
                                                                               segment register
@@ -232,6 +233,11 @@ evaluators, and the library. The failing paths are listed below.
   unbuffered net with a fanout of 75, which alone takes 2,390 ps. Registering
   the release in ``opw_rd_track``, so that a bulk ID returns to the pool one
   cycle later, would take the pool decode off this path. It has not been done.
+* ``opw_rd_readout`` on its own: ``flush_i`` through the scan stream select
+  and the pick to ``rd_slot_o``, whose net has a fanout of 75 and takes
+  2,400 ps before buffering. The unit also fails hold by 4.9 ps (WC) and
+  12.8 ps (BC) from ``grant_last_i`` to a data pin of the slot table macro,
+  as the filter units do before placement.
 * ``opw_rd_scan``: the gather line window (the held line compare, the first
   line to read and the line count) into the range join of the burst issue and
   the item queue, 58 levels deep. The burst issue now registers each segment on
@@ -373,8 +379,9 @@ Two parts are over the 40,000-cell limit. The bulk and scan response queues
 of the delivery now sit in ``opw_rd_deliver_bulk`` (27,344 cells by the same
 run) inside ``opw_rd_deliver``, which keeps the control queues, the drop rule
 and the error pick (18,571 cells). The burst issue of the scan still holds both
-tile planners and is not yet split. None of the parts has been synthesized on
-its own, and neither the split delivery nor the split scan has been run.
+tile planners and is not yet split. Of the parts, only ``opw_rd_readout`` has
+been synthesized on its own (section 4.1), and neither the split delivery nor
+the split scan has been run.
 
 5.5 Synthesis front end
 -----------------------
