@@ -29,16 +29,20 @@ rtl/sched/opw_sched_route.sv
 rtl/sched/opw_sched_join.sv
 rtl/sched/opw_sched_seq.sv
 rtl/sched/opw_sched_records.sv
+rtl/rd/opw_rd_pkg.sv
 rtl/rd/opw_rd.sv
 rtl/rd/opw_rd_ar.sv
 rtl/rd/opw_rd_client.sv
 rtl/rd/opw_rd_deliver.sv
+rtl/rd/opw_rd_deliver_bulk.sv
 rtl/rd/opw_rd_extract.sv
 rtl/rd/opw_rd_gather.sv
 rtl/rd/opw_rd_mul.sv
 rtl/rd/opw_rd_readout.sv
 rtl/rd/opw_rd_scan.sv
 rtl/rd/opw_rd_scan_issue.sv
+rtl/rd/opw_rd_scan_seq.sv
+rtl/rd/opw_rd_scan_walk.sv
 rtl/rd/opw_rd_split.sv
 rtl/rd/opw_rd_stripe.sv
 rtl/rd/opw_rd_track.sv

@@ -9,10 +9,12 @@ RTL := $(ROOT)/rtl/pkg/opw_pkg.sv \
        $(ROOT)/rtl/lib/opw_fifo.sv \
        $(ROOT)/rtl/lib/opw_ram_1r1w.sv \
        $(ROOT)/rtl/lib/opw_err_pick.sv \
+       $(ROOT)/rtl/rd/opw_rd_pkg.sv \
        $(ROOT)/rtl/rd/opw_rd_split.sv \
        $(ROOT)/rtl/rd/opw_rd_client.sv \
        $(ROOT)/rtl/rd/opw_rd_ar.sv \
        $(ROOT)/rtl/rd/opw_rd_track.sv \
+       $(ROOT)/rtl/rd/opw_rd_deliver_bulk.sv \
        $(ROOT)/rtl/rd/opw_rd_deliver.sv \
        $(ROOT)/rtl/rd/opw_rd_readout.sv \
        $(ROOT)/rtl/rd/opw_rd_stripe.sv \
@@ -20,6 +22,8 @@ RTL := $(ROOT)/rtl/pkg/opw_pkg.sv \
        $(ROOT)/rtl/rd/opw_rd_mul.sv \
        $(ROOT)/rtl/rd/opw_rd_gather.sv \
        $(ROOT)/rtl/rd/opw_rd_scan_issue.sv \
+       $(ROOT)/rtl/rd/opw_rd_scan_seq.sv \
+       $(ROOT)/rtl/rd/opw_rd_scan_walk.sv \
        $(ROOT)/rtl/rd/opw_rd_scan.sv \
        $(ROOT)/rtl/rd/opw_rd.sv
 
