@@ -9,12 +9,14 @@ rtl/lib/opw_secded_dec.sv
 rtl/lib/opw_rst_sync.sv
 rtl/lib/opw_err_pick.sv
 rtl/cmdq/opw_cmdq.sv
+rtl/cmdq/opw_cmdq_access.sv
 rtl/cmdq/opw_cmdq_barrier.sv
 rtl/cmdq/opw_cmdq_core.sv
 rtl/cmdq/opw_cmdq_fetch.sv
 rtl/cmdq/opw_cmdq_index.sv
 rtl/cmdq/opw_cmdq_launch.sv
 rtl/cmdq/opw_cmdq_release.sv
+rtl/cmdq/opw_cmdq_state.sv
 rtl/cmdq/opw_cmdq_table.sv
 rtl/sched/opw_sched_pkg.sv
 rtl/sched/opw_sched.sv

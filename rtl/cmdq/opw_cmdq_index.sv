@@ -6,7 +6,7 @@ module opw_cmdq_index
   import opw_pkg::*;
 #(
     parameter opw_cfg_t Cfg = OpwDefaultCfg,
-    parameter int unsigned NumReads = 2,
+    parameter int unsigned NumReads = 3,
     parameter int unsigned NumWrites = 2,
     localparam int unsigned NumQueues = Cfg.NumQueues
 ) (
