@@ -21,6 +21,7 @@ rtl/cmdq/opw_cmdq_table.sv
 rtl/sched/opw_sched_pkg.sv
 rtl/sched/opw_sched.sv
 rtl/sched/opw_sched_cmd.sv
+rtl/sched/opw_sched_ctx.sv
 rtl/sched/opw_sched_fetch.sv
 rtl/sched/opw_sched_leaves.sv
 rtl/sched/opw_sched_plan.sv
@@ -30,6 +31,7 @@ rtl/sched/opw_sched_rdmux.sv
 rtl/sched/opw_sched_route.sv
 rtl/sched/opw_sched_join.sv
 rtl/sched/opw_sched_seq.sv
+rtl/sched/opw_sched_stage.sv
 rtl/sched/opw_sched_records.sv
 rtl/rd/opw_rd.sv
 rtl/rd/opw_rd_ar.sv

@@ -115,22 +115,26 @@ module opw_sched
   // ===========================================================================
 
   phase_e    [      MaxJobs-1:0] phase;
-  pkt_type_e [      MaxJobs-1:0] kind;
-  status_e   [      MaxJobs-1:0] status;
+  pkt_type_e                     sel_kind;
+  status_e                       sel_status;
   job_mask_t                     resume;
-  job_mask_t                     cont_ok;
+  logic                          sel_resume;
+  logic                          sel_cont_resume;
   job_mask_t                     killed;
   job_mask_t                     merge_next;
   pass_e     [      MaxJobs-1:0] pass;
   job_mask_t                     out_pass;
-  job_mask_t                     wide;
+  logic                          sel_wide;
+  logic                          sel_scatter;
   job_mask_t                     tree;
   job_mask_t                     running;
   job_mask_t                     service;
   job_mask_t                     pick;
   job_mask_t                     free_onehot;
-  addr_t     [      MaxJobs-1:0] err_addr;
-  err_src_e  [      MaxJobs-1:0] err_src;
+  addr_t                         sel_err_addr;
+  err_src_e                      sel_err_src;
+  logic                          single_run;
+  logic                          retire_take;
   logic                          ready;
   logic                          front_mbox;
   logic      [     NumTrees-1:0] merge_mbox;
@@ -194,7 +198,6 @@ module opw_sched
   logic                                         records;
   logic                                         job_end;
   logic                                         cont_push;
-  logic                                         cont_response;
   logic         [                          2:0] cont_beat;
   logic         [                         31:0] cont_kind;
   leaf_plan_t                                   leaves_plan;
@@ -222,12 +225,24 @@ module opw_sched
   logic                                         plan_done;
   logic                                         recount;
   logic         [                         63:0] plan_rows;
+  logic         [            RunLevelWidth-1:0] load_level;
+  logic                                         merge_calc;
+  logic                                         load;
+  logic         [                          3:0] load_step;
+  logic                                         load_cont;
+  beat_t                                        head;
+  logic         [                         63:0] part_records;
+  logic         [                         63:0] part_required;
+  logic         [                         63:0] join_count;
+  logic         [                         63:0] join_bytes;
+  logic                                         join_full;
+  logic                                         join_start;
+  join_event_e                                  join_event;
+  pass_e                                        join_pass;
+  logic                                         join_done;
+  join_step_t                                   join_step;
 
-  assign cont_response = wr_rsp_valid_i && ready;
-
-  opw_sched_seq #(
-      .Cfg(Cfg)
-  ) u_seq (
+  opw_sched_seq u_seq (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .launch_i         (launch_i),
@@ -263,7 +278,8 @@ module opw_sched
       .sel_o            (sel),
       .tree_sel_o       (tree_sel),
       .ctx_o            (ctx),
-      .stage_o          (stage),
+      .single_run_o     (single_run),
+      .level_o          (load_level),
       .wr_mbox_i        (wr_mbox),
       .wr_req_ready_i   (wr_req_ready_i),
       .merge0_free_i    (tree_free[0]),
@@ -279,11 +295,7 @@ module opw_sched
       .cont_push_o      (cont_push),
       .cont_beat_o      (cont_beat),
       .cont_kind_o      (cont_kind),
-      .leaf_plan_o      (leaves_plan),
-      .merge_ways_o     (merge_ways),
-      .merge_sets_o     (merge_sets),
-      .merge_to_output_o(merge_to_output),
-      .merge_out_base_o (merge_out_base),
+      .merge_calc_o     (merge_calc),
       .rec_dest_o       (rec_dest_o),
       .rec_raw_o        (rec_raw_o),
       .fetch_cmd_o      (fetch_cmd),
@@ -291,15 +303,73 @@ module opw_sched
       .fetch_cmd_ready_i(fetch_cmd_ready),
       .desc_re_o        (desc_re),
       .desc_raddr_o     (desc_raddr),
-      .desc_rdata_i     (desc_rdata),
+      .load_o           (load),
+      .load_step_o      (load_step),
+      .load_cont_o      (load_cont),
+      .job_beat_i       (stage[0]),
+      .table_beat_i     (stage[1]),
       .plan_start_o     (plan_start),
       .recount_o        (recount),
       .plan_rows_o      (plan_rows),
       .plan_i           (plan),
       .plan_done_i      (plan_done),
       .stream_status_i  (stream_status_i),
+      .part_records_i   (part_records),
+      .part_required_i  (part_required),
+      .join_start_o     (join_start),
+      .join_event_o     (join_event),
+      .join_pass_o      (join_pass),
+      .join_done_i      (join_done),
+      .join_step_i      (join_step)
+  );
+
+  opw_sched_stage u_stage (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .load_i           (load),
+      .load_step_i      (load_step),
+      .load_cont_i      (load_cont),
+      .desc_rdata_i     (desc_rdata),
+      .stage_o          (stage),
+      .head_o           (head),
+      .level_i          (load_level),
+      .merge_calc_i     (merge_calc),
+      .sel_i            (sel),
+      .ctx_i            (ctx),
+      .leaf_plan_o      (leaves_plan),
+      .merge_ways_o     (merge_ways),
+      .merge_sets_o     (merge_sets),
+      .merge_to_output_o(merge_to_output),
+      .merge_out_base_o (merge_out_base),
+      .stream_status_i  (stream_status_i),
       .part_done_i      (part_done_i),
-      .part_done_valid_i(part_done_valid_i)
+      .part_done_valid_i(part_done_valid_i),
+      .part_records_o   (part_records),
+      .part_required_o  (part_required),
+      .join_count_o     (join_count),
+      .join_bytes_o     (join_bytes),
+      .join_full_o      (join_full)
+  );
+
+  opw_sched_join #(
+      .Cfg(Cfg)
+  ) u_join (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (join_start),
+      .event_i           (join_event),
+      .pass_i            (join_pass),
+      .ctx_i             (ctx),
+      .join_type_i       (job_of(stage[0]).join_type),
+      .scratch_size_i    (job_of(stage[0]).scratch_size),
+      .build_table_rows_i(table_of(stage[1]).row_count),
+      .part_required_i   (part_required),
+      .join_count_i      (join_count),
+      .join_bytes_i      (join_bytes),
+      .join_full_i       (join_full),
+      .head_i            (head),
+      .done_o            (join_done),
+      .step_o            (join_step)
   );
 
   // ===========================================================================
@@ -332,7 +402,7 @@ module opw_sched
       .pass_i            (seq_pass),
       .pass_class_i      (ctx.seg_class),
       .rungen_issue_i    (rungen_issue),
-      .rungen_output_i   (ctx.runs <= 64'd1),
+      .rungen_output_i   (single_run),
       .merge_issue_i     (merge_issue),
       .merge_output_i    (merge_to_output),
       .tree_i            (tree_sel),
@@ -380,29 +450,31 @@ module opw_sched
       .part_done_valid_i (part_done_valid_i),
       .hjoin_done_i      (hjoin_done_i),
       .hjoin_done_valid_i(hjoin_done_valid_i),
-      .cont_response_i   (cont_response),
+      .wr_rsp_valid_i    (wr_rsp_valid_i),
       .wr_rsp_i          (wr_rsp_i),
       .cmpl_rsp_i        (cmpl_rsp_i),
       .cmpl_rsp_valid_i  (cmpl_rsp_valid_i),
-      .retire_take_i     (retire_valid_o && retire_ready_i),
+      .retire_take_i     (retire_take),
       .retire_job_i      (retire_o.job),
       .phase_o           (phase),
-      .kind_o            (kind),
-      .status_o          (status),
+      .sel_kind_o        (sel_kind),
+      .sel_status_o      (sel_status),
       .resume_o          (resume),
-      .cont_ok_o         (cont_ok),
+      .sel_resume_o      (sel_resume),
+      .sel_cont_resume_o (sel_cont_resume),
       .killed_o          (killed),
       .merge_next_o      (merge_next),
       .pass_o            (pass),
       .out_pass_o        (out_pass),
-      .wide_o            (wide),
+      .sel_wide_o        (sel_wide),
+      .sel_scatter_o     (sel_scatter),
       .tree_o            (tree),
       .running_o         (running),
       .service_o         (service),
       .pick_o            (pick),
       .free_o            (free_onehot),
-      .err_addr_o        (err_addr),
-      .err_src_o         (err_src),
+      .sel_err_addr_o    (sel_err_addr),
+      .sel_err_src_o     (sel_err_src),
       .job_kill_o        (job_kill_o)
   );
 
@@ -456,12 +528,12 @@ module opw_sched
       .rst_ni            (rst_ni),
       .sel_i             (sel),
       .tree_i            (tree_sel),
-      .wide_i            (wide[sel]),
+      .wide_i            (sel_wide),
       .rungen_issue_i    (rungen_issue),
       .merge_issue_i     (merge_issue),
       .check_issue_i     (check_issue),
       .part_issue_i      (part_issue),
-      .scatter_i         (pass[sel] == PassScatter),
+      .scatter_i         (sel_scatter),
       .build_issue_i     (build_issue),
       .probe_issue_i     (probe_issue),
       .unmatched_issue_i (unmatched_issue),
@@ -514,7 +586,7 @@ module opw_sched
       .merge_issue_i(merge_issue),
       .check_issue_i(check_issue),
       .part_issue_i(part_issue),
-      .scatter_i(pass[sel] == PassScatter),
+      .scatter_i(sel_scatter),
       .records_i(records),
       .build_issue_i(build_issue),
       .probe_issue_i(probe_issue),
@@ -532,10 +604,10 @@ module opw_sched
       .merge_out_base_i(merge_out_base),
       .cont_beat_i(cont_beat),
       .cont_kind_i(cont_kind),
-      .status_i(status[sel]),
-      .err_addr_i(err_addr[sel]),
-      .err_src_i(err_src[sel]),
-      .resume_i(resume[sel] && cont_ok[sel]),
+      .status_i(sel_status),
+      .err_addr_i(sel_err_addr),
+      .err_src_i(sel_err_src),
+      .resume_i(sel_cont_resume),
       .front_mbox_o(front_mbox),
       .merge_mbox_o(merge_mbox),
       .wr_mbox_o(wr_mbox),
@@ -572,7 +644,8 @@ module opw_sched
       .cmpl_req_ready_i(cmpl_req_ready_i),
       .retire_o(retire_o),
       .retire_valid_o(retire_valid_o),
-      .retire_ready_i(retire_ready_i)
+      .retire_ready_i(retire_ready_i),
+      .retire_take_o(retire_take)
   );
 
   opw_sched_plan #(
@@ -583,8 +656,8 @@ module opw_sched
       .start_i(plan_start),
       .recount_i(recount),
       .rows_i(plan_rows),
-      .kind_i(kind[sel]),
-      .resume_i(resume[sel]),
+      .kind_i(sel_kind),
+      .resume_i(sel_resume),
       .cont_pass_i(32'(ctx.cont_pass)),
       .cont_level_i(ctx.level),
       .job_i(job_of(stage[0])),

@@ -77,7 +77,8 @@ module opw_sched_cmd
     input  logic                          cmpl_req_ready_i,
     output retire_t                       retire_o,
     output logic                          retire_valid_o,
-    input  logic                          retire_ready_i
+    input  logic                          retire_ready_i,
+    output logic                          retire_take_o
 );
 
   desc_job_t              desc_job;
@@ -169,6 +170,7 @@ module opw_sched_cmd
   assign wr_req_valid_o = wr_mbox_q;
   assign cmpl_req_valid_o = cmpl_mbox_q;
   assign retire_valid_o = retire_mbox_q;
+  assign retire_take_o = retire_mbox_q && retire_ready_i;
   assign front_mbox_o = scan_mbox_q || norm_mbox_q || bsort_mbox_q || filt_mbox_q || part_mbox_q;
   assign merge_mbox_o = merge_mbox_q;
   assign wr_mbox_o = wr_mbox_q;

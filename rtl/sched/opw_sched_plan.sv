@@ -322,22 +322,29 @@ module opw_sched_plan
     end
   end
 
-  // Divider and area datapath
+  // Divider and area datapath. The slot multiple is registered in the check
+  // step and the row products start a step later, to keep the key sum off
+  // the 64-bit adds.
+  logic [2:0] slot_units_q;
+
   always_ff @(posedge clk_i) begin
     if (state_q == PlanCheck) begin
-      dividend_q <= (rows_i >> 10) + 64'(rows_i[9:0] != '0);
-      remainder_q <= '0;
-      quotient_q <= '0;
-      times_units_q <= (slot_units[0] ? table_i.row_count : 64'd0) +
-          (slot_units[1] ? table_i.row_count << 1 : 64'd0);
-      required_q <= slot_units[2] ? table_i.row_count << 2 : 64'd0;
+      slot_units_q <= slot_units;
+      dividend_q   <= (rows_i >> 10) + 64'(rows_i[9:0] != '0);
+      remainder_q  <= '0;
+      quotient_q   <= '0;
     end else if (state_q == PlanDivide && step_q != 7'(DivSteps)) begin
       dividend_q <= dividend_q << 1;
       quotient_q <= {quotient_q[62:0], remainder_shift >= {1'b0, plan_o.blocks}};
       remainder_q <= (remainder_shift >= {1'b0, plan_o.blocks}) ?
           remainder_shift - {1'b0, plan_o.blocks} : remainder_shift;
-      if (step_q == '0) times_units_q <= times_units_q + required_q;
-      if (step_q == 7'd1) required_q <= times_units_q << 4;
+      if (step_q == '0) begin
+        times_units_q <= (slot_units_q[0] ? table_i.row_count : 64'd0) +
+            (slot_units_q[1] ? table_i.row_count << 1 : 64'd0);
+        required_q <= slot_units_q[2] ? table_i.row_count << 2 : 64'd0;
+      end
+      if (step_q == 7'd1) times_units_q <= times_units_q + required_q;
+      if (step_q == 7'd2) required_q <= times_units_q << 4;
     end
   end
 
@@ -352,10 +359,10 @@ module opw_sched_plan
 
   // Scratch region of a partitioned JOIN, 2 (Nb + Np) S + Nb S
   always_ff @(posedge clk_i) begin
-    if (state_q == PlanCheck) begin
-      probe_low_q  <= (slot_units[0] ? probe_table_i.row_count : 64'd0) +
-          (slot_units[1] ? probe_table_i.row_count << 1 : 64'd0);
-      probe_high_q <= slot_units[2] ? probe_table_i.row_count << 2 : 64'd0;
+    if (state_q == PlanDivide && step_q == '0) begin
+      probe_low_q  <= (slot_units_q[0] ? probe_table_i.row_count : 64'd0) +
+          (slot_units_q[1] ? probe_table_i.row_count << 1 : 64'd0);
+      probe_high_q <= slot_units_q[2] ? probe_table_i.row_count << 2 : 64'd0;
     end
     if (state_q == PlanArea) begin
       probe_bytes_q <= (probe_low_q + probe_high_q) << 4;

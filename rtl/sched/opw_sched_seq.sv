@@ -1,12 +1,11 @@
 // =============================================================================
-// opw_sched_seq.sv : Job sequencer, context and descriptor staging
+// opw_sched_seq.sv : Job sequencer and pass steps
 // =============================================================================
 
 module opw_sched_seq
   import opw_pkg::*;
   import opw_sched_pkg::*;
 #(
-    parameter  opw_cfg_t    Cfg           = OpwDefaultCfg,
     localparam int unsigned DescAddrWidth = $clog2(MaxJobs * DescBeats)
 ) (
     input  logic                               clk_i,
@@ -47,7 +46,8 @@ module opw_sched_seq
     output job_id_t                            sel_o,
     output logic                               tree_sel_o,
     output job_ctx_t                           ctx_o,
-    output beat_t          [              6:0] stage_o,
+    output logic                               single_run_o,
+    output logic           [RunLevelWidth-1:0] level_o,
     // pass issue
     input  logic                               wr_mbox_i,
     input  logic                               wr_req_ready_i,
@@ -64,11 +64,7 @@ module opw_sched_seq
     output logic                               cont_push_o,
     output logic           [              2:0] cont_beat_o,
     output logic           [             31:0] cont_kind_o,
-    output leaf_plan_t                         leaf_plan_o,
-    output logic           [              5:0] merge_ways_o,
-    output logic           [             15:0] merge_sets_o,
-    output logic                               merge_to_output_o,
-    output addr_t                              merge_out_base_o,
+    output logic                               merge_calc_o,
     output rec_dest_e                          rec_dest_o,
     output logic                               rec_raw_o,
     // descriptor fetch
@@ -77,7 +73,15 @@ module opw_sched_seq
     input  logic                               fetch_cmd_ready_i,
     output logic                               desc_re_o,
     output logic           [DescAddrWidth-1:0] desc_raddr_o,
-    input  beat_t                              desc_rdata_i,
+    output logic                               load_o,
+    output logic           [              3:0] load_step_o,
+    output logic                               load_cont_o,
+    // Only the job fields and the row count of the first two descriptor
+    // beats are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  beat_t                              job_beat_i,
+    input  beat_t                              table_beat_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // plan
     output logic                               plan_start_o,
     output logic                               recount_o,
@@ -89,9 +93,15 @@ module opw_sched_seq
     input  logic                               plan_done_i,
     // pass results
     input  stream_status_t [   NumStreams-1:0] stream_status_i,
-    input  part_done_t                         part_done_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                               part_done_valid_i
+    input  logic           [             63:0] part_records_i,
+    input  logic           [             63:0] part_required_i,
+    // JOIN steps
+    output logic                               join_start_o,
+    output join_event_e                        join_event_o,
+    output pass_e                              join_pass_o,
+    input  logic                               join_done_i,
+    input  join_step_t                         join_step_i
 );
 
   localparam int unsigned ContWrites = DescBeats;
@@ -121,56 +131,44 @@ module opw_sched_seq
   // Sequencer
   // ===========================================================================
 
-  seq_e                           seq_q;
-  logic                           settle_q;
-  job_id_t                        sel_q;
-  phase_e                         routine_q;
-  logic        [             3:0] load_q;
-  job_ctx_t                       ctx_q;
-  beat_t                          stage_q         [7];
-  logic                           tree_sel_q;
-  logic        [             7:0] level_shift_q;
-  logic        [            63:0] level_runs_q;
-  logic        [             2:0] beat_q;
-  logic                           job_end_q;
-  logic                           recount_q;
-  logic        [            63:0] part_records_q;
-  logic        [            63:0] part_required_q;
-  rec_dest_e                      rec_dest_q;
-  logic                           rec_raw_q;
-  beat_t                          head_q;
-  join_event_e                    join_event_q;
-  logic        [AxiAddrWidth-7:0] head_line;
-  logic                           join_done;
-  join_step_t                     join_step;
+  seq_e              seq_q;
+  logic              settle_q;
+  job_id_t           sel_q;
+  phase_e            routine_q;
+  logic        [3:0] load_q;
+  job_ctx_t          ctx_q;
+  logic              tree_sel_q;
+  logic        [2:0] beat_q;
+  logic              job_end_q;
+  logic              recount_q;
+  rec_dest_e         rec_dest_q;
+  logic              rec_raw_q;
+  join_event_e       join_event_q;
 
-  logic                           ctx_re;
-  logic                           ctx_we;
-  job_ctx_t                       ctx_rdata;
+  logic              ctx_re;
+  job_ctx_t          ctx_rdata;
 
-  fetch_cmd_t                     fetch_cmd;
-  logic                           fetch_cmd_valid;
+  fetch_cmd_t        fetch_cmd;
+  logic              fetch_cmd_valid;
 
-  logic                           plan_start;
+  logic              plan_start;
 
-  logic                           cont_good;
-  logic                           launch_fetch;
-  job_ctx_t                       launch_ctx;
+  logic              cont_good;
 
   // Phase and flag writes from the sequencer
-  logic                           seq_phase_we;
-  phase_e                         seq_phase;
-  logic                           seq_status_we;
-  status_e                        seq_status;
-  logic                           seq_pass_we;
-  pass_e                          seq_pass;
+  logic              seq_phase_we;
+  phase_e            seq_phase;
+  logic              seq_status_we;
+  status_e           seq_status;
+  logic              seq_pass_we;
+  pass_e             seq_pass;
 
   // Only the op, join type and filter count of the job beat are read here
   /* verilator lint_off UNUSEDSIGNAL */
-  desc_job_t                      stage_job;
+  desc_job_t         stage_job;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign stage_job = job_of(stage_q[0]);
+  assign stage_job = job_of(job_beat_i);
   assign rungen_issue_o = (seq_q == SeqRunGen);
   assign merge_issue_o = (seq_q == SeqMergeIssue);
   assign check_issue_o = (seq_q == SeqIssue) && (pass_i[sel_q] == PassCheck);
@@ -192,28 +190,10 @@ module opw_sched_seq
     endcase
   end
 
-  // The join stream counts are registered to keep the port off the two adds
-  // below. They have settled long before the job's pass end is served.
-  logic [63:0] join_count_q;
-  logic [63:0] join_bytes_q;
-  logic        join_full_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      join_count_q <= '0;
-      join_bytes_q <= '0;
-      join_full_q  <= 1'b0;
-    end else begin
-      join_count_q <= stream_status_i[StreamJoin].rows;
-      join_bytes_q <= stream_status_i[StreamJoin].bytes;
-      join_full_q  <= stream_status_i[StreamJoin].full;
-    end
-  end
-
   // The merge level of a resumed SORT counts the records its runs hold
   assign plan_rows_o = recount_q ? ctx_q.rows :
       (resume_i[sel_q] && merge_next_i[sel_q]) ? ctx_q.cursor : table_of(
-      stage_q[1]
+      table_beat_i
   ).row_count;
 
   function automatic pass_e first_pass(pkt_type_e op);
@@ -226,63 +206,33 @@ module opw_sched_seq
   assign cont_push_o     = (seq_q == SeqSuspend) && !killed_i[sel_q] &&
       (ctx_q.continuation_addr != '0) && (!wr_mbox_i || wr_req_ready_i);
 
-  assign launch_job_o = encode_job(free_i);
-  assign launch_bad_o   = (launch_i.packet.descriptor_addr[5:0] != '0) ||
-      (launch_i.packet.continuation_addr[5:0] != '0) ||
-      (launch_i.packet.output_base[5:0] != '0) ||
-      !(launch_i.header.kind inside {PktSort, PktPartition, PktJoin, PktResume}) ||
-      ((launch_i.header.kind == PktResume) && (launch_i.packet.continuation_addr == '0));
-  assign launch_fetch = !launch_bad_o;
-
   assign launch_ready_o = ready_i && (seq_q == SeqIdle) && (service_i == '0) &&
       (|free_i) && fetch_cmd_ready_i;
   assign launch_take_o = launch_valid_i && launch_ready_o;
 
-  always_comb begin
-    launch_ctx                   = '0;
-    launch_ctx.descriptor_addr   = launch_i.packet.descriptor_addr;
-    launch_ctx.output_base       = launch_i.packet.output_base;
-    launch_ctx.output_size       = launch_i.packet.output_size;
-    launch_ctx.continuation_addr = launch_i.packet.continuation_addr;
-    launch_ctx.completion_addr   = launch_i.packet.completion_addr;
-    launch_ctx.queue_id          = launch_i.queue_id;
-    launch_ctx.origin_queue      = launch_i.queue_id;
-    launch_ctx.packet_index      = launch_i.packet_index;
-    launch_ctx.pasid             = launch_i.pasid;
-  end
-
-  assign head_line = head_entry(ctx_q) [AxiAddrWidth-1:6];
-
-  // Fetch requests: a descriptor or continuation at launch, the descriptor
-  // of a RESUME after its continuation was checked
-  always_comb begin
-    fetch_cmd       = '0;
-    fetch_cmd_valid = 1'b0;
-    if (seq_q == SeqIdle) begin
-      fetch_cmd.job = launch_job_o;
-      fetch_cmd.cont = (launch_i.header.kind == PktResume);
-      fetch_cmd.addr  = fetch_cmd.cont ? launch_i.packet.continuation_addr :
-          launch_i.packet.descriptor_addr;
-      fetch_cmd.pasid = launch_i.pasid;
-      fetch_cmd_valid = launch_take_o && launch_fetch;
-    end else if (seq_q == SeqCont) begin
-      fetch_cmd.job   = sel_q;
-      fetch_cmd.cont  = 1'b0;
-      fetch_cmd.addr  = ctx_q.descriptor_addr;
-      fetch_cmd.pasid = ctx_q.pasid;
-      fetch_cmd_valid = !killed_i[sel_q] && cont_good;
-    end else if (seq_q == SeqHead) begin
-      fetch_cmd.job   = sel_q;
-      fetch_cmd.head  = 1'b1;
-      fetch_cmd.addr  = {head_line, 6'd0};
-      fetch_cmd.pasid = ctx_q.pasid;
-      fetch_cmd_valid = !killed_i[sel_q];
-    end
-  end
-
-  // Continuation check: the fields for software, then the private ones
-  assign cont_good = (stage_q[0][31:0] == ContMagic) && (stage_q[0][63:32] < 32'(MaxQueues)) &&
-      (stage_q[0][95:64] <= ContPassPartition) && (stage_q[0][127:96] < 32'd32);
+  opw_sched_ctx u_ctx (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .launch_i     (launch_i),
+      .launch_take_i(launch_take_o),
+      .free_i       (free_i),
+      .launch_job_o (launch_job_o),
+      .launch_bad_o (launch_bad_o),
+      .write_i      (seq_q == SeqWrite),
+      .write_job_i  (sel_q),
+      .write_ctx_i  (ctx_q),
+      .read_i       (ctx_re),
+      .read_job_i   (encode_job(pick_i)),
+      .read_ctx_o   (ctx_rdata),
+      .idle_i       (seq_q == SeqIdle),
+      .cont_i       (seq_q == SeqCont),
+      .head_i       (seq_q == SeqHead),
+      .sel_killed_i (killed_i[sel_q]),
+      .cont_beat_i  (job_beat_i),
+      .cont_good_o  (cont_good),
+      .fetch_cmd_o  (fetch_cmd),
+      .fetch_valid_o(fetch_cmd_valid)
+  );
 
   // Context and descriptor reads
 
@@ -290,27 +240,6 @@ module opw_sched_seq
     ctx_re       = (seq_q == SeqIdle) && (service_i != '0);
     desc_re_o    = (seq_q == SeqLoad) && (load_q < ((routine_q == PhHeadDone) ? 4'd8 : 4'd7));
     desc_raddr_o = {sel_q, (routine_q == PhContDone) ? ContBeat : load_q[2:0]};
-  end
-
-  // Merge pass geometry
-  addr_t merge_in_base;
-
-  always_comb begin
-    merge_ways_o = (level_runs_q > 64'd32) ? 6'd32 : level_runs_q[5:0];
-    merge_to_output_o = (level_runs_q <= 64'd32);
-    merge_sets_o = 16'((level_runs_q + 64'd31) >> 5);
-    merge_in_base = ctx_q.level[0] ? ctx_q.scratch_base + ctx_q.area_bytes : ctx_q.scratch_base;
-    merge_out_base_o = ctx_q.level[0] ? ctx_q.scratch_base : ctx_q.scratch_base + ctx_q.area_bytes;
-
-    leaf_plan_o = '0;
-    leaf_plan_o.job = sel_q;
-    leaf_plan_o.base = merge_in_base;
-    leaf_plan_o.run_bytes   = (64'(ctx_q.blocks) * 64'(ctx_q.shape.slot_bytes)) <<
-        (level_shift_q + 8'd10);
-    leaf_plan_o.run_records = (64'(ctx_q.blocks) << 10) << level_shift_q;
-    leaf_plan_o.rows = ctx_q.rows;
-    leaf_plan_o.ways = merge_ways_o;
-    leaf_plan_o.sets = merge_sets_o;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -432,15 +361,15 @@ module opw_sched_seq
             seq_phase_we  <= 1'b1;
             seq_q         <= SeqSettle;
           end else if (fetch_cmd_ready_i) begin
-            ctx_q.origin_queue <= queue_id_t'(stage_q[0][63:32]);
-            ctx_q.level <= RunLevelWidth'(stage_q[0][127:96]);
-            ctx_q.skip <= stage_q[0][191:128];
-            ctx_q.cursor <= stage_q[0][255:192];
-            ctx_q.probe_muted <= (stage_q[0][95:64] == ContPassUnmatched);
-            ctx_q.cont_pass <= stage_q[0][66:64];
+            ctx_q.origin_queue <= queue_id_t'(job_beat_i[63:32]);
+            ctx_q.level <= RunLevelWidth'(job_beat_i[127:96]);
+            ctx_q.skip <= job_beat_i[191:128];
+            ctx_q.cursor <= job_beat_i[255:192];
+            ctx_q.probe_muted <= (job_beat_i[95:64] == ContPassUnmatched);
+            ctx_q.cont_pass <= job_beat_i[66:64];
             ctx_q.walk.seeking <= 1'b1;
             {ctx_q.walk.target_sub, ctx_q.walk.target2, ctx_q.walk.target1} <=
-                stage_q[0][256+:2*PartIndexWidth+1];
+                job_beat_i[256+:2*PartIndexWidth+1];
             seq_phase <= PhFetch;
             seq_phase_we <= 1'b1;
             seq_q <= SeqWrite;
@@ -451,7 +380,7 @@ module opw_sched_seq
           if (plan_done_i) begin
             seq_phase_we       <= 1'b1;
             seq_q              <= SeqWrite;
-            ctx_q.scratch_base <= job_of(stage_q[0]).scratch_base;
+            ctx_q.scratch_base <= job_of(job_beat_i).scratch_base;
             if (plan_i.status != StatusOk) begin
               seq_status    <= plan_i.status;
               seq_status_we <= 1'b1;
@@ -538,8 +467,8 @@ module opw_sched_seq
 
               // The region is checked against the histogram before any output write
               PassHistogram: begin
-                ctx_q.required_bytes <= part_required_q;
-                if (part_required_q > ctx_q.output_size) begin
+                ctx_q.required_bytes <= part_required_i;
+                if (part_required_i > ctx_q.output_size) begin
                   ctx_q.rows_written  <= '0;
                   ctx_q.bytes_written <= '0;
                   seq_phase           <= PhSuspend;
@@ -552,7 +481,7 @@ module opw_sched_seq
               end
 
               PassScatter: begin
-                ctx_q.rows_written   <= part_records_q;
+                ctx_q.rows_written   <= part_records_i;
                 ctx_q.bytes_written  <= ctx_q.required_bytes;
                 ctx_q.required_bytes <= '0;
                 seq_phase            <= PhComplete;
@@ -638,15 +567,15 @@ module opw_sched_seq
         SeqJoinStart: seq_q <= SeqJoinWait;
 
         SeqJoinWait: begin
-          if (join_done) begin
-            ctx_q         <= join_step.ctx;
-            seq_pass      <= join_step.pass;
-            seq_pass_we   <= join_step.pass_we;
-            seq_status    <= join_step.status;
-            seq_status_we <= (join_step.status != StatusOk);
-            seq_phase     <= join_step.phase;
+          if (join_done_i) begin
+            ctx_q         <= join_step_i.ctx;
+            seq_pass      <= join_step_i.pass;
+            seq_pass_we   <= join_step_i.pass_we;
+            seq_status    <= join_step_i.status;
+            seq_status_we <= (join_step_i.status != StatusOk);
+            seq_phase     <= join_step_i.phase;
             seq_phase_we  <= 1'b1;
-            job_end_q     <= join_step.job_end;
+            job_end_q     <= join_step_i.job_end;
             seq_q         <= SeqWrite;
           end
         end
@@ -676,75 +605,8 @@ module opw_sched_seq
     end
   end
 
-
-  // Partition counts of the last histogram or scatter pass, read at its end
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      part_records_q  <= '0;
-      part_required_q <= '0;
-    end else if (part_done_valid_i) begin
-      part_records_q  <= part_done_i.records;
-      part_required_q <= part_done_i.required_bytes;
-    end
-  end
-
-  assign rec_dest_o = rec_dest_q;
-  assign rec_raw_o  = rec_raw_q;
-
-  // Descriptor beats arrive one cycle after their read, and a header beat
-  // after them
-  always_ff @(posedge clk_i) begin
-    if (seq_q == SeqLoad && load_q != 4'd0 && load_q != 4'd8) begin
-      stage_q[(routine_q==PhContDone)?3'd0 : 3'(load_q-4'd1)] <= desc_rdata_i;
-    end
-    if (seq_q == SeqLoad && load_q == 4'd8) head_q <= desc_rdata_i;
-  end
-
-  // Merge level: runs at level L are ceil(runs / 32^L), 32^L times longer
-  always_ff @(posedge clk_i) begin
-    if (seq_q == SeqLoad) begin
-      level_shift_q <= 8'(ctx_rdata.level) * 8'd5;
-    end
-    if (seq_q == SeqMergeCalc) begin
-      level_runs_q <= (ctx_q.runs + ((64'd1 << level_shift_q) - 64'd1)) >> level_shift_q;
-    end
-  end
-
-  assign ctx_we = (seq_q == SeqWrite) || launch_take_o;
-
-  opw_ram_1r1w #(
-      .Depth(MaxJobs),
-      .Width($bits(job_ctx_t))
-  ) u_ctx_ram (
-      .clk_i  (clk_i),
-      .we_i   (ctx_we),
-      .waddr_i(launch_take_o ? launch_job_o : sel_q),
-      .wdata_i(launch_take_o ? launch_ctx : ctx_q),
-      .re_i   (ctx_re),
-      .raddr_i(encode_job(pick_i)),
-      .rdata_o(ctx_rdata)
-  );
-
-  opw_sched_join #(
-      .Cfg(Cfg)
-  ) u_join (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .start_i           (seq_q == SeqJoinStart),
-      .event_i           (join_event_q),
-      .pass_i            (pass_i[sel_q]),
-      .ctx_i             (ctx_q),
-      .join_type_i       (stage_job.join_type),
-      .scratch_size_i    (stage_job.scratch_size),
-      .build_table_rows_i(table_of(stage_q[1]).row_count),
-      .part_required_i   (part_required_q),
-      .join_count_i      (join_count_q),
-      .join_bytes_i      (join_bytes_q),
-      .join_full_i       (join_full_q),
-      .head_i            (head_q),
-      .done_o            (join_done),
-      .step_o            (join_step)
-  );
+  assign rec_dest_o        = rec_dest_q;
+  assign rec_raw_o         = rec_raw_q;
 
   // ===========================================================================
   // Outputs
@@ -758,7 +620,7 @@ module opw_sched_seq
   assign pass_o            = seq_pass;
   assign cont_checked_o    = (seq_q == SeqCont) && cont_good;
   assign cont_accept_o     = (seq_q == SeqCont) && fetch_cmd_valid && fetch_cmd_ready_i;
-  assign cont_merge_o      = (stage_q[0][95:64] == ContPassMerge);
+  assign cont_merge_o      = (job_beat_i[95:64] == ContPassMerge);
   assign plan_write_o      = (seq_q == SeqPlan) && plan_done_i;
   assign pass_release_o    = (seq_q == SeqPassDone);
   assign complete_o        = (seq_q == SeqComplete);
@@ -766,15 +628,36 @@ module opw_sched_seq
   assign sel_o             = sel_q;
   assign tree_sel_o        = tree_sel_q;
   assign ctx_o             = ctx_q;
+  assign single_run_o      = ctx_q.runs <= 64'd1;
+  assign level_o           = ctx_rdata.level;
   assign job_end_o         = job_end_q;
   assign cont_beat_o       = beat_q;
   assign fetch_cmd_o       = fetch_cmd;
   assign fetch_cmd_valid_o = fetch_cmd_valid && (seq_q == SeqIdle || fetch_cmd_ready_i);
   assign plan_start_o      = plan_start;
   assign recount_o         = recount_q;
+  assign merge_calc_o      = (seq_q == SeqMergeCalc);
+  assign load_o            = (seq_q == SeqLoad);
+  assign load_step_o       = load_q;
+  assign load_cont_o       = (routine_q == PhContDone);
+  assign join_start_o      = (seq_q == SeqJoinStart);
+  assign join_event_o      = join_event_q;
+  assign join_pass_o       = pass_i[sel_q];
 
-  for (genvar b = 0; b < 7; b++) begin : g_stage
-    assign stage_o[b] = stage_q[b];
-  end
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The context write of a launch lands while the sequencer settles
+  launch_settles :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      launch_take_o |=> seq_q == SeqSettle && !settle_q);
+
+  load_of_picked_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_re |-> $onehot(
+      pick_i
+  ) && (pick_i & service_i) != '0);
+`endif
 
 endmodule

@@ -89,7 +89,7 @@ module opw_sched_table
     input  logic                             part_done_valid_i,
     input  engine_done_t                     hjoin_done_i,
     input  logic                             hjoin_done_valid_i,
-    input  logic                             cont_response_i,
+    input  logic                             wr_rsp_valid_i,
     input  wr_ctrl_rsp_t                     wr_rsp_i,
     input  cmpl_rsp_t                        cmpl_rsp_i,
     input  logic                             cmpl_rsp_valid_i,
@@ -97,22 +97,24 @@ module opw_sched_table
     input  job_id_t                          retire_job_i,
     // state seen by the sequencer
     output phase_e       [      MaxJobs-1:0] phase_o,
-    output pkt_type_e    [      MaxJobs-1:0] kind_o,
-    output status_e      [      MaxJobs-1:0] status_o,
+    output pkt_type_e                        sel_kind_o,
+    output status_e                          sel_status_o,
     output job_mask_t                        resume_o,
-    output job_mask_t                        cont_ok_o,
+    output logic                             sel_resume_o,
+    output logic                             sel_cont_resume_o,
     output job_mask_t                        killed_o,
     output job_mask_t                        merge_next_o,
     output pass_e        [      MaxJobs-1:0] pass_o,
     output job_mask_t                        out_pass_o,
-    output job_mask_t                        wide_o,
+    output logic                             sel_wide_o,
+    output logic                             sel_scatter_o,
     output job_mask_t                        tree_o,
     output job_mask_t                        running_o,
     output job_mask_t                        service_o,
     output job_mask_t                        pick_o,
     output job_mask_t                        free_o,
-    output addr_t        [      MaxJobs-1:0] err_addr_o,
-    output err_src_e     [      MaxJobs-1:0] err_src_o,
+    output addr_t                            sel_err_addr_o,
+    output err_src_e                         sel_err_src_o,
     output job_mask_t                        job_kill_o
 );
 
@@ -161,6 +163,10 @@ module opw_sched_table
   end
 
   assign ready_o = ready_q;
+
+  logic cont_response;
+
+  assign cont_response = wr_rsp_valid_i && ready_q;
 
   // ===========================================================================
   // Service requests
@@ -384,13 +390,13 @@ module opw_sched_table
 
         // Continuation writes in flight
         if (cont_push_i && sel_i == job_id_t'(j)) begin
-          if (!(cont_response_i && wr_rsp_i.tag == QueueIdWidth'(j))) begin
+          if (!(cont_response && wr_rsp_i.tag == QueueIdWidth'(j))) begin
             cont_count_q[j] <= cont_count_q[j] + 4'd1;
           end
-        end else if (cont_response_i && wr_rsp_i.tag == QueueIdWidth'(j)) begin
+        end else if (cont_response && wr_rsp_i.tag == QueueIdWidth'(j)) begin
           cont_count_q[j] <= cont_count_q[j] - 4'd1;
         end
-        if (cont_response_i && wr_rsp_i.tag == QueueIdWidth'(j) && wr_rsp_i.error) begin
+        if (cont_response && wr_rsp_i.tag == QueueIdWidth'(j) && wr_rsp_i.error) begin
           cont_error_q[j] <= 1'b1;
         end
 
@@ -496,25 +502,29 @@ module opw_sched_table
 
   always_comb begin
     for (int j = 0; j < MaxJobs; j++) begin
-      phase_o[j]    = phase_q[j];
-      kind_o[j]     = kind_q[j];
-      status_o[j]   = status_q[j];
-      err_addr_o[j] = err_addr_q[j];
-      pass_o[j]     = pass_q[j];
-      err_src_o[j]  = err_src_q[j];
+      phase_o[j] = phase_q[j];
+      pass_o[j]  = pass_q[j];
     end
   end
 
-  assign resume_o     = resume_q;
-  assign cont_ok_o    = cont_ok_q;
-  assign killed_o     = killed_q;
-  assign merge_next_o = merge_next_q;
-  assign out_pass_o   = out_pass_q;
-  assign wide_o       = wide_q;
-  assign tree_o       = tree_q;
-  assign running_o    = running;
-  assign service_o    = service_q;
-  assign free_o       = free_onehot;
+  // Fields of the job selected by the sequencer
+  assign sel_kind_o        = kind_q[sel_i];
+  assign sel_status_o      = status_q[sel_i];
+  assign sel_err_addr_o    = err_addr_q[sel_i];
+  assign sel_err_src_o     = err_src_q[sel_i];
+  assign sel_resume_o      = resume_q[sel_i];
+  assign sel_cont_resume_o = resume_q[sel_i] && cont_ok_q[sel_i];
+  assign sel_wide_o        = wide_q[sel_i];
+  assign sel_scatter_o     = pass_q[sel_i] == PassScatter;
+
+  assign resume_o          = resume_q;
+  assign killed_o          = killed_q;
+  assign merge_next_o      = merge_next_q;
+  assign out_pass_o        = out_pass_q;
+  assign tree_o            = tree_q;
+  assign running_o         = running;
+  assign service_o         = service_q;
+  assign free_o            = free_onehot;
 
   // ===========================================================================
   // Assertions
