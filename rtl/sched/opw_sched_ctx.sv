@@ -92,7 +92,6 @@ module opw_sched_ctx
   job_ctx_t launch_ctx;
   job_ctx_t launch_ctx_q;
   logic     launch_write_q;
-  job_id_t  launch_job_q;
 
   always_comb begin
     launch_ctx                   = '0;
@@ -107,20 +106,6 @@ module opw_sched_ctx
     launch_ctx.pasid             = launch_i.pasid;
   end
 
-  // The context of a launched packet is written a cycle after the launch, so
-  // the launch handshake drives only two flops rather than the select of the
-  // whole write word. The sequencer settles for two cycles after a launch,
-  // so the write port is free and no job is read before the write lands.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      launch_write_q <= 1'b0;
-      launch_job_q   <= '0;
-    end else begin
-      launch_write_q <= launch_take_i;
-      launch_job_q   <= launch_job_o;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     launch_ctx_q <= launch_ctx;
   end
@@ -129,16 +114,42 @@ module opw_sched_ctx
   // Context RAM
   // ===========================================================================
 
+  // Both ports are registered ahead of the macros, so neither the launch
+  // handshake nor the service pick drives the enable and address pins of
+  // every macro in the cycle it is made. A write lands in the first settle
+  // cycle after a launch or a write-back, while the sequencer holds its
+  // context, and no job is read before it.
+  logic    write_q;
+  job_id_t write_job_q;
+  logic    read_q;
+  job_id_t read_job_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q        <= 1'b0;
+      write_job_q    <= '0;
+      launch_write_q <= 1'b0;
+      read_q         <= 1'b0;
+      read_job_q     <= '0;
+    end else begin
+      write_q        <= write_i || launch_take_i;
+      write_job_q    <= launch_take_i ? launch_job_o : write_job_i;
+      launch_write_q <= launch_take_i;
+      read_q         <= read_i;
+      read_job_q     <= read_job_i;
+    end
+  end
+
   opw_ram_1r1w #(
       .Depth(MaxJobs),
       .Width($bits(job_ctx_t))
   ) u_ram (
       .clk_i  (clk_i),
-      .we_i   (write_i || launch_write_q),
-      .waddr_i(launch_write_q ? launch_job_q : write_job_i),
+      .we_i   (write_q),
+      .waddr_i(write_job_q),
       .wdata_i(launch_write_q ? launch_ctx_q : write_ctx_i),
-      .re_i   (read_i),
-      .raddr_i(read_job_i),
+      .re_i   (read_q),
+      .raddr_i(read_job_q),
       .rdata_o(read_ctx_o)
   );
 
@@ -148,10 +159,17 @@ module opw_sched_ctx
 
 `ifndef SYNTHESIS
   launch_write_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) launch_write_q |-> !write_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(launch_take_i && write_i));
 
-  launch_write_before_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) launch_write_q |-> !read_i);
+  write_context_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_q && !launch_write_q |-> $stable(
+      write_ctx_i
+  ) && $stable(
+      write_job_i
+  ));
+
+  write_before_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_q |-> !read_q);
 
   launch_to_free_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni) launch_take_i |-> free_i != '0);

@@ -287,10 +287,12 @@ module opw_sched_seq
           end
         end
 
-        // Context, then descriptor beats 0 to 3 (or the continuation beat)
+        // Context, then descriptor beats 0 to 6 (or the continuation beat).
+        // The context read is registered, so the context arrives in step 1
+        // and no routine leaves before it.
         SeqLoad: begin
           load_q <= load_q + 4'd1;
-          if (load_q == 4'd0) ctx_q <= ctx_rdata;
+          if (load_q == 4'd1) ctx_q <= ctx_rdata;
           if (load_q == 4'd1 && routine_q == PhContDone) begin
             seq_q <= SeqCont;
           end else if (routine_q == PhHeadDone) begin
@@ -300,7 +302,7 @@ module opw_sched_seq
               seq_phase    <= PhDrain;
               seq_phase_we <= killed_i[sel_q];
             end
-          end else if (load_q == 4'd7 ||
+          end else if (load_q == 4'd7 || load_q == 4'd1 &&
                        !(routine_q inside {PhContDone, PhDescDone, PhPassDone}) &&
                        !(routine_q == PhReady && !(pass_i[sel_q] == PassSort && merge_next_i[sel_q])))
           begin
