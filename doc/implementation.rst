@@ -159,18 +159,24 @@ opw_spm_bank              15,775    32 (256x32), 11,236 um2      +336.9 ps    sy
 opw_spm_return            6,697     none                         +1,119.0 ps  synth-unit (one read port slice)
 opw_spm_request_layout    208       none                         +1,343.2 ps  synth-unit (one bank slice with
                                                                               port flops)
-opw_cmdq_table            78,032    5                            -282.1 ps    synth-unit with the hierarchy kept,
-                                                                              before the index address flop
-                                                                              (24,699 own cells, index tables
-                                                                              of 21,155, 17,524 and 14,650)
+opw_cmdq_access           5,987     5                            +384.8 ps    synth-unit
+opw_cmdq_state            19,633    none                         +285.0 ps    synth-unit
+opw_cmdq_index            not run   \-                           \-           synth-unit not finished within
+                                                                              the session
 opw_cmdq_core             18,006    10                           +506.9 ps    synth-unit
 opw_cmdq_fetch            27,146    none                         +515.7 ps    synth-unit
 opw_cmdq_barrier          16,841    none                         +271.6 ps    synth-unit
-opw_sched                 127,675   30                           -362.9 ps    synth-unit, with the partitioned
-                                                                              JOIN
-opw_sched_seq             58,268    38                           -524.0 ps    synth-unit, on RTL with a per-leaf
-                                                                              resume that was withdrawn
-opw_sched_plan            14,123    none                         -114.5 ps    synth-unit, on the same RTL
+opw_sched_seq             17,951    38                           +471.4 ps    synth-unit, with opw_sched_ctx
+opw_sched_table           21,494    none                         +839.9 ps    synth-unit, before the fields of
+                                                                              the selected job were added
+opw_sched_cmd             29,986    none                         +355.7 ps    synth-unit, before the retire
+                                                                              handshake output was added
+opw_sched_plan            not run   \-                           \-           synth-unit not finished within
+                                                                              the session
+opw_sched_join            not run   \-                           \-           synth-unit not finished within
+                                                                              the session
+opw_sched_stage           not run   \-                           \-           synth-unit not finished within
+                                                                              the session
 opw_rd                    258,993   80                           -2,708.0 ps  synth-unit, before the read-out
                                                                               and gather changes
 opw_rd_scan               143,864   8                            -364.6 ps    synth-unit, before the read-out
@@ -212,14 +218,13 @@ opw_bsort                 not run   \-                           \-           no
 ========================  ========  ===========================  ===========  ==================================
 
 The full-size ``make synth`` has not been run. Under the 40,000-cell limit of a
-layout unit are ``opw_csr``, the scratchpad slices, the command queue units
-other than ``opw_cmdq_table``, ``opw_wr_port``, ``opw_wr_stream``, the merge
-subtrees and wide nodes, every partitioner unit, the filter front end and
-evaluators, and the library. The failing paths are listed below.
+layout unit are ``opw_csr``, the scratchpad slices, every command queue unit
+that was run, the scheduler units that were run, ``opw_wr_port``,
+``opw_wr_stream``, the merge subtrees and wide nodes, every partitioner unit,
+the filter front end and evaluators, and the library. ``opw_cmdq_table`` and
+``opw_sched`` only instantiate layout units. The failing paths are listed
+below.
 
-* ``opw_cmdq_table``: the doorbell read stage (index read, 32-bit subtract and
-  ring-size compare). The index read address now comes from its own flop, and
-  the path has not been timed again.
 * ``opw_rd``: the reorder-buffer read-out loop (scan state, order head, count
   lookup, pick, read address and count update), and at the slow corner mostly
   unbuffered fanout from the R channel into the per-ID beat counts. The pick
@@ -229,10 +234,9 @@ evaluators, and the library. The failing paths are listed below.
 * ``opw_rd_scan``: the 64-bit row add into the chunk RAM. The add now takes
   place in the first extraction stage, from a register, and has not been timed
   again.
-* ``opw_sched`` and ``opw_sched_seq``: ``launch_valid_i`` (in the sequencer,
-  ``service_i``) into the sequencer state register through a net with a fanout
-  of 39.
-* ``opw_sched_plan``: ``job_i`` into the product register ``times_units_q``.
+* ``opw_sched_plan``: ``job_i`` into the product registers ``times_units_q``
+  and ``probe_low_q``. The slot multiple is now registered in the check step
+  and the row products are formed a step later. This has not been timed again.
 
 The root of the merge tree failed by 7,288 ps from ``store_leaf_i`` to the
 read address of the leaf storage macros. The leaf storage now sits in four
@@ -243,7 +247,9 @@ tree did not fall, because each storage unit holds 64 macros.
 Before placement, two inputs of ``opw_filt_eval`` and ``opw_filt_front`` reach
 a RAM macro pin directly (the word RAM write address and the record queue
 data), and fail hold by 4.9 ps at the slow corner and 12.8 ps at the fast
-corner.
+corner. The fetch context address of ``opw_cmdq_access``
+(``fetch_ctx_queue_i``) reaches its RAM macro in the same way and fails hold by
+6.6 ps at the fast corner.
 
 4.2 Layout
 ----------
@@ -317,11 +323,31 @@ fetch address stage and the other the doorbells, register accesses and the
 read-index write-back. This took the unit from about 218,000 generic gates to
 148,552 cells. The unit is now split into layout units placed side by side
 inside ``opw_cmdq``: the core (18,006 cells), the packet fetch (27,146), the
-barrier engine (16,841) and the queue table. Each of the three queue index
-tables (write, fetch and read index) is its own ``opw_cmdq_index`` with only
-the read and write ports it needs. The queue table with its index tables is
-still 78,032 cells and must be split further, for example with the index
-tables as their own layout units.
+barrier engine (16,841) and the queue table. The queue table
+``opw_cmdq_table`` only instantiates layout units: the doorbell and register
+access unit ``opw_cmdq_access`` (doorbell pipeline, queue register requests,
+context RAMs and error log), the queue state ``opw_cmdq_state`` and the write,
+fetch and read index tables, each an ``opw_cmdq_index`` with only the read and
+write ports it needs. ``make synth-unit`` takes ``opw_cmdq_index`` with its
+default ports, three reads and two writes as in the read index table, which
+are the most of the three.
+
+The doorbell read stage forms the write-index and read-index differences and
+the check stage compares them with the ring size. The write-index difference
+is formed twice, against the table and against the value that the check stage
+is writing, and the select between the two follows the subtract. The doorbell
+therefore still takes two stages.
+
+``opw_sched`` also only instantiates layout units: the sequencer
+``opw_sched_seq`` with its context RAM, the descriptor beats, pass counts and
+merge geometry in ``opw_sched_stage``, the JOIN steps ``opw_sched_join``, the
+job table, which also returns the fields of the job that the sequencer has
+selected, the descriptor fetch, the read multiplexer, the resources, the
+command builders and the plan. The context RAM takes its read and write
+requests from flops, so the service pick and the launch handshake no longer
+drive the enable and address pins of its 38 macros, and a service reads the
+context one cycle later than before. The plan registers the slot multiple
+before it forms the row products.
 
 The write DMA ``opw_wr`` is split the same way into four record streams
 (``opw_wr_stream``), three control client queues (``opw_wr_ctrl``), the burst
