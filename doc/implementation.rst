@@ -161,8 +161,8 @@ opw_spm_request_layout    208       none                         +1,343.2 ps  sy
                                                                               port flops)
 opw_cmdq_access           5,987     5                            +384.8 ps    synth-unit
 opw_cmdq_state            19,633    none                         +285.0 ps    synth-unit
-opw_cmdq_index            not run   \-                           \-           synth-unit not finished within
-                                                                              the session
+opw_cmdq_index            21,228    none                         +662.2 ps    synth-unit (three reads, two
+                                                                              writes)
 opw_cmdq_core             18,006    10                           +506.9 ps    synth-unit
 opw_cmdq_fetch            27,146    none                         +515.7 ps    synth-unit
 opw_cmdq_barrier          16,841    none                         +271.6 ps    synth-unit
@@ -171,8 +171,7 @@ opw_sched_table           21,494    none                         +839.9 ps    sy
                                                                               the selected job were added
 opw_sched_cmd             29,986    none                         +355.7 ps    synth-unit, before the retire
                                                                               handshake output was added
-opw_sched_plan            not run   \-                           \-           synth-unit not finished within
-                                                                              the session
+opw_sched_plan            14,684    none                         +199.7 ps    synth-unit
 opw_sched_join            not run   \-                           \-           synth-unit not finished within
                                                                               the session
 opw_sched_stage           not run   \-                           \-           synth-unit not finished within
@@ -234,9 +233,6 @@ below.
 * ``opw_rd_scan``: the 64-bit row add into the chunk RAM. The add now takes
   place in the first extraction stage, from a register, and has not been timed
   again.
-* ``opw_sched_plan``: ``job_i`` into the product registers ``times_units_q``
-  and ``probe_low_q``. The slot multiple is now registered in the check step
-  and the row products are formed a step later. This has not been timed again.
 
 The root of the merge tree failed by 7,288 ps from ``store_leaf_i`` to the
 read address of the leaf storage macros. The leaf storage now sits in four

@@ -184,7 +184,7 @@ test` and are listed in dv/tests/known_issues.list.
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
 | Several modules are over the 40,000-cell layout limit: opw_rd (about 131,700 generic gates), opw_rd_scan, opw_merge_root (47,437), opw_bsort (about 165,100 generic gates) and opw_norm (about 164,200 generic gates), with opw_hjoin and the new partitioner scatter without a finished run | Flop-based tables and copies of the job context, the bitonic network and its tie-break, and the byte-placement shifters of the key encoder, which are logic rather than storage. The units that fit are listed in doc/implementation.rst |
 | The filter grew to about 301,600 cells in all (front end and eight evaluators of 33,681), against 57,208 before | Each predicate has its own evaluator with its own beat queue and value window. They are not yet pooled |
-| Negative setup slack after synthesis in opw_rd (-2,708 ps, before its changes), opw_rd_scan (-365 ps, before its changes) and opw_sched_plan (-115 ps, before its change) | The paths are listed in doc/implementation.rst. The merge root now meets timing (+409.7 ps). The full-size `make synth` has not been run |
+| Negative setup slack after synthesis in opw_rd (-2,708 ps, before its changes) and opw_rd_scan (-365 ps, before its changes) | The paths are listed in doc/implementation.rst. The merge root now meets timing (+409.7 ps). The full-size `make synth` has not been run |
 | The bank slice opw_spm_bank is not routed | After two layout attempts, global routing ended with 14 overflowed edges. The best figure is -11.35 ps of setup slack after clock tree synthesis. A third run, with the overflowed edges left to the detailed router, reached detailed placement and did not finish within the session |
 | Random row-ID gathers run at 0.063 rows a cycle, and four-column random gathers at 0.016 | One burst per gathered row under the scan's cap of 20 read IDs. Two attempts to lend idle read IDs to the gather reached 0.174 and 0.114 rows a cycle in the rd unit testbench, but let control reads wait over the 600 cycles that test_rd_stalled_consumer allows, so neither was kept |
 | opw_rd_scan.sv holds 930 lines, and opw_sched_seq.sv 663, of which about 100 are its port list | opw_rd.sv (588), opw_wr_port.sv (545) and opw_cmdq_table.sv are now split, and opw_rd_scan.sv is not. The sequencer state machine of opw_sched_seq.sv was kept in one file after its context RAM, descriptor stage and JOIN steps moved out |
