@@ -115,6 +115,14 @@ the changes to the merge root, the merge fetch, the long-key probe and the
 read DMA, and perf_sort_long_keys was not repeated. Synthesis and layout results are in
 doc/implementation.rst.
 
+The two dispatch figures and every top-level test were last run before
+opw_cmdq_table and opw_sched_seq were split into layout units and the context
+RAM requests of the sequencer were registered. After those changes only the
+cmdq and sched unit testbenches (`make -C dv/unit/cmdq run`, `make -C
+dv/unit/sched run`) and `make lint-default` were run, and they pass. The cmdq
+unit testbench still measures 6 cycles from doorbell to fetch request, as
+before the split.
+
 ## 4. Running the tests
 
 Continuous integration runs the command below from the repository root.
