@@ -174,6 +174,7 @@ opw_sched_cmd             29,986    none                         +355.7 ps    sy
 opw_sched_plan            14,684    none                         +199.7 ps    synth-unit
 opw_sched_join            26,324    none                         +436.9 ps    synth-unit
 opw_sched_stage           18,133    none                         +68.8 ps     synth-unit
+opw_sched_res             6,933     none                         +630.4 ps    synth-unit
 opw_rd                    258,993   80                           -2,708.0 ps  synth-unit, before the read-out
                                                                               and gather changes
 opw_rd_scan               143,864   8                            -364.6 ps    synth-unit, before the read-out
@@ -220,8 +221,8 @@ that was run, the scheduler units that were run, ``opw_wr_port``,
 ``opw_wr_stream``, the merge subtrees and wide nodes, every partitioner unit,
 the filter front end and evaluators, and the library. ``opw_cmdq_table`` and
 ``opw_sched`` only instantiate layout units. Of the units of ``opw_sched``,
-``opw_sched_res``, ``opw_sched_fetch`` and ``opw_sched_rdmux`` have not been
-synthesized on their own. The failing paths are listed below.
+``opw_sched_fetch`` and ``opw_sched_rdmux`` have not been synthesized on their
+own. The failing paths are listed below.
 
 * ``opw_rd``: the reorder-buffer read-out loop (scan state, order head, count
   lookup, pick, read address and count update), and at the slow corner mostly

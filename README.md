@@ -195,7 +195,7 @@ test` and are listed in dv/tests/known_issues.list.
 | Negative setup slack after synthesis in opw_rd (-2,708 ps, before its changes) and opw_rd_scan (-365 ps, before its changes) | The paths are listed in doc/implementation.rst. The merge root now meets timing (+409.7 ps). The full-size `make synth` has not been run |
 | The bank slice opw_spm_bank is not routed | After two layout attempts, global routing ended with 14 overflowed edges. The best figure is -11.35 ps of setup slack after clock tree synthesis. A third run, with the overflowed edges left to the detailed router, reached detailed placement and did not finish within the session |
 | Random row-ID gathers run at 0.063 rows a cycle, and four-column random gathers at 0.016 | One burst per gathered row under the scan's cap of 20 read IDs. Two attempts to lend idle read IDs to the gather reached 0.174 and 0.114 rows a cycle in the rd unit testbench, but let control reads wait over the 600 cycles that test_rd_stalled_consumer allows, so neither was kept |
-| opw_rd_scan.sv holds 930 lines, and opw_sched_seq.sv 663, of which about 100 are its port list | opw_rd.sv (588), opw_wr_port.sv (545) and opw_cmdq_table.sv are now split, and opw_rd_scan.sv is not. The sequencer state machine of opw_sched_seq.sv was kept in one file after its context RAM, descriptor stage and JOIN steps moved out |
+| opw_rd_scan.sv holds 930 lines, and opw_sched_seq.sv 665, of which about 100 are its port list | opw_rd.sv (588), opw_wr_port.sv (545) and opw_cmdq_table.sv are now split, and opw_rd_scan.sv is not. The sequencer state machine of opw_sched_seq.sv was kept in one file after its context RAM, descriptor stage and JOIN steps moved out |
 | The opw_cmdq pipeline model took 1,339 s, over the 5-minute limit of `make model` | The context read stage added for the RAM-based queue contexts grew the model by 16 percent. The run was made on a loaded machine and was not repeated after the split of opw_cmdq |
 | The mutant rows of opw_merge, opw_sched, opw_hjoin, opw_part and opw_filt do not run in CI | A quick merge test set (`make -C dv/unit/merge quick`) kills M05 but lets M07 survive. M21 of opw_sched and M42 of opw_part write only past the end of an array and were shown equivalent (M21 by a Yosys equivalence proof), and the waiver list already holds the two that its rules allow. M33, M34 and M39 of opw_hjoin still survive. M31 and M35 are now killed by reset checks of the unit testbenches |
 | No test filters a partitioned JOIN, so the pass-all command of its partition scans (design review finding F5) is not exercised | The filtered JOIN tests fit the scratchpad and build on chip |
