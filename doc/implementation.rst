@@ -175,6 +175,8 @@ opw_sched_plan            14,684    none                         +199.7 ps    sy
 opw_sched_join            26,324    none                         +436.9 ps    synth-unit
 opw_sched_stage           18,133    none                         +68.8 ps     synth-unit
 opw_sched_res             6,933     none                         +630.4 ps    synth-unit
+opw_sched_fetch           2,933     8                            +954.5 ps    synth-unit
+opw_sched_rdmux           1,558     none                         +854.2 ps    synth-unit
 opw_rd                    258,993   80                           -2,708.0 ps  synth-unit, before the read-out
                                                                               and gather changes
 opw_rd_scan               143,864   8                            -364.6 ps    synth-unit, before the read-out
@@ -220,9 +222,8 @@ layout unit are ``opw_csr``, the scratchpad slices, every command queue unit
 that was run, the scheduler units that were run, ``opw_wr_port``,
 ``opw_wr_stream``, the merge subtrees and wide nodes, every partitioner unit,
 the filter front end and evaluators, and the library. ``opw_cmdq_table`` and
-``opw_sched`` only instantiate layout units. Of the units of ``opw_sched``,
-``opw_sched_fetch`` and ``opw_sched_rdmux`` have not been synthesized on their
-own. The failing paths are listed below.
+``opw_sched`` only instantiate layout units, and every one of those units was
+run. The failing paths are listed below.
 
 * ``opw_rd``: the reorder-buffer read-out loop (scan state, order head, count
   lookup, pick, read address and count update), and at the slow corner mostly
