@@ -222,8 +222,9 @@ layout unit are ``opw_csr``, the scratchpad slices, every command queue unit
 that was run, the scheduler units that were run, ``opw_wr_port``,
 ``opw_wr_stream``, the merge subtrees and wide nodes, every partitioner unit,
 the filter front end and evaluators, and the library. ``opw_cmdq_table`` and
-``opw_sched`` only instantiate layout units, and every one of those units was
-run. The failing paths are listed below.
+``opw_sched`` only instantiate layout units. Every one of those units was
+run, the job table and the command builders on the RTL before the small
+changes that the table names. The failing paths are listed below.
 
 * ``opw_rd``: the reorder-buffer read-out loop (scan state, order head, count
   lookup, pick, read address and count update), and at the slow corner mostly
