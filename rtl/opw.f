@@ -9,16 +9,19 @@ rtl/lib/opw_secded_dec.sv
 rtl/lib/opw_rst_sync.sv
 rtl/lib/opw_err_pick.sv
 rtl/cmdq/opw_cmdq.sv
+rtl/cmdq/opw_cmdq_access.sv
 rtl/cmdq/opw_cmdq_barrier.sv
 rtl/cmdq/opw_cmdq_core.sv
 rtl/cmdq/opw_cmdq_fetch.sv
 rtl/cmdq/opw_cmdq_index.sv
 rtl/cmdq/opw_cmdq_launch.sv
 rtl/cmdq/opw_cmdq_release.sv
+rtl/cmdq/opw_cmdq_state.sv
 rtl/cmdq/opw_cmdq_table.sv
 rtl/sched/opw_sched_pkg.sv
 rtl/sched/opw_sched.sv
 rtl/sched/opw_sched_cmd.sv
+rtl/sched/opw_sched_ctx.sv
 rtl/sched/opw_sched_fetch.sv
 rtl/sched/opw_sched_leaves.sv
 rtl/sched/opw_sched_plan.sv
@@ -28,6 +31,7 @@ rtl/sched/opw_sched_rdmux.sv
 rtl/sched/opw_sched_route.sv
 rtl/sched/opw_sched_join.sv
 rtl/sched/opw_sched_seq.sv
+rtl/sched/opw_sched_stage.sv
 rtl/sched/opw_sched_records.sv
 rtl/rd/opw_rd_pkg.sv
 rtl/rd/opw_rd.sv
