@@ -58,10 +58,14 @@ rtl/norm/opw_norm.sv
 rtl/norm/opw_norm_key.sv
 rtl/norm/opw_norm_pack.sv
 rtl/bsort/opw_bsort_pkg.sv
-rtl/bsort/opw_bsort.sv
-rtl/bsort/opw_bsort_net.sv
-rtl/bsort/opw_bsort_out.sv
+rtl/bsort/opw_bsort_stage.sv
+rtl/bsort/opw_bsort_net_lo.sv
+rtl/bsort/opw_bsort_net_hi.sv
+rtl/bsort/opw_bsort_in.sv
+rtl/bsort/opw_bsort_issue.sv
 rtl/bsort/opw_bsort_refine.sv
+rtl/bsort/opw_bsort_out.sv
+rtl/bsort/opw_bsort.sv
 rtl/merge/opw_merge_pkg.sv
 rtl/merge/opw_merge.sv
 rtl/merge/opw_merge_fetch.sv

@@ -28,521 +28,194 @@ module opw_bsort
     input  job_mask_t    job_kill_i
 );
 
-  localparam int unsigned HalfWays = NetWays / 2;
-  localparam int unsigned StageCountWidth = $clog2(NetWays + 1);
-  localparam int unsigned CreditWidth = $clog2(PermDepth + 1);
-  localparam int unsigned RunNear = 8;  // a run can end within the next beat
-
-  typedef logic [StoreRowWidth-1:0] row_t;
-
-  typedef enum logic [1:0] {
-    PhaseIdle,
-    PhaseRun,
-    PhaseFinish,
-    PhaseDrain
-  } phase_e;
-
   // ===========================================================================
-  // Command and phase
+  // Connections
   // ===========================================================================
 
-  phase_e           phase_q;
-  job_id_t          job_q;
-  logic      [31:0] run_records_q;
-  spm_line_t        group_base_q;
-  logic      [15:0] group_lines_q;
-  logic      [ 2:0] lanes_q;
-  logic      [ 3:0] key_words_q;
-  logic             long_q;
-  logic             start;
-  logic             kill;
-  logic             flush;
-  logic             halves_free;
-  logic             pass_done;
+  logic                                              flush;
+  logic                                              start;
+  logic                                              clear;
+  job_id_t                                           job;
+  logic                                              long_keys;
+  logic       [              2:0]                    lanes;
+  logic       [              3:0]                    key_words;
+  spm_line_t                                         group_base;
+  logic       [             15:0]                    group_lines;
 
-  logic             active_q;
+  logic                                              stage_valid;
+  logic                                              stage_high;
+  net_row_t                                          stage_row;
+  logic       [StoreRowWidth-1:0]                    stage_first_row;
+  logic                                              stage_issue;
 
-  // Commands are held off until the first edge after reset, because the idle
-  // phase is also the reset state
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
+  group_t                                            group;
+  logic                                              group_valid;
+  logic                                              group_ready;
 
-  assign cmd_ready_o = (phase_q == PhaseIdle) && halves_free && active_q;
-  assign start       = cmd_valid_i && cmd_ready_o;
-  assign kill        = (phase_q == PhaseRun || phase_q == PhaseFinish) && job_kill_i[job_q];
-  assign flush       = kill || (phase_q == PhaseDrain);
+  logic                                              writer_read;
+  logic       [     Replicas-1:0][StoreRowWidth-1:0] writer_row;
+  logic                                              refine_read;
+  logic       [     Replicas-1:0][StoreRowWidth-1:0] refine_row;
+  beat_t      [     Replicas-1:0]                    store_data;
+  logic                                              rows_free_valid;
+  logic       [  StoreRowWidth:0]                    rows_free;
+  logic                                              halves_free;
+  logic                                              pass_done;
 
-  logic eop_fire;
+  logic                                              net_in_valid;
+  pass_e                                             net_in_tag;
+  net_row_t                                          net_in_data;
+  logic                                              net_mid_valid;
+  pass_e                                             net_mid_tag;
+  net_row_t                                          net_mid_data;
+  logic                                              net_out_valid;
+  pass_e                                             net_out_tag;
+  net_row_t                                          net_out_data;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      phase_q       <= PhaseIdle;
-      job_q         <= '0;
-      run_records_q <= '0;
-      group_base_q  <= '0;
-      group_lines_q <= '0;
-      lanes_q       <= 3'd1;
-      key_words_q   <= 4'd1;
-      long_q        <= 1'b0;
-    end else begin
-      case (phase_q)
-        PhaseIdle: begin
-          if (start) begin
-            phase_q       <= PhaseRun;
-            job_q         <= cmd_i.job;
-            run_records_q <= cmd_i.run_records;
-            group_base_q  <= cmd_i.group_base;
-            group_lines_q <= cmd_i.group_lines;
-            lanes_q       <= cmd_i.shape.slot_bytes[6:4];
-            key_words_q   <= 4'((cmd_i.shape.key_bytes + 8'd7) >> 3);
-            long_q        <= (cmd_i.shape.key_bytes > 8'd8);
-          end
-        end
-        PhaseRun: begin
-          if (kill) phase_q <= PhaseDrain;
-          else if (eop_fire) phase_q <= PhaseFinish;
-        end
-        PhaseFinish: begin
-          if (kill) phase_q <= PhaseDrain;
-          else if (pass_done) phase_q <= PhaseIdle;
-        end
-        default: begin
-          if (!job_kill_i[job_q]) phase_q <= PhaseIdle;
-        end
-      endcase
-    end
-  end
+  group_row_t                                        merged;
+  logic                                              merged_long;
+  logic       [StoreRowWidth-1:0]                    sort_first_row;
+  logic                                              refine_busy;
+  logic                                              refine_issue_valid;
+  logic                                              refine_issue_high;
+  net_row_t                                          refine_issue_data;
+  logic                                              refine_issue_ready;
+  perm_t                                             refine_perm;
+  logic                                              refine_perm_valid;
 
-  // A killed pass reports once and then drops its input while the kill is held
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_valid_o <= 1'b0;
-      done_o       <= '0;
-    end else begin
-      done_valid_o <= kill || (pass_done && !flush);
-      done_o.job <= job_q;
-      done_o.status <= kill ? StatusAborted : StatusOk;
-    end
-  end
+  perm_t                                             perm;
+  logic                                              perm_valid;
+  logic                                              perm_ready;
 
   // ===========================================================================
-  // Input assembly
+  // Control, lane store and staging
   // ===========================================================================
 
-  logic [            2:0]      part_q;
-  logic [            5:0]      pos_q;
-  logic [           31:0]      run_left_q;
-  logic                        run_near_q;
-  row_t                        group_first_row_q;
-  logic [StoreRowWidth:0]      group_rows_q;
-  row_t                        store_write_row_q;
-  logic [StoreRowWidth:0]      store_used_q;
-
-  logic [     Replicas:0][2:0] part;
-  logic [     Replicas:0][5:0] pos;
-  logic [   Replicas-1:0]      starts;
-  logic                        lane_any;
-  logic [           31:0]      run_left_next;
-  logic [            2:0]      started;
-  logic                        run_end;
-  logic                        group_close;
-  logic                        marker;
-  logic                        stage_half;
-  logic                        rec_fire;
-
-  always_comb begin
-    logic [2:0] part_at;
-    logic [5:0] pos_at;
-    part_at = part_q;
-    pos_at  = pos_q;
-    part[0] = part_at;
-    pos[0]  = pos_at;
-    for (int i = 0; i < Replicas; i++) begin
-      starts[i] = (3'(i) < rec_i.lanes) && (part_at == '0);
-      pos_at    = pos_at + 6'(starts[i]);
-      if (3'(i) < rec_i.lanes) part_at = (part_at == lanes_q - 3'd1) ? '0 : part_at + 3'd1;
-      part[i+1] = part_at;
-      pos[i+1]  = pos_at;
-    end
-  end
-
-  // Runs are cut by count, so the end-of-set flag of the input is not used
-  logic unused_eos;
-  assign unused_eos = rec_i.eos;
-
-  assign lane_any = (rec_i.lanes != '0);
-  assign started = 3'(pos[Replicas] - pos_q);
-  assign run_left_next = run_left_q - 32'(started);
-  assign run_end = (run_left_q == 32'(started));
-  // A group closes when its last record is complete, which for wide slots is
-  // one beat after that record started
-  assign group_close    = (pos[Replicas] != '0) && (rec_i.eop ||
-      ((run_end || pos[Replicas] == 6'(GroupRecords)) && part[Replicas] == '0));
-  assign marker = rec_i.eop && (pos[Replicas] == '0);
-  assign stage_half = (pos_q >= 6'(NetWays));
-
-  logic [1:0] stage_busy_q;
-  logic       group_in_ready;
-  logic       input_space;
-
-  // A close fills the high staging half even when no record reached it. Ready
-  // looks only at the end-of-pass bit of the beat and at registered state, so
-  // that the group and run arithmetic stays off the handshake path.
-  assign input_space = (store_used_q < (StoreRowWidth + 1)'(StoreRows)) && group_in_ready &&
-      !stage_busy_q[stage_half] && !(stage_busy_q[1] && (rec_i.eop || run_near_q));
-
-  assign rec_ready_o = (phase_q == PhaseRun && !kill && input_space) || (phase_q == PhaseDrain);
-  assign rec_fire = rec_valid_i && rec_ready_o && (phase_q == PhaseRun);
-  assign eop_fire = rec_fire && rec_i.eop;
-
-  // ===========================================================================
-  // Lane store
-  // ===========================================================================
-
-  logic                                       store_write;
-  logic                                       writer_read;
-  logic  [   Replicas-1:0][StoreRowWidth-1:0] writer_row;
-  logic                                       refine_read;
-  logic  [   Replicas-1:0][StoreRowWidth-1:0] refine_row;
-  beat_t [   Replicas-1:0]                    store_data;
-  logic                                       rows_free_valid;
-  logic  [StoreRowWidth:0]                    rows_free;
-
-  assign store_write = rec_fire && lane_any;
-
-  for (genvar j = 0; j < Replicas; j++) begin : g_replica
-    opw_ram_1r1w #(
-        .Depth(StoreRows),
-        .Width(AxiDataWidth)
-    ) u_store (
-        .clk_i  (clk_i),
-        .we_i   (store_write),
-        .waddr_i(store_write_row_q),
-        .wdata_i(rec_i.data),
-        .re_i   (writer_read || refine_read),
-        .raddr_i(writer_read ? writer_row[j] : refine_row[j]),
-        .rdata_o(store_data[j])
-    );
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      store_write_row_q <= '0;
-      store_used_q      <= '0;
-    end else if (flush || start) begin
-      store_write_row_q <= '0;
-      store_used_q      <= '0;
-    end else begin
-      if (store_write) store_write_row_q <= store_write_row_q + 1'b1;
-      store_used_q <= store_used_q + (StoreRowWidth + 1)'(store_write) -
-          (rows_free_valid ? rows_free : '0);
-    end
-  end
-
-  // ===========================================================================
-  // Groups and staging
-  // ===========================================================================
-
-  group_t                                              group_in;
-  logic                                                group_push;
-  logic   [1:0][        NetWays-1:0][KeyWordWidth-1:0] stage_word_q;
-  logic   [1:0][StageCountWidth-1:0]                   stage_count_q;
-  row_t                                                stage_first_row_q;
-  logic                                                stage_issue;
-  logic                                                stage_next_q;
-
-  assign group_push = rec_fire && (group_close || marker);
-
-  always_comb begin
-    group_in           = '0;
-    group_in.records   = pos[Replicas];
-    group_in.run_last  = run_end || rec_i.eop;
-    group_in.pass_last = rec_i.eop;
-    group_in.first_row = group_first_row_q;
-    group_in.rows      = group_rows_q + (StoreRowWidth + 1)'(lane_any);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      part_q            <= '0;
-      pos_q             <= '0;
-      run_left_q        <= '0;
-      run_near_q        <= 1'b0;
-      group_first_row_q <= '0;
-      group_rows_q      <= '0;
-    end else if (flush) begin
-      part_q            <= '0;
-      pos_q             <= '0;
-      group_first_row_q <= '0;
-      group_rows_q      <= '0;
-    end else if (start) begin
-      part_q            <= '0;
-      pos_q             <= '0;
-      run_left_q        <= cmd_i.run_records;
-      run_near_q        <= (cmd_i.run_records < 32'(RunNear));
-      group_first_row_q <= '0;
-      group_rows_q      <= '0;
-    end else if (rec_fire) begin
-      if (group_close || marker) begin
-        part_q <= '0;
-        pos_q <= '0;
-        run_left_q <= run_end ? run_records_q : run_left_next;
-        run_near_q <= run_end ? (run_records_q < 32'(RunNear)) : (run_left_next < 32'(RunNear));
-        group_first_row_q <= store_write_row_q + row_t'(lane_any);
-        group_rows_q <= '0;
-      end else begin
-        part_q       <= part[Replicas];
-        pos_q        <= pos[Replicas];
-        run_left_q   <= run_left_next;
-        run_near_q   <= (run_left_next < 32'(RunNear));
-        group_rows_q <= group_rows_q + (StoreRowWidth + 1)'(lane_any);
-      end
-    end
-  end
-
-  // Prefix words in compare order: key byte 0 is the most significant
-  always_ff @(posedge clk_i) begin
-    if (rec_fire) begin
-      for (int i = 0; i < Replicas; i++) begin
-        if (starts[i]) begin
-          stage_word_q[pos[i][4]][pos[i][3:0]] <= byte_swap(rec_i.data[i*LaneWidth+:64]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_busy_q      <= '0;
-      stage_count_q     <= '0;
-      stage_first_row_q <= '0;
-    end else if (flush || start) begin
-      stage_busy_q <= '0;
-    end else begin
-      if (rec_fire && pos_q == '0 && !marker) stage_first_row_q <= group_first_row_q;
-      if (rec_fire && pos_q < 6'(NetWays) && (pos[Replicas] >= 6'(NetWays) || group_close)) begin
-        stage_busy_q[0] <= 1'b1;
-        stage_count_q[0] <= (pos[Replicas] >= 6'(NetWays)) ? StageCountWidth'(NetWays) :
-            StageCountWidth'(pos[Replicas]);
-      end
-      if (rec_fire && group_close) begin
-        stage_busy_q[1] <= 1'b1;
-        stage_count_q[1] <= (pos[Replicas] > 6'(NetWays)) ?
-            StageCountWidth'(pos[Replicas] - 6'(NetWays)) : '0;
-      end
-      if (stage_issue) stage_busy_q[stage_next_q] <= 1'b0;
-    end
-  end
-
-  group_t                                group_out;
-  logic                                  group_out_valid;
-  logic   [$clog2(GroupFifoDepth+1)-1:0] group_count;
-  logic                                  group_out_ready;
-
-  opw_fifo #(
-      .T    (group_t),
-      .Depth(GroupFifoDepth)
-  ) u_group_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush || start),
-      .in_data_i  (group_in),
-      .in_valid_i (group_push),
-      .in_ready_o (group_in_ready),
-      .out_data_o (group_out),
-      .out_valid_o(group_out_valid),
-      .out_ready_i(group_out_ready),
-      .count_o    (group_count)
+  opw_bsort_in #(
+      .Cfg(Cfg)
+  ) u_in (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cmd_i            (cmd_i),
+      .cmd_valid_i      (cmd_valid_i),
+      .cmd_ready_o      (cmd_ready_o),
+      .done_o           (done_o),
+      .done_valid_o     (done_valid_o),
+      .rec_i            (rec_i),
+      .rec_valid_i      (rec_valid_i),
+      .rec_ready_o      (rec_ready_o),
+      .job_kill_i       (job_kill_i),
+      .flush_o          (flush),
+      .start_o          (start),
+      .clear_o          (clear),
+      .job_o            (job),
+      .long_o           (long_keys),
+      .lanes_o          (lanes),
+      .key_words_o      (key_words),
+      .group_base_o     (group_base),
+      .group_lines_o    (group_lines),
+      .stage_valid_o    (stage_valid),
+      .stage_high_o     (stage_high),
+      .stage_row_o      (stage_row),
+      .stage_first_row_o(stage_first_row),
+      .stage_issue_i    (stage_issue),
+      .group_o          (group),
+      .group_valid_o    (group_valid),
+      .group_ready_i    (group_ready),
+      .writer_read_i    (writer_read),
+      .writer_row_i     (writer_row),
+      .refine_read_i    (refine_read),
+      .refine_row_i     (refine_row),
+      .store_data_o     (store_data),
+      .rows_free_valid_i(rows_free_valid),
+      .rows_free_i      (rows_free),
+      .halves_free_i    (halves_free),
+      .pass_done_i      (pass_done)
   );
 
   // ===========================================================================
-  // Pass issue
+  // Pass issue and merge layer
   // ===========================================================================
 
-  logic                       net_in_valid;
-  pass_e                      net_in_tag;
-  net_row_t                   net_in_data;
-  logic                       net_out_valid;
-  pass_e                      net_out_tag;
-  net_row_t                   net_out_data;
+  opw_bsort_issue u_issue (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .flush_i             (flush),
+      .start_i             (start),
+      .long_i              (long_keys),
+      .stage_valid_i       (stage_valid),
+      .stage_high_i        (stage_high),
+      .stage_row_i         (stage_row),
+      .stage_first_row_i   (stage_first_row),
+      .stage_issue_o       (stage_issue),
+      .net_valid_o         (net_in_valid),
+      .net_tag_o           (net_in_tag),
+      .net_data_o          (net_in_data),
+      .net_valid_i         (net_out_valid),
+      .net_tag_i           (net_out_tag),
+      .net_data_i          (net_out_data),
+      .merged_o            (merged),
+      .merged_long_o       (merged_long),
+      .sort_first_row_o    (sort_first_row),
+      .refine_busy_i       (refine_busy),
+      .refine_issue_valid_i(refine_issue_valid),
+      .refine_issue_high_i (refine_issue_high),
+      .refine_issue_data_i (refine_issue_data),
+      .refine_issue_ready_o(refine_issue_ready),
+      .refine_perm_i       (refine_perm),
+      .refine_perm_valid_i (refine_perm_valid),
+      .perm_o              (perm),
+      .perm_valid_o        (perm_valid),
+      .perm_ready_i        (perm_ready)
+  );
 
-  net_row_t                   low_hold_q;
-  entry_t   [   HalfWays-1:0] high_odd_hold_q;
-  net_row_t                   even_hold_q;
-  logic                       odd_issue_q;
-  logic                       even_issue;
+  // ===========================================================================
+  // Sorting network
+  // ===========================================================================
 
-  logic     [CreditWidth-1:0] credits_q;
-  logic                       sorting_q;
-  logic                       refine_issue_valid;
-  logic                       refine_issue_high;
-  net_row_t                   refine_issue_data;
-  logic                       refine_busy;
-  perm_t                      refine_perm;
-  logic                       refine_perm_valid;
-  row_t                       sort_first_row_q;
-  net_row_t                   stage_row;
-  logic                       stage_ready;
-  logic                       perm_pop;
-
-  // The second pass of a group rides on the credit taken by its first pass
-  assign stage_ready = stage_busy_q[stage_next_q] && (stage_next_q ||
-      ((credits_q != '0) && !(long_q && sorting_q)));
-
-  assign even_issue = net_out_valid && (net_out_tag == PassHigh);
-
-  always_comb begin
-    for (int i = 0; i < NetWays; i++) begin
-      stage_row[i].pad   = (StageCountWidth'(i) >= stage_count_q[stage_next_q]);
-      stage_row[i].label = '0;
-      stage_row[i].word  = stage_row[i].pad ? '1 : stage_word_q[stage_next_q][i];
-      stage_row[i].pos   = {stage_next_q, 4'(i)};
-    end
-  end
-
-  // Re-entry of the even and odd ranks cannot wait, because the network
-  // has no stall and only one hold register each
-  always_comb begin
-    net_in_valid = 1'b1;
-    net_in_tag   = PassLow;
-    net_in_data  = stage_row;
-    stage_issue  = 1'b0;
-    if (even_issue) begin
-      net_in_tag = PassEven;
-      for (int i = 0; i < HalfWays; i++) begin
-        net_in_data[i]          = low_hold_q[2*i];
-        net_in_data[HalfWays+i] = net_out_data[2*i];
-      end
-    end else if (odd_issue_q) begin
-      net_in_tag = PassOdd;
-      for (int i = 0; i < HalfWays; i++) begin
-        net_in_data[i]          = low_hold_q[2*i+1];
-        net_in_data[HalfWays+i] = high_odd_hold_q[i];
-      end
-    end else if (refine_issue_valid) begin
-      net_in_tag  = refine_issue_high ? PassHigh : PassLow;
-      net_in_data = refine_issue_data;
-    end else if (stage_ready && !flush) begin
-      stage_issue = 1'b1;
-      net_in_tag  = stage_next_q ? PassHigh : PassLow;
-    end else begin
-      net_in_valid = 1'b0;
-    end
-  end
-
-  opw_bsort_net #(
+  opw_bsort_net_lo #(
       .T  (entry_t),
       .Tag(pass_e)
-  ) u_net (
+  ) u_net_lo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (flush || start),
+      .flush_i    (clear),
       .in_valid_i (net_in_valid),
       .in_tag_i   (net_in_tag),
       .in_data_i  (net_in_data),
+      .out_valid_o(net_mid_valid),
+      .out_tag_o  (net_mid_tag),
+      .out_data_o (net_mid_data)
+  );
+
+  opw_bsort_net_hi #(
+      .T  (entry_t),
+      .Tag(pass_e)
+  ) u_net_hi (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (clear),
+      .in_valid_i (net_mid_valid),
+      .in_tag_i   (net_mid_tag),
+      .in_data_i  (net_mid_data),
       .out_valid_o(net_out_valid),
       .out_tag_o  (net_out_tag),
       .out_data_o (net_out_data)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_next_q <= 1'b0;
-      credits_q    <= CreditWidth'(PermDepth);
-      sorting_q    <= 1'b0;
-      odd_issue_q  <= 1'b0;
-    end else if (flush || start) begin
-      stage_next_q <= 1'b0;
-      credits_q    <= CreditWidth'(PermDepth);
-      sorting_q    <= 1'b0;
-      odd_issue_q  <= 1'b0;
-    end else begin
-      odd_issue_q <= even_issue;
-      if (stage_issue) stage_next_q <= !stage_next_q;
-      credits_q <= credits_q - CreditWidth'(stage_issue && !stage_next_q) + CreditWidth'(perm_pop);
-      if (stage_issue && !stage_next_q && long_q) sorting_q <= 1'b1;
-      else if (refine_perm_valid) sorting_q <= 1'b0;
-    end
-  end
-
-  // ===========================================================================
-  // Holds and merge layer
-  // ===========================================================================
-
-  // Odd-even merge of the two sorted halves: the even and odd ranks are
-  // sorted by the network, then one compare-exchange layer finishes
-  group_row_t merged;
-  logic       merge_fire;
-  perm_t      result_q;
-  logic       result_valid_q;
-
-  always_comb begin
-    merged[0]              = even_hold_q[0];
-    merged[GroupRecords-1] = net_out_data[NetWays-1];
-    for (int i = 1; i < NetWays; i++) begin
-      if (even_hold_q[i] > net_out_data[i-1]) begin
-        merged[2*i-1] = net_out_data[i-1];
-        merged[2*i]   = even_hold_q[i];
-      end else begin
-        merged[2*i-1] = even_hold_q[i];
-        merged[2*i]   = net_out_data[i-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (net_out_valid) begin
-      case (net_out_tag)
-        PassLow:  low_hold_q <= net_out_data;
-        PassHigh: begin
-          for (int i = 0; i < HalfWays; i++) high_odd_hold_q[i] <= net_out_data[2*i+1];
-        end
-        PassEven: even_hold_q <= net_out_data;
-        default: begin
-          for (int i = 0; i < GroupRecords; i++) result_q[i] <= merged[i].pos;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      result_valid_q <= 1'b0;
-    end else begin
-      result_valid_q <= merge_fire && !long_q;
-    end
-  end
-
-  // Short keys need only the order of the merged group, while the tie-break
-  // rounds take the whole group straight from the merge layer
-  assign merge_fire = net_out_valid && (net_out_tag == PassOdd) && !flush;
-
   // ===========================================================================
   // Tie-break rounds
   // ===========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sort_first_row_q <= '0;
-    end else if (stage_issue && !stage_next_q) begin
-      sort_first_row_q <= stage_first_row_q;
-    end
-  end
-
   opw_bsort_refine u_refine (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .flush_i           (flush || start),
-      .lanes_per_record_i(lanes_q),
-      .key_words_i       (key_words_q),
-      .first_row_i       (sort_first_row_q),
+      .flush_i           (clear),
+      .lanes_per_record_i(lanes),
+      .key_words_i       (key_words),
+      .first_row_i       (sort_first_row),
       .result_i          (merged),
-      .result_valid_i    (merge_fire && long_q),
+      .result_valid_i    (merged_long),
       .busy_o            (refine_busy),
       .writer_read_i     (writer_read),
       .store_read_o      (refine_read),
@@ -551,45 +224,9 @@ module opw_bsort
       .issue_valid_o     (refine_issue_valid),
       .issue_high_o      (refine_issue_high),
       .issue_data_o      (refine_issue_data),
-      .issue_ready_i     (!even_issue && !odd_issue_q),
+      .issue_ready_i     (refine_issue_ready),
       .perm_o            (refine_perm),
       .perm_valid_o      (refine_perm_valid)
-  );
-
-  // ===========================================================================
-  // Sorted order to the writer
-  // ===========================================================================
-
-  perm_t perm_in;
-  logic  perm_push;
-  logic  perm_in_ready;
-
-  always_comb begin
-    for (int i = 0; i < GroupRecords; i++) begin
-      perm_in[i] = long_q ? refine_perm[i] : result_q[i];
-    end
-  end
-
-  assign perm_push = long_q ? refine_perm_valid : result_valid_q;
-
-  perm_t                           perm_out;
-  logic                            perm_out_valid;
-  logic  [$clog2(PermDepth+1)-1:0] perm_count;
-
-  opw_fifo #(
-      .T    (perm_t),
-      .Depth(PermDepth)
-  ) u_perm_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush || start),
-      .in_data_i  (perm_in),
-      .in_valid_i (perm_push),
-      .in_ready_o (perm_in_ready),
-      .out_data_o (perm_out),
-      .out_valid_o(perm_out_valid),
-      .out_ready_i(perm_pop),
-      .count_o    (perm_count)
   );
 
   // ===========================================================================
@@ -601,16 +238,16 @@ module opw_bsort
       .rst_ni            (rst_ni),
       .flush_i           (flush),
       .start_i           (start),
-      .lanes_per_record_i(lanes_q),
-      .group_base_i      (group_base_q),
-      .group_lines_i     (group_lines_q),
-      .job_i             (job_q),
-      .group_i           (group_out),
-      .group_valid_i     (group_out_valid),
-      .group_ready_o     (group_out_ready),
-      .perm_i            (perm_out),
-      .perm_valid_i      (perm_out_valid),
-      .perm_ready_o      (perm_pop),
+      .lanes_per_record_i(lanes),
+      .group_base_i      (group_base),
+      .group_lines_i     (group_lines),
+      .job_i             (job),
+      .group_i           (group),
+      .group_valid_i     (group_valid),
+      .group_ready_o     (group_ready),
+      .perm_i            (perm),
+      .perm_valid_i      (perm_valid),
+      .perm_ready_o      (perm_ready),
       .store_read_o      (writer_read),
       .store_row_o       (writer_row),
       .store_data_i      (store_data),
@@ -626,54 +263,5 @@ module opw_bsort
       .halves_free_o     (halves_free),
       .pass_done_o       (pass_done)
   );
-
-  // ===========================================================================
-  // Assertions
-  // ===========================================================================
-
-`ifndef SYNTHESIS
-  perm_space :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) perm_push |-> perm_in_ready);
-
-  dense_lanes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_fire && rec_i.lanes != 3'd4 |-> rec_i.eop);
-
-  runs_whole_groups :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      phase_q == PhaseRun |-> run_records_q[4:0] == '0);
-
-  slot_size :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      phase_q == PhaseRun |-> lanes_q >= 3'd1 && lanes_q <= 3'd5);
-
-  group_aligned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_fire && group_close |-> part[Replicas] == '0);
-
-  refine_not_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_fire && long_q |-> !refine_busy);
-
-  // Every sorted group holds its credit until the writer takes its order
-  credit_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(credits_q) + 32'(perm_count) <= PermDepth);
-
-  // Every group in the queue except the pass end marker owns lane-store rows
-  group_queue_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(group_count) <= 32'(store_used_q) + 1);
-
-  area_in_scratchpad :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      phase_q == PhaseRun |-> 32'(group_base_q) + 2 * 32'(group_lines_q) <=
-      SpmBanks * Cfg.SpmBankLines);
-
-  input_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(
-      cmd_i
-  ));
-`endif
 
 endmodule

@@ -53,4 +53,29 @@ package opw_bsort_pkg;
     return swapped;
   endfunction
 
+  // Block size and partner distance of each network stage
+  localparam int unsigned NetLevels = 4;
+
+  function automatic int unsigned stage_block(int unsigned stage);
+    int unsigned s = 0;
+    for (int unsigned k = 1; k <= NetLevels; k++) begin
+      for (int unsigned j = k; j >= 1; j--) begin
+        if (s == stage) return 1 << k;
+        s++;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int unsigned stage_distance(int unsigned stage);
+    int unsigned s = 0;
+    for (int unsigned k = 1; k <= NetLevels; k++) begin
+      for (int unsigned j = k; j >= 1; j--) begin
+        if (s == stage) return 1 << (j - 1);
+        s++;
+      end
+    end
+    return 0;
+  endfunction
+
 endpackage

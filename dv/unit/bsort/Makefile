@@ -8,7 +8,11 @@ SEED  ?= 1
 
 SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/opw_lib.f)) \
            $(ROOT)/rtl/bsort/opw_bsort_pkg.sv \
-           $(ROOT)/rtl/bsort/opw_bsort_net.sv \
+           $(ROOT)/rtl/bsort/opw_bsort_stage.sv \
+           $(ROOT)/rtl/bsort/opw_bsort_net_lo.sv \
+           $(ROOT)/rtl/bsort/opw_bsort_net_hi.sv \
+           $(ROOT)/rtl/bsort/opw_bsort_in.sv \
+           $(ROOT)/rtl/bsort/opw_bsort_issue.sv \
            $(ROOT)/rtl/bsort/opw_bsort_refine.sv \
            $(ROOT)/rtl/bsort/opw_bsort_out.sv \
            $(ROOT)/rtl/bsort/opw_bsort.sv \
