@@ -54,9 +54,11 @@ rtl/spm/opw_spm_bank.sv
 rtl/spm/opw_spm_request.sv
 rtl/spm/opw_spm_return.sv
 rtl/norm/opw_norm_pkg.sv
-rtl/norm/opw_norm.sv
+rtl/norm/opw_norm_tile.sv
+rtl/norm/opw_norm_col.sv
 rtl/norm/opw_norm_key.sv
 rtl/norm/opw_norm_pack.sv
+rtl/norm/opw_norm.sv
 rtl/bsort/opw_bsort_pkg.sv
 rtl/bsort/opw_bsort_stage.sv
 rtl/bsort/opw_bsort_net_lo.sv

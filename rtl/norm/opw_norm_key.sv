@@ -1,63 +1,51 @@
 // =============================================================================
-// opw_norm_key.sv : Key encoding and record assembly for four rows
+// opw_norm_key.sv : Key merge and record lanes for four rows
 // =============================================================================
 
 module opw_norm_key
   import opw_pkg::*;
   import opw_norm_pkg::*;
 (
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
-    input  logic                                                flush_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
     // pass settings
-    input  key_cfg_t [  MaxKeyCols-1:0]                         key_i,
-    input  logic     [             2:0]                         num_keys_i,
-    input  logic     [             7:0]                         slot_bytes_i,
-    input  logic     [             2:0]                         group_rows_i,   // 4, 2 or 1
-    // rows from the tile buffer
-    input  logic                                                valid_i,
-    input  logic     [  MaxKeyCols-1:0][ValueBytes*8-1:0]       window0_i,
-    input  logic     [  MaxKeyCols-1:0][           127:0]       window1_i,
-    input  logic     [  MaxKeyCols-1:0][             1:0][63:0] window23_i,
-    input  logic     [RowsPerCycle-1:0][  MaxKeyCols-1:0]       nulls_i,
-    input  logic     [RowsPerCycle-1:0][            63:0]       row_id_i,
-    input  logic     [             2:0]                         rows_i,
-    input  logic                                                last_i,
+    input logic [7:0] slot_bytes_i,
+    input logic [2:0] group_rows_i,  // 4, 2 or 1
+    // rows from the tile buffer, and their keys one cycle later
+    input logic valid_i,
+    input key_bytes_t [MaxKeyCols-1:0] placed0_i,
+    input logic [MaxKeyCols-1:0][RowKeyBytes[1]*8-1:0] placed1_i,
+    input logic [MaxKeyCols-1:0][1:0][63:0] placed23_i,
+    input logic [RowsPerCycle-1:0][63:0] row_id_i,
+    input logic [2:0] rows_i,
+    input logic last_i,
     // groups to the lane packer
-    output group_t                                              group_o,
-    output logic                                                group_valid_o,
-    output logic     [             1:0]                         occupancy_o
+    output group_t group_o,
+    output logic group_valid_o,
+    input logic group_ready_i,
+    output logic [GroupCountWidth-1:0] groups_held_o
 );
 
   // ===========================================================================
-  // Encode and place the key columns
+  // Key bytes of the rows
   // ===========================================================================
 
-  key_bytes_t [RowsPerCycle-1:0]       key_d;
-  key_bytes_t [RowsPerCycle-1:0]       key_q;
+  // The column units register their bytes on valid_i, so the row IDs and
+  // counts are held here for the same cycle
+  key_bytes_t [RowsPerCycle-1:0]       row_key;
   logic       [RowsPerCycle-1:0][63:0] row_id_q;
   logic       [             2:0]       rows_q;
   logic                                last_q;
   logic                                valid_q;
 
   always_comb begin
-    key_d = '0;
-    for (int i = 0; i < RowsPerCycle; i++) begin
-      for (int k = 0; k < MaxKeyCols; k++) begin
-        logic     [ ValueBytes*8-1:0] window;
-        encoded_t                     encoded;
-        logic     [MaxKeyBytes*8-1:0] placed;
-        unique case (i)
-          0:       window = window0_i[k];
-          1:       window = {384'd0, window1_i[k]};
-          default: window = {448'd0, window23_i[k][i-2]};
-        endcase
-        encoded = encode_column(window, key_i[k], nulls_i[i][k]);
-        placed  = key_bytes_t'(encoded) << (8 * key_i[k].offset);
-        if (3'(k) < num_keys_i) key_d[i] |= placed;
-      end
-      // Rows after the first carry short keys only
-      for (int b = RowKeyBytes[i]; b < MaxKeyBytes; b++) key_d[i][8*b+:8] = '0;
+    row_key = '0;
+    for (int k = 0; k < MaxKeyCols; k++) begin
+      row_key[0] |= placed0_i[k];
+      row_key[1][RowKeyBytes[1]*8-1:0] |= placed1_i[k];
+      row_key[2][63:0] |= placed23_i[k][0];
+      row_key[3][63:0] |= placed23_i[k][1];
     end
   end
 
@@ -68,7 +56,6 @@ module opw_norm_key
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      key_q    <= key_d;
       row_id_q <= row_id_i;
       rows_q   <= rows_i;
       last_q   <= last_i;
@@ -88,19 +75,19 @@ module opw_norm_key
     unique case (group_rows_i)
       3'd4: begin
         for (int i = 0; i < RowsPerCycle; i++) begin
-          group_d.lanes[i] = {row_id_q[i], key_q[i][63:0]};
+          group_d.lanes[i] = {row_id_q[i], row_key[i][63:0]};
         end
         group_d.count = rows_q;
       end
       3'd2: begin
         for (int i = 0; i < 2; i++) begin
-          group_d.lanes[2*i]   = key_q[i][127:0];
-          group_d.lanes[2*i+1] = {row_id_q[i], key_q[i][191:128]};
+          group_d.lanes[2*i]   = row_key[i][127:0];
+          group_d.lanes[2*i+1] = {row_id_q[i], row_key[i][191:128]};
         end
         group_d.count = {rows_q[1:0], 1'b0};
       end
       default: begin
-        record[MaxKeyBytes*8-1:0] = key_q[0];
+        record[MaxKeyBytes*8-1:0] = row_key[0];
         unique case (slot_bytes_i)
           8'd16:   record[64+:64] = row_id_q[0];
           8'd32:   record[192+:64] = row_id_q[0];
@@ -115,7 +102,8 @@ module opw_norm_key
     group_d.last = last_q;
   end
 
-  logic group_valid_q;
+  group_t group_q;
+  logic   group_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) group_valid_q <= 1'b0;
@@ -123,11 +111,35 @@ module opw_norm_key
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q) group_o <= group_d;
+    if (valid_q) group_q <= group_d;
   end
 
-  assign group_valid_o = group_valid_q;
-  assign occupancy_o   = 2'(valid_q) + 2'(group_valid_q);
+  // ===========================================================================
+  // Group queue
+  // ===========================================================================
+
+  logic                                fifo_in_ready;
+  logic [$clog2(GroupFifoDepth+1)-1:0] fifo_count;
+
+  opw_fifo #(
+      .T    (group_t),
+      .Depth(GroupFifoDepth)
+  ) u_group_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_data_i  (group_q),
+      .in_valid_i (group_valid_q),
+      .in_ready_o (fifo_in_ready),
+      .out_data_o (group_o),
+      .out_valid_o(group_valid_o),
+      .out_ready_i(group_ready_i),
+      .count_o    (fifo_count)
+  );
+
+  // Groups in the queue and on their way to it, for the issue credit
+  assign groups_held_o = GroupCountWidth'(fifo_count) + GroupCountWidth'(valid_q) +
+      GroupCountWidth'(group_valid_q);
 
   // ===========================================================================
   // Assertions
@@ -140,7 +152,10 @@ module opw_norm_key
 
   group_shape :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      group_valid_o |-> group_o.count <= 3'(GroupLanes));
+      group_valid_q |-> group_q.count <= 3'(GroupLanes));
+
+  fifo_never_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) group_valid_q |-> fifo_in_ready);
 `endif
 
 endmodule

@@ -13,6 +13,8 @@ package opw_norm_pkg;
   localparam int unsigned EncodedBytes = ValueBytes + 1;
   localparam int unsigned RecordBytes = MaxSlotBytes;
   localparam logic [ColIdWidth-1:0] RowIdColumn = ColIdWidth'(MaxColumns);
+  localparam int unsigned GroupFifoDepth = 6;
+  localparam int unsigned GroupCountWidth = $clog2(GroupFifoDepth + 3);
 
   // Key length that each row position of a group can need
   localparam int unsigned RowKeyBytes[RowsPerCycle] = '{MaxKeyBytes, 24, 8, 8};

@@ -9,8 +9,8 @@ SEEDS     ?= 1 2
 
 # File lists are relative to the repository root, where Verilator runs
 SOURCES := rtl/lint_waivers.vlt -f rtl/opw_lib.f \
-           rtl/norm/opw_norm_pkg.sv rtl/norm/opw_norm_key.sv rtl/norm/opw_norm_pack.sv \
-           rtl/norm/opw_norm.sv dv/unit/norm/tb_norm.sv
+           rtl/norm/opw_norm_pkg.sv rtl/norm/opw_norm_tile.sv rtl/norm/opw_norm_col.sv \
+           rtl/norm/opw_norm_key.sv rtl/norm/opw_norm_pack.sv rtl/norm/opw_norm.sv dv/unit/norm/tb_norm.sv
 VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
            --top-module tb_norm -o sim
 
