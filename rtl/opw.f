@@ -76,6 +76,8 @@ rtl/merge/opw_merge_node.sv
 rtl/merge/opw_merge_out.sv
 rtl/merge/opw_merge_pack.sv
 rtl/merge/opw_merge_refill.sv
+rtl/merge/opw_merge_join.sv
+rtl/merge/opw_merge_tie.sv
 rtl/merge/opw_merge_root.sv
 rtl/merge/opw_merge_store.sv
 rtl/merge/opw_merge_subtree.sv

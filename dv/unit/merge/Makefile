@@ -19,6 +19,8 @@ SOURCES := \
 	$(ROOT)/rtl/merge/opw_merge_subtree.sv \
 	$(ROOT)/rtl/merge/opw_merge_tree.sv \
 	$(ROOT)/rtl/merge/opw_merge_lcode.sv \
+	$(ROOT)/rtl/merge/opw_merge_join.sv \
+	$(ROOT)/rtl/merge/opw_merge_tie.sv \
 	$(ROOT)/rtl/merge/opw_merge_root.sv \
 	$(ROOT)/rtl/merge/opw_merge_store.sv \
 	$(ROOT)/rtl/merge/opw_merge_pack.sv \
