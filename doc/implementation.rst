@@ -187,10 +187,11 @@ opw_merge_subtree         35,527    none                         +559.7 ps    sy
                                                                               eight)
 opw_merge_wide            28,831    none                         +569.5 ps    synth-unit (four-wide node, one of
                                                                               seven)
-opw_merge_root            47,437    none                         +409.7 ps    synth-unit, after the leaf storage
-                                                                              and leaf codes moved to their own
-                                                                              units (94,306 cells, 269 macros
-                                                                              and -7,288.0 ps before)
+opw_merge_root            47,437    none                         +409.7 ps    synth-unit, before the split into
+                                                                              ``opw_merge_join`` and
+                                                                              ``opw_merge_tie`` (section 5.5)
+opw_merge_join            not run   \-                           \-           queued, not reached in the session
+opw_merge_tie             not run   \-                           \-           queued, not reached in the session
 opw_merge_store           not run   \-                           \-           queued run stopped, no free turn
 opw_merge_lcode           not run   \-                           \-           queued run stopped, no free turn
 opw_part_ctrl             11,570    14                           +312.4 ps    synth-unit
@@ -203,12 +204,25 @@ opw_filt_eval             33,681    14                           +53.0 ps     sy
 opw_merge                 not run   \-                           \-           synth-unit stopped by the kernel
                                                                               after 42 minutes at 3.1 GB
 opw_norm                  not run   \-                           \-           synth-unit not finished (145,474
-                                                                              generic gates into mapping)
+                                                                              generic gates into mapping), before
+                                                                              the split of section 5.5
+opw_norm_tile             not run   \-                           \-           queued, not reached in the session
+opw_norm_col              not run   \-                           \-           synth-unit started, not finished in
+                                                                              the session (one of four)
+opw_norm_key              not run   \-                           \-           queued, not reached in the session
+opw_norm_pack             not run   \-                           \-           queued, not reached in the session
 opw_hjoin                 not run   \-                           \-           synth-unit stopped in ABC after
                                                                               25 minutes
 opw_hjoin_probe           not run   \-                           \-           synth-unit stopped in ABC after
                                                                               68 minutes
-opw_bsort                 not run   \-                           \-           not started
+opw_bsort                 not run   \-                           \-           parent of the units below only
+opw_bsort_net_lo          38,488    none                         not timed    synth-unit, netlist only (the timing
+                                                                              report did not finish in the session)
+opw_bsort_net_hi          not run   \-                           \-           queued, not reached in the session
+opw_bsort_in              not run   \-                           \-           queued, not reached in the session
+opw_bsort_issue           not run   \-                           \-           queued, not reached in the session
+opw_bsort_refine          not run   \-                           \-           queued, not reached in the session
+opw_bsort_out             not run   \-                           \-           queued, not reached in the session
 ========================  ========  ===========================  ===========  ==================================
 
 The full-size ``make synth`` has not been run. Under the 40,000-cell limit of a
@@ -335,3 +349,55 @@ The slang front end of Yosys does not accept ``$onehot`` in synthesized logic.
 The SEC-DED decoder used it and stopped every synthesis run until it was
 replaced in the RTL. Assertions are ignored by the front end, so system
 functions inside ``ifndef SYNTHESIS`` blocks are not affected.
+
+5.5 Sort datapath
+-----------------
+
+The run generator, the key normalizer and the root of the merge tree are split
+into layout units, and each parent only connects its units. The cycle timing
+of every unit is unchanged by the split, and the unit testbenches give the same
+rates as before it (3.96 records a cycle for the run generator, 4.00 rows a
+cycle for the normalizer).
+
+The units of ``opw_bsort`` are listed in the table below.
+
+======================  ==============================================================
+Unit                    Content
+======================  ==============================================================
+``opw_bsort_in``        Pass control, input assembly, the four lane-store RAMs and the
+                        staging words of the two network halves
+``opw_bsort_issue``     Pass issue, group credits, the even and odd holds, the final
+                        compare-exchange layer and the order queue
+``opw_bsort_net_lo``    Input register and the six stages of network levels 1 to 3
+``opw_bsort_net_hi``    The four stages of network level 4
+``opw_bsort_refine``    Tie-break rounds on the later key words
+``opw_bsort_out``       Group writer and half tokens
+======================  ==============================================================
+
+Both network units are built from ``opw_bsort_stage``, one compare-exchange
+rank with its register. A stage with its 1,200 flops comes to about 5,500
+cells, so ``opw_bsort_net_lo`` (38,488 cells with its input register) is close
+to the limit. Moving the last stage of level 3 into ``opw_bsort_net_hi`` would
+balance the two at about 33,000 and 27,000 cells.
+
+The units of ``opw_norm`` are listed in the table below.
+
+======================  ==============================================================
+Unit                    Content
+======================  ==============================================================
+``opw_norm_tile``       Pass control, tile assembly, the tile buffer RAMs, the row walk
+                        and the row IDs
+``opw_norm_col``        One key column (four instances): value windows, encoding and
+                        byte placement for four rows, registered
+``opw_norm_key``        Merge of the placed columns, record lanes and the group queue
+``opw_norm_pack``       Dense lane packing into beats
+======================  ==============================================================
+
+The column registers take the place of the key register that followed the
+encoder, so the byte-placement shifters end at a register inside their own
+unit and the merge of the four columns starts the next stage.
+
+``opw_merge_root`` holds ``opw_merge_join`` (storage read selection, record
+join, item queue and line release) and ``opw_merge_tie`` (the full-key compare
+pipeline). The compare unit hands its storage read rows to the join unit, which
+places them on storage copies 1 and 2.
