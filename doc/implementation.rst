@@ -207,8 +207,9 @@ opw_norm                  not run   \-                           \-           sy
                                                                               generic gates into mapping), before
                                                                               the split of section 5.5
 opw_norm_tile             not run   \-                           \-           queued, not reached in the session
-opw_norm_col              not run   \-                           \-           synth-unit started, not finished in
-                                                                              the session (one of four)
+opw_norm_col              36,917    none                         not timed    synth-unit (one of four), netlist only
+                                                                              (the timing report did not finish in
+                                                                              the session)
 opw_norm_key              not run   \-                           \-           queued, not reached in the session
 opw_norm_pack             not run   \-                           \-           queued, not reached in the session
 opw_hjoin                 not run   \-                           \-           synth-unit stopped in ABC after
@@ -395,7 +396,9 @@ Unit                    Content
 
 The column registers take the place of the key register that followed the
 encoder, so the byte-placement shifters end at a register inside their own
-unit and the merge of the four columns starts the next stage.
+unit and the merge of the four columns starts the next stage. A column unit
+comes to 36,917 cells, of which 864 are flops, so nearly all of it is the
+value-window and byte-placement shifters.
 
 ``opw_merge_root`` holds ``opw_merge_join`` (storage read selection, record
 join, item queue and line release) and ``opw_merge_tie`` (the full-key compare
