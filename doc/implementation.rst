@@ -207,9 +207,7 @@ opw_norm                  not run   \-                           \-           sy
                                                                               generic gates into mapping), before
                                                                               the split of section 5.5
 opw_norm_tile             not run   \-                           \-           queued, not reached in the session
-opw_norm_col              36,917    none                         not timed    synth-unit (one of four), netlist only
-                                                                              (the timing report did not finish in
-                                                                              the session)
+opw_norm_col              36,917    none                         -55.8 ps     synth-unit (one of four)
 opw_norm_key              not run   \-                           \-           queued, not reached in the session
 opw_norm_pack             not run   \-                           \-           queued, not reached in the session
 opw_hjoin                 not run   \-                           \-           synth-unit stopped in ABC after
@@ -399,7 +397,17 @@ The column registers take the place of the key register that followed the
 encoder, so the byte-placement shifters end at a register inside their own
 unit and the merge of the four columns starts the next stage. A column unit
 comes to 36,917 cells, of which 864 are flops, so nearly all of it is the
-value-window and byte-placement shifters.
+value-window and byte-placement shifters. It fails setup at the slow corner by
+55.8 ps on a path of depth 34 from ``offset_i`` through the value window, the
+encoder and the byte placement into ``placed1_o``. The fix is a register
+between the value windows and the encoder, with the row IDs in ``opw_norm_key``
+and the issue credit of ``opw_norm_tile`` taking one more stage. It has not
+been made.
+
+The unit testbenches of ``opw_bsort`` and ``opw_norm`` pass after the split.
+The merge unit testbench, the top-level tests and the mutant rows of the two
+units were started and had not finished building when the session ended, so
+they have not been run on the split.
 
 ``opw_merge_root`` holds ``opw_merge_join`` (storage read selection, record
 join, item queue and line release) and ``opw_merge_tie`` (the full-key compare

@@ -182,9 +182,9 @@ test` and are listed in dv/tests/known_issues.list.
 | Bitonic run generator below port rate for 32-byte slots (1.21 records a cycle) and all-equal 80-byte keys (0.11) | Keys over 8 bytes are sorted one group at a time through the tie-break rounds |
 | A suspended SORT resumes by running the suspended pass again and skipping the records already emitted, and a JOIN by building and probing again (a partitioned JOIN partitions again and goes to the saved partition) | A resume at the saved position of every leaf was built, but with it a suspended two-run merge (test_sort_suspend_merge) ran past its limit, so it was withdrawn with its two tests until the hang is located |
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
-| Several modules are over the 40,000-cell layout limit: opw_rd (about 131,700 generic gates), opw_rd_scan, opw_sched (127,675 cells) and opw_sched_seq (58,268), opw_cmdq_table (78,032), with opw_hjoin and the new partitioner scatter without a finished run. opw_bsort, opw_norm and opw_merge_root are now split into layout units (doc/implementation.rst, section 5.5), of which opw_bsort_net_lo (38,488 cells, +1,120.6 ps) and opw_norm_col (36,917 cells, one of four, timing report not finished) have been synthesized | Flop-based tables and copies of the job context. The synthesis runs of the other new sort-path units were queued and not reached on a loaded machine |
+| Several modules are over the 40,000-cell layout limit: opw_rd (about 131,700 generic gates), opw_rd_scan, opw_sched (127,675 cells) and opw_sched_seq (58,268), opw_cmdq_table (78,032), with opw_hjoin and the new partitioner scatter without a finished run. opw_bsort, opw_norm and opw_merge_root are now split into layout units (doc/implementation.rst, section 5.5), of which opw_bsort_net_lo (38,488 cells, +1,120.6 ps) and opw_norm_col (36,917 cells, one of four, -55.8 ps) have been synthesized | Flop-based tables and copies of the job context. The synthesis runs of the other new sort-path units were queued and not reached on a loaded machine |
 | The filter grew to about 301,600 cells in all (front end and eight evaluators of 33,681), against 57,208 before | Each predicate has its own evaluator with its own beat queue and value window. They are not yet pooled |
-| Negative setup slack after synthesis in opw_rd (-2,708 ps, before its changes), opw_sched_seq (-524 ps), opw_sched (-363 ps), opw_rd_scan (-365 ps, before its changes), opw_cmdq_table (-282 ps) and opw_sched_plan (-115 ps) | The paths are listed in doc/implementation.rst. The merge root now meets timing (+409.7 ps). The full-size `make synth` has not been run |
+| Negative setup slack after synthesis in opw_rd (-2,708 ps, before its changes), opw_sched_seq (-524 ps), opw_sched (-363 ps), opw_rd_scan (-365 ps, before its changes), opw_cmdq_table (-282 ps) and opw_sched_plan (-115 ps), and opw_norm_col (-55.8 ps, value window through encoder and byte placement) | The paths are listed in doc/implementation.rst. The merge root now meets timing (+409.7 ps). The full-size `make synth` has not been run |
 | The bank slice opw_spm_bank is not routed | After two layout attempts, global routing ended with 14 overflowed edges. The best figure is -11.35 ps of setup slack after clock tree synthesis. A third run, with the overflowed edges left to the detailed router, reached detailed placement and did not finish within the session |
 | Random row-ID gathers run at 0.063 rows a cycle, and four-column random gathers at 0.016 | One burst per gathered row under the scan's cap of 20 read IDs. Two attempts to lend idle read IDs to the gather reached 0.174 and 0.114 rows a cycle in the rd unit testbench, but let control reads wait over the 600 cycles that test_rd_stalled_consumer allows, so neither was kept |
 | opw_sched_seq.sv and opw_rd_scan.sv hold 780 and 930 lines | opw_rd.sv (588) and opw_wr_port.sv (545) are now split, and these two are not |
