@@ -404,10 +404,10 @@ between the value windows and the encoder, with the row IDs in ``opw_norm_key``
 and the issue credit of ``opw_norm_tile`` taking one more stage. It has not
 been made.
 
-The unit testbenches of ``opw_bsort`` and ``opw_norm`` pass after the split.
-The merge unit testbench, the top-level tests and the mutant rows of the two
-units were started and had not finished building when the session ended, so
-they have not been run on the split.
+The unit testbenches of ``opw_bsort``, ``opw_norm`` and ``opw_merge`` pass
+after the split. The top-level tests and the mutant rows of ``opw_bsort`` and
+``opw_norm`` have not been run on the split, because their builds did not
+finish.
 
 ``opw_merge_root`` holds ``opw_merge_join`` (storage read selection, record
 join, item queue and line release) and ``opw_merge_tie`` (the full-key compare
