@@ -62,14 +62,20 @@ rtl/spm/opw_spm_bank.sv
 rtl/spm/opw_spm_request.sv
 rtl/spm/opw_spm_return.sv
 rtl/norm/opw_norm_pkg.sv
-rtl/norm/opw_norm.sv
+rtl/norm/opw_norm_tile.sv
+rtl/norm/opw_norm_col.sv
 rtl/norm/opw_norm_key.sv
 rtl/norm/opw_norm_pack.sv
+rtl/norm/opw_norm.sv
 rtl/bsort/opw_bsort_pkg.sv
-rtl/bsort/opw_bsort.sv
-rtl/bsort/opw_bsort_net.sv
-rtl/bsort/opw_bsort_out.sv
+rtl/bsort/opw_bsort_stage.sv
+rtl/bsort/opw_bsort_net_lo.sv
+rtl/bsort/opw_bsort_net_hi.sv
+rtl/bsort/opw_bsort_in.sv
+rtl/bsort/opw_bsort_issue.sv
 rtl/bsort/opw_bsort_refine.sv
+rtl/bsort/opw_bsort_out.sv
+rtl/bsort/opw_bsort.sv
 rtl/merge/opw_merge_pkg.sv
 rtl/merge/opw_merge.sv
 rtl/merge/opw_merge_fetch.sv
@@ -78,6 +84,8 @@ rtl/merge/opw_merge_node.sv
 rtl/merge/opw_merge_out.sv
 rtl/merge/opw_merge_pack.sv
 rtl/merge/opw_merge_refill.sv
+rtl/merge/opw_merge_join.sv
+rtl/merge/opw_merge_tie.sv
 rtl/merge/opw_merge_root.sv
 rtl/merge/opw_merge_store.sv
 rtl/merge/opw_merge_subtree.sv
