@@ -843,6 +843,7 @@
   `include "opw_tests_engines.svh"
   `include "opw_tests_system.svh"
   `include "opw_tests_resume.svh"
+  `include "opw_tests_corner.svh"
 
   // =============================================================================
   // Dispatch by name
@@ -917,6 +918,13 @@
       "test_mix_semi_join_nullable_suspend":   test_mix_semi_join_nullable_suspend();
       "test_mix_anti_join_nullable_key":       test_mix_anti_join_nullable_key();
       "test_mix_two_write_errors":             test_mix_two_write_errors();
+      "test_sort_merge_resume_equal":          test_sort_merge_resume_equal();
+      "test_sort_abort_barrier_bursts":        test_sort_abort_barrier_bursts();
+      "test_join_float_special_orders":        test_join_float_special_orders();
+      "test_partition_float_special_orders":   test_partition_float_special_orders();
+      "test_partition_p10_empty_single":       test_partition_p10_empty_single();
+      "test_join_filter_rejects_all":          test_join_filter_rejects_all();
+      "test_join_filter_partitioned":          test_join_filter_partitioned();
       "perf_scan_rates":                       perf_scan_rates();
       "perf_sort_1m":                          perf_sort("perf_sort_1m", "sort 1 Mi records", 0);
       "perf_sort_long_keys":                   perf_sort("perf_sort_long_keys", "sort 64-byte keys", 1);
