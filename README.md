@@ -77,6 +77,17 @@ The features below run end to end in the top-level tests (`make test`).
 | Random mix of SORT, PARTITION, JOIN, barriers, RESUME, errors and aborts over many queues | test_random_mix_1, test_random_mix_3 |
 | Performance counters, interrupt and error-log addresses of job errors | test_counters_irq, test_errlog_addresses |
 
+Seven further tests are listed in dv/tests/tests.list and have not been run on
+this tree, so the features they check are not claimed above. They cover a
+filtered partitioned JOIN (test_join_filter_partitioned), a merge pass whose
+output region fills three times with all keys equal
+(test_sort_merge_resume_equal), NaN, -0.0, +0.0 and nulls under every
+ordering as JOIN and PARTITION keys (test_join_float_special_orders,
+test_partition_float_special_orders), empty and single-row inputs at p = 10
+and under filters that reject every row (test_partition_p10_empty_single,
+test_join_filter_rejects_all), and barriers that wait on a SORT aborted with
+bursts in flight (test_sort_abort_barrier_bursts).
+
 ## 3. Measured results
 
 The figures below were measured in this tree. The targets are the customer's
@@ -190,5 +201,5 @@ test` and are listed in dv/tests/known_issues.list.
 | opw_sched_seq.sv and opw_rd_scan.sv hold 780 and 930 lines | opw_rd.sv (588) and opw_wr_port.sv (545) are now split, and these two are not |
 | The opw_cmdq pipeline model took 1,339 s, over the 5-minute limit of `make model` | The context read stage added for the RAM-based queue contexts grew the model by 16 percent. The run was made on a loaded machine and was not repeated after the split of opw_cmdq |
 | The mutant rows of opw_merge, opw_sched, opw_hjoin, opw_part and opw_filt do not run in CI | A quick merge test set (`make -C dv/unit/merge quick`) kills M05 but lets M07 survive. M21 of opw_sched and M42 of opw_part write only past the end of an array and were shown equivalent (M21 by a Yosys equivalence proof), and the waiver list already holds the two that its rules allow. M33, M34 and M39 of opw_hjoin still survive. M31 and M35 are now killed by reset checks of the unit testbenches |
-| No test filters a partitioned JOIN, so the pass-all command of its partition scans (design review finding F5) is not exercised | The filtered JOIN tests fit the scratchpad and build on chip |
+| The pass-all command of the partition scans of a filtered partitioned JOIN (design review finding F5) has not been exercised | test_join_filter_partitioned filters a non-key column on both sides of a 14,000-row build with 64-byte keys, and it has not been run yet |
 | Coverage and formal targets are not provided | They join CI once every unit runs at the top level |
