@@ -844,6 +844,7 @@
   `include "opw_tests_system.svh"
   `include "opw_tests_resume.svh"
   `include "opw_tests_errlog.svh"
+  `include "opw_tests_corner.svh"
 
   // =============================================================================
   // Dispatch by name
@@ -920,6 +921,13 @@
       "test_mix_two_write_errors":             test_mix_two_write_errors();
       "test_errlog_job_and_record":            test_errlog_job_and_record();
       "test_errlog_program_burst":             test_errlog_program_burst();
+      "test_sort_merge_resume_equal":          test_sort_merge_resume_equal();
+      "test_sort_abort_barrier_bursts":        test_sort_abort_barrier_bursts();
+      "test_join_float_special_orders":        test_join_float_special_orders();
+      "test_partition_float_special_orders":   test_partition_float_special_orders();
+      "test_partition_p10_empty_single":       test_partition_p10_empty_single();
+      "test_join_filter_rejects_all":          test_join_filter_rejects_all();
+      "test_join_filter_partitioned":          test_join_filter_partitioned();
       "perf_scan_rates":                       perf_scan_rates();
       "perf_sort_1m":                          perf_sort("perf_sort_1m", "sort 1 Mi records", 0);
       "perf_sort_long_keys":                   perf_sort("perf_sort_long_keys", "sort 64-byte keys", 1);
