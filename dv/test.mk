@@ -45,7 +45,7 @@ perf: sim perf-cases
 
 sim: $(SIM)
 
-$(SIM): $(RTL_LIST) $(RTL_FILES) $(TB_FILES) $(C_FILES) $(C_HEADERS) $(wildcard dv/tests/*.svh)
+$(SIM): $(RTL_LIST) $(RTL_FILES) $(TB_FILES) $(wildcard dv/tb/*.sv) $(C_FILES) $(C_HEADERS) $(wildcard dv/tests/*.svh)
 	@command -v $(VERILATOR) >/dev/null || { echo "verilator not found"; exit 1; }
 	@test -f $(RTL_LIST) || { echo "$(RTL_LIST) missing"; exit 1; }
 	$(VERILATOR) $(VFLAGS) -f $(RTL_LIST) $(TB_FILES) $(C_FILES) >$(BUILD)/build.log 2>&1 \

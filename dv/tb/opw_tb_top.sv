@@ -4,6 +4,7 @@
 
 `timescale 1ns / 100ps
 `include "dv/tb/opw_tb_stalls.sv"
+`include "dv/tb/opw_tb_progress.sv"
 
 module opw_tb_top;
 
@@ -171,6 +172,27 @@ module opw_tb_top;
   );
 
 
+  opw_tb_progress u_progress (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .cycle_i  (cycle),
+      .arvalid_i(m_axi_arvalid),
+      .arready_i(m_axi_arready),
+      .arid_i   (m_axi_arid),
+      .rvalid_i (m_axi_rvalid),
+      .rready_i (m_axi_rready),
+      .rid_i    (m_axi_rid),
+      .rlast_i  (m_axi_rlast),
+      .awvalid_i(m_axi_awvalid),
+      .awready_i(m_axi_awready),
+      .awid_i   (m_axi_awid),
+      .wvalid_i (m_axi_wvalid),
+      .wready_i (m_axi_wready),
+      .bvalid_i (m_axi_bvalid),
+      .bready_i (m_axi_bready),
+      .bid_i    (m_axi_bid)
+  );
+
   // ===========================================================================
   // Scratchpad fault injection
   // ===========================================================================
@@ -281,6 +303,7 @@ module opw_tb_top;
     if (watchdog_cycles > 0 && cycle > watchdog_cycles + 100_000) begin
       $display("FAIL [%0d]: watchdog expired in %s", cycle, watchdog_test);
       $display("RESULT %s FAIL", watchdog_test);
+      $fflush();
       $finish;
     end
   end
