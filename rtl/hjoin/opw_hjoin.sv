@@ -433,6 +433,16 @@ module opw_hjoin
   logic probe_chain_valid;
   logic probe_chain_rsp_ready;
 
+  // A walk cut short by an abort or a memory error leaves bursts on the port.
+  // Their lines are taken and dropped here, so the chain reader never stalls
+  // on them and a later pass never sees them.
+  logic chain_stale;
+  logic chain_own;
+
+  assign chain_own = chain_rd_rsp_i.job == cmd_q.job &&
+      (pass_q == PassProbe || pass_q == PassUnmatched);
+  assign chain_stale = chain_rd_rsp_valid_i && !chain_own;
+
   opw_hjoin_probe u_probe (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -474,7 +484,7 @@ module opw_hjoin
       .chain_rd_req_ready_i(chain_rd_req_ready_i && pass_q == PassProbe),
       .chain_rd_data_i     (chain_rd_rsp_i.data),
       .chain_rd_error_i    (chain_rd_rsp_i.error),
-      .chain_rd_rsp_valid_i(chain_rd_rsp_valid_i && pass_q == PassProbe),
+      .chain_rd_rsp_valid_i(chain_rd_rsp_valid_i && chain_own && pass_q == PassProbe),
       .chain_rd_rsp_ready_o(probe_chain_rsp_ready)
   );
 
@@ -537,7 +547,7 @@ module opw_hjoin
       .chain_rd_req_ready_i(chain_rd_req_ready_i && pass_q == PassUnmatched),
       .chain_rd_data_i     (chain_rd_rsp_i.data),
       .chain_rd_error_i    (chain_rd_rsp_i.error),
-      .chain_rd_rsp_valid_i(chain_rd_rsp_valid_i && pass_q == PassUnmatched),
+      .chain_rd_rsp_valid_i(chain_rd_rsp_valid_i && chain_own && pass_q == PassUnmatched),
       .chain_rd_rsp_ready_o(scan_chain_rsp_ready)
   );
 
@@ -579,6 +589,7 @@ module opw_hjoin
       chain_rd_req_valid_o = scan_chain_valid;
       chain_rd_rsp_ready_o = scan_chain_rsp_ready;
     end
+    if (chain_stale) chain_rd_rsp_ready_o = 1'b1;
   end
 
 `ifndef SYNTHESIS
@@ -602,10 +613,9 @@ module opw_hjoin
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       running |-> 32'(cmd_q.area_base) + 32'(cmd_q.area_lines) <= AreaLimit);
 
-  chain_lines_single :
+  scan_chain_lines_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      chain_rd_rsp_valid_i && chain_rd_rsp_ready_o |-> chain_rd_rsp_i.last &&
-      chain_rd_rsp_i.job == cmd_q.job);
+      chain_rd_rsp_valid_i && chain_own && pass_q == PassUnmatched |-> chain_rd_rsp_i.last);
 
   single_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(build_done && probe_done));

@@ -816,6 +816,7 @@ module opw_hjoin_probe
       .chain_base_i        (chain_base_i),
       .area_base_i         (area_base_i),
       .area_lines_i        (area_lines_i),
+      .kill_i              (kill_i),
       .start_i             (walk_start),
       .key_i               (key_q[chain_lane]),
       .links_i             (walk_links),

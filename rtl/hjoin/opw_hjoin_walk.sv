@@ -13,6 +13,7 @@ module opw_hjoin_walk
     input addr_t chain_base_i,
     input spm_line_t area_base_i,
     input logic [SpmLineWidth:0] area_lines_i,
+    input logic kill_i,
     input logic start_i,
     input logic [63:0] key_i,
     input link_t [1:0] links_i,  // first bucket, then second
@@ -47,8 +48,12 @@ module opw_hjoin_walk
     output logic chain_rd_rsp_ready_o
 );
 
-  localparam int unsigned Depth = 8;  // chain lines in flight or waiting
+  localparam int unsigned Depth = 32;  // chain lines in flight or waiting
+  localparam int unsigned SpmDepth = 8;  // of them scratchpad lines
+  localparam int unsigned BurstLines = MaxBurstBeats;
   localparam int unsigned RingWidth = $clog2(Depth);
+  localparam int unsigned CountWidth = $clog2(BurstLines);
+  localparam int unsigned RowsWidth = ChainSlots * 64;
 
   typedef struct packed {
     logic memory;
@@ -57,15 +62,17 @@ module opw_hjoin_walk
 
   // Chain lines are allocated one after another and each new line links to
   // the previous head. Once a chain has stepped to the line below, the lines
-  // further below are requested before their links are known. A line that turns out not to be the next one of
-  // the chain is dropped when it arrives, together with its ECC flag.
+  // further below are requested before their links are known. Lines in
+  // memory are guessed from the first one on, a burst at a time, because a
+  // memory line costs a full read latency. A line that turns out not to be
+  // the next one of the chain is dropped when it arrives, together with its
+  // error flag. The row IDs of the ring sit in a RAM beside the flags.
   typedef struct packed {
-    where_t                      where;
-    logic [ChainSlots-1:0]       match;
-    logic [ChainSlots-1:0][63:0] row;
-    logic                        link;
-    where_t                      next;
-    logic                        bad;
+    where_t                where;
+    logic [ChainSlots-1:0] match;
+    logic                  link;
+    where_t                next;
+    logic                  bad;
   } entry_t;
 
   logic active_q;
@@ -79,13 +86,15 @@ module opw_hjoin_walk
   where_t issue_q;
   logic issue_ok_q;
   logic ahead_q;  // the chain has stepped to the line below
+  logic ring_memory_q;  // kind of the lines held in the ring
 
   entry_t [Depth-1:0] ring_q;
   logic [Depth-1:0] filled_q;
   logic [RingWidth-1:0] issue_ptr_q;
   logic [RingWidth-1:0] arrive_ptr_q;
+  logic [CountWidth-1:0] arrive_beat_q;
   logic [RingWidth-1:0] use_ptr_q;
-  logic [RingWidth:0] held_q;  // issued and not yet used or dropped
+  logic [RingWidth:0] held_q;  // reserved and not yet used or dropped
   logic [ChainSlots-1:0] taken_q;
 
   // ===========================================================================
@@ -93,21 +102,52 @@ module opw_hjoin_walk
   // ===========================================================================
 
   // A request is held in a register until it is taken, so it stays stable
-  // while the walk moves on
+  // while the walk moves on. A memory request reads the lines from the
+  // guess down to as many as a burst holds, lowest address first.
   logic issue_go;
   logic issued;
+  logic kill_now;
+  logic error_now;
   logic req_valid_q;
   where_t req_q;
+  logic [CountWidth-1:0] req_last_q;  // lines of the request minus one
+  logic [CountWidth:0] issue_lines;
+  logic [RingWidth:0] ring_room;
+  logic kind_ok;
+
+  logic [Depth-1:0] reserve;
+
+  assign ring_room = (RingWidth + 1)'(Depth) - held_q;
+
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      reserve[i] = (CountWidth + 1)'(RingWidth'(i - 32'(issue_ptr_q))) < issue_lines;
+    end
+  end
+
+  always_comb begin
+    issue_lines = (CountWidth + 1)'(1);
+    if (issue_q.memory) begin
+      issue_lines = (CountWidth + 1)'(BurstLines);
+      if (issue_q.line < ptr_t'(BurstLines)) issue_lines = (CountWidth + 1)'(issue_q.line + 1'b1);
+    end
+  end
+
+  // Scratchpad and memory lines are never in flight together, so each kind
+  // arrives in request order
+  assign kind_ok = held_q == '0 || ring_memory_q == issue_q.memory;
 
   assign issued = req_valid_q && (req_q.memory ? chain_rd_req_ready_i : spm_ready_i);
-  assign issue_go = active_q && !draining_q && issue_ok_q && expect_valid_q &&
-      (!req_valid_q || issued) && 32'(held_q) < Depth && (!issue_q.memory || held_q == '0);
+  assign issue_go = active_q && !draining_q && !kill_i && !error_now && issue_ok_q && expect_valid_q && kind_ok &&
+      (!req_valid_q || issued) &&
+      (issue_q.memory ? ring_room >= (RingWidth + 1)'(issue_lines) :
+                        32'(held_q) < SpmDepth);
   assign spm_valid_o = req_valid_q && !req_q.memory;
   assign spm_line_o = SpmLineWidth'(req_q.line);
   assign chain_rd_req_valid_o = req_valid_q && req_q.memory;
   assign chain_rd_req_o = '{
-          addr: chain_base_i + {26'd0, req_q.line, 6'd0},
-          beats: 16'd1,
+          addr: chain_base_i + {26'd0, req_q.line - ptr_t'(req_last_q), 6'd0},
+          beats: 16'(req_last_q) + 16'd1,
           pasid: pasid_i,
           job: job_i
       };
@@ -117,18 +157,50 @@ module opw_hjoin_walk
   // Arrivals
   // ===========================================================================
 
+  // Each request leaves its line count in a queue. The lines of a memory
+  // burst arrive lowest address first and fill their entries backwards.
+  logic [CountWidth-1:0] burst_last;
+  logic burst_valid;
+  logic burst_pop;
   logic arrived;
   logic arrived_memory;
   line_t data;
   logic [ChainSlots-1:0] match;
+  logic [RingWidth-1:0] arrive_slot;
+  logic [RowsWidth-1:0] arrive_rows;
+  logic ring_reset;
 
-  assign arrived_memory = chain_rd_rsp_valid_i;
-  assign arrived = spm_rsp_valid_i || chain_rd_rsp_valid_i;
+  // Lines of a walk that was cut short are ignored
+  assign arrived_memory = chain_rd_rsp_valid_i && active_q;
+  assign arrived = spm_rsp_valid_i && active_q || arrived_memory;
   assign data = arrived_memory ? chain_rd_data_i : spm_data_i;
+  assign arrive_slot = arrive_ptr_q + RingWidth'(burst_last - arrive_beat_q);
+  assign burst_pop = arrived && arrive_beat_q == burst_last;
+
+  // Every request takes one entry of a queue as deep as the ring, so it
+  // never fills and its count is not needed
+  /* verilator lint_off PINCONNECTEMPTY */
+  opw_fifo #(
+      .T    (logic [CountWidth-1:0]),
+      .Depth(Depth)
+  ) u_bursts (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (ring_reset),
+      .in_data_i  (CountWidth'(issue_lines - 1'b1)),
+      .in_valid_i (issue_go),
+      .in_ready_o (),
+      .out_data_o (burst_last),
+      .out_valid_o(burst_valid),
+      .out_ready_i(burst_pop),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_comb begin
     for (int s = 0; s < ChainSlots; s++) begin
       match[s] = slot_is_data(get_slot(data, s)) && get_slot(data, s) [63:0] == key_q;
+      arrive_rows[64*s+:64] = get_slot(data, s) [127:64];
     end
   end
 
@@ -137,6 +209,7 @@ module opw_hjoin_walk
   // ===========================================================================
 
   entry_t head;
+  logic [RowsWidth-1:0] head_rows;
   logic head_filled;
   logic head_used;
   logic head_drop;
@@ -162,17 +235,53 @@ module opw_hjoin_walk
 
   assign match_valid_o = head_used && left != '0;
   assign matches_o = head_used ? left : '0;
-  assign rows_o = head.row;
-  assign row_o = head.row[first_slot];
+  assign rows_o = head_rows;
+  assign row_o = head_rows[64*first_slot+:64];
   assign pos_o = head.where.memory ?
       PosWidth'((32'(area_lines_i) + head.where.line) << 2) + PosWidth'(first_slot) :
       PosWidth'((head.where.line - 32'(area_base_i)) << 2) + PosWidth'(first_slot);
   assign step_done = head_used && (left == '0 || take_all_i || (match_take_i && left == first));
   assign pop = step_done || head_drop;
 
+  // Row IDs, read one pop ahead. A read of the entry being written this
+  // cycle returns the old word, so the new one is passed around the RAM.
+  logic [RingWidth-1:0] use_ptr_next;
+  logic [RowsWidth-1:0] ram_rows;
+  logic [RowsWidth-1:0] bypass_rows_q;
+  logic bypass_q;
+
+  assign use_ptr_next = pop ? use_ptr_q + 1'b1 : use_ptr_q;
+  assign head_rows = bypass_q ? bypass_rows_q : ram_rows;
+
+  opw_ram_1r1w #(
+      .Depth(Depth),
+      .Width(RowsWidth)
+  ) u_rows (
+      .clk_i  (clk_i),
+      .we_i   (arrived),
+      .waddr_i(arrive_slot),
+      .wdata_i(arrive_rows),
+      .re_i   (1'b1),
+      .raddr_i(use_ptr_next),
+      .rdata_o(ram_rows)
+  );
+
+  always_ff @(posedge clk_i) begin
+    bypass_q <= arrived && arrive_slot == use_ptr_next;
+    if (arrived) bypass_rows_q <= arrive_rows;
+  end
+
   // ===========================================================================
   // Walk state
   // ===========================================================================
+
+  // A killed walk, or one that meets a memory error, stops at once. The read
+  // DMA drops the memory lines of such a job that are not yet on the port, so
+  // they never arrive and the ring is emptied here. Scratchpad lines of a
+  // killed walk still arrive and are dropped as usual.
+  assign kill_now   = active_q && kill_i && (ring_memory_q || held_q == '0);
+  assign error_now  = arrived_memory && chain_rd_error_i;
+  assign ring_reset = kill_now || error_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,6 +289,7 @@ module opw_hjoin_walk
       draining_q     <= 1'b0;
       req_valid_q    <= 1'b0;
       req_q          <= '0;
+      req_last_q     <= '0;
       found_q        <= 1'b0;
       expect_q       <= '0;
       expect_valid_q <= 1'b0;
@@ -188,9 +298,11 @@ module opw_hjoin_walk
       issue_q        <= '0;
       issue_ok_q     <= 1'b0;
       ahead_q        <= 1'b0;
+      ring_memory_q  <= 1'b0;
       filled_q       <= '0;
       issue_ptr_q    <= '0;
       arrive_ptr_q   <= '0;
+      arrive_beat_q  <= '0;
       use_ptr_q      <= '0;
       held_q         <= '0;
       taken_q        <= '0;
@@ -222,20 +334,25 @@ module opw_hjoin_walk
         done_o <= !(links_i[0].link || links_i[1].link);
       end
 
-      // Request, then guess the line below for the next request
+      // Request, then guess the lines below for the next request
       if (issued) req_valid_q <= 1'b0;
       if (issue_go) begin
         req_valid_q <= 1'b1;
         req_q <= issue_q;
-        issue_ptr_q <= issue_ptr_q + 1'b1;
-        filled_q[issue_ptr_q] <= 1'b0;
-        issue_q.line <= issue_q.line - 1'b1;
-        issue_ok_q <= ahead_q && !issue_q.memory;
+        req_last_q <= CountWidth'(issue_lines - 1'b1);
+        ring_memory_q <= issue_q.memory;
+        issue_ptr_q <= issue_ptr_q + RingWidth'(issue_lines);
+        for (int i = 0; i < Depth; i++) begin
+          if (reserve[i]) filled_q[i] <= 1'b0;
+        end
+        issue_q.line <= issue_q.line - ptr_t'(issue_lines);
+        issue_ok_q   <= issue_q.memory ? issue_q.line >= ptr_t'(issue_lines) : ahead_q;
       end
 
       if (arrived) begin
-        filled_q[arrive_ptr_q] <= 1'b1;
-        arrive_ptr_q <= arrive_ptr_q + 1'b1;
+        filled_q[arrive_slot] <= 1'b1;
+        arrive_beat_q <= burst_pop ? '0 : arrive_beat_q + 1'b1;
+        if (burst_pop) arrive_ptr_q <= arrive_ptr_q + RingWidth'(burst_last) + 1'b1;
       end
 
       if (match_take_i && !step_done) taken_q <= taken_q | first;
@@ -244,7 +361,7 @@ module opw_hjoin_walk
         use_ptr_q <= use_ptr_q + 1'b1;
         taken_q   <= '0;
       end
-      held_q <= held_q + (RingWidth + 1)'(issue_go) - (RingWidth + 1)'(pop);
+      held_q <= held_q + (issue_go ? (RingWidth + 1)'(issue_lines) : '0) - (RingWidth + 1)'(pop);
 
       // A used line names the next one. When that is not the guess the
       // requests restart from it, and the lines guessed meanwhile are dropped.
@@ -252,16 +369,15 @@ module opw_hjoin_walk
         if (head.bad) begin
           expect_valid_q <= 1'b0;
           draining_q     <= 1'b1;
-          ecc_error_o    <= !head.where.memory;
-          mem_error_o    <= head.where.memory;
+          ecc_error_o    <= 1'b1;
         end else if (head.link) begin
           expect_q <= head.next;
-          if (head.next.memory || head.where.memory || head.next.line != head.where.line - 1'b1)
-          begin
+          if (head.next.memory != head.where.memory ||
+              head.next.line != head.where.line - 1'b1) begin
             issue_q    <= head.next;
             issue_ok_q <= 1'b1;
             ahead_q    <= 1'b0;
-          end else begin
+          end else if (!head.where.memory) begin
             issue_ok_q <= 1'b1;
             ahead_q    <= 1'b1;
           end
@@ -284,24 +400,45 @@ module opw_hjoin_walk
         draining_q <= 1'b0;
         done_o     <= 1'b1;
       end
+
+      if (active_q && kill_i) begin
+        expect_valid_q <= 1'b0;
+        draining_q     <= 1'b1;
+        req_valid_q    <= req_valid_q && !req_q.memory && !issued;
+      end
+
+      if (ring_reset) begin
+        mem_error_o   <= error_now;
+        active_q      <= 1'b0;
+        draining_q    <= 1'b0;
+        done_o        <= 1'b1;
+        req_valid_q   <= 1'b0;
+        held_q        <= '0;
+        use_ptr_q     <= issue_ptr_q;
+        arrive_ptr_q  <= issue_ptr_q;
+        arrive_beat_q <= '0;
+        filled_q      <= '0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (start_i && !active_q) key_q <= key_i;
     if (arrived) begin
-      ring_q[arrive_ptr_q].match <= match;
-      ring_q[arrive_ptr_q].link <= slot_is_link(get_slot(data, 3));
-      ring_q[arrive_ptr_q].next <= '{
+      ring_q[arrive_slot].match <= match;
+      ring_q[arrive_slot].link <= slot_is_link(get_slot(data, 3));
+      ring_q[arrive_slot].next <= '{
           memory: slot_link(get_slot(data, 3)).memory,
           line: slot_link(get_slot(data, 3)).line
       };
-      ring_q[arrive_ptr_q].bad <= arrived_memory ? chain_rd_error_i : spm_bad_i;
-      for (int s = 0; s < ChainSlots; s++) begin
-        ring_q[arrive_ptr_q].row[s] <= get_slot(data, s) [127:64];
+      ring_q[arrive_slot].bad <= !arrived_memory && spm_bad_i;
+    end
+    for (int i = 0; i < Depth; i++) begin
+      if (issue_go && reserve[i]) begin
+        ring_q[i].where.memory <= issue_q.memory;
+        ring_q[i].where.line   <= issue_q.line - ptr_t'(RingWidth'(i - 32'(issue_ptr_q)));
       end
     end
-    if (issue_go) ring_q[issue_ptr_q].where <= issue_q;
   end
 
   assign busy_o  = active_q;
@@ -324,11 +461,22 @@ module opw_hjoin_walk
 
   arrival_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      arrived |-> held_q != '0 && !filled_q[arrive_ptr_q]);
+      arrived |-> held_q != '0 && burst_valid && !filled_q[arrive_slot]);
+
+  memory_lines_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arrived_memory && !chain_rd_error_i |-> ring_q[arrive_slot].where.memory);
+
+  arrival_of_ring_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arrived |-> arrived_memory == ring_memory_q);
+
+  ring_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(held_q) <= Depth);
 
   request_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      chain_rd_req_valid_o && !chain_rd_req_ready_i |=> chain_rd_req_valid_o &&
+      chain_rd_req_valid_o && !chain_rd_req_ready_i && !kill_i |=> chain_rd_req_valid_o &&
       $stable(
       chain_rd_req_o
   ));

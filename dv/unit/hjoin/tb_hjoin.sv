@@ -134,7 +134,7 @@ module tb_hjoin;
         for (int k = 1; k <= ModelPorts; k++) begin
           int p;
           p = (bank_last[b] + k) % ModelPorts;
-          if (!granted && port_valid(p) && port_line(p)[3:0] == 4'(b)) begin
+          if (!granted && port_valid(p) && port_line(p) [3:0] == 4'(b)) begin
             model_ready[p] = 1'b1;
             granted = 1;
           end
@@ -154,7 +154,7 @@ module tb_hjoin;
   always_ff @(posedge clk) begin
     for (int b = 0; b < SpmBanks; b++) bank_busy[b] <= ($urandom % 100) < bank_stall_pct;
     for (int p = 0; p < ModelPorts; p++) begin
-      if (port_valid(p) && model_ready[p]) bank_last[port_line(p)[3:0]] <= p;
+      if (port_valid(p) && model_ready[p]) bank_last[port_line(p) [3:0]] <= p;
     end
     if (spm_wr_valid && spm_wr_ready) begin
       spm_mem[spm_wr_req.line] = spm_wr_req.wdata;
@@ -204,6 +204,7 @@ module tb_hjoin;
   longint unsigned cycle = 0;
   int unsigned chain_writes = 0;
   int unsigned chain_reads = 0;
+  int unsigned chain_requests = 0;
 
   always_ff @(posedge clk) cycle <= cycle + 1;
 
@@ -211,17 +212,25 @@ module tb_hjoin;
     chain_rd_req_ready <= ($urandom % 100) >= mem_stall_pct;
     // opw_wr holds at most four chain writes without a response
     chain_wr_req_ready <= ($urandom % 100) >= mem_stall_pct && wr_queue.size() < 3;
+    // One response a beat, in address order, as opw_rd returns a request
     if (chain_rd_req_valid && chain_rd_req_ready) begin
       rd_pending_t item;
+      longint unsigned addr;
       item.due = cycle + mem_latency + $urandom % 20;
       if (rd_queue.size() != 0 && rd_queue[$].due > item.due) item.due = rd_queue[$].due;
-      item.rsp.data = chain_mem.exists(chain_rd_req.addr) ? chain_mem[chain_rd_req.addr] : '1;
-      item.rsp.job = chain_rd_req.job;
-      item.rsp.last = 1'b1;
-      item.rsp.error = chain_bad.exists(chain_rd_req.addr);
-      if (chain_rd_req.beats != 16'd1) $error("chain read of %0d beats", chain_rd_req.beats);
-      rd_queue.push_back(item);
-      chain_reads++;
+      if (chain_rd_req.beats == 16'd0 || chain_rd_req.beats > 16'd16) begin
+        $error("chain read of %0d beats", chain_rd_req.beats);
+      end
+      for (int unsigned b = 0; b < chain_rd_req.beats; b++) begin
+        addr = chain_rd_req.addr + 64'(b) * 64;
+        item.rsp.data = chain_mem.exists(addr) ? chain_mem[addr] : '1;
+        item.rsp.job = chain_rd_req.job;
+        item.rsp.last = b + 1 == chain_rd_req.beats;
+        item.rsp.error = chain_bad.exists(addr);
+        rd_queue.push_back(item);
+      end
+      chain_reads += chain_rd_req.beats;
+      chain_requests++;
     end
     if (chain_wr_req_valid && chain_wr_req_ready) begin
       wr_pending_t item;
@@ -233,7 +242,8 @@ module tb_hjoin;
       wr_queue.push_back(item);
       chain_writes++;
     end
-    if (chain_rd_rsp_valid && chain_rd_rsp_ready) void'(rd_queue.pop_front());
+    // Beats of a killed job are dropped, as opw_rd drops them
+    if (chain_rd_rsp_valid && chain_rd_rsp_ready || rd_dead) void'(rd_queue.pop_front());
     if (chain_wr_rsp_valid && chain_wr_rsp_ready) void'(wr_queue.pop_front());
     if (!rst_n) begin
       rd_queue.delete();
@@ -241,11 +251,14 @@ module tb_hjoin;
     end
   end
 
+  logic rd_dead;
+
   always_comb begin
-    chain_rd_rsp_valid = rd_queue.size() != 0 && rd_queue[0].due <= cycle;
-    chain_rd_rsp       = rd_queue.size() != 0 ? rd_queue[0].rsp : '0;
+    rd_dead = rd_queue.size() != 0 && rd_queue[0].due <= cycle && job_kill[rd_queue[0].rsp.job];
+    chain_rd_rsp_valid = rd_queue.size() != 0 && rd_queue[0].due <= cycle && !rd_dead;
+    chain_rd_rsp = rd_queue.size() != 0 ? rd_queue[0].rsp : '0;
     chain_wr_rsp_valid = wr_queue.size() != 0 && wr_queue[0].due <= cycle;
-    chain_wr_rsp       = wr_queue.size() != 0 ? wr_queue[0].rsp : '0;
+    chain_wr_rsp = wr_queue.size() != 0 ? wr_queue[0].rsp : '0;
   end
 
   // ===========================================================================
@@ -270,7 +283,15 @@ module tb_hjoin;
   always_ff @(posedge clk) begin
     stream_ready <= rst_n && (($urandom % 100) >= out_stall_pct);
     if (stream_valid && stream_ready) begin
-      if ($test$plusargs("trace")) $display("%0d beat pass=%0d lanes=%0d eop=%b status=%0d", cycle, dut.pass_q, stream.lanes, stream.eop, dut.u_unmatched.state_q);
+      if ($test$plusargs("trace"))
+        $display(
+            "%0d beat pass=%0d lanes=%0d eop=%b status=%0d",
+            cycle,
+            dut.pass_q,
+            stream.lanes,
+            stream.eop,
+            dut.u_unmatched.state_q
+        );
       if (eop_seen) $error("record beat after eop");
       for (int l = 0; l < 4; l++) begin
         if (l < int'(stream.lanes)) out_records.push_back(stream.data[l*128+:128]);
@@ -314,7 +335,8 @@ module tb_hjoin;
           end
         end
       end
-      if (kind == JoinLeft && found == 0) expected.push_back({64'hFFFF_FFFF_FFFF_FFFF, probe_rows[i].row});
+      if (kind == JoinLeft && found == 0)
+        expected.push_back({64'hFFFF_FFFF_FFFF_FFFF, probe_rows[i].row});
       if (kind == JoinSemi && found != 0) expected.push_back({probe_rows[i].row, 64'd0});
       if (kind == JoinAnti && found == 0) expected.push_back({probe_rows[i].row, 64'd0});
     end
@@ -355,7 +377,7 @@ module tb_hjoin;
     end
     i = 0;
     forever begin
-      slot_beat_t beat;
+      slot_beat_t  beat;
       int unsigned n;
       int unsigned want;
       beat = '0;
@@ -367,7 +389,7 @@ module tb_hjoin;
         i++;
       end
       beat.lanes = 3'(n);
-      beat.eop = (i == lanes.size()) && ($urandom % 2 == 0 || n == 0);
+      beat.eop   = (i == lanes.size()) && ($urandom % 2 == 0 || n == 0);
       while (($urandom % 100) < in_gap_pct) @(negedge clk);
       rec = beat;
       rec_valid = 1'b1;
@@ -403,8 +425,7 @@ module tb_hjoin;
     return c;
   endfunction
 
-  task automatic run_pass(hjoin_cmd_t c, output status_e status,
-                          output longint unsigned cycles);
+  task automatic run_pass(hjoin_cmd_t c, output status_e status, output longint unsigned cycles);
     longint unsigned start;
     @(negedge clk);
     cmd = c;
@@ -492,7 +513,7 @@ module tb_hjoin;
         end
         last = line[3*128+:128];
         if (last[127:64] != '1 || !last[63]) break;
-        if (last[62]) line = chain_mem[64'h1_0000_0000 + 64'(last[31:0]) * 64];
+        if (last[62]) line = chain_mem[64'h1_0000_0000+64'(last[31:0])*64];
         else line = spm_read(last[31:0]);
         hops++;
         if (hops > 100000) break;
@@ -542,8 +563,7 @@ module tb_hjoin;
     reference(kind);
     out_records.delete();
     eop_seen = 0;
-    run_pass(make_cmd(HjoinBuild, kind, build_rows.size(), area, chain_bytes), status,
-             cycles);
+    run_pass(make_cmd(HjoinBuild, kind, build_rows.size(), area, chain_bytes), status, cycles);
     if (status != StatusOk) begin
       check(name, 0, $sformatf("build status %0d", status));
       return;
@@ -552,8 +572,7 @@ module tb_hjoin;
       check({name, "_table"}, 0, why);
       return;
     end
-    run_pass(make_cmd(HjoinProbe, kind, build_rows.size(), area, chain_bytes), status,
-             cycles);
+    run_pass(make_cmd(HjoinProbe, kind, build_rows.size(), area, chain_bytes), status, cycles);
     if (status != StatusOk) begin
       check(name, 0, $sformatf("probe status %0d", status));
       return;
@@ -627,11 +646,12 @@ module tb_hjoin;
     build_rows.delete();
     probe_rows.delete();
     for (int unsigned i = 0; i < builds; i++) begin
-      build_rows.push_back(make_row($urandom % range, 64'(i) + 64'h100, ($urandom % 100) < null_pct));
+      build_rows.push_back(make_row($urandom % range, 64'(i) + 64'h100, ($urandom % 100) < null_pct
+                           ));
     end
     for (int unsigned i = 0; i < probes; i++) begin
-      probe_rows.push_back(make_row($urandom % range, 64'(i) + 64'h9000_0000,
-                                    ($urandom % 100) < null_pct));
+      probe_rows.push_back(make_row(
+                           $urandom % range, 64'(i) + 64'h9000_0000, ($urandom % 100) < null_pct));
     end
   endfunction
 
@@ -679,8 +699,8 @@ module tb_hjoin;
   endfunction
 
   // One pass that must end with the given status
-  task automatic status_case(string name, hjoin_phase_e phase, join_type_e kind,
-                             int unsigned area, longint unsigned chain_bytes, status_e want);
+  task automatic status_case(string name, hjoin_phase_e phase, join_type_e kind, int unsigned area,
+                             longint unsigned chain_bytes, status_e want);
     status_e status;
     longint unsigned cycles;
     eop_seen = 0;
@@ -725,8 +745,10 @@ module tb_hjoin;
     rec_valid = 1'b0;
     rst_n = 1'b0;
     #1;
-    check({name, "_ports_idle"}, !rec_ready && !cmd_ready && !stream_valid && !spm_wr_valid &&
-          spm_rd_valid == '0 && !chain_rd_req_valid && !chain_wr_req_valid, "port active in reset");
+    check({name, "_ports_idle"},
+          !rec_ready && !cmd_ready && !stream_valid && !spm_wr_valid &&
+          spm_rd_valid == '0 && !chain_rd_req_valid && !chain_wr_req_valid,
+          "port active in reset");
     repeat (2) @(negedge clk);
     check({name, "_ports_held"}, !rec_ready && !cmd_ready, "port ready in reset");
     rst_n = 1'b1;
@@ -766,8 +788,9 @@ module tb_hjoin;
     run_pass(make_cmd(HjoinProbe, JoinInner, builds, area, 64'h100_0000), status, probe_cycles);
     area_base = 4096;
     rate = real'(probes) / real'(probe_cycles);
-    $display("PERF %s build %0d tuples in %0d cycles, %0d probes in %0d cycles, %.2f probes a cycle",
-             name, builds, build_cycles, probes, probe_cycles, rate);
+    $display(
+        "PERF %s build %0d tuples in %0d cycles, %0d probes in %0d cycles, %.2f probes a cycle",
+        name, builds, build_cycles, probes, probe_cycles, rate);
     check(name, status == StatusOk && out_records.size() >= probes, "rate run did not complete");
   endtask
 
@@ -817,6 +840,43 @@ module tb_hjoin;
     check({name, "_rate"}, rate > 1.0, $sformatf("%.2f pairs a cycle", rate));
   endtask
 
+  // One key in a small area, so the chain lives in memory. A walk must have
+  // more than one line in flight, so the reads come in bursts.
+  task automatic memory_walk_case(string name, int unsigned area);
+    logic [127:0] order[$];
+    longint unsigned start;
+    longint unsigned walk_cycles;
+    start = cycle;
+    join_case(name, JoinInner, area, 64'h10_0000, order);
+    walk_cycles = cycle - start;
+    $display("PERF %s %0d chain lines in %0d requests, %0d cycles", name, chain_reads,
+             chain_requests, walk_cycles);
+    check({name, "_in_bursts"}, chain_requests != 0 && chain_reads >= 4 * chain_requests, $sformatf(
+          "%0d lines in %0d requests", chain_reads, chain_requests));
+  endtask
+
+  // Kill a probe once its chain reads are on the port. The pass must end
+  // without waiting for lines that are dropped.
+  task automatic memory_kill_case(string name);
+    status_e status;
+    longint unsigned cycles;
+    int unsigned seen;
+    eop_seen = 0;
+    seen = chain_reads;
+    fork
+      run_pass(make_cmd(HjoinProbe, JoinInner, build_rows.size(), 50, 64'h10_0000), status, cycles);
+      begin
+        while (chain_reads == seen) @(negedge clk);
+        repeat (3) @(negedge clk);
+        job_kill = 16'h0008;
+        @(negedge clk);
+        job_kill = '0;
+      end
+    join
+    check(name, done_job == 4'd3 && status == StatusAborted, $sformatf(
+          "status %0d after kill", status));
+  endtask
+
   task automatic functional_tests();
     logic [127:0] order_a[$];
     logic [127:0] order_b[$];
@@ -854,17 +914,30 @@ module tb_hjoin;
       set_stalls(15);
       fill(150, 40, 1);
       for (int i = 0; i < 10; i++) probe_rows[i].key = key_of(64'hDEAD);
-      join_case($sformatf("chain_spill_%s", kinds[k].name()), kinds[k], 80, 64'h10_0000,
-                order_a);
+      join_case($sformatf("chain_spill_%s", kinds[k].name()), kinds[k], 80, 64'h10_0000, order_a);
     end
     check("chain_spill_used_memory", chain_writes != 0 && chain_reads != 0, "no chain traffic");
+
+    // A chain almost all in memory is read a burst at a time
+    set_stalls(0);
+    fill(150, 20, 1);
+    chain_reads = 0;
+    chain_requests = 0;
+    memory_walk_case("memory_chain_bursts", 50);
+
+    // Kill while a memory chain is walked, then a clean join
+    set_stalls(10);
+    fill(150, 40, 1);
+    join_case("before_kill_memory_walk", JoinInner, 50, 64'h10_0000, order_a);
+    memory_kill_case("kill_memory_walk");
+    fill(300, 300, 100);
+    join_case("after_kill_memory_walk", JoinInner, 0, 64'h10_0000, order_a);
 
     // Empty sides
     foreach (kinds[k]) begin
       set_stalls(10);
       fill(0, 50, 10);
-      join_case($sformatf("empty_build_%s", kinds[k].name()), kinds[k], 1024, 64'h10_0000,
-                order_a);
+      join_case($sformatf("empty_build_%s", kinds[k].name()), kinds[k], 1024, 64'h10_0000, order_a);
       fill(50, 0, 10);
       join_case($sformatf("empty_probe_%s", kinds[k].name()), kinds[k], 0, 64'h10_0000, order_a);
     end
@@ -894,9 +967,13 @@ module tb_hjoin;
       foreach (kinds[k]) begin
         set_stalls(long_shapes[c].stall);
         fill(150 + $urandom % 150, 200, long_shapes[c].range, nullable ? 20 : 0);
-        join_case($sformatf("long_%0d_prefix_%0d%s_%s", key_bytes, shared_prefix,
-                            nullable ? "_nullable" : "", kinds[k].name()), kinds[k], 0, 64'h10_0000,
-                  order_a);
+        join_case($sformatf(
+                  "long_%0d_prefix_%0d%s_%s",
+                  key_bytes,
+                  shared_prefix,
+                  nullable ? "_nullable" : "",
+                  kinds[k].name()
+                  ), kinds[k], 0, 64'h10_0000, order_a);
       end
     end
     nullable = 0;
