@@ -1061,8 +1061,13 @@ The scratch region needed by a JOIN is listed below.
 Build side        Scratch region needed (bytes)
 ================  ==========================================
 Nb <= C           Nb S
-Nb > C            2 (Nb + Np) S + Nb S
+Nb > C            2 (Nb + Np) S + Nb max(S, 24)
 ================  ==========================================
+
+The last term holds the overflow chains in memory. A chain line in memory
+holds three tuples in 64 bytes, so 16-byte slots are counted at 24 bytes a
+tuple. The rest of that term covers the partition headers and padding of
+section 11.2.
 
 12.4 Overflow chains
 --------------------
@@ -1076,12 +1081,20 @@ the tuple store of keys longer than 8 bytes and the match bits of a right
 outer join leave free. When that area is full a chain continues in the scratch
 region, and the probe reads those lines with read ID 3 (section 16.2).
 
-A partition that is still above C after the second level uses at most
+A partition that is still above C after the second level has its buckets
+sized for C build tuples rather than for its own row count, and uses at most
 floor((C - 7) / 3) lines of the on-chip overflow area, which is 4,366 lines
 for 80-byte slots at full size. The two candidate buckets of one key hold
 seven of its tuples, so a partition of one key keeps at most C tuples on chip
 and chains the rest in the scratch region. The on-chip JOIN and partitions of
 at most C build tuples use the whole overflow area.
+
+A chain in memory is read with several lines in flight. Chain lines in memory
+are allocated at rising addresses and each new line links to the previous
+one, so the probe reads a burst of up to 16 lines ending at the line it needs
+next, before their links are known. Lines that turn out not to belong to the
+chain are dropped. Such reads stay inside the scratch region, and an error
+response on any of them ends the job with MEMORY_ERROR.
 
 ======================
 13. Suspend and resume

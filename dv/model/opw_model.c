@@ -1089,7 +1089,8 @@ static void run_join(mjob_t *job, desc_t *d, const opw_key_t *build_keys, const 
   uint64_t capacity = spm_bytes * 5 / 8 / (20 + (kb <= 8 ? 0 : slot));
   uint64_t nb = d->table[0].rows;
   uint64_t np = d->table[1].rows;
-  uint64_t required = nb <= capacity ? nb * slot : 2 * (nb + np) * slot + nb * slot;
+  uint64_t chain = slot < 24 ? 24 : slot; /* three tuples a 64-byte chain line */
+  uint64_t required = nb <= capacity ? nb * slot : 2 * (nb + np) * slot + nb * chain;
   uint8_t *records;
   uint64_t count;
   remainder_t *owed;

@@ -741,7 +741,7 @@
     slot = (((kb + 7) / 8 * 8 + 8) + 15) / 16 * 16;
     capacity = 2097152 * 5 / 8 / (20 + (kb <= 8 ? 0 : slot));
     scratch_size = build.rows <= capacity ? build.rows * slot :
-        2 * (build.rows + probe.rows) * slot + build.rows * slot;
+        2 * (build.rows + probe.rows) * slot + build.rows * (slot < 24 ? 24 : slot);
     job.descriptor = tb_alloc(pasid, 512);
     job.output_size = out_bytes;
     job.output_base = tb_alloc(pasid, out_bytes + 64);

@@ -87,7 +87,28 @@ module opw_hjoin
   logic [ SpmLineWidth:0] bucket_lines;
 
   assign rows = (cmd_q.build_rows > 64'((1 << RowsWidth) - 1)) ? '1 : RowsWidth'(cmd_q.build_rows);
-  assign groups = (RowsWidth - 5)'((32'(rows) * 5 + 255) >> 8);
+
+  // A partition above the on-chip limit C holds many copies of few keys, so
+  // its buckets are sized for C tuples and the rest of the allocation is
+  // left to its chains. C is taken from a table of the slot sizes, with T of
+  // 0 for keys of up to 8 bytes.
+  function automatic logic [RowsWidth-1:0] capacity(rec_shape_t shape);
+    logic [2:0] slot_units;
+    logic [RowsWidth-1:0] result;
+    slot_units = (shape.key_bytes > 8'd8) ? shape.slot_bytes[6:4] : 3'd0;
+    result = '0;
+    for (int u = 0; u <= 5; u++) begin
+      if (slot_units == 3'(u)) result = RowsWidth'(AreaLimit * 40 / (20 + 16 * u));
+    end
+    return result;
+  endfunction
+
+  logic [RowsWidth-1:0] limit;
+  logic [RowsWidth-1:0] bucket_rows;
+
+  assign limit = capacity(cmd_q.shape);
+  assign bucket_rows = (rows > limit) ? limit : rows;
+  assign groups = (RowsWidth - 5)'((32'(bucket_rows) * 5 + 255) >> 8);
   assign half_buckets = (groups == '0) ? BucketWidth'(8) :
       (32'(groups) > AreaLimit / 16) ? BucketWidth'(AreaLimit / 2) : BucketWidth'({groups, 3'd0});
   assign bucket_lines = (SpmLineWidth + 1)'({half_buckets, 1'b0});

@@ -144,6 +144,14 @@ module opw_sched_join
 
   assign table_rows = (walk.build_rows > 64'((1 << RowsWidth) - 1)) ? '1 :
       RowsWidth'(walk.build_rows);
+
+  // The buckets of a partition above C are sized for C tuples, as the engine
+  // sizes them. Such a partition holds many copies of few keys, and a bucket
+  // table for all of its rows would leave no room on chip for their chains.
+  logic [RowsWidth-1:0] bucket_rows;
+
+  assign bucket_rows = (walk.build_rows > 64'(walk.capacity)) ? RowsWidth'(walk.capacity) :
+      table_rows;
   assign slot_lanes = ctx_q.shape.slot_bytes[6:4];
 
   always_comb begin
@@ -158,7 +166,7 @@ module opw_sched_join
 
   always_ff @(posedge clk_i) begin
     if (state_q == StepSum) begin
-      groups_q <= (RowsWidth - 5)'(((RowsWidth + 3)'(table_rows) * 5 + 255) >> 8);
+      groups_q <= (RowsWidth - 5)'(((RowsWidth + 3)'(bucket_rows) * 5 + 255) >> 8);
       tuple_span_q <= (slot_lanes > 3'd1) ?
           ((RowsWidth + 3)'(table_rows) * (RowsWidth + 3)'(slot_lanes) + (RowsWidth + 3)'(3)) >> 2 :
           '0;
