@@ -350,7 +350,14 @@ module opw_sched_plan
     end
   end
 
-  // Scratch region of a partitioned JOIN, 2 (Nb + Np) S + Nb S
+  // Scratch region of a partitioned JOIN, 2 (Nb + Np) S + Nb max(S, 24).
+  // A memory chain line holds three tuples, so 16-byte slots are counted at
+  // 24 bytes.
+  logic [63:0] chain_bytes;
+
+  assign chain_bytes = (slot_units == 3'd1) ?
+      (table_i.row_count << 4) + (table_i.row_count << 3) : required_q;
+
   always_ff @(posedge clk_i) begin
     if (state_q == PlanCheck) begin
       probe_low_q  <= (slot_units[0] ? probe_table_i.row_count : 64'd0) +
@@ -359,7 +366,7 @@ module opw_sched_plan
     end
     if (state_q == PlanArea) begin
       probe_bytes_q <= (probe_low_q + probe_high_q) << 4;
-      split_q       <= (required_q << 1) + required_q;
+      split_q       <= (required_q << 1) + chain_bytes;
     end
     if (state_q == PlanWeight) split_q <= split_q + (probe_bytes_q << 1);
   end
