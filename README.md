@@ -134,7 +134,7 @@ The other test targets are listed below.
 |-------------------------------------------|--------------------------------------------------------|
 | `make -f dv/test.mk perf`                 | Performance runs and long tests of dv/tests/perf.list  |
 | `make -f dv/test.mk sim`                  | Builds the simulator only (build/verif/obj)            |
-| `build/verif/obj/Vopw_tb_top +test=NAME`  | One test; `+seed=`, `+stall=`, `+rd_latency=`, `+timeout=` and `+trace_axi` change the run |
+| `build/verif/obj/Vopw_tb_top +test=NAME`  | One test; `+seed=`, `+stall=`, `+rd_latency=`, `+timeout=` and `+trace_axi` change the run, and `+progress=N` prints the AXI traffic every N cycles |
 
 The testbench (dv/tb) drives opw_top through an AXI4-Lite host model and an
 AXI4 memory model with 300 cycles of latency, 5 percent random stalls on every
@@ -167,9 +167,9 @@ test` and are listed in dv/tests/known_issues.list.
 
 | Issue | Reason |
 |-------|--------|
-| test_join_chain_spill does not finish within its 600 s limit | All build keys are equal, so the partitioned JOIN repartitions without splitting and builds with chains. Where the time goes is not yet located |
-| test_join_abort_chain_barrier does not finish within its 600 s limit | A partition above the on-chip limit now keeps on chip only the chain lines that C tuples of one key need (section 12.4) and chains the rest in the scratch region. The memory chain walker has one chain line in flight, and where the time goes is not yet located |
-| A partitioned JOIN of 16-byte slots with very many copies of one key can end with SCRATCH_OVERFLOW where the model expects OK (test_join_dup_key_chain_area, 100,000 copies, also past its 900 s limit) | Memory chains hold three tuples a line, 21.3 bytes a tuple against the 16 bytes a tuple of the chain term of the scratch region size. A single-key partition fails above about 82,800 build rows |
+| test_join_chain_spill and test_join_abort_chain_barrier have not been rerun since the chain walk was changed | A walk of a memory chain had one line in flight, and a walk cut short by an abort waited for lines that opw_rd drops for a killed job. The walk now reads memory chains in bursts of up to 16 lines and ends at the kill, but the simulator build did not finish within the session |
+| test_join_dup_key_chain_area has not been rerun since the chain term of the scratch region size was changed | Memory chains hold three tuples a line, 21.3 bytes a tuple, against 16 bytes a tuple in the old chain term. The term is now Nb max(S, 24), and the buckets of a partition above C are sized for C, which leaves the rest of the allocation to its chains |
+| A memory chain walk is limited to about 16 lines a read latency | The chain reader owns one 16-beat reorder-buffer slot in opw_rd, so one burst is on the port at a time |
 | Join probe at 1.98 probes a cycle at the top level (before the full-key compare) and 1.49 in the unit testbench, against 2.5, and 0.04 probes a cycle in the unit testbench when every long key shares one 8-byte prefix | A chain walk blocks the probe group behind it and the probe request buffers are two deep. Long keys now have up to 16 full-key compares in flight, but a chain walk of long keys waits for one compare result at a time |
 | Chain matches leave at up to three pairs a beat, and right outer joins and long keys at one | Pairs of different chain lines are not packed into one beat |
 | `duplicates` still lists 31 pairs in rtl/hjoin, mostly port lists, stability assertions and instance blocks | The read-port logic of every pass now uses opw_hjoin_rdport and the error pick of both DMAs is opw_err_pick, and the remaining pairs were not reworked |
