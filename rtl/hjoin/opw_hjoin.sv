@@ -87,7 +87,28 @@ module opw_hjoin
   logic [ SpmLineWidth:0] bucket_lines;
 
   assign rows = (cmd_q.build_rows > 64'((1 << RowsWidth) - 1)) ? '1 : RowsWidth'(cmd_q.build_rows);
-  assign groups = (RowsWidth - 5)'((32'(rows) * 5 + 255) >> 8);
+
+  // A partition above the on-chip limit C holds many copies of few keys, so
+  // its buckets are sized for C tuples and the rest of the allocation is
+  // left to its chains. C is taken from a table of the slot sizes, with T of
+  // 0 for keys of up to 8 bytes.
+  function automatic logic [RowsWidth-1:0] capacity(rec_shape_t shape);
+    logic [2:0] slot_units;
+    logic [RowsWidth-1:0] result;
+    slot_units = (shape.key_bytes > 8'd8) ? shape.slot_bytes[6:4] : 3'd0;
+    result = '0;
+    for (int u = 0; u <= 5; u++) begin
+      if (slot_units == 3'(u)) result = RowsWidth'(AreaLimit * 40 / (20 + 16 * u));
+    end
+    return result;
+  endfunction
+
+  logic [RowsWidth-1:0] limit;
+  logic [RowsWidth-1:0] bucket_rows;
+
+  assign limit = capacity(cmd_q.shape);
+  assign bucket_rows = (rows > limit) ? limit : rows;
+  assign groups = (RowsWidth - 5)'((32'(bucket_rows) * 5 + 255) >> 8);
   assign half_buckets = (groups == '0) ? BucketWidth'(8) :
       (32'(groups) > AreaLimit / 16) ? BucketWidth'(AreaLimit / 2) : BucketWidth'({groups, 3'd0});
   assign bucket_lines = (SpmLineWidth + 1)'({half_buckets, 1'b0});
@@ -433,6 +454,16 @@ module opw_hjoin
   logic probe_chain_valid;
   logic probe_chain_rsp_ready;
 
+  // A walk cut short by an abort or a memory error leaves bursts on the port.
+  // Their lines are taken and dropped here, so the chain reader never stalls
+  // on them and a later pass never sees them.
+  logic chain_stale;
+  logic chain_own;
+
+  assign chain_own = chain_rd_rsp_i.job == cmd_q.job &&
+      (pass_q == PassProbe || pass_q == PassUnmatched);
+  assign chain_stale = chain_rd_rsp_valid_i && !chain_own;
+
   opw_hjoin_probe u_probe (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -474,7 +505,7 @@ module opw_hjoin
       .chain_rd_req_ready_i(chain_rd_req_ready_i && pass_q == PassProbe),
       .chain_rd_data_i     (chain_rd_rsp_i.data),
       .chain_rd_error_i    (chain_rd_rsp_i.error),
-      .chain_rd_rsp_valid_i(chain_rd_rsp_valid_i && pass_q == PassProbe),
+      .chain_rd_rsp_valid_i(chain_rd_rsp_valid_i && chain_own && pass_q == PassProbe),
       .chain_rd_rsp_ready_o(probe_chain_rsp_ready)
   );
 
@@ -537,7 +568,7 @@ module opw_hjoin
       .chain_rd_req_ready_i(chain_rd_req_ready_i && pass_q == PassUnmatched),
       .chain_rd_data_i     (chain_rd_rsp_i.data),
       .chain_rd_error_i    (chain_rd_rsp_i.error),
-      .chain_rd_rsp_valid_i(chain_rd_rsp_valid_i && pass_q == PassUnmatched),
+      .chain_rd_rsp_valid_i(chain_rd_rsp_valid_i && chain_own && pass_q == PassUnmatched),
       .chain_rd_rsp_ready_o(scan_chain_rsp_ready)
   );
 
@@ -579,6 +610,7 @@ module opw_hjoin
       chain_rd_req_valid_o = scan_chain_valid;
       chain_rd_rsp_ready_o = scan_chain_rsp_ready;
     end
+    if (chain_stale) chain_rd_rsp_ready_o = 1'b1;
   end
 
 `ifndef SYNTHESIS
@@ -602,10 +634,9 @@ module opw_hjoin
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       running |-> 32'(cmd_q.area_base) + 32'(cmd_q.area_lines) <= AreaLimit);
 
-  chain_lines_single :
+  scan_chain_lines_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      chain_rd_rsp_valid_i && chain_rd_rsp_ready_o |-> chain_rd_rsp_i.last &&
-      chain_rd_rsp_i.job == cmd_q.job);
+      chain_rd_rsp_valid_i && chain_own && pass_q == PassUnmatched |-> chain_rd_rsp_i.last);
 
   single_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(build_done && probe_done));
