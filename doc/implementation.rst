@@ -207,7 +207,11 @@ opw_norm                  not run   \-                           \-           sy
 opw_hjoin                 not run   \-                           \-           synth-unit stopped in ABC after
                                                                               25 minutes
 opw_hjoin_probe           not run   \-                           \-           synth-unit stopped in ABC after
-                                                                              68 minutes
+                                                                              68 minutes, before the split into
+                                                                              the three units below
+opw_hjoin_probe_read      not run   \-                           \-           not started
+opw_hjoin_probe_confirm   not run   \-                           \-           not started
+opw_hjoin_probe_emit      not run   \-                           \-           not started
 opw_bsort                 not run   \-                           \-           not started
 ========================  ========  ===========================  ===========  ==================================
 

@@ -99,6 +99,9 @@ rtl/hjoin/opw_hjoin_rdport.sv
 rtl/hjoin/opw_hjoin_verify.sv
 rtl/hjoin/opw_hjoin_store.sv
 rtl/hjoin/opw_hjoin_rowfetch.sv
+rtl/hjoin/opw_hjoin_probe_read.sv
+rtl/hjoin/opw_hjoin_probe_confirm.sv
+rtl/hjoin/opw_hjoin_probe_emit.sv
 rtl/hjoin/opw_hjoin_probe.sv
 rtl/hjoin/opw_hjoin.sv
 rtl/filt/opw_filt_pkg.sv

@@ -117,6 +117,37 @@ package opw_hjoin_pkg;
     spm_line_t              meta_line;       // chain lines used, right outer joins only
   } hj_layout_t;
 
+  // ===========================================================================
+  // Probe pipeline
+  // ===========================================================================
+
+  localparam int unsigned ProbePorts = 2 * Lanes;  // two bucket reads a lane
+  localparam int unsigned ProbePortWidth = $clog2(ProbePorts);
+
+  // A probe group of up to four lanes, with the port whose read each bucket
+  // takes its data from
+  typedef struct packed {
+    logic [Lanes-1:0]                          valid;
+    logic [Lanes-1:0]                          need;
+    hj_rec_t [Lanes-1:0]                       rec;
+    logic [ProbePorts-1:0][ProbePortWidth-1:0] src;
+    logic [ProbePorts-1:0]                     push;
+    spm_line_t [ProbePorts-1:0]                line;
+  } probe_group_t;
+
+  // A long-key probe waiting for its full-key compares
+  typedef struct packed {
+    logic                      valid;
+    logic                      need;
+    hj_rec_t                   rec;
+    logic [2*SlotsPerLine-1:0] compared;  // slots sent to the compare
+    logic [1:0]                walk;
+    link_t [1:0]               link;
+    spm_line_t [1:0]           line;
+    logic                      ecc;
+    logic                      walk_key;  // key kept for a chain walk
+  } probe_confirm_t;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -22,6 +22,9 @@ SOURCES := \
 	$(ROOT)/rtl/hjoin/opw_hjoin_verify.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_store.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_rowfetch.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_probe_read.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_probe_confirm.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_probe_emit.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_probe.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin.sv \
 	tb_hjoin.sv
