@@ -652,7 +652,7 @@ module opw_cmdq_core
   // ===========================================================================
 
   assign perf_o.launched = launch_done_valid;
-  assign perf_o.retired = retire_taken || barrier_end_valid;
+  assign perf_o.retired = 2'(retire_taken) + 2'(barrier_end_valid);
   assign perf_o.rd_beat = 1'b0;
   assign perf_o.wr_beat = 1'b0;
   assign perf_o.doorbell = doorbell_taken;

@@ -749,12 +749,13 @@ package opw_pkg;
   // Counters
   // ===========================================================================
 
+  // A job and a barrier can retire in the same cycle
   typedef struct packed {
-    logic launched;
-    logic retired;
-    logic rd_beat;
-    logic wr_beat;
-    logic doorbell;
+    logic       launched;
+    logic [1:0] retired;
+    logic       rd_beat;
+    logic       wr_beat;
+    logic       doorbell;
   } perf_event_t;
 
   // ===========================================================================

@@ -274,7 +274,7 @@ module opw_csr_tb;
       @(negedge clk);
       ecc_corrected     = ($urandom_range(1) == 0);
       ecc_uncorrectable = 1'b0;
-      perf              = 5'($urandom());
+      perf              = perf_event_t'($urandom());
       @(negedge clk);
       ecc_corrected_sent += ecc_corrected;
       perf_sent[0] += perf.launched;
