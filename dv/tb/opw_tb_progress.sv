@@ -30,6 +30,8 @@ module opw_tb_progress
   localparam int unsigned Ids = 1 << AxiIdWidth;
 
   longint interval;
+  longint idle_limit;
+  string  test_name;
   longint reads_issued;
   longint reads_done;
   longint chain_issued;
@@ -44,6 +46,8 @@ module opw_tb_progress
 
   initial begin
     if (!$value$plusargs("progress=%d", interval)) interval = 0;
+    if (!$value$plusargs("idle=%d", idle_limit)) idle_limit = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "test_reset_idle";
   end
 
   // ===========================================================================
@@ -59,12 +63,13 @@ module opw_tb_progress
       writes_issued    = 0;
       writes_done      = 0;
       write_beats      = 0;
-      last_read_cycle  = 0;
-      last_write_cycle = 0;
+      last_read_cycle  = cycle_i;
+      last_write_cycle = cycle_i;
       foreach (read_open[i]) read_open[i] = 0;
       foreach (write_open[i]) write_open[i] = 0;
     end else begin
       if (arvalid_i && arready_i) begin
+        last_read_cycle = cycle_i;
         reads_issued++;
         read_open[arid_i]++;
         if (arid_i == AxiIdWidth'(ChainId)) chain_issued++;
@@ -78,6 +83,7 @@ module opw_tb_progress
         end
       end
       if (awvalid_i && awready_i) begin
+        last_write_cycle = cycle_i;
         writes_issued++;
         write_open[awid_i]++;
       end
@@ -114,6 +120,27 @@ module opw_tb_progress
 
       // The log is read after a wall-clock kill, so it must not sit in a buffer
       $fflush();
+    end
+  end
+
+  // ===========================================================================
+  // Idle watchdog
+  // ===========================================================================
+
+  // A hang that leaves the port quiet ends here, long before the cycle
+  // watchdog, because a stopped design simulates no faster than a busy one
+  always @(posedge clk_i) begin
+    if (idle_limit > 0 && rst_ni &&
+        cycle_i - ((last_read_cycle > last_write_cycle) ? last_read_cycle : last_write_cycle)
+        > idle_limit) begin
+      $display("FAIL [%0d]: no AXI transfer for %0d cycles in %s (last R %0d, last W %0d)",
+               cycle_i, idle_limit, test_name, last_read_cycle, last_write_cycle);
+      $display("PROGRESS [%0d] reads %0d/%0d chain %0d/%0d writes %0d/%0d open AR%s open AW%s",
+               cycle_i, reads_done, reads_issued, chain_done, chain_issued, writes_done,
+               writes_issued, open_ids(read_open), open_ids(write_open));
+      $display("RESULT %s FAIL", test_name);
+      $fflush();
+      $finish;
     end
   end
 
