@@ -11,6 +11,8 @@ SOURCES := \
 	$(ROOT)/rtl/lib/opw_fifo.sv \
 	$(ROOT)/rtl/lib/opw_ram_1r1w.sv \
 	$(ROOT)/rtl/norm/opw_norm_pkg.sv \
+	$(ROOT)/rtl/norm/opw_norm_tile.sv \
+	$(ROOT)/rtl/norm/opw_norm_col.sv \
 	$(ROOT)/rtl/norm/opw_norm_key.sv \
 	$(ROOT)/rtl/norm/opw_norm_pack.sv \
 	$(ROOT)/rtl/norm/opw_norm.sv \
