@@ -76,8 +76,8 @@ R10   A 64-byte merge node compares two 64-byte   Critical  Nodes carry a 64-bit
       misses 1876 ps, and 31 such nodes exceed              FIFOs, and equal codes fall back to a
       the cell budget.                                      multi-cycle full compare.
 R11   512 equality comparators for in-lists of    Critical  8-byte comparators, longer strings at 8     opw_filt synthesis
-      up to 65 bytes come to about 350,000                  bytes a cycle, in-lists sorted and          (57,208 cells, known
-      cells.                                                searched in four pipelined steps            issue)
+      up to 65 bytes come to about 350,000                  bytes a cycle, in-lists sorted and          (about 301,600 cells,
+      cells.                                                searched in four pipelined steps            known issue)
                                                             (section 9).
 R12   The scratchpad crossbar, ECC and            Critical  The bank slice and the crossbar are         make synth-unit of each
       pipeline come to about 95,000 cells,                  separate layout units.                      slice, make pnr of the
@@ -175,23 +175,23 @@ F1    A SORT with a RANGE predicate on its key    Major     Each predicate has i
       rows a cycle, so opw_bsort receives 2.0               give 3.87 rows a cycle and eight on one     test``)
       records a cycle, and eight predicates                 column 3.90.
       give 0.5.
-F2    A JOIN fails its filter check and the       Minor     The retire interface carries the job        test_errlog_job_and_record
-      write of its completion record returns                error and the record write error apart,     (not yet run),
+F2    A JOIN fails its filter check and the       Minor     The retire interface carries the job        test_errlog_job_and_record,
+      write of its completion record returns                error and the record write error apart,
       SLVERR. Two log entries are expected,                 and opw_cmdq logs the job error first and   record_error_entries (opw_cmdq
       but only the completion error is logged.              the record error after it (section 14.1).   unit test),
                                                                                                         test_completion_error
                                                                                                         (opw_sched unit test)
 F3    Two program bursts of a filter are in       Minor     The program read multiplexer keeps the      test_errlog_program_burst
-      flight and the first returns SLVERR. The              AxADDR of each filter burst in flight in a  (not yet run)
+      flight and the first returns SLVERR. The              AxADDR of each filter burst in flight in a
       log shows the address of the second.                  small FIFO and logs that of the burst
                                                             whose response carries the error.
 F4    The input of a PARTITION changes between    Minor     Software must leave the descriptor,         Rule (section 13.1)
       its histogram and scatter passes, so the              tables and filter program unchanged until
       scatter finds more records for a                      the completion record (section 13.1).
       partition than were counted.
-F5    A filter on a non-key column of the build   Minor     Only passes that scan the input tables      None yet. No test filters a
-      side of a partitioned JOIN reaches the                are filtered, and record scans of           partitioned JOIN (known
-      per-partition build pass, whose record                partitions get a pass-all command.          issue)
+F5    A filter on a non-key column of the build   Minor     Only passes that scan the input tables      test_join_filter_partitioned
+      side of a partitioned JOIN reaches the                are filtered, and record scans of
+      per-partition build pass, whose record                partitions get a pass-all command.
       scan has no such column.
 F6    A memory chain line is written twice        Minor     Writes with one AWID are performed in       test_join_build_same_bucket
       while the first write awaits its B                    issue order, and the chain writer uses

@@ -210,51 +210,58 @@ opw_spm_bank              15,775    32 (256x32), 11,236 um2      +336.9 ps    sy
 opw_spm_return            6,697     none                         +1,119.0 ps  synth-unit (one read port slice)
 opw_spm_request_layout    208       none                         +1,343.2 ps  synth-unit (one bank slice with
                                                                               port flops)
-opw_cmdq_table            78,032    5                            -282.1 ps    synth-unit with the hierarchy kept,
-                                                                              before the index address flop
-                                                                              (24,699 own cells, index tables
-                                                                              of 21,155, 17,524 and 14,650)
 opw_cmdq_core             18,006    10                           +506.9 ps    synth-unit
 opw_cmdq_fetch            27,146    none                         +515.7 ps    synth-unit
 opw_cmdq_barrier          16,841    none                         +271.6 ps    synth-unit
-opw_sched                 127,675   30                           -362.9 ps    synth-unit, with the partitioned
-                                                                              JOIN
-opw_sched_seq             58,268    38                           -524.0 ps    synth-unit, on RTL with a per-leaf
-                                                                              resume that was withdrawn
-opw_sched_plan            14,123    none                         -114.5 ps    synth-unit, on the same RTL
+opw_cmdq_access           5,987     5                            +384.8 ps    synth-unit
+opw_cmdq_state            19,633    none                         +285.0 ps    synth-unit
+opw_cmdq_index            21,228    none                         +662.2 ps    synth-unit (three reads, two
+                                                                              writes)
+opw_sched_seq             17,951    38                           +471.4 ps    synth-unit, with opw_sched_ctx
+opw_sched_stage           18,133    none                         +68.8 ps     synth-unit
+opw_sched_join            26,324    none                         +436.9 ps    synth-unit
+opw_sched_plan            14,684    none                         +199.7 ps    synth-unit, before the chain term
+                                                                              of section 12.3 changed
+opw_sched_table           21,494    none                         +839.9 ps    synth-unit, before the fields of
+                                                                              the selected job were added
+opw_sched_cmd             29,986    none                         +355.7 ps    synth-unit, before the retire
+                                                                              handshake output and the record
+                                                                              write error were added
+opw_sched_res             6,933     none                         +630.4 ps    synth-unit
+opw_sched_fetch           2,933     8                            +954.5 ps    synth-unit
+opw_sched_rdmux           1,558     none                         +854.2 ps    synth-unit, before the burst
+                                                                              address queue
 opw_rd                    211,378   90                           -2,621.4 ps  synth-unit with the hierarchy kept,
-                                                                              before the scan split
+                                                                              before the scan split (parts in
+                                                                              section 5.4)
 opw_rd_readout            22,180    74                           -2,831.0 ps  synth-unit
 opw_rd_scan               132,021   16                           -921.6 ps    synth-unit with the hierarchy kept,
                                                                               before the scan split and the
                                                                               segment register
 opw_wr                    191,770   54                           -88.5 ps     synth-unit with the hierarchy kept,
                                                                               before the split into streams,
-                                                                              client queues and port (streams
-                                                                              33,614 to 33,750, control request
-                                                                              queues 5,859 each, burst beats
-                                                                              5,045)
+                                                                              client queues and port
 opw_wr_port               31,399    2                            +354.0 ps    synth-unit
 opw_wr_stream             34,383    13                           +486.2 ps    synth-unit, before the reload state
 opw_merge_subtree         35,527    none                         +559.7 ps    synth-unit (four leaves, one of
                                                                               eight)
 opw_merge_wide            28,831    none                         +569.5 ps    synth-unit (four-wide node, one of
                                                                               seven)
-opw_merge_root            47,437    none                         +409.7 ps    synth-unit, after the leaf storage
-                                                                              and leaf codes moved to their own
-                                                                              units (94,306 cells, 269 macros
-                                                                              and -7,288.0 ps before)
-opw_merge_store           9,637     64 (128x64 register file)    +1,040.4 ps  synth-unit (one of four per
-                                                                              tree)
+opw_merge_root            47,437    none                         +409.7 ps    synth-unit, before the split into
+                                                                              opw_merge_join and opw_merge_tie
+opw_merge_store           9,637     64 (128x64 register file)    +1,040.4 ps  synth-unit (one of four per tree)
 opw_merge_lcode           25,266    13 (32x46 register file)     -81.8 ps     synth-unit
 opw_merge_out             1,606     none                         +437.2 ps    synth-unit
-opw_merge_refill          not run   \-                           \-           synth-unit stopped in ABC after 45
-                                                                              minutes on a loaded machine
-opw_merge_fetch           not run   \-                           \-           not started
+opw_merge_join            not run   \-                           \-           not reached in the session
+opw_merge_tie             not run   \-                           \-           not reached in the session
+opw_merge_refill          not run   \-                           \-           stopped in ABC after 45 minutes on
+                                                                              a loaded machine
+opw_merge_fetch           not run   \-                           \-           not reached in the session
 opw_part_ctrl             11,570    14                           +312.4 ps    synth-unit
 opw_part_hash             18,633    none                         +649.2 ps    synth-unit
 opw_part_hist             8,988     32                           +171.9 ps    synth-unit
-opw_part_scatter          16,429    56                           +177.0 ps    synth-unit
+opw_part_scatter          16,429    56                           +177.0 ps    synth-unit, before the scatter
+                                                                              banks
 opw_part_bank             31,873    7 (128x64 register file)     +203.7 ps    synth-unit (one of eight)
 opw_part_dispatch         16,589    none                         +577.1 ps    synth-unit
 opw_part_align            7,112     none                         +288.7 ps    synth-unit
@@ -262,87 +269,65 @@ opw_part_port             10,224    none                         +355.8 ps    sy
 opw_part_out              12,295    12                           +489.5 ps    synth-unit
 opw_filt_front            32,126    12                           +360.9 ps    synth-unit
 opw_filt_eval             33,681    14                           +53.0 ps     synth-unit (one of eight)
-opw_merge                 not run   \-                           \-           synth-unit stopped by the kernel
-                                                                              after 42 minutes at 3.1 GB
-opw_norm                  not run   \-                           \-           synth-unit not finished (145,474
-                                                                              generic gates into mapping)
-opw_norm_key              not run   \-                           \-           synth-unit stopped in its coarse
-                                                                              passes after 25 minutes on a
-                                                                              loaded machine
-opw_norm_pack             10,831    none                         +929.9 ps    synth-unit, on the tree before the
-                                                                              opw_norm changes
-opw_hjoin                 not run   \-                           \-           synth-unit stopped in ABC after
-                                                                              25 minutes
-opw_hjoin_probe           not run   \-                           \-           synth-unit stopped in ABC after
-                                                                              68 minutes, before the split into
-                                                                              the three units below
-opw_hjoin_probe_read      not run   \-                           \-           not started
-opw_hjoin_probe_confirm   not run   \-                           \-           not started
-opw_hjoin_probe_emit      not run   \-                           \-           not started
-opw_bsort                 not run   \-                           \-           not started
-opw_bsort_net             66,301    none                         +1,108.8 ps  synth-unit, on the tree before the
-                                                                              opw_bsort changes
-opw_bsort_refine          19,447    none                         +307.6 ps    synth-unit, on the tree before the
-                                                                              opw_bsort changes
-opw_bsort_out             17,917    none                         -40.5 ps     synth-unit, on the tree before the
-                                                                              opw_bsort changes
+opw_norm_col              36,917    none                         -55.8 ps     synth-unit (one of four)
+opw_norm_pack             10,831    none                         +929.9 ps    synth-unit, before the split of
+                                                                              section 5.6
+opw_norm_tile             not run   \-                           \-           not reached in the session
+opw_norm_key              not run   \-                           \-           stopped in its coarse passes after
+                                                                              25 minutes, before the split
+opw_bsort_net_lo          38,488    none                         +1,120.6 ps  synth-unit
+opw_bsort_refine          19,447    none                         +307.6 ps    synth-unit, before the split
+opw_bsort_out             17,917    none                         -40.5 ps     synth-unit, before the split
+opw_bsort_net_hi          not run   \-                           \-           not reached in the session
+opw_bsort_in              not run   \-                           \-           not reached in the session
+opw_bsort_issue           not run   \-                           \-           not reached in the session
+opw_hjoin                 not run   \-                           \-           stopped in ABC after 25 minutes
+opw_hjoin_probe           not run   \-                           \-           stopped in ABC after 68 minutes,
+                                                                              before its split into
+                                                                              opw_hjoin_probe_read, _confirm
+                                                                              and _emit, which were not run
 ========================  ========  ===========================  ===========  ==================================
 
-Under the 40,000-cell limit of a layout unit are ``opw_csr``, the scratchpad
-slices, the command queue units other than ``opw_cmdq_table``, ``opw_wr_port``,
-``opw_wr_stream``, the merge subtrees, wide nodes, leaf storage, leaf codes and
-output stage, every partitioner unit, the refinement and output stages of the
-sorter, the record packer of the key encoder, the filter front end and
-evaluators, and the library. The bitonic network ``opw_bsort_net`` is over the
-limit with 66,301 cells and meets timing. The failing paths are listed below.
+Before the split of the run generator, its network ``opw_bsort_net`` came to
+66,301 cells with +1,108.8 ps, over the limit. ``opw_cmdq_table``,
+``opw_sched``, ``opw_bsort``, ``opw_norm`` and ``opw_merge_root`` now only
+instantiate layout units. Under the 40,000-cell limit of a layout unit are
+every unit in the table above except ``opw_rd``, ``opw_rd_scan``,
+``opw_wr`` and ``opw_merge_root`` as synthesized, whose splits are described in
+section 5. The failing setup paths are listed below.
 
-* ``opw_cmdq_table``: the doorbell read stage (index read, 32-bit subtract and
-  ring-size compare). The index read address now comes from its own flop, and
-  the path has not been timed again.
-* ``opw_rd``: the reorder-buffer read-out loop (scan state, order head, count
-  lookup, pick, read address and count update), and at the slow corner mostly
-  unbuffered fanout from the R channel into the per-ID beat counts, in the run
-  before the read-out changes. The pick now compares the arrived and read beats
-  held with each client's current burst, so no per-ID count is looked up ahead
-  of it. In the latest run the worst path starts at the scan state (flush and
-  stripe flags), selects the scan stream and makes the pick, and then drives
-  the bulk ID release into the ID pool of ``opw_rd_track`` through one
-  unbuffered net with a fanout of 75, which alone takes 2,390 ps. Registering
-  the release in ``opw_rd_track``, so that a bulk ID returns to the pool one
-  cycle later, would take the pool decode off this path. It has not been done.
-* ``opw_rd_readout`` on its own: ``flush_i`` through the scan stream select
-  and the pick to ``rd_slot_o``, whose net has a fanout of 75 and takes
-  2,400 ps before buffering. The unit also fails hold by 4.9 ps (WC) and
-  12.8 ps (BC) from ``grant_last_i`` to a data pin of the slot table macro,
-  as the filter units do before placement.
+* ``opw_rd`` and ``opw_rd_readout``: the worst path starts at the scan state
+  (flush and stripe flags), selects the scan stream and makes the read-out
+  pick, and then drives the bulk ID release into the ID pool of
+  ``opw_rd_track`` through one unbuffered net with a fanout of 75, which alone
+  takes about 2,400 ps. Registering the release in ``opw_rd_track``, so that a
+  bulk ID returns to the pool one cycle later, would take the pool decode off
+  this path. It has not been done.
 * ``opw_rd_scan``: the gather line window (the held line compare, the first
   line to read and the line count) into the range join of the burst issue and
-  the item queue, 58 levels deep. The burst issue now registers each segment on
-  entry, so the window and the join fall in different cycles. This has not
+  the item queue, 58 levels deep. The burst issue now registers each segment
+  on entry, so the window and the join fall in different cycles. This has not
   been timed again.
-* ``opw_sched`` and ``opw_sched_seq``: ``launch_valid_i`` (in the sequencer,
-  ``service_i``) into the sequencer state register through a net with a fanout
-  of 39.
-* ``opw_sched_plan``: ``job_i`` into the product register ``times_units_q``.
 * ``opw_merge_lcode``: ``slot_lanes_i`` through 25 cells to ``line_codes_o``.
-  The path runs from port to port, so it has only the part of the cycle that the
-  input and output delays leave.
+  The path runs from port to port, so it has only the part of the cycle that
+  the input and output delays leave.
 * ``opw_bsort_out``: ``lanes_per_record_i`` through 22 cells to
   ``store_row_o``, also from port to port.
+* ``opw_norm_col``: ``offset_i`` through the value window, the encoder and the
+  byte placement into ``placed1_o`` (section 5.6).
 
-The root of the merge tree failed by 7,288 ps from ``store_leaf_i`` to the
-read address of the leaf storage macros. The leaf storage now sits in four
-storage units and the leaf codes in a unit of their own, every storage request
-is registered, and the root meets timing with +409.7 ps. The macro count of the
-tree did not fall, because each storage unit holds 64 macros.
+The earlier failures of ``opw_cmdq_table`` (-282.1 ps), ``opw_sched``
+(-362.9 ps), ``opw_sched_seq`` (-524.0 ps) and ``opw_sched_plan`` (-114.5 ps)
+are gone in their layout units. The root of the merge tree failed by
+7,288 ps before its leaf storage and leaf codes moved to their own units.
 
-Before placement, two inputs of ``opw_filt_eval`` and ``opw_filt_front`` reach
-a RAM macro pin directly (the word RAM write address and the record queue
-data), and fail hold by 4.9 ps at the slow corner and 12.8 ps at the fast
-corner.
-In the same way ``init_state_i`` of ``opw_part_bank`` reaches the write data
-of its state RAM through two cells and fails hold by 2.8 ps at the fast corner
-before placement.
+Before placement, some inputs reach a RAM macro pin directly and fail hold by a
+few picoseconds until the hold repair after clock tree synthesis: the word RAM
+write address and the record queue data of ``opw_filt_eval`` and
+``opw_filt_front`` (4.9 ps at the slow corner and 12.8 ps at the fast corner),
+``grant_last_i`` of ``opw_rd_readout`` (the same figures), ``init_state_i`` of
+``opw_part_bank`` (2.8 ps at the fast corner) and ``fetch_ctx_queue_i`` of
+``opw_cmdq_access`` (6.6 ps at the fast corner).
 
 4.2 Layout
 ----------
@@ -440,11 +425,31 @@ fetch address stage and the other the doorbells, register accesses and the
 read-index write-back. This took the unit from about 218,000 generic gates to
 148,552 cells. The unit is now split into layout units placed side by side
 inside ``opw_cmdq``: the core (18,006 cells), the packet fetch (27,146), the
-barrier engine (16,841) and the queue table. Each of the three queue index
-tables (write, fetch and read index) is its own ``opw_cmdq_index`` with only
-the read and write ports it needs. The queue table with its index tables is
-still 78,032 cells and must be split further, for example with the index
-tables as their own layout units.
+barrier engine (16,841) and the queue table. The queue table
+``opw_cmdq_table`` only instantiates layout units: the doorbell and register
+access unit ``opw_cmdq_access`` (doorbell pipeline, queue register requests,
+context RAMs and error log), the queue state ``opw_cmdq_state`` and the write,
+fetch and read index tables, each an ``opw_cmdq_index`` with only the read and
+write ports it needs. ``make synth-unit`` takes ``opw_cmdq_index`` with its
+default ports, three reads and two writes as in the read index table, which
+are the most of the three.
+
+The doorbell read stage forms the write-index and read-index differences and
+the check stage compares them with the ring size. The write-index difference
+is formed twice, against the table and against the value that the check stage
+is writing, and the select between the two follows the subtract. The doorbell
+therefore still takes two stages.
+
+``opw_sched`` also only instantiates layout units: the sequencer
+``opw_sched_seq`` with its context RAM, the descriptor beats, pass counts and
+merge geometry in ``opw_sched_stage``, the JOIN steps ``opw_sched_join``, the
+job table, which also returns the fields of the job that the sequencer has
+selected, the descriptor fetch, the read multiplexer, the resources, the
+command builders and the plan. The context RAM takes its read and write
+requests from flops, so the service pick and the launch handshake no longer
+drive the enable and address pins of its 38 macros, and a service reads the
+context one cycle later than before. The plan registers the slot multiple
+before it forms the row products.
 
 The write DMA ``opw_wr`` is split the same way into four record streams
 (``opw_wr_stream``), three control client queues (``opw_wr_ctrl``), the burst
@@ -499,3 +504,85 @@ The slang front end of Yosys does not accept ``$onehot`` in synthesized logic.
 The SEC-DED decoder used it and stopped every synthesis run until it was
 replaced in the RTL. Assertions are ignored by the front end, so system
 functions inside ``ifndef SYNTHESIS`` blocks are not affected.
+
+5.6 Sort datapath
+-----------------
+
+The run generator, the key normalizer and the root of the merge tree are split
+into layout units, and each parent only connects its units. The cycle timing
+of every unit is unchanged by the split, and the unit testbenches give the same
+rates as before it (3.96 records a cycle for the run generator, 4.00 rows a
+cycle for the normalizer).
+
+The units of ``opw_bsort`` are listed in the table below.
+
+======================  ==============================================================
+Unit                    Content
+======================  ==============================================================
+``opw_bsort_in``        Pass control, input assembly, the four lane-store RAMs and the
+                        staging words of the two network halves
+``opw_bsort_issue``     Pass issue, group credits, the even and odd holds, the final
+                        compare-exchange layer and the order queue
+``opw_bsort_net_lo``    Input register and the six stages of network levels 1 to 3
+``opw_bsort_net_hi``    The four stages of network level 4
+``opw_bsort_refine``    Tie-break rounds on the later key words
+``opw_bsort_out``       Group writer and half tokens
+======================  ==============================================================
+
+Both network units are built from ``opw_bsort_stage``, one compare-exchange
+rank with its register. A stage with its 1,200 flops comes to about 5,500
+cells, so ``opw_bsort_net_lo`` (38,488 cells with its input register) is close
+to the limit. Its worst stage-to-stage path leaves +1,120.6 ps at the slow
+corner, so two compare-exchange stages would fit between registers and the
+network could drop about half of its flops. Neither this nor moving one stage
+into ``opw_bsort_net_hi`` has been done.
+
+The units of ``opw_norm`` are listed in the table below.
+
+======================  ==============================================================
+Unit                    Content
+======================  ==============================================================
+``opw_norm_tile``       Pass control, tile assembly, the tile buffer RAMs, the row walk
+                        and the row IDs
+``opw_norm_col``        One key column (four instances): value windows, encoding and
+                        byte placement for four rows, registered
+``opw_norm_key``        Merge of the placed columns, record lanes and the group queue
+``opw_norm_pack``       Dense lane packing into beats
+======================  ==============================================================
+
+The column registers take the place of the key register that followed the
+encoder, so the byte-placement shifters end at a register inside their own
+unit and the merge of the four columns starts the next stage. A column unit
+comes to 36,917 cells, of which 864 are flops, so nearly all of it is the
+value-window and byte-placement shifters. It fails setup at the slow corner by
+55.8 ps on a path of depth 34 from ``offset_i`` through the value window, the
+encoder and the byte placement into ``placed1_o``. The fix is a register
+between the value windows and the encoder, with the row IDs in ``opw_norm_key``
+and the issue credit of ``opw_norm_tile`` taking one more stage. It has not
+been made.
+
+The unit testbenches of ``opw_bsort``, ``opw_norm`` and ``opw_merge`` pass
+after the split. The top-level tests and the mutant rows of ``opw_bsort`` and
+``opw_norm`` have not been run on the split, because their builds did not
+finish.
+
+``opw_merge_root`` holds ``opw_merge_join`` (storage read selection, record
+join, item queue and line release) and ``opw_merge_tie`` (the full-key compare
+pipeline). The compare unit hands its storage read rows to the join unit, which
+places them on storage copies 1 and 2.
+
+5.7 Filter
+----------
+
+The filter comes to about 301,600 cells (the front end and eight evaluators of
+33,681 cells each), against the 20,000 cells that the architecture sets for
+it. Each evaluator holds its own beat queue, value window and constant row in
+flops. A rework that queues each beat once in a shared ring of two
+register-file copies and leaves only the working beat, the lanes, the search
+steps and the constants in each evaluator gave 27,360 cells an evaluator
+(+267.7 ps) and about 262,900 cells in all, with 40 macros instead of 124.
+Its front end came to 44,053 cells and failed setup by 555.7 ps on the second
+read grant of the ring, and 64-byte string predicates fell from 0.49 to 0.35
+rows a cycle, so the rework was not taken into the design. Eight predicates of
+four lanes with four search steps each make 128 compares of 64 bits a cycle,
+which at about 200 cells a compare already exceed the budget.

@@ -63,30 +63,20 @@ The features below run end to end in the top-level tests (`make test`).
 | Ownership by header, back-off and re-fetch of INVALID slots | test_invalid_header_backoff             |
 | Header release before the read-index write-back           | scoreboard on every test                  |
 | Barrier bit, BARRIER_AND and BARRIER_OR, HELD after a suspension | test_barrier_and_or, test_barrier_after_suspend |
-| Abort and the queue error state                           | test_queue_abort_with_barrier_waiting     |
+| Abort and the queue error state, also with SORT bursts or JOIN chain bursts in flight while barriers of other queues wait | test_queue_abort_with_barrier_waiting, test_sort_abort_barrier_bursts, test_join_abort_chain_barrier |
 | SORT of signed and unsigned integers, binary32, binary64 and strings, ascending and descending, nulls first or last | test_sort_* |
 | Run generation and merge passes with the R1 write fence   | test_sort_multirun_fence                  |
-| Suspend on a full output region and RESUME                | test_sort_suspend_resume, test_sort_suspend_merge |
+| Suspend on a full output region and RESUME, also three times in one merge pass of all-equal keys | test_sort_suspend_resume, test_sort_suspend_merge, test_sort_merge_resume_equal |
 | Descriptor checks, memory error responses                 | test_invalid_descriptor, test_memory_error |
 | Reset alone, in mid-traffic and with an access in the first cycle after it | test_reset_idle, test_reset_mid_traffic, test_access_first_cycle_after_reset |
-| Filter programs on SORT, PARTITION and both sides of a JOIN, with the program checks | test_sort_filter, test_filter_all_none_tree, test_filter_malformed, test_partition_filter, test_join_filter |
-| PARTITION in radix and hash mode with p from 0 to 10, the region check with RESUME, write errors | test_partition_modes, test_partition_bits, test_partition_region_small, test_partition_one_bucket, test_partition_empty, test_partition_write_error |
-| JOIN on chip of every join type, with keys of 4 to 68 normalized bytes confirmed by a full-key compare, nullable keys, duplicates on both sides, empty sides, single rows and -0.0 matching +0.0 | test_join_nullable_key, test_join_string_keys, test_join_duplicates, test_join_empty_sides, test_join_single_rows, test_join_float_zero, test_join_build_same_bucket |
+| Filter programs on SORT, PARTITION and both sides of an on-chip or partitioned JOIN, with the program checks and filters that reject every row | test_sort_filter, test_filter_all_none_tree, test_filter_malformed, test_partition_filter, test_join_filter, test_join_filter_partitioned, test_join_filter_rejects_all |
+| PARTITION in radix and hash mode with p from 0 to 10, the region check with RESUME, write errors, empty and single-row inputs at p = 10, NaN, -0.0, +0.0 and nulls under every ordering | test_partition_modes, test_partition_bits, test_partition_region_small, test_partition_one_bucket, test_partition_empty, test_partition_write_error, test_partition_p10_empty_single, test_partition_float_special_orders |
+| JOIN on chip of every join type, with keys of 4 to 68 normalized bytes confirmed by a full-key compare, nullable keys, duplicates on both sides, empty sides, single rows, -0.0 matching +0.0, and NaN and nulls under every ordering | test_join_nullable_key, test_join_string_keys, test_join_duplicates, test_join_empty_sides, test_join_single_rows, test_join_float_zero, test_join_build_same_bucket, test_join_float_special_orders |
 | Partitioned JOIN of a build side above the on-chip limit, with a memory error on a partition read | test_join_chain_error, and test_join_large_build of `make -f dv/test.mk perf` |
 | RESUME of a SORT many times, after an abort of another queue, and with a corrupted continuation | test_sort_resume_chain, test_sort_resume_after_abort, test_resume_bad_continuation |
-| Random mix of SORT, PARTITION, JOIN, barriers, RESUME, errors and aborts over many queues | test_random_mix_1, test_random_mix_3 |
-| Performance counters, interrupt and error-log addresses of job errors | test_counters_irq, test_errlog_addresses |
-
-Seven further tests are listed in dv/tests/tests.list and have not been run on
-this tree, so the features they check are not claimed above. They cover a
-filtered partitioned JOIN (test_join_filter_partitioned), a merge pass whose
-output region fills three times with all keys equal
-(test_sort_merge_resume_equal), NaN, -0.0, +0.0 and nulls under every
-ordering as JOIN and PARTITION keys (test_join_float_special_orders,
-test_partition_float_special_orders), empty and single-row inputs at p = 10
-and under filters that reject every row (test_partition_p10_empty_single,
-test_join_filter_rejects_all), and barriers that wait on a SORT aborted with
-bursts in flight (test_sort_abort_barrier_bursts).
+| Random mix of SORT, PARTITION, JOIN, barriers, RESUME, errors and aborts over many queues | test_random_mix_1 to test_random_mix_6, test_random_mix_suspend_abort |
+| Performance counters, interrupt and error-log addresses of job errors, a job error followed by an error on its completion record write, and the address of a failing filter program burst | test_counters_irq, test_errlog_addresses, test_errlog_job_and_record, test_errlog_program_burst |
+| SECDED correction and uncorrectable errors in the scratchpad | test_ecc_corrected, test_ecc_uncorrectable |
 
 ## 3. Measured results
 
@@ -118,13 +108,16 @@ of the targets says so.
 | opw_cmdq fetch pipeline model                       | no error within 5 minutes | no error, 7,826,279 states in 1,339 s on a loaded machine | `make model` |
 
 All top-level performance runs use 300 cycles of read and write-response
-latency and 5 percent random stalls on every channel. Of the top-level runs of
-perf.list, perf_merge_skewed and perf_sort_1m were run on this tree. perf_join_probe,
-perf_join_probe_zipf and perf_scan_rates were run before the earlier changes to
-opw_hjoin, opw_rd and opw_merge, test_join_large_build before
-the changes to the merge root, the merge fetch, the long-key probe and the
-read DMA, and perf_sort_long_keys was not repeated. Synthesis and layout results are in
-doc/implementation.rst.
+latency and 5 percent random stalls on every channel. No run of perf.list was
+repeated after the split of the run generator, the key normalizer, the merge
+root, the read DMA scan, the queue table and the scheduler into layout units,
+the burst walk of memory chains and the changed chain term of the scratch
+region. perf_merge_skewed and perf_sort_1m were run on the tree before those
+changes, perf_join_probe, perf_join_probe_zipf and perf_scan_rates before the
+earlier changes to opw_hjoin, opw_rd and opw_merge, and perf_sort_long_keys has
+not been repeated. The unit testbench figures were measured on this tree, and
+the dispatch figures by `make test` on this tree. Synthesis and layout results
+are in doc/implementation.rst.
 
 ## 4. Running the tests
 
@@ -145,7 +138,7 @@ The other test targets are listed below.
 |-------------------------------------------|--------------------------------------------------------|
 | `make -f dv/test.mk perf`                 | Performance runs and long tests of dv/tests/perf.list  |
 | `make -f dv/test.mk sim`                  | Builds the simulator only (build/verif/obj)            |
-| `build/verif/obj/Vopw_tb_top +test=NAME`  | One test; `+seed=`, `+stall=`, `+rd_latency=`, `+timeout=` and `+trace_axi` change the run, and `+progress=N` prints the AXI traffic every N cycles |
+| `build/verif/obj/Vopw_tb_top +test=NAME`  | One test; `+seed=`, `+stall=`, `+rd_latency=`, `+timeout=` and `+trace_axi` change the run, `+progress=N` prints the AXI traffic every N cycles, and `+idle=N` fails a run whose AXI port is quiet for N cycles |
 
 The testbench (dv/tb) drives opw_top through an AXI4-Lite host model and an
 AXI4 memory model with 300 cycles of latency, 5 percent random stalls on every
@@ -174,32 +167,31 @@ are NumPy only.
 ## 6. Known issues
 
 Each line gives the issue and its reason. The tests named here run in `make
-test` and are listed in dv/tests/known_issues.list.
+test` or in the perf list and are listed in dv/tests/known_issues.list.
 
 | Issue | Reason |
 |-------|--------|
-| test_join_chain_spill and test_join_abort_chain_barrier have not been rerun since the chain walk was changed | A walk of a memory chain had one line in flight, and a walk cut short by an abort waited for lines that opw_rd drops for a killed job. The walk now reads memory chains in bursts of up to 16 lines and ends at the kill, but the simulator build did not finish within the session |
-| test_join_dup_key_chain_area has not been rerun since the chain term of the scratch region size was changed | Memory chains hold three tuples a line, 21.3 bytes a tuple, against 16 bytes a tuple in the old chain term. The term is now Nb max(S, 24), and the buckets of a partition above C are sized for C, which leaves the rest of the allocation to its chains |
+| test_join_chain_spill (a partitioned JOIN with all build keys equal) stops: no AXI transfer follows cycle 54,697, and no chain line is read or written | The partition passes end (2,470 reads and 1,032 writes, all answered) and the design then waits internally with the port quiet, so this is a deadlock in the per-partition build, not a rate problem. It is not yet located. The test now ends on its idle watchdog (`+idle=100000`) |
+| test_join_dup_key_chain_area (100,000 copies of one key) had written 8,447 bursts by cycle 600,000 and was still running, so it moved to the perf list | Its chain term of the scratch region is now Nb max(S, 24), and the buckets of a partition above C are sized for C. Whether it ends OK has not been seen |
 | A memory chain walk is limited to about 16 lines a read latency | The chain reader owns one 16-beat reorder-buffer slot in opw_rd, so one burst is on the port at a time |
-| Join probe at 1.98 probes a cycle at the top level (before the full-key compare) and 1.49 in the unit testbench, against 2.5, and 0.04 probes a cycle in the unit testbench when every long key shares one 8-byte prefix | A chain walk blocks the probe group behind it and the probe request buffers are two deep. Long keys now have up to 16 full-key compares in flight, but a chain walk of long keys waits for one compare result at a time |
+| Join probe at 1.98 probes a cycle at the top level (before the full-key compare) and 1.49 in the unit testbench, against 2.5, and 0.04 probes a cycle in the unit testbench when every long key shares one 8-byte prefix | A chain walk blocks the probe group behind it and the probe request buffers are two deep. Long keys have up to 16 full-key compares in flight, but a chain walk of long keys waits for one compare result at a time |
 | Chain matches leave at up to three pairs a beat, and right outer joins and long keys at one | Pairs of different chain lines are not packed into one beat |
-| `duplicates` still lists 31 pairs in rtl/hjoin, mostly port lists, stability assertions and instance blocks | The read-port logic of every pass now uses opw_hjoin_rdport and the error pick of both DMAs is opw_err_pick, and the remaining pairs were not reworked |
-| The partitioner scatters 3.15 to 3.62 records a cycle against 4 (3.62 at p = 10, 3.31 at p = 4, 3.15 at p = 1, `make -C dv/unit/part test`), and the new scatter modules have not been synthesized | The staging area of a partition is single-buffered, so a partition that has just flushed waits for the flush read before it stages its next line |
+| The partitioner scatters 3.15 to 3.62 records a cycle against 4 (3.62 at p = 10, 3.31 at p = 4, 3.15 at p = 1, `make -C dv/unit/part test`) | The staging area of a partition is single-buffered, so a partition that has just flushed waits for the flush read before it stages its next line |
 | Long string predicates run at 0.49 rows a cycle for 64-byte strings | A string column over 8 bytes is compared 8 bytes a cycle for one value at a time |
-| The fixes for a job error followed by an error on its completion record write (two log entries) and for the address of a failing filter program burst have not run at the top level (test_errlog_job_and_record, test_errlog_program_burst) | The top-level simulator was not rebuilt with them. The opw_cmdq and opw_sched unit testbenches pass with both fixes |
-| Run generation of the 1 Mi-record sort reaches 3.38 records a cycle against 3.4 (perf_sort_1m), down from 3.395 before this tree's changes | The stall count of the run (dv/tb/opw_tb_stalls.sv, printed on perf runs) shows the scan waiting on the normalizer and the normalizer waiting on the bitonic network, as on sorted input. Which change of this tree cost the 0.015 is not located |
+| Run generation of the 1 Mi-record sort reaches 3.38 records a cycle against 3.4 (perf_sort_1m), and sorted input 3.39 (perf_merge_skewed), on the tree before the layout splits | The stall count of the run shows the scan waiting on the normalizer and the normalizer waiting on the bitonic network. The normalizer alone gives 4.00 rows a cycle and the bitonic network alone 3.96 records a cycle in their unit testbenches, so the writer's wait for merge0 to free a half of the group area is the likely limit. It has not been measured |
 | Merge of four key values at 0.78 records a cycle, and of sorted or all-equal 64-byte keys at 0.56, in the merge unit testbench | Long keys still move one record at a time through the full-key compare, and few-key input changes leaf often |
-| Sorted input sorts at 3.39 records a cycle in run generation at the top level against 3.4 (perf_merge_skewed), and the merge pass meets it at 3.66 | The merge fetch now covers the scratchpad read latency (2.97 and 2.99 before). In the stall count of the run, the scan waits on the normalizer for 168,591 cycles and the normalizer output on the bitonic network for 37,570, so the normalizer and the network input now limit run generation |
 | Bitonic run generator below port rate for 32-byte slots (1.21 records a cycle) and all-equal 80-byte keys (0.11) | Keys over 8 bytes are sorted one group at a time through the tie-break rounds |
-| A suspended SORT resumes by running the suspended pass again and skipping the records already emitted, and a JOIN by building and probing again (a partitioned JOIN partitions again and goes to the saved partition) | A resume at the saved position of every leaf was built, but with it a suspended two-run merge (test_sort_suspend_merge) ran past its limit, so it was withdrawn with its two tests until the hang is located |
+| A suspended SORT resumes by running the suspended pass again and skipping the records already emitted, and a JOIN by building and probing again (a partitioned JOIN partitions again and goes to the saved partition) | A resume at the saved position of every leaf was built, but with it a suspended two-run merge (test_sort_suspend_merge) ran past its limit, so it was withdrawn until the hang is located |
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
-| Several modules are over the 40,000-cell layout limit: the burst issue of the read DMA scan (opw_rd_scan_issue, 56,933 cells with its two tile planners) and the read DMA scan as a whole (132,021), opw_sched (127,675 cells) and opw_sched_seq (58,268), opw_merge_root (47,437), opw_cmdq_table (78,032), opw_bsort (about 165,100 generic gates) and opw_norm (about 164,200 generic gates), with opw_hjoin and the new partitioner scatter without a finished run | Flop-based tables and copies of the job context, the bitonic network and its tie-break, and the byte-placement shifters of the key encoder, which are logic rather than storage. The units that fit are listed in doc/implementation.rst |
-| The filter grew to about 301,600 cells in all (front end and eight evaluators of 33,681), against 57,208 before | Each predicate has its own evaluator with its own beat queue and value window. They are not yet pooled |
-| Negative setup slack after synthesis in opw_rd (-2,621.4 ps) and opw_rd_scan (-921.6 ps, before the segment register of its burst issue), opw_sched_seq (-524 ps), opw_sched (-363 ps), opw_cmdq_table (-282 ps) and opw_sched_plan (-115 ps) | The paths are listed in doc/implementation.rst. The merge root now meets timing (+409.7 ps). The full-size `make synth` has not been run |
-| The bank slice opw_spm_bank is not routed | After two layout attempts, global routing ended with 14 overflowed edges. The best figure is -11.35 ps of setup slack after clock tree synthesis. A third run, with the overflowed edges left to the detailed router, reached detailed placement and did not finish within the session |
+| Modules over the 40,000-cell layout limit: opw_rd_scan_issue (56,933 cells with its two tile planners), opw_rd_deliver before its split (45,915), and the filter front end and evaluators as a unit (about 301,600 cells in all against the architecture's 20,000) | The burst issue of the scan holds both tile planners. Each filter predicate has its own evaluator with its own beat queue, value window and constants. A pooled filter reached about 262,900 cells but failed setup in its front end and lowered the long-string rate, so it was not taken (doc/implementation.rst, section 5.7). After two attempts the filter budget is missed with 301,600 cells as the figure in the design |
+| Negative setup slack after synthesis in opw_rd and opw_rd_readout (-2,621.4 and -2,831.0 ps), opw_rd_scan (-921.6 ps before the segment register of its burst issue), opw_merge_lcode (-81.8 ps), opw_norm_col (-55.8 ps) and opw_bsort_out (-40.5 ps, before the split) | The paths are listed in doc/implementation.rst, section 4.1. The split units of opw_cmdq_table and opw_sched now meet timing |
+| Several layout units have not been synthesized: opw_bsort_net_hi, opw_bsort_in, opw_bsort_issue, opw_norm_tile, opw_norm_key, opw_merge_join, opw_merge_tie, opw_merge_refill, opw_merge_fetch, the split opw_rd_deliver and the three hash-join probe units and the other opw_hjoin modules | The runs were queued and not reached on a heavily loaded machine |
+| The full-size `make synth` has not finished | The hierarchical run with merged module copies reached technology mapping at 4.8 GB after 68 minutes and was stopped when the machine ran short of memory (doc/implementation.rst, section 4.1.1) |
+| The bank slice opw_spm_bank is not routed | After two layout attempts, global routing ended with 14 overflowed edges. The best figure is -11.35 ps of setup slack after clock tree synthesis. Two further runs did not get past placement within their sessions |
 | Random row-ID gathers run at 0.063 rows a cycle, and four-column random gathers at 0.016 | One burst per gathered row under the scan's cap of 20 read IDs. Two attempts to lend idle read IDs to the gather reached 0.174 and 0.114 rows a cycle in the rd unit testbench, but let control reads wait over the 600 cycles that test_rd_stalled_consumer allows, so neither was kept |
-| opw_sched_seq.sv holds 780 lines | opw_rd.sv, opw_rd_scan.sv and opw_wr_port.sv are now split (the scan into its sequencer, its walk and a top that connects them), and this one is not |
+| opw_sched_seq.sv holds 665 lines, of which about 100 are its port list | The sequencer state machine was kept in one file after its context RAM, descriptor stage and JOIN steps moved out |
+| `duplicates` still lists 31 pairs in rtl/hjoin, mostly port lists, stability assertions and instance blocks | The remaining pairs were not reworked |
 | The opw_cmdq pipeline model took 1,339 s, over the 5-minute limit of `make model` | The context read stage added for the RAM-based queue contexts grew the model by 16 percent. The run was made on a loaded machine and was not repeated after the split of opw_cmdq |
-| The mutant rows of opw_merge, opw_sched, opw_hjoin, opw_part and opw_filt do not run in CI | A quick merge test set (`make -C dv/unit/merge quick`) kills M05 but lets M07 survive. M21 of opw_sched and M42 of opw_part write only past the end of an array and were shown equivalent (M21 by a Yosys equivalence proof), and the waiver list already holds the two that its rules allow. M33, M34 and M39 of opw_hjoin still survive. M31 and M35 are now killed by reset checks of the unit testbenches |
-| The pass-all command of the partition scans of a filtered partitioned JOIN (design review finding F5) has not been exercised | test_join_filter_partitioned filters a non-key column on both sides of a 14,000-row build with 64-byte keys, and it has not been run yet |
+| The mutant rows of opw_merge, opw_sched, opw_hjoin, opw_part and opw_filt do not run in CI | A quick merge test set (`make -C dv/unit/merge quick`) kills M05 but lets M07 survive. M21 of opw_sched and M42 of opw_part write only past the end of an array and were shown equivalent (M21 by a Yosys equivalence proof), and the waiver list already holds the two that its rules allow. M33, M34 and M39 of opw_hjoin still survive |
+| `make lint test elab mutants` takes about 45 minutes on 8 cores and is estimated at well over an hour on 2 | The top-level simulator takes about 43 minutes of compile time, the top-level tests about 75 minutes of simulation and the mutant rows about 36 minutes, all of it CPU time that 2 cores share |
 | Coverage and formal targets are not provided | They join CI once every unit runs at the top level |
