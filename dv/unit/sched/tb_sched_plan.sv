@@ -152,10 +152,11 @@ module tb_sched_plan;
     check(plan[0].status == StatusOk && !plan[0].split && plan[0].capacity == 65536,
           "65,536 build tuples fit on chip at full size");
     check(plan[1].split && plan[1].capacity == 8192, "but not in 256 KiB");
-    run_plan(PktJoin, 8, 65537, 1000, (3 * 65537 + 2 * 1000) * 16);
+    run_plan(PktJoin, 8, 65537, 1000, 2 * (65537 + 1000) * 16 + 65537 * 24);
     check(plan[0].status == StatusOk && plan[0].split, "one more is partitioned");
-    run_plan(PktJoin, 8, 65537, 1000, (3 * 65537 + 2 * 1000) * 16 - 1);
-    check(plan[0].status == StatusScratchOverflow, "partitioned join needs 2 (Nb + Np) S + Nb S");
+    run_plan(PktJoin, 8, 65537, 1000, 2 * (65537 + 1000) * 16 + 65537 * 24 - 1);
+    check(plan[0].status == StatusScratchOverflow,
+          "partitioned join needs 2 (Nb + Np) S + Nb max(S, 24)");
     run_plan(PktJoin, 64, 13108, 2, (3 * 13108 + 2 * 2) * 80);
     check(plan[0].split && plan[0].capacity == 13107, "C of an 80-byte slot is 13,107");
 

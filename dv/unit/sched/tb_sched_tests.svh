@@ -976,7 +976,7 @@ longint split_probe2[$] = '{4000, 0, 0, 0};
 
 task automatic setup_split_join(longint unsigned desc, output sort_t s, output longint region);
   s              = plain_sort(70000);
-  s.scratch_size = 2 * (70000 + 9000) * 16 + 70000 * 16;
+  s.scratch_size = 2 * (70000 + 9000) * 16 + 70000 * 24;
   region         = 64'h40000;
   put_join_descriptor(desc, s, 9000, 1'b0, JoinInner);
   part_required  = region;

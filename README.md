@@ -92,9 +92,9 @@ of the targets says so.
 | Sort of 1 Mi 16-byte records, run generation        | 3.4 records a cycle | 3.38 records a cycle (309,883 cycles) | `make -f dv/test.mk perf` (perf_sort_1m) |
 | Same job, merge pass of 32 runs                     | 3.4 records a cycle | 3.67 records a cycle | `make -f dv/test.mk perf` (perf_sort_1m) |
 | Sort of sorted input, run generation and merge pass | 3.4 records a cycle | 3.39 and 3.66 records a cycle | `make -f dv/test.mk perf` (perf_merge_skewed) |
-| Merge of sorted, reverse-sorted and all-equal 16-byte records, 300 cycles of latency | 3.4 records a cycle | 3.64, 3.65 and 3.64 records a cycle | `make -C dv/unit/merge test` (perf_merge_sorted, perf_merge_reverse, perf_merge_equal) |
-| Merge of random 16-byte records, and of four key values | 3.4 records a cycle | 3.73 and 0.78 records a cycle | `make -C dv/unit/merge test` (perf_merge_16b, perf_merge_few_keys) |
-| Merge of 64-byte keys with tied 8-byte prefixes, sorted 64-byte keys and all-equal 64-byte keys | 75 % of the write port (0.67 records a cycle) | 0.74, 0.56 and 0.56 records a cycle | `make -C dv/unit/merge test` (perf_merge_64b_prefix8, perf_merge_64b_sorted, perf_merge_64b_equal) |
+| Merge of sorted, reverse-sorted and all-equal 16-byte records, 300 cycles of latency | 3.4 records a cycle | 3.64, 3.65 and 3.65 records a cycle | `make -C dv/unit/merge test` (perf_merge_sorted, perf_merge_reverse, perf_merge_equal) |
+| Merge of random 16-byte records, and of four key values | 3.4 records a cycle | 3.70 and 0.81 records a cycle | `make -C dv/unit/merge test` (perf_merge_16b, perf_merge_few_keys) |
+| Merge of 64-byte keys with tied 8-byte prefixes, sorted 64-byte keys and all-equal 64-byte keys | 75 % of the write port (0.67 records a cycle) | 0.74, 0.67 and 0.67 records a cycle | `make -C dv/unit/merge test` (perf_merge_64b_prefix8, perf_merge_64b_sorted, perf_merge_64b_equal) |
 | Bitonic run generator alone, 16-byte records        | 3.4 records a cycle | 3.96 records a cycle   | `make -C dv/unit/bsort test`                    |
 | Join probe phase, 262,144 probes, 8-byte uniform keys | 2.5 probes a cycle | 1.98 probes a cycle before the full-key compare of opw_hjoin (the unit testbench gives 1.49 after it) | `make -f dv/test.mk perf` (perf_join_probe), `make -C dv/unit/hjoin test` |
 | The same with Zipf-like probe keys                  | 1.5 probes a cycle | 2.29 probes a cycle before the full-key compare (2.33 in the unit testbench after it) | `make -f dv/test.mk perf` (perf_join_probe_zipf) |
@@ -179,7 +179,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | The partitioner scatters 3.15 to 3.62 records a cycle against 4 (3.62 at p = 10, 3.31 at p = 4, 3.15 at p = 1, `make -C dv/unit/part test`) | The staging area of a partition is single-buffered, so a partition that has just flushed waits for the flush read before it stages its next line |
 | Long string predicates run at 0.49 rows a cycle for 64-byte strings | A string column over 8 bytes is compared 8 bytes a cycle for one value at a time |
 | Run generation of the 1 Mi-record sort reaches 3.38 records a cycle against 3.4 (perf_sort_1m), and sorted input 3.39 (perf_merge_skewed), on the tree before the layout splits | The stall count of the run shows the scan waiting on the normalizer and the normalizer waiting on the bitonic network. The normalizer alone gives 4.00 rows a cycle and the bitonic network alone 3.96 records a cycle in their unit testbenches, so the writer's wait for merge0 to free a half of the group area is the likely limit. It has not been measured |
-| Merge of four key values at 0.78 records a cycle, and of sorted or all-equal 64-byte keys at 0.56, in the merge unit testbench | Long keys still move one record at a time through the full-key compare, and few-key input changes leaf often |
+| Merge of four key values at 0.81 records a cycle in the merge unit testbench | Few-key input changes leaf often |
 | Bitonic run generator below port rate for 32-byte slots (1.21 records a cycle) and all-equal 80-byte keys (0.11) | Keys over 8 bytes are sorted one group at a time through the tie-break rounds |
 | A suspended SORT resumes by running the suspended pass again and skipping the records already emitted, and a JOIN by building and probing again (a partitioned JOIN partitions again and goes to the saved partition) | A resume at the saved position of every leaf was built, but with it a suspended two-run merge (test_sort_suspend_merge) ran past its limit, so it was withdrawn until the hang is located |
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
