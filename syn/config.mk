@@ -92,6 +92,10 @@ export CORE_UTILIZATION   = 25
 # congestion iterations; they are left to the detailed router
 export GLOBAL_ROUTE_ARGS  = -congestion_iterations 30 -congestion_report_iter_step 5 \
                             -allow_congestion -verbose
+# In routability mode the global placer of the slice ran over 100 minutes
+# without converging, so it places for wire length and timing only and leaves
+# the congestion to the global router
+export GPL_ROUTABILITY_DRIVEN = 0
 endif
 
 # Reset recovery and removal are timed from clock tree synthesis on
