@@ -24,6 +24,24 @@ def zipf_ranks(rng, rows, domain, exponent=1.0):
     return rng.choice(domain, size=rows, p=weights)
 
 
+# Group g shares exactly prefixes[g] bytes with the stem, a length of width
+# gives keys equal to the stem. Tail letters lie on both sides of the stem
+# letters, so the groups interleave in key order.
+def shared_prefix_keys(rng, rows, width, spec):
+    words = np.random.default_rng(spec.get("dict_seed", 1))
+    stem = np.frombuffer(b"mnop", dtype=np.uint8)[words.integers(0, 4, size=width)]
+    tails = np.frombuffer(b"abcdwxyz", dtype=np.uint8)
+    lengths = spec["prefixes"]
+    domain = spec.get("domain", 16)
+    groups = []
+    for length in lengths:
+        group = tails[words.integers(0, 8, size=(domain, width))]
+        group[:, :length] = stem[:length]
+        groups.append(group)
+    dictionary = np.concatenate(groups, axis=0)
+    return dictionary[rng.integers(0, dictionary.shape[0], size=rows)]
+
+
 def column_values(rng, rows, spec):
     kind = spec["kind"]
     width = spec["width"]
@@ -38,6 +56,8 @@ def column_values(rng, rows, spec):
             dictionary = alphabet[words.integers(0, 8, size=(spec.get("domain", 16), width))]
             dictionary[:, : spec.get("prefix", 0)] = ord("p")
             data = dictionary[rng.integers(0, dictionary.shape[0], size=rows)]
+        elif dist == "prefixes":
+            data = shared_prefix_keys(rng, rows, width, spec)
         else:
             alphabet = np.frombuffer(b"abcdefgh", dtype=np.uint8)
             data = alphabet[rng.integers(0, 8, size=(rows, width))]
