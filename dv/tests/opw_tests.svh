@@ -845,6 +845,7 @@
   `include "opw_tests_resume.svh"
   `include "opw_tests_errlog.svh"
   `include "opw_tests_corner.svh"
+  `include "opw_tests_long_keys.svh"
 
   // =============================================================================
   // Dispatch by name
@@ -915,7 +916,8 @@
       "test_resume_bad_continuation":          test_resume_bad_continuation();
       "test_random_mix_1",
       "test_random_mix_2",
-      "test_random_mix_3":                     test_random_mix();
+      "test_random_mix_3",
+      "test_random_mix_7":                     test_random_mix();
       "test_mix_semi_join_nullable_suspend":   test_mix_semi_join_nullable_suspend();
       "test_mix_anti_join_nullable_key":       test_mix_anti_join_nullable_key();
       "test_mix_two_write_errors":             test_mix_two_write_errors();
@@ -928,6 +930,10 @@
       "test_partition_p10_empty_single":       test_partition_p10_empty_single();
       "test_join_filter_rejects_all":          test_join_filter_rejects_all();
       "test_join_filter_partitioned":          test_join_filter_partitioned();
+      "test_sort_long_prefix":                 test_sort_long_prefix();
+      "test_sort_long_merge_resume":           test_sort_long_merge_resume();
+      "test_join_long_prefix":                 test_join_long_prefix();
+      "test_partition_long_prefix":            test_partition_long_prefix();
       "perf_scan_rates":                       perf_scan_rates();
       "perf_sort_1m":                          perf_sort("perf_sort_1m", "sort 1 Mi records", 0);
       "perf_sort_long_keys":                   perf_sort("perf_sort_long_keys", "sort 64-byte keys", 1);
