@@ -288,6 +288,7 @@
   int       mix_short_percent;
   int       mix_abort_percent;
   bit       mix_recover;
+  bit       mix_long;
   int       mix_aborts;
   longint   mix_signals[$];
   table_t   mix_table[4];
@@ -330,9 +331,11 @@
         $urandom_range(0, 99) < mix_short_percent;
     longint out_bytes;
     if (kind == 0) begin
+      int record_bytes;
       pick = $urandom_range(0, 2);
-      out_bytes = mix_table[pick].rows * 16;
-      if (short_region) out_bytes = $urandom_range(1, int'(mix_table[pick].rows) - 1) * 16;
+      record_bytes = key_bytes(mix_table[pick], mix_keys[pick], mix_num_keys[pick]) + 8;
+      out_bytes = mix_table[pick].rows * record_bytes;
+      if (short_region) out_bytes = $urandom_range(1, int'(mix_table[pick].rows) - 1) * record_bytes;
       prepare_sort(pasid, mix_table[pick], mix_keys[pick], mix_num_keys[pick], out_bytes, job);
       mix_note = $sformatf("sort of table %0d", pick);
       mix_submit(q, PktSort, barrier, job, short_region);
@@ -354,13 +357,14 @@
       mix_note = $sformatf("partition bits %0d mode %0d", bits, mode);
       mix_submit(q, PktPartition, barrier, job, short_region);
     end else begin
-      int side = $urandom_range(0, 1);
-      int join_type;
+      string build[3] = '{"join_build", "join_dup_build", "join_prefix63_build"};
+      string probe[3] = '{"join_probe", "join_dup_probe", "join_prefix63_probe"};
+      int    side = $urandom_range(0, mix_long ? 2 : 1);
+      int    join_type;
       out_bytes = short_region ? 16 * $urandom_range(50, 800) : 1 << 20;
       join_type = $urandom_range(0, 4);
-      prepare_join(q, side ? "join_dup_build" : "join_build", side ? "join_dup_probe" : "join_probe",
-                   join_type, out_bytes, job);
-      mix_note = $sformatf("join of %s, type %0d", side ? "join_dup" : "join_build", join_type);
+      prepare_join(q, build[side], probe[side], join_type, out_bytes, job);
+      mix_note = $sformatf("join of %s, type %0d", build[side], join_type);
       mix_submit(q, PktJoin, barrier, job, short_region);
     end
   endtask
@@ -415,7 +419,9 @@
     if (!$value$plusargs("mix_short=%d", mix_short_percent)) mix_short_percent = -1;
     if (!$value$plusargs("mix_abort=%d", mix_abort_percent)) mix_abort_percent = 3;
     mix_recover = $test$plusargs("mix_recover");
+    mix_long = $test$plusargs("mix_long");
     mix_aborts = 0;
+    if (mix_long) names[1] = "sort_long_mix";
     void'($urandom(seed));
     setup_queues(MixQueues, 4, 1);
     foreach (names[i]) load_table(names[i], 1, mix_table[i], mix_keys[i], mix_num_keys[i]);
