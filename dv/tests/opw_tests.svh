@@ -931,6 +931,7 @@
       "test_join_filter_rejects_all":          test_join_filter_rejects_all();
       "test_join_filter_partitioned":          test_join_filter_partitioned();
       "test_sort_long_prefix":                 test_sort_long_prefix();
+      "test_sort_long_equal":                  test_sort_long_equal();
       "test_sort_long_merge_resume":           test_sort_long_merge_resume();
       "test_join_long_prefix":                 test_join_long_prefix();
       "test_partition_long_prefix":            test_partition_long_prefix();

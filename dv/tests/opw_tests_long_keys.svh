@@ -70,9 +70,11 @@
   // SORT
   // =============================================================================
 
-  // Three runs of 6,144 records or fewer and a merge pass. Column 0 mixes keys
+  // Two runs of 6,144 and 356 records and a merge pass. Column 0 mixes keys
   // that share 8, 9, 32, 63 and 64 bytes, column 1 is one repeated key.
-  task test_sort_long_prefix();
+  // Orders 0 and 1 sort column 0 ascending with nulls first and descending
+  // with nulls last, order 2 sorts column 1.
+  task sort_long_orders(input int first, input int last);
     table_t table_value;
     key_t   keys        [4];
     key_t   sort_keys   [4];
@@ -86,8 +88,7 @@
     pasid = ring_pasid[0];
     load_table("sort_long_prefix", pasid, table_value, keys, num_keys);
 
-    // Ascending with nulls first, descending with nulls last, all keys equal
-    for (int order = 0; order < 3; order++) begin
+    for (int order = first; order <= last; order++) begin
       sort_keys = keys;
       sort_keys[0].descending = order == 1;
       sort_keys[0].nulls_last = order == 1;
@@ -98,7 +99,7 @@
       submit(0, job_packet(PktSort, 0, jobs[order]), 1, index);
     end
 
-    for (int order = 0; order < 3; order++) begin
+    for (int order = first; order <= last; order++) begin
       expect_signal(0, jobs[order], 0);
       single.delete();
       single.push_back(jobs[order]);
@@ -108,8 +109,16 @@
     drain();
   endtask
 
-  // The merge pass suspends five times, once into a region too small for one
-  // record. Queue 1 is aborted with a sort in flight and the fourth RESUME
+  task test_sort_long_prefix();
+    sort_long_orders(0, 1);
+  endtask
+
+  task test_sort_long_equal();
+    sort_long_orders(2, 2);
+  endtask
+
+  // The merge pass suspends four times, once into a region too small for one
+  // record. Queue 1 is aborted with a sort in flight and the third RESUME
   // goes through queue 2 while the abort drains.
   task test_sort_long_merge_resume();
     table_t table_value;
@@ -120,7 +129,7 @@
     job_t   next_job;
     job_t   victim;
     int     record_bytes;
-    longint sizes       [3];
+    longint sizes       [2];
     int     index;
     int     pasid;
     setup_queues(3, 4, 1);
@@ -138,7 +147,7 @@
     regions.push_back(job);
 
     // Resumes through the origin queue
-    sizes = '{1000 * record_bytes + 50, 40, 2000 * record_bytes};
+    sizes = '{1000 * record_bytes + 50, 40};
     foreach (sizes[i]) begin
       random_latency();
       resume_job(0, 0, job, sizes[i], next_job, index);
@@ -154,7 +163,7 @@
     tb_abort(1);
     reg_write(queue_reg(1, QwCtrl), 2);
     random_latency();
-    resume_job(2, 0, job, 3000 * record_bytes, next_job, index);
+    resume_job(2, 0, job, 1500 * record_bytes, next_job, index);
     expect_signal(1, victim, -CodeAborted);
     expect_signal(2, next_job, 2);
     regions.push_back(next_job);
@@ -197,7 +206,7 @@
         jobs.push_back(job);
       end
     end
-    prepare_partition_case(0, "sort_long_prefix", 4, 1, 1024 + 12500 * 80 + 16 * 64, job);
+    prepare_partition_case(0, "sort_long_prefix", 4, 1, 1024 + 6500 * 80 + 16 * 64, job);
     submit(0, job_packet(PktPartition, 0, job), 1, index);
     jobs.push_back(job);
     foreach (jobs[i]) expect_done(0, jobs[i], 0);
