@@ -333,7 +333,9 @@
     if (kind == 0) begin
       int record_bytes;
       pick = $urandom_range(0, 2);
+      // Regions stay at 16 bytes a row for short keys, so the earlier seeds keep their jobs
       record_bytes = key_bytes(mix_table[pick], mix_keys[pick], mix_num_keys[pick]) + 8;
+      if (record_bytes < 16) record_bytes = 16;
       out_bytes = mix_table[pick].rows * record_bytes;
       if (short_region) out_bytes = $urandom_range(1, int'(mix_table[pick].rows) - 1) * record_bytes;
       prepare_sort(pasid, mix_table[pick], mix_keys[pick], mix_num_keys[pick], out_bytes, job);
