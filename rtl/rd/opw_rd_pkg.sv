@@ -134,4 +134,20 @@ package opw_rd_pkg;
     logic                  keep;
   } rd_plan_t;
 
+  // Values of a width in one 64-byte beat, and the bytes they fill. Both are
+  // constant tables and map to small ROMs.
+  function automatic logic [6:0] values_per_beat(input logic [7:0] width);
+    values_per_beat = 7'd1;
+    for (int w = 1; w <= 64; w++) begin
+      if (width == 8'(w)) values_per_beat = 7'(64 / w);
+    end
+  endfunction
+
+  function automatic logic [6:0] full_bytes(input logic [7:0] width);
+    full_bytes = 7'd64;
+    for (int w = 1; w <= 64; w++) begin
+      if (width == 8'(w)) full_bytes = 7'((64 / w) * w);
+    end
+  endfunction
+
 endpackage

@@ -83,21 +83,6 @@ module opw_rd_scan_walk
   localparam logic [1:0] KindNullMask = 2'd1;
   localparam logic [1:0] KindEmpty = 2'd3;
 
-  // Both tables are constant and become small ROMs
-  function automatic logic [6:0] values_per_beat(input logic [7:0] width);
-    values_per_beat = 7'd1;
-    for (int w = 1; w <= 64; w++) begin
-      if (width == 8'(w)) values_per_beat = 7'(64 / w);
-    end
-  endfunction
-
-  function automatic logic [6:0] full_bytes(input logic [7:0] width);
-    full_bytes = 7'd64;
-    for (int w = 1; w <= 64; w++) begin
-      if (width == 8'(w)) full_bytes = 7'((64 / w) * w);
-    end
-  endfunction
-
   // ===========================================================================
   // Walk registers
   // ===========================================================================
@@ -259,8 +244,8 @@ module opw_rd_scan_walk
         ctx_width_q  <= cmd_i.col[0].width;
         ctx_stride_q <= cmd_i.col[0].stride;
         ctx_dense_q  <= (16'(cmd_i.col[0].width) == cmd_i.col[0].stride);
-        ctx_vpb_q    <= values_per_beat(cmd_i.col[0].width);
-        ctx_full_q   <= full_bytes(cmd_i.col[0].width);
+        ctx_vpb_q    <= opw_rd_pkg::values_per_beat(cmd_i.col[0].width);
+        ctx_full_q   <= opw_rd_pkg::full_bytes(cmd_i.col[0].width);
         tile_next_q  <= col_addr_q[0] + 64'({cmd_i.col[0].stride, 6'd0});
       end
     end
@@ -271,8 +256,8 @@ module opw_rd_scan_walk
       ctx_width_q  <= col_cfg_i.width;
       ctx_stride_q <= col_cfg_i.stride;
       ctx_dense_q  <= (16'(col_cfg_i.width) == col_cfg_i.stride);
-      ctx_vpb_q    <= values_per_beat(col_cfg_i.width);
-      ctx_full_q   <= full_bytes(col_cfg_i.width);
+      ctx_vpb_q    <= opw_rd_pkg::values_per_beat(col_cfg_i.width);
+      ctx_full_q   <= opw_rd_pkg::full_bytes(col_cfg_i.width);
       ctx_column_q <= ColIdWidth'(col_i);
       ctx_nulls_q  <= (col_cfg_i.null_bitmap != '0);
       ctx_bitmap_q <= col_cfg_i.null_bitmap;

@@ -43,20 +43,6 @@ module opw_rd_stripe
   // The FIFO count is not needed: its ready covers the space check
   /* verilator lint_off PINCONNECTEMPTY */
 
-  function automatic logic [6:0] values_per_beat(input logic [7:0] width);
-    values_per_beat = 7'd1;
-    for (int w = 1; w <= 64; w++) begin
-      if (width == 8'(w)) values_per_beat = 7'(64 / w);
-    end
-  endfunction
-
-  function automatic logic [6:0] full_bytes(input logic [7:0] width);
-    full_bytes = 7'd64;
-    for (int w = 1; w <= 64; w++) begin
-      if (width == 8'(w)) full_bytes = 7'((64 / w) * w);
-    end
-  endfunction
-
   typedef enum logic [2:0] {
     PIdle,
     PStart,
@@ -170,8 +156,8 @@ module opw_rd_stripe
     desc.width      = cfg.width;
     desc.stride     = cfg.stride;
     desc.dense      = (16'(cfg.width) == cfg.stride);
-    desc.vpb        = values_per_beat(cfg.width);
-    desc.full       = full_bytes(cfg.width);
+    desc.vpb        = opw_rd_pkg::values_per_beat(cfg.width);
+    desc.full       = opw_rd_pkg::full_bytes(cfg.width);
   end
 
   if (Delivery) begin : g_desc
