@@ -49,6 +49,8 @@ rtl/rd/opw_rd_scan_seq.sv
 rtl/rd/opw_rd_scan_walk.sv
 rtl/rd/opw_rd_split.sv
 rtl/rd/opw_rd_stripe.sv
+rtl/rd/opw_rd_stripe_issue.sv
+rtl/rd/opw_rd_stripe_plan.sv
 rtl/rd/opw_rd_track.sv
 rtl/wr/opw_wr.sv
 rtl/wr/opw_wr_burst.sv

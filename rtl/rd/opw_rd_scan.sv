@@ -346,42 +346,85 @@ module opw_rd_scan
   // Burst issue and delivery plan
   // ===========================================================================
 
+  rd_item_t stripe_item;
+  logic     stripe_item_valid;
+  logic     stripe_item_ready;
+  rd_plan_t plan_head;
+
+  // Two planners walk the same tiles: one issues reads as far ahead as the slot
+  // cap allows, the other paces delivery with the chunk walk
+  opw_rd_stripe_issue #(
+      .PopWidth(PopWidth),
+      .item_t  (rd_item_t),
+      .plan_t  (rd_plan_t),
+      .desc_t  (rd_desc_t)
+  ) u_tiles_issue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush),
+      .start_i      (setup_done && striped),
+      .num_columns_i(cmd_q.num_columns),
+      .row_start_i  (cmd_q.row_start),
+      .row_count_i  (cmd_q.row_count),
+      .col_i        (cmd_q.col),
+      .col_addr_i   (col_addr),
+      .item_o       (stripe_item),
+      .item_valid_o (stripe_item_valid),
+      .item_ready_i (stripe_item_ready)
+  );
+
+  opw_rd_stripe_plan #(
+      .PopWidth (PopWidth),
+      .PlanDepth(PlanDepth),
+      .item_t   (rd_item_t),
+      .plan_t   (rd_plan_t),
+      .desc_t   (rd_desc_t)
+  ) u_tiles_plan (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush),
+      .start_i      (setup_done && striped),
+      .num_columns_i(cmd_q.num_columns),
+      .row_start_i  (cmd_q.row_start),
+      .row_count_i  (cmd_q.row_count),
+      .col_i        (cmd_q.col),
+      .col_addr_i   (col_addr),
+      .plan_o       (plan_head),
+      .plan_valid_o (plan_valid_o),
+      .plan_ready_i (plan_ready_i),
+      .desc_o       (desc),
+      .desc_valid_o (desc_valid),
+      .desc_ready_i (desc_take)
+  );
+
+  assign plan_stream_o = plan_head.stream;
+  assign plan_beats_o  = plan_head.beats;
+  assign plan_keep_o   = plan_head.keep;
+
   opw_rd_scan_issue #(
-      .PopWidth     (PopWidth),
       .SegCountWidth(SegCountWidth),
-      .PlanDepth    (PlanDepth),
-      .desc_t       (rd_desc_t)
+      .item_t       (rd_item_t)
   ) u_issue (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .flush_i       (flush),
-      .striped_i     (striped),
-      .seg_beat_i    (seg.addr[63:6]),
-      .seg_beats_i   (seg.beats),
-      .seg_push_i    (seg_push),
-      .seg_ready_o   (seg_ready),
-      .start_i       (setup_done && striped),
-      .num_columns_i (cmd_q.num_columns),
-      .row_start_i   (cmd_q.row_start),
-      .row_count_i   (cmd_q.row_count),
-      .col_i         (cmd_q.col),
-      .col_addr_i    (col_addr),
-      .column_end_i  (setup_col_end),
-      .column_i      (col_index[2:0]),
-      .seg_last_i    (seg_last),
-      .burst_addr_o  (burst_addr_o),
-      .burst_beats_o (burst_beats_o),
-      .burst_stream_o(burst_stream_o),
-      .burst_valid_o (burst_valid_o),
-      .burst_ready_i (burst_ready_i),
-      .plan_stream_o (plan_stream_o),
-      .plan_beats_o  (plan_beats_o),
-      .plan_keep_o   (plan_keep_o),
-      .plan_valid_o  (plan_valid_o),
-      .plan_ready_i  (plan_ready_i),
-      .desc_o        (desc),
-      .desc_valid_o  (desc_valid),
-      .desc_ready_i  (desc_take)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .flush_i            (flush),
+      .striped_i          (striped),
+      .seg_beat_i         (seg.addr[63:6]),
+      .seg_beats_i        (seg.beats),
+      .seg_push_i         (seg_push),
+      .seg_ready_o        (seg_ready),
+      .stripe_item_i      (stripe_item),
+      .stripe_item_valid_i(stripe_item_valid),
+      .stripe_item_ready_o(stripe_item_ready),
+      .col_addr_i         (col_addr),
+      .column_end_i       (setup_col_end),
+      .column_i           (col_index[2:0]),
+      .seg_last_i         (seg_last),
+      .burst_addr_o       (burst_addr_o),
+      .burst_beats_o      (burst_beats_o),
+      .burst_stream_o     (burst_stream_o),
+      .burst_valid_o      (burst_valid_o),
+      .burst_ready_i      (burst_ready_i)
   );
 
   // ===========================================================================

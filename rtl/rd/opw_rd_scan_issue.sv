@@ -1,75 +1,55 @@
 // =============================================================================
-// opw_rd_scan_issue.sv : Scan burst issue and multi-column tile planners
+// opw_rd_scan_issue.sv : Scan range join, read items and burst issue
 // =============================================================================
 
 module opw_rd_scan_issue
   import opw_pkg::*;
   import opw_rd_pkg::*;
 #(
-    parameter int unsigned PopWidth      = 17,
     parameter int unsigned SegCountWidth = 48,
-    parameter int unsigned PlanDepth     = 64,
-    parameter type         desc_t        = opw_rd_pkg::rd_desc_t
+    parameter type         item_t        = opw_rd_pkg::rd_item_t
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                flush_i,
-    input  logic                                striped_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            flush_i,
+    input  logic                            striped_i,
     // whole ranges of a single-stream scan
-    input  logic      [             57:0]       seg_beat_i,
-    input  logic      [SegCountWidth-1:0]       seg_beats_i,
-    input  logic                                seg_push_i,
-    output logic                                seg_ready_o,
-    // multi-column scan setup
-    input  logic                                start_i,
-    input  logic      [              3:0]       num_columns_i,
-    input  logic      [             63:0]       row_start_i,
-    input  logic      [             63:0]       row_count_i,
-    input  scan_col_t [   MaxColumns-1:0]       col_i,
-    input  logic      [   MaxColumns-1:0][63:0] col_addr_i,
-    input  logic                                column_end_i,
-    input  logic      [              2:0]       column_i,
-    input  logic      [             63:0]       seg_last_i,
+    input  logic  [             57:0]       seg_beat_i,
+    input  logic  [SegCountWidth-1:0]       seg_beats_i,
+    input  logic                            seg_push_i,
+    output logic                            seg_ready_o,
+    // column reads of the read-ahead tile planner
+    input  item_t                           stripe_item_i,
+    input  logic                            stripe_item_valid_i,
+    output logic                            stripe_item_ready_o,
+    // column setup
+    input  logic  [   MaxColumns-1:0][63:0] col_addr_i,
+    input  logic                            column_end_i,
+    input  logic  [              2:0]       column_i,
+    input  logic  [             63:0]       seg_last_i,
     // bursts to the AR arbiter
-    output addr_t                               burst_addr_o,
-    output logic      [              4:0]       burst_beats_o,
-    output logic      [              3:0]       burst_stream_o,
-    output logic                                burst_valid_o,
-    input  logic                                burst_ready_i,
-    // delivery plan
-    output logic      [              3:0]       plan_stream_o,
-    output logic      [     PopWidth-1:0]       plan_beats_o,
-    output logic                                plan_keep_o,
-    output logic                                plan_valid_o,
-    input  logic                                plan_ready_i,
-    // column tile descriptors for the chunk walk
-    output desc_t                               desc_o,
-    output logic                                desc_valid_o,
-    input  logic                                desc_ready_i
+    output addr_t                           burst_addr_o,
+    output logic  [              4:0]       burst_beats_o,
+    output logic  [              3:0]       burst_stream_o,
+    output logic                            burst_valid_o,
+    input  logic                            burst_ready_i
 );
 
   // Open outputs of the library blocks are not needed here
   /* verilator lint_off PINCONNECTEMPTY */
 
-
   // ===========================================================================
-  // Read items and delivery plan
+  // Read items
   // ===========================================================================
 
   logic [MaxColumns-1:0][57:0] col_end_q;
   logic [MaxColumns-1:0][57:0] cursor_q;
 
-  rd_item_t item;
+  item_t item;
   logic item_push;
-  rd_item_t item_head;
+  item_t item_head;
   logic item_head_valid;
   logic item_pop;
-  rd_item_t stripe_item;
-  logic stripe_item_valid;
-  rd_plan_t stripe_plan;
-  logic stripe_plan_valid;
-  logic plan_ready;
-  rd_plan_t plan_head;
 
   // A range that continues the one before it joins it, up to one burst, so
   // gathered rows in neighbouring lines share a burst. A held range leaves
@@ -141,16 +121,17 @@ module opw_rd_scan_issue
     end
   end
 
-  assign item = striped_i ? stripe_item : '{
+  assign item = striped_i ? stripe_item_i : '{
           column_item: 1'b0,
           column: 3'd0,
           beat: held_beat_q,
           count: held_count_q
       };
-  assign item_push = striped_i ? stripe_item_valid : held_out;
+  assign item_push = striped_i ? stripe_item_valid_i : held_out;
+  assign stripe_item_ready_o = items_ready;
 
   opw_fifo #(
-      .T    (rd_item_t),
+      .T    (item_t),
       .Depth(4)
   ) u_items (
       .clk_i      (clk_i),
@@ -164,82 +145,6 @@ module opw_rd_scan_issue
       .out_ready_i(item_pop),
       .count_o    ()
   );
-
-  // Two planners walk the same tiles: one issues reads as far ahead as the slot
-  // cap allows, the other paces delivery with the chunk walk
-  opw_rd_stripe #(
-      .PopWidth(PopWidth),
-      .Delivery(1'b0),
-      .item_t  (rd_item_t),
-      .plan_t  (rd_plan_t),
-      .desc_t  (desc_t)
-  ) u_stripe_issue (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (flush_i),
-      .start_i      (start_i),
-      .num_columns_i(num_columns_i),
-      .row_start_i  (row_start_i),
-      .row_count_i  (row_count_i),
-      .col_i        (col_i),
-      .col_addr_i   (col_addr_i),
-      .item_o       (stripe_item),
-      .item_valid_o (stripe_item_valid),
-      .item_ready_i (items_ready),
-      .plan_o       (),
-      .plan_valid_o (),
-      .plan_ready_i (1'b1),
-      .desc_o       (),
-      .desc_valid_o (),
-      .desc_ready_i (1'b0)
-  );
-
-  opw_rd_stripe #(
-      .PopWidth(PopWidth),
-      .Delivery(1'b1),
-      .item_t  (rd_item_t),
-      .plan_t  (rd_plan_t),
-      .desc_t  (desc_t)
-  ) u_stripe (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (flush_i),
-      .start_i      (start_i),
-      .num_columns_i(num_columns_i),
-      .row_start_i  (row_start_i),
-      .row_count_i  (row_count_i),
-      .col_i        (col_i),
-      .col_addr_i   (col_addr_i),
-      .item_o       (),
-      .item_valid_o (),
-      .item_ready_i (1'b1),
-      .plan_o       (stripe_plan),
-      .plan_valid_o (stripe_plan_valid),
-      .plan_ready_i (plan_ready),
-      .desc_o       (desc_o),
-      .desc_valid_o (desc_valid_o),
-      .desc_ready_i (desc_ready_i)
-  );
-
-  opw_fifo #(
-      .T    (rd_plan_t),
-      .Depth(PlanDepth)
-  ) u_plan (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .in_data_i  (stripe_plan),
-      .in_valid_i (stripe_plan_valid),
-      .in_ready_o (plan_ready),
-      .out_data_o (plan_head),
-      .out_valid_o(plan_valid_o),
-      .out_ready_i(plan_ready_i),
-      .count_o    ()
-  );
-
-  assign plan_stream_o = plan_head.stream;
-  assign plan_beats_o  = plan_head.beats;
-  assign plan_keep_o   = plan_head.keep;
 
   // ===========================================================================
   // Burst issue: ranges in order, column streams read ahead up to their end

@@ -18,6 +18,8 @@ RTL := $(ROOT)/rtl/pkg/opw_pkg.sv \
        $(ROOT)/rtl/rd/opw_rd_deliver.sv \
        $(ROOT)/rtl/rd/opw_rd_readout.sv \
        $(ROOT)/rtl/rd/opw_rd_stripe.sv \
+       $(ROOT)/rtl/rd/opw_rd_stripe_issue.sv \
+       $(ROOT)/rtl/rd/opw_rd_stripe_plan.sv \
        $(ROOT)/rtl/rd/opw_rd_extract.sv \
        $(ROOT)/rtl/rd/opw_rd_mul.sv \
        $(ROOT)/rtl/rd/opw_rd_gather.sv \
