@@ -32,8 +32,8 @@ package opw_rd_pkg;
   localparam int unsigned RdNumRc = 8;
   localparam int unsigned RdRcScan = 6;
   localparam int unsigned RdRcList = 7;
-  localparam int unsigned RdRspDepth = 3;
-  localparam int unsigned RdCtrlRspDepth = 2;
+  localparam int unsigned RdRspDepth = 4;
+  localparam int unsigned RdCtrlRspDepth = 3;
   localparam int unsigned RdRspCountWidth = $clog2(RdRspDepth + 1);
 
   // ===========================================================================

@@ -60,7 +60,7 @@ module opw_rd_readout
     output logic       [   NumBulk-1:0]                    order_pop_o,
     output logic       [     NumRc-1:0]                    rc_pending_o,
     output logic                                           scan_empty_o,
-    // read data and its client, one cycle after the pick
+    // read data and its client, two cycles after the pick
     output logic                                           rd2_valid_o,
     output rd_meta_t                                       rd2_o,
     output logic       [AxiDataWidth:0]                    rdata_o
@@ -218,7 +218,8 @@ module opw_rd_readout
   // ===========================================================================
 
   logic    [       NumRc-1:0]      rc_req;
-  logic    [       NumRc-1:0]      rc_pending_q;
+  logic    [       NumRc-1:0]      rc_read1_q;
+  logic    [       NumRc-1:0]      rc_read2_q;
   logic    [             2:0]      rc_last_q;
   logic    [             2:0]      rc_pick;
   logic                            rob_re;
@@ -234,7 +235,7 @@ module opw_rd_readout
 
   always_comb begin
     for (int c = 0; c < NumRc; c++) begin
-      rc_room[c] = (32'(rc_count_i[c]) + 32'(rc_pending_q[c])) < rsp_depth(c);
+      rc_room[c] = (32'(rc_count_i[c]) + 32'(rc_read1_q[c]) + 32'(rc_read2_q[c])) < rsp_depth(c);
     end
 
     // The row-ID ring reserved room for every list beat at issue
@@ -357,6 +358,27 @@ module opw_rd_readout
   // Reorder buffer and slot table
   // ===========================================================================
 
+  // The pick is registered before it reaches the buffer. Its read address
+  // drives every regfile of the buffer and would not fit after the pick.
+  logic                       read_q;
+  logic    [RobAddrWidth-1:0] read_addr_q;
+  axi_id_t                    read_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= rob_re;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rob_re) begin
+      read_addr_q <= rob_raddr;
+      read_slot_q <= rd_slot;
+    end
+  end
+
   opw_ram_1r1w #(
       .Depth(RobBeats),
       .Width(AxiDataWidth + 1)
@@ -365,8 +387,8 @@ module opw_rd_readout
       .we_i   (write_q),
       .waddr_i(rob_waddr),
       .wdata_i(write_data),
-      .re_i   (rob_re),
-      .raddr_i(rob_raddr),
+      .re_i   (read_q),
+      .raddr_i(read_addr_q),
       .rdata_o(rdata_o)
   );
 
@@ -383,8 +405,8 @@ module opw_rd_readout
       .we_i   (grant_i),
       .waddr_i(grant_id_i),
       .wdata_i(slot_entry),
-      .re_i   (rob_re),
-      .raddr_i(rd_slot),
+      .re_i   (read_q),
+      .raddr_i(read_slot_q),
       .rdata_o(slot_info)
   );
 
@@ -400,10 +422,12 @@ module opw_rd_readout
     logic [AxiAddrWidth-7:0] beat_addr;
   } ctrl_side_t;
 
+  ctrl_side_t rd1_ctrl;
+  logic       rd1_end_q;
+  ctrl_side_t rd1_ctrl_q;
   logic       rd2_valid_q;
   logic       rd2_end_q;
   ctrl_side_t rd2_ctrl_q;
-  ctrl_side_t rd1_ctrl;
 
   always_comb begin
     rd1_ctrl        = '0;
@@ -420,15 +444,17 @@ module opw_rd_readout
     if (!rst_ni) begin
       rd2_valid_q   <= 1'b0;
       rc_last_q     <= 3'(NumRc - 1);
-      rc_pending_q  <= '0;
+      rc_read1_q    <= '0;
+      rc_read2_q    <= '0;
       ctrl_rcount_q <= '0;
       ctrl_index_q  <= '0;
     end else begin
-      rd2_valid_q  <= rob_re;
-      rc_pending_q <= '0;
+      rd2_valid_q <= read_q;
+      rc_read1_q  <= '0;
+      rc_read2_q  <= rc_read1_q;
       if (rob_re) begin
-        rc_last_q             <= rc_pick;
-        rc_pending_q[rc_pick] <= 1'b1;
+        rc_last_q           <= rc_pick;
+        rc_read1_q[rc_pick] <= 1'b1;
       end
       for (int c = 0; c < NumCtrl; c++) begin
         if (rob_re && rc_pick == 3'(c)) begin
@@ -441,8 +467,12 @@ module opw_rd_readout
 
   always_ff @(posedge clk_i) begin
     if (rob_re) begin
-      rd2_ctrl_q <= rd1_ctrl;
-      rd2_end_q  <= rd_burst_end;
+      rd1_ctrl_q <= rd1_ctrl;
+      rd1_end_q  <= rd_burst_end;
+    end
+    if (read_q) begin
+      rd2_ctrl_q <= rd1_ctrl_q;
+      rd2_end_q  <= rd1_end_q;
     end
   end
 
@@ -465,7 +495,7 @@ module opw_rd_readout
   assign rc_pick_o      = rc_pick;
   assign rd_slot_o      = rd_slot;
   assign rd_burst_end_o = rd_burst_end;
-  assign rc_pending_o   = rc_pending_q;
+  assign rc_pending_o   = rc_read1_q | rc_read2_q;
   assign rd2_valid_o    = rd2_valid_q;
 
   // ===========================================================================

@@ -139,13 +139,15 @@ module opw_rd_track
   // Control rings and bursts on the port
   // ===========================================================================
 
-  logic [   NumCtrl-1:0][4:0] ctrl_free_q;
-  logic [   NumCtrl-1:0][4:0] ctrl_out_q;
-  logic [CountWidth-1:0]      bulk_out_q;
-  logic [  NumSlots-1:0]      id_free_q;
-  logic [   NumCtrl-1:0]      ctrl_read_now;
-  logic [   NumCtrl-1:0]      ctrl_done_now;
-  logic                       bulk_free_now;
+  logic    [   NumCtrl-1:0][4:0] ctrl_free_q;
+  logic    [   NumCtrl-1:0][4:0] ctrl_out_q;
+  logic    [CountWidth-1:0]      bulk_out_q;
+  logic    [  NumSlots-1:0]      id_free_q;
+  logic    [   NumCtrl-1:0]      ctrl_read_now;
+  logic    [   NumCtrl-1:0]      ctrl_done_now;
+  logic                          bulk_free_now;
+  logic                          bulk_free_q;
+  axi_id_t                       bulk_free_id_q;
 
   always_comb begin
     for (int c = 0; c < NumCtrl; c++) begin
@@ -167,8 +169,22 @@ module opw_rd_track
     end
   end
 
-  // A bulk ID returns to the pool after the last beat of its burst is read
+  // A bulk ID returns to the pool one cycle after the last beat of its burst
+  // is picked. The release is registered because its ID decode would
+  // otherwise follow the read-out pick in the same cycle.
   assign bulk_free_now = rob_re_i && rd_burst_end_i && (rc_pick_i >= 3'(NumCtrl));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bulk_free_q <= 1'b0;
+    end else begin
+      bulk_free_q <= bulk_free_now;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bulk_free_now) bulk_free_id_q <= rd_slot_i;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,7 +194,7 @@ module opw_rd_track
     end else begin
       bulk_out_q <= bulk_out_q + CountWidth'(grant_bulk_i) -
           CountWidth'(r_last_i && (32'(r_id_i) >= NumCtrl));
-      if (bulk_free_now) id_free_q[rd_slot_i] <= 1'b1;
+      if (bulk_free_q) id_free_q[bulk_free_id_q] <= 1'b1;
       if (grant_bulk_i) id_free_q[free_id_i] <= 1'b0;
     end
   end
@@ -260,6 +276,10 @@ module opw_rd_track
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctrl_free_q[0] <= 5'(SlotBeats) && ctrl_free_q[1] <= 5'(SlotBeats) &&
       ctrl_free_q[2] <= 5'(SlotBeats) && ctrl_free_q[3] <= 5'(SlotBeats));
+
+  free_id_not_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bulk_free_q && grant_bulk_i |-> free_id_i != bulk_free_id_q);
 
   r_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
