@@ -412,8 +412,6 @@ module opw_rd
 
   logic          [RdNumRsp-1:0][RdRspCountWidth-1:0] rc_count;
   logic          [ RdNumRc-1:0]                      rc_pending_q;
-
-
   logic                                              rd2_valid_q;
   rd_read_meta_t                                     rd2_q;
 
@@ -474,6 +472,10 @@ module opw_rd
   // Delivery, drop and error report
   // ===========================================================================
 
+  rd_bulk_rsp_t                            bulk_rsp;
+  logic         [3:0]                      bulk_push;
+  logic         [3:0][RdRspCountWidth-1:0] bulk_count;
+
   opw_rd_deliver #(
       .NumRc        (RdNumRsp),
       .RspDepth     (RdRspDepth),
@@ -502,6 +504,21 @@ module opw_rd
       .sched_rsp_o       (sched_rsp_o),
       .sched_rsp_valid_o (sched_rsp_valid_o),
       .sched_rsp_ready_i (sched_rsp_ready_i),
+      .bulk_rsp_o        (bulk_rsp),
+      .bulk_push_o       (bulk_push),
+      .bulk_count_i      (bulk_count)
+  );
+
+  opw_rd_deliver_bulk #(
+      .RspDepth     (RdRspDepth),
+      .RspCountWidth(RdRspCountWidth)
+  ) u_deliver_bulk (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .rsp_i             (bulk_rsp),
+      .push_i            (bulk_push),
+      .count_o           (bulk_count),
+      .job_kill_i        (job_kill_i),
       .chain_rsp_o       (chain_rsp_o),
       .chain_rsp_valid_o (chain_rsp_valid_o),
       .chain_rsp_ready_i (chain_rsp_ready_i),

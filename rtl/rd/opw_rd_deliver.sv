@@ -1,5 +1,5 @@
 // =============================================================================
-// opw_rd_deliver.sv : Read DMA response queues, one a client
+// opw_rd_deliver.sv : Read DMA drop rule, errors and control queues
 // =============================================================================
 
 module opw_rd_deliver
@@ -34,15 +34,10 @@ module opw_rd_deliver
     output rd_ctrl_rsp_t                                     sched_rsp_o,
     output logic                                             sched_rsp_valid_o,
     input  logic                                             sched_rsp_ready_i,
-    output rd_bulk_rsp_t                                     chain_rsp_o,
-    output logic                                             chain_rsp_valid_o,
-    input  logic                                             chain_rsp_ready_i,
-    output rd_bulk_rsp_t [           1:0]                    refill_rsp_o,
-    output logic         [           1:0]                    refill_rsp_valid_o,
-    input  logic         [           1:0]                    refill_rsp_ready_i,
-    output beat_t                                            scan_src_o,
-    output logic                                             scan_src_valid_o,
-    input  logic                                             scan_src_ready_i
+    // bulk and scan queues of opw_rd_deliver_bulk
+    output rd_bulk_rsp_t                                     bulk_rsp_o,
+    output logic         [           3:0]                    bulk_push_o,
+    input  logic         [           3:0][RspCountWidth-1:0] bulk_count_i
 );
 
   localparam int unsigned IdFetch = 0;
@@ -194,26 +189,9 @@ module opw_rd_deliver
   // Bulk responses
   // ===========================================================================
 
-  opw_rd_deliver_bulk #(
-      .RspDepth     (RspDepth),
-      .RspCountWidth(RspCountWidth)
-  ) u_bulk (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .rsp_i             (bulk_rsp),
-      .push_i            (push[RcScan:RcChain]),
-      .count_o           (count_o[RcScan:RcChain]),
-      .job_kill_i        (job_kill_i),
-      .chain_rsp_o       (chain_rsp_o),
-      .chain_rsp_valid_o (chain_rsp_valid_o),
-      .chain_rsp_ready_i (chain_rsp_ready_i),
-      .refill_rsp_o      (refill_rsp_o),
-      .refill_rsp_valid_o(refill_rsp_valid_o),
-      .refill_rsp_ready_i(refill_rsp_ready_i),
-      .scan_src_o        (scan_src_o),
-      .scan_src_valid_o  (scan_src_valid_o),
-      .scan_src_ready_i  (scan_src_ready_i)
-  );
+  assign bulk_rsp_o = bulk_rsp;
+  assign bulk_push_o = push[RcScan:RcChain];
+  assign count_o[RcScan:RcChain] = bulk_count_i;
 
   // ===========================================================================
   // Assertions
