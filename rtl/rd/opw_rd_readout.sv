@@ -149,12 +149,38 @@ module opw_rd_readout
 
   assign rob_waddr = {write_id, wcount_q[write_id][3:0]};
 
+  // Each ID counts on its own, so no selected count is fanned out to all IDs
+  for (genvar i = 0; i < NumSlots; i++) begin : g_wcount
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wcount_q[i] <= '0;
+      end else if (grant_i && grant_id_i == axi_id_t'(i)) begin
+        wcount_q[i] <= '0;
+      end else if (write_q && write_id == axi_id_t'(i)) begin
+        wcount_q[i] <= wcount_q[i] + 5'd1;
+      end
+    end
+  end
+
+  // The buffer is written one cycle after the capture, from registers, because
+  // its write address drives every regfile. A beat is read no earlier than two
+  // cycles after it is counted, so it is always written by then.
+  logic                    rob_we_q;
+  logic [RobAddrWidth-1:0] rob_waddr_q;
+  logic [  AxiDataWidth:0] rob_wdata_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wcount_q <= '0;
+      rob_we_q <= 1'b0;
     end else begin
-      if (write_q) wcount_q[write_id] <= wcount_q[write_id] + 5'd1;
-      if (grant_i) wcount_q[grant_id_i] <= '0;
+      rob_we_q <= write_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_q) begin
+      rob_waddr_q <= rob_waddr;
+      rob_wdata_q <= write_data;
     end
   end
 
@@ -384,9 +410,9 @@ module opw_rd_readout
       .Width(AxiDataWidth + 1)
   ) u_rob (
       .clk_i  (clk_i),
-      .we_i   (write_q),
-      .waddr_i(rob_waddr),
-      .wdata_i(write_data),
+      .we_i   (rob_we_q),
+      .waddr_i(rob_waddr_q),
+      .wdata_i(rob_wdata_q),
       .re_i   (read_q),
       .raddr_i(read_addr_q),
       .rdata_o(rdata_o)
