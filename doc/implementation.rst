@@ -232,12 +232,35 @@ opw_sched_fetch           2,933     8                            +954.5 ps    sy
 opw_sched_rdmux           1,558     none                         +854.2 ps    synth-unit, before the burst
                                                                               address queue
 opw_rd                    211,378   90                           -2,621.4 ps  synth-unit with the hierarchy kept,
-                                                                              before the scan split (parts in
-                                                                              section 5.4)
-opw_rd_readout            22,180    74                           -2,831.0 ps  synth-unit
+                                                                              before the scan split and the
+                                                                              registered read-out
 opw_rd_scan               132,021   16                           -921.6 ps    synth-unit with the hierarchy kept,
                                                                               before the scan split and the
                                                                               segment register
+opw_rd_readout            24,379    74                           +189.7 ps    synth-unit
+opw_rd_track              4,874     none                         +574.4 ps    synth-unit
+opw_rd_scan_seq           11,157    none                         +292.6 ps    synth-unit
+opw_rd_scan_issue         11,820    none                         +55.8 ps     synth-unit
+opw_rd_stripe_issue       not run   \-                           \-           queued behind other runs, not
+                                                                              reached in the session
+opw_rd_stripe_plan        not run   \-                           \-           queued behind other runs, not
+                                                                              reached in the session
+opw_rd_deliver_bulk       not run   \-                           \-           queued behind other runs, not
+                                                                              reached in the session
+opw_rd_deliver            not run   \-                           \-           queued behind other runs, not
+                                                                              reached in the session
+opw_rd_scan_walk          not run   \-                           \-           queued behind other runs, not
+                                                                              reached in the session
+opw_rd_gather             not run   \-                           \-           queued behind other runs, not
+                                                                              reached in the session
+opw_rd_extract            not run   \-                           \-           queued behind other runs, not
+                                                                              reached in the session
+opw_rd_ar                 not run   \-                           \-           queued behind other runs, not
+                                                                              reached in the session
+opw_rd_client             not run   \-                           \-           queued behind other runs, not
+                                                                              reached in the session
+opw_rd_mul                not run   \-                           \-           queued behind other runs, not
+                                                                              reached in the session
 opw_wr                    191,770   54                           -88.5 ps     synth-unit with the hierarchy kept,
                                                                               before the split into streams,
                                                                               client queues and port
@@ -296,18 +319,19 @@ every unit in the table above except ``opw_rd``, ``opw_rd_scan``,
 ``opw_wr`` and ``opw_merge_root`` as synthesized, whose splits are described in
 section 5. The failing setup paths are listed below.
 
-* ``opw_rd`` and ``opw_rd_readout``: the worst path starts at the scan state
-  (flush and stripe flags), selects the scan stream and makes the read-out
-  pick, and then drives the bulk ID release into the ID pool of
-  ``opw_rd_track`` through one unbuffered net with a fanout of 75, which alone
-  takes about 2,400 ps. Registering the release in ``opw_rd_track``, so that a
-  bulk ID returns to the pool one cycle later, would take the pool decode off
-  this path. It has not been done.
-* ``opw_rd_scan``: the gather line window (the held line compare, the first
-  line to read and the line count) into the range join of the burst issue and
-  the item queue, 58 levels deep. The burst issue now registers each segment
-  on entry, so the window and the join fall in different cycles. This has not
-  been timed again.
+* ``opw_rd`` and ``opw_rd_readout`` before the change of section 5.4.1: the
+  worst path ran through the read-out pick into one unbuffered net with a
+  fanout of about 75, which alone took about 2,400 ps. With only the pick
+  registered, a second run (-2,590.3 ps) showed the same kind of net on the
+  write side, where the selected beat count of the captured R beat drove all
+  64 ID counters through one gate with a fanout of 74 (2,304 ps). Both sides
+  are now registered, and the worst path of ``opw_rd_readout`` runs from
+  ``flush_i`` through the pick to ``ctrl_meta_pop_o``. ``opw_rd`` as a whole
+  has not been run again.
+* ``opw_rd_scan`` before the split: the gather line window into the range join
+  of the burst issue and the item queue, 58 levels deep. The burst issue now
+  registers each segment on entry, and its worst path runs from the item queue
+  head through the burst size to the column cursor.
 * ``opw_merge_lcode``: ``slot_lanes_i`` through 25 cells to ``line_codes_o``.
   The path runs from port to port, so it has only the part of the cycle that
   the input and output delays leave.
@@ -459,43 +483,78 @@ AW and W issue, the B routing and the release fence.
 5.4 Read DMA units
 ------------------
 
-The read DMA is a wrapper of the client queues (``opw_rd_client``), the AR
-arbiter (``opw_rd_ar``), the ID pool and burst counts (``opw_rd_track``), the
-reorder buffer and read-out (``opw_rd_readout``), the delivery
-(``opw_rd_deliver``) and the scan (``opw_rd_scan``). The internal types and
-sizes are in ``opw_rd_pkg``, so every one of these modules and every scan stage
-can be taken through ``make synth-unit`` on its own. The cells of each part in
-the ``opw_rd`` run with the hierarchy kept (211,468 cells in the statistics of
-synthesis) are listed in the table below. The
-run predates the scan split, so the sequencer and walk appear together as the
-scan's own logic.
+The read DMA is a wrapper of layout units. The client queues, the AR arbiter,
+the ID pool, the reorder buffer, the delivery, the row-ID gather and the shared
+multiplier are placed directly in ``opw_rd``. The scan wrapper ``opw_rd_scan``
+holds the sequencer, the chunk walk, the burst issue, the two tile planners and
+the extraction. The internal types and sizes and the width tables of the scan
+(values a beat and full bytes a beat) are in ``opw_rd_pkg``. The units are
+listed in the table below, and their synthesis results are in section 4.1.2.
 
-================================  ========  ==========================================
-Part                              Cells     Contents
-================================  ========  ==========================================
-opw_rd_scan_issue                 56,933    Range join, item and plan queues, and the
-                                            two tile planners (21,096 and 15,920)
-opw_rd_deliver                    45,915    Seven response queues of 513-bit beats
-                                            and the error pick
-opw_rd_extract                    36,399    Chunk queue on eight register files,
-                                            byte alignment and placement
-opw_rd_scan (own logic)           21,678    Command, sequencer and walk registers
-opw_rd_readout                    21,397    R capture, order queues, pick, and the
-                                            reorder buffer on 72 register files
-opw_rd_gather                     11,690    Row-ID ring, address queue, line reuse
-opw_rd_mul                        5,628     Shared 64 by 16 bit multiplier
-opw_rd_client                     4,800     Request queues and three splitters
-opw_rd_track                      4,711     ID pool, control rings, scan cap
-opw_rd_ar                         2,053     AR pick and register
-================================  ========  ==========================================
+==========================  ===================================================
+Unit                        Contents
+==========================  ===================================================
+opw_rd_client               Request queues and three splitters
+opw_rd_ar                   AR pick and register
+opw_rd_track                ID pool, control rings, scan cap, registered release
+opw_rd_readout              R capture, order queues, pick, and the reorder
+                            buffer on 72 register files
+opw_rd_deliver              Drop rule, error pick and the three control queues
+opw_rd_deliver_bulk         Chain, refill and scan response queues
+opw_rd_gather               Row-ID ring, address queue, line reuse
+opw_rd_mul                  Shared 64 by 16 bit multiplier
+opw_rd_scan_seq             Command and segment sequencer
+opw_rd_scan_walk            Chunk walk registers
+opw_rd_scan_issue           Segment register, range join, item queue and burst
+                            issue
+opw_rd_stripe_issue         Tile planner that issues column reads ahead
+opw_rd_stripe_plan          Tile planner that paces delivery, and the plan queue
+opw_rd_extract              Chunk queue on eight register files, byte
+                            alignment and placement
+==========================  ===================================================
 
-Two parts are over the 40,000-cell limit. The bulk and scan response queues
-of the delivery now sit in ``opw_rd_deliver_bulk`` (27,344 cells by the same
-run) inside ``opw_rd_deliver``, which keeps the control queues, the drop rule
-and the error pick (18,571 cells). The burst issue of the scan still holds both
-tile planners and is not yet split. Of the parts, only ``opw_rd_readout`` has
-been synthesized on its own (section 4.1), and neither the split delivery nor
-the split scan has been run.
+Both tile planners are instances of ``opw_rd_stripe``. Each is wrapped in a
+module of its own so that it can be synthesized and placed alone.
+
+5.4.1 Read-out timing
+~~~~~~~~~~~~~~~~~~~~~
+
+The read-out picks one client of the reorder buffer a cycle. The pick is
+registered before it addresses the buffer, because the read address drives all
+72 register files, so a beat leaves the buffer two cycles after its pick. The
+write side is registered in the same way. A captured R beat is written one
+cycle after capture, and every ID counts its own beats, so no selected count is
+fanned out to all IDs. A beat is picked one cycle after it is counted at the
+earliest and read one cycle after the pick, so its write is always complete
+before the read. ``opw_rd_track`` registers the bulk ID release, so a bulk ID
+returns to the pool one cycle after the last beat of its burst is picked.
+
+The loop from the pick to the count of a response queue is one cycle longer as
+a result. A client is picked only while its queue count plus its picks of the
+last two cycles is below its depth, so every queue has one entry more than
+before: four in the chain, refill and scan queues (``RdRspDepth``) and three in
+the control queues (``RdCtrlRspDepth``). The rates of the rd unit testbench
+(``make -C dv/unit/rd run``) before and after the change are given in the table
+below.
+
+============================================  ==============  ======  =====
+Case                                          Unit            Before  After
+============================================  ==============  ======  =====
+Scan, one 8-byte column                       beats a cycle   0.920   0.921
+Scan, one 64-byte column                      beats a cycle   0.925   0.924
+Scan, four 8-byte columns                     beats a cycle   0.851   0.852
+Scan, eight 2-byte columns                    beats a cycle   0.597   0.598
+Scan, two 1-byte columns                      beats a cycle   0.913   0.913
+Scan, three 4-byte columns                    beats a cycle   0.843   0.842
+Gather, 8-byte column, random rows            rows a cycle    0.063   0.063
+Gather, 8-byte column, increasing rows        rows a cycle    0.588   0.587
+Gather, four 4-byte columns, random rows      rows a cycle    0.016   0.016
+Gather, four 4-byte columns, increasing rows  rows a cycle    0.189   0.189
+Fetch dispatch, request to ARVALID            cycles          2       2
+============================================  ==============  ======  =====
+
+The differences are within one cycle in a thousand and come from the shifted
+timing of the responses. All 16 tests of the testbench pass before and after.
 
 5.5 Synthesis front end
 -----------------------
