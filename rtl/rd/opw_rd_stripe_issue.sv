@@ -24,8 +24,13 @@ module opw_rd_stripe_issue
     input  logic                             item_ready_i
 );
 
-  // The plan and descriptor outputs of a read-ahead planner are left open
+  // The plan and descriptor outputs of a read-ahead planner are left open,
+  // and so is the count of the item stage
   /* verilator lint_off PINCONNECTEMPTY */
+
+  item_t stripe_item;
+  logic  stripe_item_valid;
+  logic  stripe_item_ready;
 
   opw_rd_stripe #(
       .PopWidth(PopWidth),
@@ -43,15 +48,33 @@ module opw_rd_stripe_issue
       .row_count_i  (row_count_i),
       .col_i        (col_i),
       .col_addr_i   (col_addr_i),
-      .item_o       (item_o),
-      .item_valid_o (item_valid_o),
-      .item_ready_i (item_ready_i),
+      .item_o       (stripe_item),
+      .item_valid_o (stripe_item_valid),
+      .item_ready_i (stripe_item_ready),
       .plan_o       (),
       .plan_valid_o (),
       .plan_ready_i (1'b1),
       .desc_o       (),
       .desc_valid_o (),
       .desc_ready_i (1'b0)
+  );
+
+  // Items leave through a register stage, because the column cursor math that
+  // forms them leaves too little of the cycle for the burst issue
+  opw_fifo #(
+      .T    (item_t),
+      .Depth(2)
+  ) u_item_stage (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_data_i  (stripe_item),
+      .in_valid_i (stripe_item_valid),
+      .in_ready_o (stripe_item_ready),
+      .out_data_o (item_o),
+      .out_valid_o(item_valid_o),
+      .out_ready_i(item_ready_i),
+      .count_o    ()
   );
 
 endmodule
