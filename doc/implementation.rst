@@ -241,10 +241,9 @@ opw_rd_readout            24,379    74                           +189.7 ps    sy
 opw_rd_track              4,874     none                         +574.4 ps    synth-unit
 opw_rd_scan_seq           11,157    none                         +292.6 ps    synth-unit
 opw_rd_scan_issue         11,820    none                         +55.8 ps     synth-unit
-opw_rd_stripe_issue       not run   \-                           \-           queued behind other runs, not
-                                                                              reached in the session
-opw_rd_stripe_plan        not run   \-                           \-           queued behind other runs, not
-                                                                              reached in the session
+opw_rd_stripe_issue       15,778    none                         -193.4 ps    synth-unit, before the item
+                                                                              register (section 5.4.2)
+opw_rd_stripe_plan        29,531    none                         +163.4 ps    synth-unit
 opw_rd_deliver_bulk       not run   \-                           \-           queued behind other runs, not
                                                                               reached in the session
 opw_rd_deliver            not run   \-                           \-           queued behind other runs, not
@@ -540,21 +539,34 @@ below.
 ============================================  ==============  ======  =====
 Case                                          Unit            Before  After
 ============================================  ==============  ======  =====
-Scan, one 8-byte column                       beats a cycle   0.920   0.921
+Scan, one 8-byte column                       beats a cycle   0.920   0.924
 Scan, one 64-byte column                      beats a cycle   0.925   0.924
-Scan, four 8-byte columns                     beats a cycle   0.851   0.852
-Scan, eight 2-byte columns                    beats a cycle   0.597   0.598
-Scan, two 1-byte columns                      beats a cycle   0.913   0.913
+Scan, four 8-byte columns                     beats a cycle   0.851   0.855
+Scan, eight 2-byte columns                    beats a cycle   0.597   0.597
+Scan, two 1-byte columns                      beats a cycle   0.913   0.911
 Scan, three 4-byte columns                    beats a cycle   0.843   0.842
 Gather, 8-byte column, random rows            rows a cycle    0.063   0.063
-Gather, 8-byte column, increasing rows        rows a cycle    0.588   0.587
+Gather, 8-byte column, increasing rows        rows a cycle    0.588   0.585
 Gather, four 4-byte columns, random rows      rows a cycle    0.016   0.016
 Gather, four 4-byte columns, increasing rows  rows a cycle    0.189   0.189
 Fetch dispatch, request to ARVALID            cycles          2       2
 ============================================  ==============  ======  =====
 
-The differences are within one cycle in a thousand and come from the shifted
-timing of the responses. All 16 tests of the testbench pass before and after.
+The "After" column includes the item register of ``opw_rd_stripe_issue``
+(section 5.4.2). Three figures are lower by at most 0.003, which is 71 cycles
+in the slowest case. The testbench stalls its consumers at random, so any shift
+in response timing moves these figures by a few cycles either way. All 16 tests
+of the testbench pass before and after.
+
+5.4.2 Scan issue timing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The burst issue registers each segment on entry, so the gather line window and
+the range join fall in different cycles. The read-ahead tile planner forms its
+column items with the cursor arithmetic of ``opw_rd_stripe`` and passes them
+through a two-entry register stage (``opw_fifo``) before they leave the unit.
+Without that stage the item output arrived 193.4 ps too late for the output
+delay of a unit port (``make synth-unit UNIT=opw_rd_stripe_issue``).
 
 5.5 Synthesis front end
 -----------------------
