@@ -69,6 +69,7 @@ rtl/norm/opw_norm_pack.sv
 rtl/norm/opw_norm.sv
 rtl/bsort/opw_bsort_pkg.sv
 rtl/bsort/opw_bsort_stage.sv
+rtl/bsort/opw_bsort_ranks.sv
 rtl/bsort/opw_bsort_net_lo.sv
 rtl/bsort/opw_bsort_net_hi.sv
 rtl/bsort/opw_bsort_in.sv

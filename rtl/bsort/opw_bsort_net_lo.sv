@@ -19,13 +19,6 @@ module opw_bsort_net_lo
     output T     [NetWays-1:0] out_data_o
 );
 
-  localparam int unsigned FirstStage = 0;
-  localparam int unsigned Stages = 6;
-
-  T     [NetWays-1:0] level      [Stages+1];
-  logic               level_valid[Stages+1];
-  Tag                 level_tag  [Stages+1];
-
   // ===========================================================================
   // Input register
   // ===========================================================================
@@ -50,36 +43,26 @@ module opw_bsort_net_lo
     in_data_q <= in_data_i;
   end
 
-  assign level[0]       = in_data_q;
-  assign level_valid[0] = in_valid_q;
-  assign level_tag[0]   = in_tag_q;
-
   // ===========================================================================
   // Stages
   // ===========================================================================
 
-  for (genvar s = 0; s < Stages; s++) begin : g_stage
-    opw_bsort_stage #(
-        .T       (T),
-        .Tag     (Tag),
-        .Block   (stage_block(FirstStage + s)),
-        .Distance(stage_distance(FirstStage + s))
-    ) u_stage (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (flush_i),
-        .in_valid_i (level_valid[s]),
-        .in_tag_i   (level_tag[s]),
-        .in_data_i  (level[s]),
-        .out_valid_o(level_valid[s+1]),
-        .out_tag_o  (level_tag[s+1]),
-        .out_data_o (level[s+1])
-    );
-  end
-
-  assign out_valid_o = level_valid[Stages];
-  assign out_tag_o   = level_tag[Stages];
-  assign out_data_o  = level[Stages];
+  opw_bsort_ranks #(
+      .T         (T),
+      .Tag       (Tag),
+      .FirstStage(0),
+      .Stages    (6)
+  ) u_ranks (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (in_valid_q),
+      .in_tag_i   (in_tag_q),
+      .in_data_i  (in_data_q),
+      .out_valid_o(out_valid_o),
+      .out_tag_o  (out_tag_o),
+      .out_data_o (out_data_o)
+  );
 
   // ===========================================================================
   // Assertions

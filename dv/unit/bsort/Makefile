@@ -9,6 +9,7 @@ SEED  ?= 1
 SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/opw_lib.f)) \
            $(ROOT)/rtl/bsort/opw_bsort_pkg.sv \
            $(ROOT)/rtl/bsort/opw_bsort_stage.sv \
+           $(ROOT)/rtl/bsort/opw_bsort_ranks.sv \
            $(ROOT)/rtl/bsort/opw_bsort_net_lo.sv \
            $(ROOT)/rtl/bsort/opw_bsort_net_hi.sv \
            $(ROOT)/rtl/bsort/opw_bsort_in.sv \
