@@ -38,6 +38,28 @@ module opw_norm_col
   end
 
   // ===========================================================================
+  // Window register
+  // ===========================================================================
+
+  logic     [ValueBytes*8-1:0]       window0_q;
+  logic     [           127:0]       window1_q;
+  logic     [             1:0][63:0] window23_q;
+  key_cfg_t                          key_q;
+  logic                              used_q;
+  logic     [RowsPerCycle-1:0]       nulls_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      window0_q  <= window0;
+      window1_q  <= window1;
+      window23_q <= window23;
+      key_q      <= key_i;
+      used_q     <= used_i;
+      nulls_q    <= nulls_i;
+    end
+  end
+
+  // ===========================================================================
   // Encode and place
   // ===========================================================================
 
@@ -48,22 +70,22 @@ module opw_norm_col
       logic     [ValueBytes*8-1:0] window;
       encoded_t                    encoded;
       unique case (i)
-        0:       window = window0;
-        1:       window = {384'd0, window1};
-        default: window = {448'd0, window23[i-2]};
+        0:       window = window0_q;
+        1:       window = {384'd0, window1_q};
+        default: window = {448'd0, window23_q[i-2]};
       endcase
-      encoded   = encode_column(window, key_i, nulls_i[i]);
-      placed[i] = used_i ? key_bytes_t'(encoded) << (8 * key_i.offset) : '0;
+      encoded   = encode_column(window, key_q, nulls_q[i]);
+      placed[i] = used_q ? key_bytes_t'(encoded) << (8 * key_q.offset) : '0;
     end
   end
 
+  // The window register holds its rows until the next valid_i, so the output
+  // register loads every cycle and needs no valid bit of its own
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      placed0_o     <= placed[0];
-      placed1_o     <= placed[1][RowKeyBytes[1]*8-1:0];
-      placed23_o[0] <= placed[2][63:0];
-      placed23_o[1] <= placed[3][63:0];
-    end
+    placed0_o     <= placed[0];
+    placed1_o     <= placed[1][RowKeyBytes[1]*8-1:0];
+    placed23_o[0] <= placed[2][63:0];
+    placed23_o[1] <= placed[3][63:0];
   end
 
 endmodule

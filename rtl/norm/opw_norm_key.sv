@@ -12,7 +12,7 @@ module opw_norm_key
     // pass settings
     input logic [7:0] slot_bytes_i,
     input logic [2:0] group_rows_i,  // 4, 2 or 1
-    // rows from the tile buffer, and their keys one cycle later
+    // rows from the tile buffer, and their keys two cycles later
     input logic valid_i,
     input key_bytes_t [MaxKeyCols-1:0] placed0_i,
     input logic [MaxKeyCols-1:0][RowKeyBytes[1]*8-1:0] placed1_i,
@@ -31,9 +31,13 @@ module opw_norm_key
   // Key bytes of the rows
   // ===========================================================================
 
-  // The column units register their bytes on valid_i, so the row IDs and
-  // counts are held here for the same cycle
+  // The column units register their windows on valid_i and their bytes one
+  // cycle later, so the row IDs and counts wait here for two cycles
   key_bytes_t [RowsPerCycle-1:0]       row_key;
+  logic       [RowsPerCycle-1:0][63:0] wait_row_id_q;
+  logic       [             2:0]       wait_rows_q;
+  logic                                wait_last_q;
+  logic                                wait_valid_q;
   logic       [RowsPerCycle-1:0][63:0] row_id_q;
   logic       [             2:0]       rows_q;
   logic                                last_q;
@@ -50,15 +54,25 @@ module opw_norm_key
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) valid_q <= 1'b0;
-    else valid_q <= valid_i && !flush_i;
+    if (!rst_ni) begin
+      wait_valid_q <= 1'b0;
+      valid_q      <= 1'b0;
+    end else begin
+      wait_valid_q <= valid_i && !flush_i;
+      valid_q      <= wait_valid_q && !flush_i;
+    end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      row_id_q <= row_id_i;
-      rows_q   <= rows_i;
-      last_q   <= last_i;
+      wait_row_id_q <= row_id_i;
+      wait_rows_q   <= rows_i;
+      wait_last_q   <= last_i;
+    end
+    if (wait_valid_q) begin
+      row_id_q <= wait_row_id_q;
+      rows_q   <= wait_rows_q;
+      last_q   <= wait_last_q;
     end
   end
 
@@ -138,8 +152,8 @@ module opw_norm_key
   );
 
   // Groups in the queue and on their way to it, for the issue credit
-  assign groups_held_o = GroupCountWidth'(fifo_count) + GroupCountWidth'(valid_q) +
-      GroupCountWidth'(group_valid_q);
+  assign groups_held_o = GroupCountWidth'(fifo_count) + GroupCountWidth'(wait_valid_q) +
+      GroupCountWidth'(valid_q) + GroupCountWidth'(group_valid_q);
 
   // ===========================================================================
   // Assertions

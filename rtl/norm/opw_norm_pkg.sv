@@ -14,7 +14,7 @@ package opw_norm_pkg;
   localparam int unsigned RecordBytes = MaxSlotBytes;
   localparam logic [ColIdWidth-1:0] RowIdColumn = ColIdWidth'(MaxColumns);
   localparam int unsigned GroupFifoDepth = 6;
-  localparam int unsigned GroupCountWidth = $clog2(GroupFifoDepth + 3);
+  localparam int unsigned GroupCountWidth = $clog2(GroupFifoDepth + 4);
 
   // Key length that each row position of a group can need
   localparam int unsigned RowKeyBytes[RowsPerCycle] = '{MaxKeyBytes, 24, 8, 8};
