@@ -36,10 +36,19 @@ module opw_merge_lcode
 
   localparam int unsigned WindowLanes = 2 * LanesPerBeat;
   localparam int unsigned CodeWindowBits = WindowLanes * LaneWidth + KeyBytes * 8;
+  localparam int unsigned StartWindowBits = LanesPerBeat * LaneWidth + KeyBytes * 8;
 
-  logic                          line_read;
-  store_line_t                   line_before;
-  beat_t                         line_data;
+  logic        line_read;
+  store_line_t line_before;
+  beat_t       line_data;
+  slot_lanes_t slot_lanes_q;
+
+  // The slot size is taken from a register, because it is fixed for a whole
+  // pass and its path through the code stage ran from port to port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) slot_lanes_q <= slot_lanes_t'(1);
+    else slot_lanes_q <= slot_lanes_i;
+  end
 
   // ===========================================================================
   // Leaf codes
@@ -48,19 +57,19 @@ module opw_merge_lcode
   // Records left open at the end of a line, and runs with no record complete
   // yet. The first record of a run is coded against no key, even when it
   // completes only in the second line.
-  logic        [Leaves-1:0]      open_q;
-  logic        [Leaves-1:0][1:0] open_lane_q;
-  logic        [Leaves-1:0]      fresh_q;
-  logic        [       1:0]      last_start;
-  logic                          line_fresh;
-  logic                          line_completes;
+  logic [Leaves-1:0]      open_q;
+  logic [Leaves-1:0][1:0] open_lane_q;
+  logic [Leaves-1:0]      fresh_q;
+  logic [       1:0]      last_start;
+  logic                   line_fresh;
+  logic                   line_completes;
 
   always_comb begin
     last_start     = '0;
     line_completes = open_q[store_leaf_i] && !store_run_first_i;
     for (int j = 0; j < LanesPerBeat; j++) begin
       if (store_start_mask_i[j]) last_start = 2'(j);
-      if (store_start_mask_i[j] && j + 32'(slot_lanes_i) <= LanesPerBeat) line_completes = 1'b1;
+      if (store_start_mask_i[j] && j + 32'(slot_lanes_q) <= LanesPerBeat) line_completes = 1'b1;
     end
     line_fresh = store_run_first_i || fresh_q[store_leaf_i];
   end
@@ -165,54 +174,68 @@ module opw_merge_lcode
       .rdata_o(last_key_ram)
   );
 
-  // Lanes 0 to 3 hold the line before, lanes 4 to 7 this line. A record that
-  // completes here lies inside the window, and the zeros above it only fill
-  // the slice of a record near the top.
-  logic  [CodeWindowBits-1:0] code_window;
-  key_t                       base_key;
-  logic                       first_valid;
-  logic                       second_valid;
-  logic  [               2:0] first_lane;
-  logic  [               2:0] second_lane;
-  key_t                       first_key;
-  key_t                       second_key;
-  code_t                      first_code;
-  code_t                      second_code;
-
-  assign code_window = {(KeyBytes * 8)'(0), code_data_q, line_data};
-  assign base_key = (forward_valid_q && forward_leaf_q == code_leaf_q) ? forward_key_q : last_key_ram;
-
   // Records completed in this line, in order: the one left open, then those
   // that start and end here. Keys over 8 bytes take two lanes or more, so at
-  // most two complete in a line.
+  // most two complete in a line. The keys that start here come from
+  // registered data only, and just the open key waits for the line before.
+  logic  [   LanesPerBeat-1:0] complete;
+  logic                        start_first_valid;
+  logic                        start_second_valid;
+  logic  [                1:0] start_first_lane;
+  logic  [                1:0] start_second_lane;
+  logic  [StartWindowBits-1:0] start_window;
+  logic  [ CodeWindowBits-1:0] open_window;
+  key_t                        start_first_key;
+  key_t                        start_second_key;
+  key_t                        open_key;
+  key_t                        base_key;
+  logic                        first_valid;
+  logic                        second_valid;
+  logic  [                1:0] second_lane;
+  key_t                        first_key;
+  key_t                        second_key;
+  code_t                       first_code;
+  code_t                       second_code;
+
   always_comb begin
-    logic found;
-    first_valid  = 1'b0;
-    second_valid = 1'b0;
-    first_lane   = '0;
-    second_lane  = '0;
-    found        = 1'b0;
-    if (code_open_q) begin
-      first_valid = 1'b1;
-      first_lane  = {1'b0, code_open_lane_q};
-      found       = 1'b1;
-    end
+    start_first_valid  = 1'b0;
+    start_second_valid = 1'b0;
+    start_first_lane   = '0;
+    start_second_lane  = '0;
     for (int j = 0; j < LanesPerBeat; j++) begin
-      if (code_start_mask_q[j] && (j + 32'(slot_lanes_i) <= LanesPerBeat)) begin
-        if (!found) begin
-          first_valid = 1'b1;
-          first_lane  = 3'(LanesPerBeat + j);
-          found       = 1'b1;
-        end else if (!second_valid) begin
-          second_valid = 1'b1;
-          second_lane  = 3'(LanesPerBeat + j);
+      complete[j] = code_start_mask_q[j] && (j + 32'(slot_lanes_q) <= LanesPerBeat);
+      if (complete[j]) begin
+        if (!start_first_valid) begin
+          start_first_valid = 1'b1;
+          start_first_lane  = 2'(j);
+        end else if (!start_second_valid) begin
+          start_second_valid = 1'b1;
+          start_second_lane  = 2'(j);
         end
       end
     end
   end
 
-  assign first_key = record_key(code_window[32'(first_lane)*LaneWidth+:KeyBytes*8], slot_lanes_i);
-  assign second_key = record_key(code_window[32'(second_lane)*LaneWidth+:KeyBytes*8], slot_lanes_i);
+  // Zeros above a record only fill the slice of a record near the top
+  assign start_window = {(KeyBytes * 8)'(0), code_data_q};
+  assign open_window = {(KeyBytes * 8)'(0), code_data_q, line_data};
+  assign start_first_key = record_key(
+      start_window[32'(start_first_lane)*LaneWidth+:KeyBytes*8], slot_lanes_q
+  );
+  assign start_second_key = record_key(
+      start_window[32'(start_second_lane)*LaneWidth+:KeyBytes*8], slot_lanes_q
+  );
+  assign open_key = record_key(
+      open_window[32'(code_open_lane_q)*LaneWidth+:KeyBytes*8], slot_lanes_q
+  );
+
+  assign first_valid = code_open_q || start_first_valid;
+  assign second_valid = code_open_q ? start_first_valid : start_second_valid;
+  assign second_lane = code_open_q ? start_first_lane : start_second_lane;
+  assign first_key = code_open_q ? open_key : start_first_key;
+  assign second_key = code_open_q ? start_first_key : start_second_key;
+
+  assign base_key = (forward_valid_q && forward_leaf_q == code_leaf_q) ? forward_key_q : last_key_ram;
   assign first_code = offset_code(base_key, first_key, code_first_q);
   assign second_code = offset_code(first_key, second_key, 1'b0);
 
@@ -241,9 +264,9 @@ module opw_merge_lcode
   always_comb begin
     line_codes_o = '0;
     for (int j = 0; j < LanesPerBeat; j++) begin
-      if (first_valid && first_lane == 3'(LanesPerBeat + j)) begin
+      if (!code_open_q && start_first_valid && start_first_lane == 2'(j)) begin
         line_codes_o[j] = first_code;
-      end else if (second_valid && second_lane == 3'(LanesPerBeat + j)) begin
+      end else if (second_valid && second_lane == 2'(j)) begin
         line_codes_o[j] = second_code;
       end
     end
@@ -259,6 +282,10 @@ module opw_merge_lcode
 `ifndef SYNTHESIS
   spill_only_long :
   assert property (@(posedge clk_i) disable iff (!rst_ni) store_we_i && store_spill_i |-> narrow_i);
+
+  slot_size_fixed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      store_we_i || pre_valid_q || code_valid_q |-> slot_lanes_i == slot_lanes_q);
 
   no_open_at_run_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
