@@ -269,7 +269,7 @@ opw_part_port             10,224    none                         +355.8 ps    sy
 opw_part_out              12,295    12                           +489.5 ps    synth-unit
 opw_filt_front            32,126    12                           +360.9 ps    synth-unit
 opw_filt_eval             33,681    14                           +53.0 ps     synth-unit (one of eight)
-opw_norm_col              36,917    none                         -55.8 ps     synth-unit (one of four)
+opw_norm_col              35,864    none                         +566.7 ps    synth-unit (one of four)
 opw_norm_pack             10,831    none                         +929.9 ps    synth-unit, before the split of
                                                                               section 5.6
 opw_norm_tile             not run   \-                           \-           not reached in the session
@@ -279,8 +279,8 @@ opw_bsort_net_lo          38,488    none                         +1,120.6 ps  sy
 opw_bsort_refine          19,447    none                         +307.6 ps    synth-unit, before the split
 opw_bsort_out             17,917    none                         -40.5 ps     synth-unit, before the split
 opw_bsort_net_hi          not run   \-                           \-           not reached in the session
-opw_bsort_in              not run   \-                           \-           not reached in the session
-opw_bsort_issue           not run   \-                           \-           not reached in the session
+opw_bsort_in              27,066    32 (128x64 register file)    +128.8 ps    synth-unit
+opw_bsort_issue           33,516    none                         +460.7 ps    synth-unit
 opw_hjoin                 not run   \-                           \-           stopped in ABC after 25 minutes
 opw_hjoin_probe           not run   \-                           \-           stopped in ABC after 68 minutes,
                                                                               before its split into
@@ -313,12 +313,11 @@ section 5. The failing setup paths are listed below.
   the input and output delays leave.
 * ``opw_bsort_out``: ``lanes_per_record_i`` through 22 cells to
   ``store_row_o``, also from port to port.
-* ``opw_norm_col``: ``offset_i`` through the value window, the encoder and the
-  byte placement into ``placed1_o`` (section 5.6).
 
 The earlier failures of ``opw_cmdq_table`` (-282.1 ps), ``opw_sched``
 (-362.9 ps), ``opw_sched_seq`` (-524.0 ps) and ``opw_sched_plan`` (-114.5 ps)
-are gone in their layout units. The root of the merge tree failed by
+are gone in their layout units, and that of ``opw_norm_col`` (-55.8 ps) is
+gone with its window register (section 5.6). The root of the merge tree failed by
 7,288 ps before its leaf storage and leaf codes moved to their own units.
 
 Before placement, some inputs reach a RAM macro pin directly and fail hold by a
@@ -529,8 +528,11 @@ Unit                    Content
 ``opw_bsort_out``       Group writer and half tokens
 ======================  ==============================================================
 
-Both network units are built from ``opw_bsort_stage``, one compare-exchange
-rank with its register. A stage with its 1,200 flops comes to about 5,500
+Both network units hold one ``opw_bsort_ranks``, a chain of
+``opw_bsort_stage`` instances with the first stage index and the stage count
+as parameters. ``opw_bsort_stage`` is one compare-exchange rank with its
+register, and ``opw_bsort_net_lo`` adds its input register ahead of the chain.
+A stage with its 1,200 flops comes to about 5,500
 cells, so ``opw_bsort_net_lo`` (38,488 cells with its input register) is close
 to the limit. Its worst stage-to-stage path leaves +1,120.6 ps at the slow
 corner, so two compare-exchange stages would fit between registers and the
@@ -550,16 +552,24 @@ Unit                    Content
 ``opw_norm_pack``       Dense lane packing into beats
 ======================  ==============================================================
 
-The column registers take the place of the key register that followed the
-encoder, so the byte-placement shifters end at a register inside their own
-unit and the merge of the four columns starts the next stage. A column unit
-comes to 36,917 cells, of which 864 are flops, so nearly all of it is the
-value-window and byte-placement shifters. It fails setup at the slow corner by
-55.8 ps on a path of depth 34 from ``offset_i`` through the value window, the
-encoder and the byte placement into ``placed1_o``. The fix is a register
-between the value windows and the encoder, with the row IDs in ``opw_norm_key``
-and the issue credit of ``opw_norm_tile`` taking one more stage. It has not
-been made.
+A column unit registers its four value windows, the key settings and the null
+bits on ``valid_i``, and encodes and places the key bytes in the next cycle
+into its output register. The output register loads every cycle, because the
+window register holds its rows until the next ``valid_i``. The column bytes
+therefore reach ``opw_norm_key`` two cycles after the rows leave the tile
+buffer, and ``opw_norm_key`` holds the row IDs, the row count and the last
+flag for both cycles. The extra stage is counted in ``groups_held_o``, so the
+issue credit of ``opw_norm_tile`` covers it with no change to the tile unit.
+The rate of the normalizer is unchanged (section 4.1.2 gives the synthesis
+result, and the rate runs of ``make -C dv/unit/norm`` give 4.00, 4.00 and
+2.00 rows a cycle in 2,048 cycles each, the same as before the register).
+
+Before the window register the column unit came to 36,917 cells and failed
+setup by 55.8 ps on a path of depth 34 from ``offset_i`` through the value
+window, the encoder and the byte placement into ``placed1_o``. With the
+register it comes to 35,864 cells, of which 1,662 are flops, and its worst
+path runs from ``offset_i`` through the value-window shifters into the window
+register (depth 20, +566.7 ps at the slow corner).
 
 The unit testbenches of ``opw_bsort``, ``opw_norm`` and ``opw_merge`` pass
 after the split. The top-level tests and the mutant rows of ``opw_bsort`` and
