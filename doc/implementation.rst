@@ -250,7 +250,7 @@ opw_merge_wide            28,831    none                         +569.5 ps    sy
 opw_merge_root            47,437    none                         +409.7 ps    synth-unit, before the split into
                                                                               opw_merge_join and opw_merge_tie
 opw_merge_store           9,637     64 (128x64 register file)    +1,040.4 ps  synth-unit (one of four per tree)
-opw_merge_lcode           25,266    13 (32x46 register file)     -81.8 ps     synth-unit
+opw_merge_lcode           22,135    13 (32x46 register file)     +208.2 ps    synth-unit
 opw_merge_out             1,606     none                         +437.2 ps    synth-unit
 opw_merge_join            not run   \-                           \-           not reached in the session
 opw_merge_tie             not run   \-                           \-           not reached in the session
@@ -308,16 +308,13 @@ section 5. The failing setup paths are listed below.
   the item queue, 58 levels deep. The burst issue now registers each segment
   on entry, so the window and the join fall in different cycles. This has not
   been timed again.
-* ``opw_merge_lcode``: ``slot_lanes_i`` through 25 cells to ``line_codes_o``.
-  The path runs from port to port, so it has only the part of the cycle that
-  the input and output delays leave.
 * ``opw_bsort_out``: ``lanes_per_record_i`` through 22 cells to
   ``store_row_o``, also from port to port.
 
 The earlier failures of ``opw_cmdq_table`` (-282.1 ps), ``opw_sched``
 (-362.9 ps), ``opw_sched_seq`` (-524.0 ps) and ``opw_sched_plan`` (-114.5 ps)
-are gone in their layout units, and that of ``opw_norm_col`` (-55.8 ps) is
-gone with its window register (section 5.6). The root of the merge tree failed by
+are gone in their layout units. Those of ``opw_norm_col`` (-55.8 ps) and
+``opw_merge_lcode`` (-81.8 ps) are gone after the changes of section 5.6. The root of the merge tree failed by
 7,288 ps before its leaf storage and leaf codes moved to their own units.
 
 Before placement, some inputs reach a RAM macro pin directly and fail hold by a
@@ -572,14 +569,39 @@ path runs from ``offset_i`` through the value-window shifters into the window
 register (depth 20, +566.7 ps at the slow corner).
 
 The unit testbenches of ``opw_bsort``, ``opw_norm`` and ``opw_merge`` pass
-after the split. The top-level tests and the mutant rows of ``opw_bsort`` and
-``opw_norm`` have not been run on the split, because their builds did not
-finish.
+after the split and after the changes to the network, the key column and the
+leaf codes, with the rates given in the table below. The mutant rows of
+``opw_bsort`` and ``opw_norm`` have not been run on these changes.
+
+=======================================  ==================================  ====================================
+Command                                  Result                              Rates
+=======================================  ==================================  ====================================
+``make -C dv/unit/bsort test``           25 passed, 0 failed                 3.96 records a cycle (16-byte),
+                                                                             1.21 (32-byte slots), 0.78 and 0.11
+                                                                             (80-byte slots, random and equal)
+``make -C dv/unit/norm``                 57 passed, 0 failed, seeds 1 and 2  4.00, 4.00 and 2.00 rows a cycle
+``make -C dv/unit/merge test``           44 passed, 0 failed                 3.64, 3.65 and 3.65 (sorted, reverse,
+                                                                             equal), 3.70 and 0.81 (random, four
+                                                                             keys), 0.74, 0.67 and 0.67 (64-byte)
+=======================================  ==================================  ====================================
 
 ``opw_merge_root`` holds ``opw_merge_join`` (storage read selection, record
 join, item queue and line release) and ``opw_merge_tie`` (the full-key compare
 pipeline). The compare unit hands its storage read rows to the join unit, which
 places them on storage copies 1 and 2.
+
+The leaf code unit ``opw_merge_lcode`` failed setup by 81.8 ps on a path from
+``slot_lanes_i`` through 25 cells to ``line_codes_o``, from port to port. It now
+takes the slot size from its own register, which is safe because the slot
+size is fixed for a whole pass, and an assertion checks that it never changes
+while a line is in the code stages. The keys of the records that start in a
+line are selected from registered data only, and the open key, the one record
+that waits for the line before from storage, is selected by the registered
+lane of its start. The line codes still leave two cycles after the line is
+stored, so ``opw_merge_fetch`` is unchanged. The worst path now runs from
+``line_odd_data_i`` through the open key and its offset-value code to
+``line_codes_o`` (depth 17, +208.2 ps at the slow corner), and the unit comes
+to 22,135 cells against 25,266 before.
 
 5.7 Filter
 ----------
