@@ -40,7 +40,7 @@ module opw_bsort_out
     output logic                                            pass_done_o
 );
 
-  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutDepth = 5;
   localparam int unsigned CountWidth = $clog2(OutDepth + 1);
   localparam int unsigned LineCountWidth = 16;
   localparam int unsigned RankWidth = 6;
@@ -60,64 +60,96 @@ module opw_bsort_out
   // Group and half state
   // ===========================================================================
 
-  logic            [StoreRowWidth:0]                      line_q;
-  rank_t                                                  rank_q;
-  lane_in_record_t                                        lane_q;
+  logic            [StoreRowWidth:0]                    line_q;
+  rank_t           [   Replicas-1:0]                    rank_q;
+  lane_in_record_t [   Replicas-1:0]                    part_q;
+  lane_in_record_t                                      lanes_q;
 
-  logic                                                   half_q;
-  logic            [            5:0]                      half_groups_q;
-  logic            [           15:0]                      half_records_q;
-  logic                                                   half_run_last_q;
-  logic            [           15:0]                      group_offset_q;
-  logic            [            1:0]                      held_q;
-  logic                                                   free_ptr_q;
+  logic                                                 half_q;
+  logic            [            5:0]                    half_groups_q;
+  logic            [           15:0]                    half_records_q;
+  logic                                                 half_run_last_q;
+  logic            [           15:0]                    group_offset_q;
+  logic            [            1:0]                    held_q;
+  logic                                                 free_ptr_q;
 
-  token_state_e                                           token_state_q;
-  set_token_t                                             token_q;
-  logic                                                   token_half_q;
-  line_count_t                                            token_mark_q;
-  line_count_t                                            issued_q;
-  line_count_t                                            accepted_q;
+  token_state_e                                         token_state_q;
+  set_token_t                                           token_q;
+  logic                                                 token_half_q;
+  line_count_t                                          token_mark_q;
+  line_count_t                                          issued_q;
+  line_count_t                                          accepted_q;
 
-  logic                                                   data_valid_q;
-  logic            [   Replicas-1:0][   LaneSelWidth-1:0] data_sel_q;
-  logic            [   Replicas-1:0]                      data_lane_valid_q;
-  spm_line_t                                              data_line_q;
+  logic                                                 read_valid_q;
+  logic            [   Replicas-1:0][StoreRowWidth-1:0] read_row_q;
+  logic            [   Replicas-1:0][ LaneSelWidth-1:0] read_sel_q;
+  logic            [   Replicas-1:0]                    read_lane_valid_q;
+  spm_line_t                                            read_line_q;
+  logic                                                 rows_free_valid_q;
+  logic            [StoreRowWidth:0]                    rows_free_q;
+
+  logic                                                 data_valid_q;
+  logic            [   Replicas-1:0][ LaneSelWidth-1:0] data_sel_q;
+  logic            [   Replicas-1:0]                    data_lane_valid_q;
+  spm_line_t                                            data_line_q;
 
   // ===========================================================================
   // Lane sources of the next line
   // ===========================================================================
 
-  rank_t           [     Replicas:0]                      lane_rank;
-  lane_in_record_t [     Replicas:0]                      lane_part;
-  logic            [   Replicas-1:0][SourceLaneWidth-1:0] source_lane;
-  logic            [   Replicas-1:0]                      lane_valid;
+  // The pass setting is copied into a flop so that the lane positions and the
+  // store rows start from registers. It is constant for the whole pass.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lanes_q <= 3'd1;
+    else lanes_q <= lanes_per_record_i;
+  end
+
+  // Rank and lane of the record in each replica, for the first line of a
+  // group and for the line after the current one
+  rank_t           [Replicas-1:0]                      first_rank;
+  lane_in_record_t [Replicas-1:0]                      first_part;
+  rank_t           [Replicas-1:0]                      next_rank;
+  lane_in_record_t [Replicas-1:0]                      next_part;
+  logic            [Replicas-1:0][SourceLaneWidth-1:0] source_lane;
+  logic            [Replicas-1:0]                      lane_valid;
+  logic            [Replicas-1:0][  StoreRowWidth-1:0] source_row;
 
   always_comb begin
     rank_t           rank_at;
     lane_in_record_t part_at;
-    rank_at      = rank_q;
-    part_at      = lane_q;
-    lane_rank[0] = rank_at;
-    lane_part[0] = part_at;
+    rank_at = '0;
+    part_at = '0;
     for (int j = 0; j < Replicas; j++) begin
-      if (part_at == lanes_per_record_i - 3'd1) begin
+      first_rank[j] = rank_at;
+      first_part[j] = part_at;
+      if (part_at == lanes_q - 3'd1) begin
         rank_at = rank_at + RankWidth'(1);
         part_at = '0;
       end else begin
         part_at = part_at + 3'd1;
       end
-      lane_rank[j+1] = rank_at;
-      lane_part[j+1] = part_at;
+    end
+
+    rank_at = rank_q[Replicas-1];
+    part_at = part_q[Replicas-1];
+    for (int j = 0; j < Replicas; j++) begin
+      if (part_at == lanes_q - 3'd1) begin
+        rank_at = rank_at + RankWidth'(1);
+        part_at = '0;
+      end else begin
+        part_at = part_at + 3'd1;
+      end
+      next_rank[j] = rank_at;
+      next_part[j] = part_at;
     end
   end
 
   always_comb begin
     for (int j = 0; j < Replicas; j++) begin
-      source_lane[j] = SourceLaneWidth'(perm_i[lane_rank[j][PosWidth-1:0]]) *
-          SourceLaneWidth'(lanes_per_record_i) + SourceLaneWidth'(lane_part[j]);
-      lane_valid[j] = (lane_rank[j] < rank_t'(group_i.records));
-      store_row_o[j] = group_i.first_row + StoreRowWidth'(source_lane[j] >> LaneSelWidth);
+      source_lane[j] = SourceLaneWidth'(perm_i[rank_q[j][PosWidth-1:0]]) *
+          SourceLaneWidth'(lanes_q) + SourceLaneWidth'(part_q[j]);
+      lane_valid[j] = (rank_q[j] < rank_t'(group_i.records));
+      source_row[j] = group_i.first_row + StoreRowWidth'(source_lane[j] >> LaneSelWidth);
     end
   end
 
@@ -137,7 +169,7 @@ module opw_bsort_out
   logic                       token_free;
   spm_line_t                  half_base;
 
-  assign out_space = (32'(out_count) + 32'(data_valid_q)) < OutDepth;
+  assign out_space = (32'(out_count) + 32'(read_valid_q) + 32'(data_valid_q)) < OutDepth;
   assign last_line = (line_q == group_i.rows - 1'b1);
   assign half_complete = (half_groups_q == 6'(GroupsPerHalf - 1)) || group_i.run_last ||
       group_i.pass_last;
@@ -159,14 +191,13 @@ module opw_bsort_out
 
   assign group_ready_o = group_end || marker_take || (marker && token_state_q == TokenLookahead);
   assign perm_ready_o = group_end;
-  assign store_read_o = issue;
   assign half_base = group_base_i + (half_q ? spm_line_t'(group_lines_i) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_q          <= '0;
       rank_q          <= '0;
-      lane_q          <= '0;
+      part_q          <= '0;
       half_q          <= 1'b0;
       half_groups_q   <= '0;
       half_records_q  <= '0;
@@ -175,8 +206,8 @@ module opw_bsort_out
       issued_q        <= '0;
     end else if (flush_i || start_i) begin
       line_q          <= '0;
-      rank_q          <= '0;
-      lane_q          <= '0;
+      rank_q          <= first_rank;
+      part_q          <= first_part;
       half_q          <= 1'b0;
       half_groups_q   <= '0;
       half_records_q  <= '0;
@@ -187,14 +218,16 @@ module opw_bsort_out
       if (issue) begin
         issued_q <= issued_q + 1'b1;
         line_q   <= line_q + 1'b1;
-        rank_q   <= lane_rank[Replicas];
-        lane_q   <= lane_part[Replicas];
+        rank_q   <= next_rank;
+        part_q   <= next_part;
       end
 
-      if (group_end) begin
+      // Positions of a group start are refreshed while the writer waits, so a
+      // new lane count is picked up before the first line of a pass
+      if (group_end || (line_q == '0 && !issue)) begin
         line_q <= '0;
-        rank_q <= '0;
-        lane_q <= '0;
+        rank_q <= first_rank;
+        part_q <= first_part;
       end
 
       if (group_end || marker_take) begin
@@ -208,15 +241,47 @@ module opw_bsort_out
           half_groups_q   <= half_groups_q + 1'b1;
           half_records_q  <= half_records_q + 16'(group_i.records);
           half_run_last_q <= half_run_last_q || group_i.run_last;
-          group_offset_q  <= group_offset_q + (16'(lanes_per_record_i) << 3);
+          group_offset_q  <= group_offset_q + (16'(lanes_q) << 3);
         end
       end
     end
   end
 
   // ===========================================================================
-  // Line data
+  // Store read and line data
   // ===========================================================================
+
+  // Store rows and the row release are registered, so the store read follows
+  // the issue by one cycle. The release moves with it, because a row freed in
+  // the cycle of its read could otherwise be written in that same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q      <= 1'b0;
+      read_row_q        <= '0;
+      read_sel_q        <= '0;
+      read_lane_valid_q <= '0;
+      read_line_q       <= '0;
+      rows_free_valid_q <= 1'b0;
+      rows_free_q       <= '0;
+    end else begin
+      read_valid_q      <= issue && !flush_i;
+      rows_free_valid_q <= group_end && !flush_i;
+      if (group_end) rows_free_q <= group_i.rows;
+      if (issue) begin
+        for (int j = 0; j < Replicas; j++) begin
+          read_sel_q[j] <= source_lane[j][LaneSelWidth-1:0];
+        end
+        read_row_q        <= source_row;
+        read_lane_valid_q <= lane_valid;
+        read_line_q       <= half_base + spm_line_t'(group_offset_q) + spm_line_t'(line_q);
+      end
+    end
+  end
+
+  assign store_read_o      = read_valid_q;
+  assign store_row_o       = read_row_q;
+  assign rows_free_valid_o = rows_free_valid_q;
+  assign rows_free_o       = rows_free_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -225,13 +290,11 @@ module opw_bsort_out
       data_lane_valid_q <= '0;
       data_line_q       <= '0;
     end else begin
-      data_valid_q <= issue && !flush_i;
-      if (issue) begin
-        for (int j = 0; j < Replicas; j++) begin
-          data_sel_q[j] <= source_lane[j][LaneSelWidth-1:0];
-        end
-        data_lane_valid_q <= lane_valid;
-        data_line_q       <= half_base + spm_line_t'(group_offset_q) + spm_line_t'(line_q);
+      data_valid_q <= read_valid_q && !flush_i;
+      if (read_valid_q) begin
+        data_sel_q        <= read_sel_q;
+        data_lane_valid_q <= read_lane_valid_q;
+        data_line_q       <= read_line_q;
       end
     end
   end
@@ -278,9 +341,6 @@ module opw_bsort_out
       accepted_q <= accepted_q + 1'b1;
     end
   end
-
-  assign rows_free_valid_o = group_end;
-  assign rows_free_o       = group_i.rows;
 
   // ===========================================================================
   // Half tokens
@@ -379,6 +439,9 @@ module opw_bsort_out
 
   half_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !group_lines_i[15]);
+
+  lanes_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) group_ready |-> lanes_q == lanes_per_record_i);
 
   group_has_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni) group_ready |-> group_i.rows != '0);
