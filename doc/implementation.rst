@@ -277,7 +277,7 @@ opw_norm_key              not run   \-                           \-           st
                                                                               25 minutes, before the split
 opw_bsort_net_lo          38,488    none                         +1,120.6 ps  synth-unit
 opw_bsort_refine          19,447    none                         +307.6 ps    synth-unit, before the split
-opw_bsort_out             17,917    none                         -40.5 ps     synth-unit, before the split
+opw_bsort_out             20,247    none                         +418.2 ps    synth-unit
 opw_bsort_net_hi          not run   \-                           \-           not reached in the session
 opw_bsort_in              not run   \-                           \-           not reached in the session
 opw_bsort_issue           not run   \-                           \-           not reached in the session
@@ -311,10 +311,16 @@ section 5. The failing setup paths are listed below.
 * ``opw_merge_lcode``: ``slot_lanes_i`` through 25 cells to ``line_codes_o``.
   The path runs from port to port, so it has only the part of the cycle that
   the input and output delays leave.
-* ``opw_bsort_out``: ``lanes_per_record_i`` through 22 cells to
-  ``store_row_o``, also from port to port.
 * ``opw_norm_col``: ``offset_i`` through the value window, the encoder and the
   byte placement into ``placed1_o`` (section 5.6).
+
+``opw_bsort_out`` failed by 40.5 ps on the port-to-port path from
+``lanes_per_record_i`` through the lane positions and the permutation to
+``store_row_o`` (17,917 cells). The writer now copies the lane count into a
+flop, keeps the lane positions of the next line in registers and registers the
+lane-store rows, so the store read follows the line issue by one cycle. It
+still issues one line a cycle, and the run generator keeps 3.96 records a
+cycle in its unit testbench (``make -C dv/unit/bsort test``).
 
 The earlier failures of ``opw_cmdq_table`` (-282.1 ps), ``opw_sched``
 (-362.9 ps), ``opw_sched_seq`` (-524.0 ps) and ``opw_sched_plan`` (-114.5 ps)

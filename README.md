@@ -180,11 +180,11 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | Long string predicates run at 0.49 rows a cycle for 64-byte strings | A string column over 8 bytes is compared 8 bytes a cycle for one value at a time |
 | Run generation of the 1 Mi-record sort reaches 3.38 records a cycle against 3.4 (perf_sort_1m), and sorted input 3.39 (perf_merge_skewed), on the tree before the layout splits | The stall count of the run shows the scan waiting on the normalizer and the normalizer waiting on the bitonic network. The normalizer alone gives 4.00 rows a cycle and the bitonic network alone 3.96 records a cycle in their unit testbenches, so the writer's wait for merge0 to free a half of the group area is the likely limit. It has not been measured |
 | Merge of four key values at 0.81 records a cycle in the merge unit testbench | Few-key input changes leaf often |
-| Bitonic run generator below port rate for 32-byte slots (1.21 records a cycle) and all-equal 80-byte keys (0.11) | Keys over 8 bytes are sorted one group at a time through the tie-break rounds |
+| Bitonic run generator below port rate for 32-byte slots (1.20 records a cycle) and all-equal 80-byte keys (0.11) | Keys over 8 bytes are sorted one group at a time through the tie-break rounds |
 | A suspended SORT resumes by running the suspended pass again and skipping the records already emitted, and a JOIN by building and probing again (a partitioned JOIN partitions again and goes to the saved partition) | A resume at the saved position of every leaf was built, but with it a suspended two-run merge (test_sort_suspend_merge) ran past its limit, so it was withdrawn until the hang is located |
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
 | Modules over the 40,000-cell layout limit: opw_rd_scan_issue (56,933 cells with its two tile planners), opw_rd_deliver before its split (45,915), and the filter front end and evaluators as a unit (about 301,600 cells in all against the architecture's 20,000) | The burst issue of the scan holds both tile planners. Each filter predicate has its own evaluator with its own beat queue, value window and constants. A pooled filter reached about 262,900 cells but failed setup in its front end and lowered the long-string rate, so it was not taken (doc/implementation.rst, section 5.7). After two attempts the filter budget is missed with 301,600 cells as the figure in the design |
-| Negative setup slack after synthesis in opw_rd and opw_rd_readout (-2,621.4 and -2,831.0 ps), opw_rd_scan (-921.6 ps before the segment register of its burst issue), opw_merge_lcode (-81.8 ps), opw_norm_col (-55.8 ps) and opw_bsort_out (-40.5 ps, before the split) | The paths are listed in doc/implementation.rst, section 4.1. The split units of opw_cmdq_table and opw_sched now meet timing |
+| Negative setup slack after synthesis in opw_rd and opw_rd_readout (-2,621.4 and -2,831.0 ps), opw_rd_scan (-921.6 ps before the segment register of its burst issue), opw_merge_lcode (-81.8 ps) and opw_norm_col (-55.8 ps) | The paths are listed in doc/implementation.rst, section 4.1. The split units of opw_cmdq_table and opw_sched and the group writer opw_bsort_out (+418.2 ps) now meet timing |
 | Several layout units have not been synthesized: opw_bsort_net_hi, opw_bsort_in, opw_bsort_issue, opw_norm_tile, opw_norm_key, opw_merge_join, opw_merge_tie, opw_merge_refill, opw_merge_fetch, the split opw_rd_deliver and the three hash-join probe units and the other opw_hjoin modules | The runs were queued and not reached on a heavily loaded machine |
 | The full-size `make synth` has not finished | The hierarchical run with merged module copies reached technology mapping at 4.8 GB after 68 minutes and was stopped when the machine ran short of memory (doc/implementation.rst, section 4.1.1) |
 | The bank slice opw_spm_bank is not routed | After two layout attempts, global routing ended with 14 overflowed edges. The best figure is -11.35 ps of setup slack after clock tree synthesis. Two further runs did not get past placement within their sessions |
