@@ -178,7 +178,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | Chain matches leave at up to three pairs a beat, and right outer joins and long keys at one | Pairs of different chain lines are not packed into one beat |
 | The partitioner scatters 3.15 to 3.62 records a cycle against 4 (3.62 at p = 10, 3.31 at p = 4, 3.15 at p = 1, `make -C dv/unit/part test`) | The staging area of a partition is single-buffered, so a partition that has just flushed waits for the flush read before it stages its next line |
 | Long string predicates run at 0.49 rows a cycle for 64-byte strings | A string column over 8 bytes is compared 8 bytes a cycle for one value at a time |
-| Run generation of the 1 Mi-record sort reaches 3.38 records a cycle against 3.4 (perf_sort_1m), and sorted input 3.39 (perf_merge_skewed), on the tree before the layout splits | The stall count of the run shows the scan waiting on the normalizer and the normalizer waiting on the bitonic network. The normalizer alone gives 4.00 rows a cycle and the bitonic network alone 3.96 records a cycle in their unit testbenches, so the writer's wait for merge0 to free a half of the group area is the likely limit. It has not been measured |
+| Run generation of the 1 Mi-record sort reaches 3.38 records a cycle against 3.4 (perf_sort_1m), and sorted input 3.39 (perf_merge_skewed), on the tree before the layout splits | The stall count of the run shows the scan waiting on the normalizer and the normalizer waiting on the bitonic network. The normalizer alone gives 4.00 rows a cycle and the bitonic network alone 3.96 records a cycle in their unit testbenches, so the writer's wait for merge0 to free a half of the group area is the likely limit. merge0 frees a half once every leaf has read its run, and a leaf reads ahead only as far as its code ring of 8 lines, which is one set run of 16-byte records. A half is therefore freed only when merge0 has nearly drained the set before it. A ring of 16 lines passed all 44 tests of the merge unit testbench, but the sorted, reverse-sorted and all-equal 16-byte merges fell to 3.55, 3.57 and 3.56 records a cycle, so it was not taken. perf_sort_1m and perf_merge_skewed have not been run again on this tree |
 | Merge of four key values at 0.81 records a cycle in the merge unit testbench | Few-key input changes leaf often |
 | Bitonic run generator below port rate for 32-byte slots (1.20 records a cycle) and all-equal 80-byte keys (0.11) | Keys over 8 bytes are sorted one group at a time through the tie-break rounds |
 | A suspended SORT resumes by running the suspended pass again and skipping the records already emitted, and a JOIN by building and probing again (a partitioned JOIN partitions again and goes to the saved partition) | A resume at the saved position of every leaf was built, but with it a suspended two-run merge (test_sort_suspend_merge) ran past its limit, so it was withdrawn until the hang is located |
