@@ -241,8 +241,7 @@ opw_rd_readout            24,379    74                           +189.7 ps    sy
 opw_rd_track              4,874     none                         +574.4 ps    synth-unit
 opw_rd_scan_seq           11,157    none                         +292.6 ps    synth-unit
 opw_rd_scan_issue         11,820    none                         +55.8 ps     synth-unit
-opw_rd_stripe_issue       15,778    none                         -193.4 ps    synth-unit, before the item
-                                                                              register (section 5.4.2)
+opw_rd_stripe_issue       16,353    none                         +92.5 ps     synth-unit
 opw_rd_stripe_plan        29,531    none                         +163.4 ps    synth-unit
 opw_rd_deliver_bulk       not run   \-                           \-           queued behind other runs, not
                                                                               reached in the session
