@@ -243,8 +243,7 @@ opw_rd_scan_seq           11,157    none                         +292.6 ps    sy
 opw_rd_scan_issue         11,820    none                         +55.8 ps     synth-unit
 opw_rd_stripe_issue       16,353    none                         +92.5 ps     synth-unit
 opw_rd_stripe_plan        29,531    none                         +163.4 ps    synth-unit
-opw_rd_deliver_bulk       not run   \-                           \-           queued behind other runs, not
-                                                                              reached in the session
+opw_rd_deliver_bulk       39,350    none                         +856.4 ps    synth-unit
 opw_rd_deliver            not run   \-                           \-           queued behind other runs, not
                                                                               reached in the session
 opw_rd_scan_walk          not run   \-                           \-           queued behind other runs, not
