@@ -530,7 +530,9 @@ The loop from the pick to the count of a response queue is one cycle longer as
 a result. A client is picked only while its queue count plus its picks of the
 last two cycles is below its depth, so every queue has one entry more than
 before: four in the chain, refill and scan queues (``RdRspDepth``) and three in
-the control queues (``RdCtrlRspDepth``). The rates of the rd unit testbench
+the control queues (``RdCtrlRspDepth``). The extra entries bring
+``opw_rd_deliver_bulk`` to 39,350 cells, so another queue entry or beat field
+there would take it over the 40,000-cell limit. The rates of the rd unit testbench
 (``make -C dv/unit/rd run``) before and after the change are given in the table
 below.
 
