@@ -244,8 +244,7 @@ opw_rd_scan_issue         11,820    none                         +55.8 ps     sy
 opw_rd_stripe_issue       16,353    none                         +92.5 ps     synth-unit
 opw_rd_stripe_plan        29,531    none                         +163.4 ps    synth-unit
 opw_rd_deliver_bulk       39,350    none                         +856.4 ps    synth-unit
-opw_rd_deliver            not run   \-                           \-           queued behind other runs, not
-                                                                              reached in the session
+opw_rd_deliver            24,389    none                         +724.2 ps    synth-unit
 opw_rd_scan_walk          not run   \-                           \-           queued behind other runs, not
                                                                               reached in the session
 opw_rd_gather             not run   \-                           \-           queued behind other runs, not
