@@ -326,6 +326,9 @@ section 5. The failing setup paths are listed below.
   of the burst issue and the item queue, 58 levels deep. The burst issue now
   registers each segment on entry, and its worst path runs from the item queue
   head through the burst size to the column cursor.
+* ``opw_rd_gather``: ``width_i`` through 31 cells to ``value_chunk_o``, from
+  port to port, so it has only the part of the cycle that the input and output
+  delays leave. The gather has not been changed.
 * ``opw_merge_lcode``: ``slot_lanes_i`` through 25 cells to ``line_codes_o``.
   The path runs from port to port, so it has only the part of the cycle that
   the input and output delays leave.
