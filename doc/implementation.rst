@@ -556,7 +556,9 @@ The "After" column includes the item register of ``opw_rd_stripe_issue``
 (section 5.4.2). Three figures are lower by at most 0.003, which is 71 cycles
 in the slowest case. The testbench stalls its consumers at random, so any shift
 in response timing moves these figures by a few cycles either way. All 16 tests
-of the testbench pass before and after.
+of the testbench pass before and after. The top-level tests have not been run
+on these changes, because the top-level simulator build was queued behind
+other builds and did not start within the session.
 
 5.4.2 Scan issue timing
 ~~~~~~~~~~~~~~~~~~~~~~~
