@@ -247,8 +247,7 @@ opw_rd_deliver_bulk       39,350    none                         +856.4 ps    sy
 opw_rd_deliver            24,389    none                         +724.2 ps    synth-unit
 opw_rd_scan_walk          13,326    none                         +185.1 ps    synth-unit
 opw_rd_gather             11,735    8                            -325.6 ps    synth-unit
-opw_rd_extract            not run   \-                           \-           queued behind other runs, not
-                                                                              reached in the session
+opw_rd_extract            36,610    8                            +259.4 ps    synth-unit
 opw_rd_ar                 not run   \-                           \-           queued behind other runs, not
                                                                               reached in the session
 opw_rd_client             not run   \-                           \-           queued behind other runs, not
