@@ -241,19 +241,13 @@ opw_rd_readout            24,379    74                           +189.7 ps    sy
 opw_rd_track              4,874     none                         +574.4 ps    synth-unit
 opw_rd_scan_seq           11,157    none                         +292.6 ps    synth-unit
 opw_rd_scan_issue         11,820    none                         +55.8 ps     synth-unit
-opw_rd_stripe_issue       15,778    none                         -193.4 ps    synth-unit, before the item
-                                                                              register (section 5.4.2)
+opw_rd_stripe_issue       16,353    none                         +92.5 ps     synth-unit
 opw_rd_stripe_plan        29,531    none                         +163.4 ps    synth-unit
-opw_rd_deliver_bulk       not run   \-                           \-           queued behind other runs, not
-                                                                              reached in the session
-opw_rd_deliver            not run   \-                           \-           queued behind other runs, not
-                                                                              reached in the session
-opw_rd_scan_walk          not run   \-                           \-           queued behind other runs, not
-                                                                              reached in the session
-opw_rd_gather             not run   \-                           \-           queued behind other runs, not
-                                                                              reached in the session
-opw_rd_extract            not run   \-                           \-           queued behind other runs, not
-                                                                              reached in the session
+opw_rd_deliver_bulk       39,350    none                         +856.4 ps    synth-unit
+opw_rd_deliver            24,389    none                         +724.2 ps    synth-unit
+opw_rd_scan_walk          13,326    none                         +185.1 ps    synth-unit
+opw_rd_gather             11,735    8                            -325.6 ps    synth-unit
+opw_rd_extract            36,610    8                            +259.4 ps    synth-unit
 opw_rd_ar                 not run   \-                           \-           queued behind other runs, not
                                                                               reached in the session
 opw_rd_client             not run   \-                           \-           queued behind other runs, not
@@ -331,6 +325,9 @@ section 5. The failing setup paths are listed below.
   of the burst issue and the item queue, 58 levels deep. The burst issue now
   registers each segment on entry, and its worst path runs from the item queue
   head through the burst size to the column cursor.
+* ``opw_rd_gather``: ``width_i`` through 31 cells to ``value_chunk_o``, from
+  port to port, so it has only the part of the cycle that the input and output
+  delays leave. The gather has not been changed.
 
 ``opw_bsort_out`` failed by 40.5 ps on the port-to-port path from
 ``lanes_per_record_i`` through the lane positions and the permutation to
@@ -534,7 +531,9 @@ The loop from the pick to the count of a response queue is one cycle longer as
 a result. A client is picked only while its queue count plus its picks of the
 last two cycles is below its depth, so every queue has one entry more than
 before: four in the chain, refill and scan queues (``RdRspDepth``) and three in
-the control queues (``RdCtrlRspDepth``). The rates of the rd unit testbench
+the control queues (``RdCtrlRspDepth``). The extra entries bring
+``opw_rd_deliver_bulk`` to 39,350 cells, so another queue entry or beat field
+there would take it over the 40,000-cell limit. The rates of the rd unit testbench
 (``make -C dv/unit/rd run``) before and after the change are given in the table
 below.
 
@@ -558,7 +557,9 @@ The "After" column includes the item register of ``opw_rd_stripe_issue``
 (section 5.4.2). Three figures are lower by at most 0.003, which is 71 cycles
 in the slowest case. The testbench stalls its consumers at random, so any shift
 in response timing moves these figures by a few cycles either way. All 16 tests
-of the testbench pass before and after.
+of the testbench pass before and after. The top-level tests have not been run
+on these changes, because the top-level simulator build was queued behind
+other builds and did not start within the session.
 
 5.4.2 Scan issue timing
 ~~~~~~~~~~~~~~~~~~~~~~~
