@@ -275,10 +275,11 @@ opw_norm_pack             10,831    none                         +929.9 ps    sy
 opw_norm_tile             not run   \-                           \-           not reached in the session
 opw_norm_key              not run   \-                           \-           stopped in its coarse passes after
                                                                               25 minutes, before the split
-opw_bsort_net_lo          38,488    none                         +1,120.6 ps  synth-unit
+opw_bsort_net_lo          38,488    none                         +1,120.6 ps  synth-unit, before the stage chain
+                                                                              moved to opw_bsort_ranks
 opw_bsort_refine          19,447    none                         +307.6 ps    synth-unit, before the split
 opw_bsort_out             17,917    none                         -40.5 ps     synth-unit, before the split
-opw_bsort_net_hi          not run   \-                           \-           not reached in the session
+opw_bsort_net_hi          24,638    none                         +837.3 ps    synth-unit
 opw_bsort_in              27,066    32 (128x64 register file)    +128.8 ps    synth-unit
 opw_bsort_issue           33,516    none                         +460.7 ps    synth-unit
 opw_hjoin                 not run   \-                           \-           stopped in ABC after 25 minutes
