@@ -273,8 +273,7 @@ opw_norm_col              35,864    none                         +566.7 ps    sy
 opw_norm_pack             10,831    none                         +929.9 ps    synth-unit, before the split of
                                                                               section 5.6
 opw_norm_tile             not run   \-                           \-           not reached in the session
-opw_norm_key              not run   \-                           \-           stopped in its coarse passes after
-                                                                              25 minutes, before the split
+opw_norm_key              23,315    none                         +1,066.7 ps  synth-unit
 opw_bsort_net_lo          38,488    none                         +1,120.6 ps  synth-unit, before the stage chain
                                                                               moved to opw_bsort_ranks
 opw_bsort_refine          19,447    none                         +307.6 ps    synth-unit, before the split
