@@ -252,7 +252,7 @@ opw_merge_root            47,437    none                         +409.7 ps    sy
 opw_merge_store           9,637     64 (128x64 register file)    +1,040.4 ps  synth-unit (one of four per tree)
 opw_merge_lcode           22,135    13 (32x46 register file)     +208.2 ps    synth-unit
 opw_merge_out             1,606     none                         +437.2 ps    synth-unit
-opw_merge_join            not run   \-                           \-           not reached in the session
+opw_merge_join            32,670    none                         +454.2 ps    synth-unit
 opw_merge_tie             not run   \-                           \-           not reached in the session
 opw_merge_refill          not run   \-                           \-           stopped in ABC after 45 minutes on
                                                                               a loaded machine
