@@ -268,7 +268,7 @@ opw_merge_root            47,437    none                         +409.7 ps    sy
 opw_merge_store           9,637     64 (128x64 register file)    +1,040.4 ps  synth-unit (one of four per tree)
 opw_merge_lcode           22,135    13 (32x46 register file)     +208.2 ps    synth-unit
 opw_merge_out             1,606     none                         +437.2 ps    synth-unit
-opw_merge_join            not run   \-                           \-           not reached in the session
+opw_merge_join            32,670    none                         +454.2 ps    synth-unit
 opw_merge_tie             not run   \-                           \-           not reached in the session
 opw_merge_refill          not run   \-                           \-           stopped in ABC after 45 minutes on
                                                                               a loaded machine
@@ -289,12 +289,11 @@ opw_norm_col              35,864    none                         +566.7 ps    sy
 opw_norm_pack             10,831    none                         +929.9 ps    synth-unit, before the split of
                                                                               section 5.6
 opw_norm_tile             not run   \-                           \-           not reached in the session
-opw_norm_key              not run   \-                           \-           stopped in its coarse passes after
-                                                                              25 minutes, before the split
-opw_bsort_net_lo          38,488    none                         +1,120.6 ps  synth-unit
+opw_norm_key              23,315    none                         +1,066.7 ps  synth-unit
+opw_bsort_net_lo          38,488    none                         +1,120.6 ps  synth-unit, before the stage chain
+                                                                              moved to opw_bsort_ranks
 opw_bsort_refine          19,447    none                         +307.6 ps    synth-unit, before the split
-opw_bsort_out             20,247    none                         +418.2 ps    synth-unit
-opw_bsort_net_hi          not run   \-                           \-           not reached in the session
+opw_bsort_net_hi          24,638    none                         +837.3 ps    synth-unit
 opw_bsort_in              27,066    32 (128x64 register file)    +128.8 ps    synth-unit
 opw_bsort_issue           33,516    none                         +460.7 ps    synth-unit
 opw_hjoin                 not run   \-                           \-           stopped in ABC after 25 minutes
