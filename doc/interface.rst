@@ -556,21 +556,35 @@ Code  Name                 Meaning
 
 A job that suspends writes a 512-byte continuation record at its
 continuation_addr before its completion record. The fields below are defined
-for software, and the rest of the record is private to the block.
+for software and for the checks of a RESUME. The other bytes of the record are
+private to the block.
 
-======  ====  ==============  ===============================================================
-Offset  Size  Field           Content
-======  ====  ==============  ===============================================================
-0       4     magic           0x4F50574E
-4       4     origin_queue    Queue of the packet that first suspended, [5:0]
-8       4     pass_kind       Private
-12      4     merge_level     Private
-16      8     emitted         Records already written to earlier output regions
-24      8     cursor          Private
-======  ====  ==============  ===============================================================
+======  ====  ================  =============================================================
+Offset  Size  Field             Content
+======  ====  ================  =============================================================
+0       4     magic             0x4F50574E
+4       4     origin_queue      Queue of the packet that first suspended, [5:0]
+8       4     pass_kind         1 for a SORT merge pass, other values private
+12      4     merge_level       Private
+16      8     emitted           Records already written to earlier output regions
+24      8     cursor            Private
+48      4     leaf_count        Runs merged by the suspended merge pass, else 0
+52      4     reserved          Written as 0
+64+8i   8     leaf_position[i]  Records of run i already emitted, i from 0 to 31
+======  ====  ================  =============================================================
 
-A testbench compares only magic, origin_queue and emitted. The private fields
-and bytes 32 to 511 must not be compared.
+A SORT that suspends in its last merge pass (section 10.1) writes pass_kind 1,
+leaf_count equal to the number of runs that pass merges, and one
+leaf_position for each of those runs. Run i of that pass holds the surviving
+rows with input positions from i L to (i + 1) L - 1, where L is the run length
+of the pass, and leaf_position[i] counts how many of its records are among the
+first emitted records of the sorted output. The positions therefore add up to
+emitted. Positions at and above leaf_count are written as 0. Every other
+suspended pass writes leaf_count 0 and all positions 0.
+
+A testbench compares magic, origin_queue, emitted, and, for a SORT suspended in
+a merge pass, pass_kind, leaf_count and the 32 positions. The private fields
+must not be compared.
 
 =====================
 7. Job descriptor
@@ -901,9 +915,13 @@ R = 1024 B and B = min(32, floor(M / (4096 S))) with M the scratchpad size in
 bytes. With the 2 MiB scratchpad R is 32,768 for S = 16 and 6,144 for S = 80.
 A block built with a smaller scratchpad sorts shorter runs (R = 4,096 for
 S = 16 with 256 KiB), and a SORT whose B is 0 ends with SCRATCH_OVERFLOW.
-Merge passes of up to 32 ways then reduce the runs
-to one. With N the row_count of table 0 before filtering and n = ceil(N / R),
-the job needs the scratch region listed below.
+Merge passes of up to 32 ways then reduce the runs to one. A merge pass merges
+each group of 32 consecutive runs into one run, so the runs read by merge level
+k hold R 32^k records, the last of them possibly fewer. The last merge pass is
+the one whose input has at most 32 runs. With N the row_count of table 0 before
+filtering and n = ceil(N / R), the job needs the scratch region listed below.
+A SORT with n of 2 or more writes its runs to the scratch region and always
+ends with a merge pass, also when the filter leaves a single run.
 
 =============  ======================================================
 Runs n         Scratch region needed (bytes)
@@ -1127,10 +1145,31 @@ A RESUME packet continues a suspended job. It reads the continuation record and
 the descriptor, rebuilds what the suspended pass needs, and writes the records
 not yet emitted to the new output region from its start. Every pass is
 deterministic, so across the suspended job and its RESUME packets every output
-record is written exactly once. The rows_written of a RESUME counts only the
-records in its own region. A RESUME may itself suspend, and it then writes a
-new continuation record at the same continuation_addr, with the emitted count
-covering every earlier region and the origin_queue unchanged.
+record is written exactly once.
+
+A SORT suspended in its last merge pass resumes that pass with run i read from
+record leaf_position[i] on. The records before those positions are neither read
+nor compared again, so the pass reads at most the remaining records of each run
+and one partial line at the start of each run. Equal keys still leave in run
+order, which keeps the output of section 10.1 unchanged. A continuation of any
+other pass_kind resumes its pass from the start and drops the first emitted
+records, and its leaf fields are ignored.
+
+The continuation of a SORT with pass_kind 1 is checked once the surviving rows
+are known, after the checks of section 7.5 and the scratch size check. It must
+meet every rule below, or the RESUME ends with INVALID_DESCRIPTOR and writes
+nothing to its output region:
+
+1. The last merge pass of the SORT (section 10.1) merges exactly leaf_count
+   runs.
+2. Every leaf_position[i] with i below leaf_count is at most the record count
+   of run i of that pass.
+3. The positions below leaf_count add up to emitted.
+
+The rows_written of a RESUME counts only the records in its own region. A
+RESUME may itself suspend, and it then writes a new continuation record at the
+same continuation_addr, with the emitted count covering every earlier region
+and the origin_queue unchanged.
 
 A RESUME runs with the PASID of the queue it is submitted to. It may be
 submitted to any queue.
@@ -1150,8 +1189,8 @@ This is counted in the HELD register of the queue:
   RESUME as soon as it sees SUSPENDED in the completion record, and the RESUME
   can then complete before the suspended job has retired.
 * A RESUME that completes with SUSPENDED leaves every HELD unchanged.
-* A RESUME whose continuation fails check 12 of section 7.5 changes no HELD
-  count.
+* A RESUME whose continuation fails check 12 of section 7.5, or a rule of
+  section 13.2, changes no HELD count.
 
 A barrier-bit packet launches only when HELD of its queue is 0 or less (section 5.5).
 A RESUME that sits in the same queue behind such a packet can therefore never
