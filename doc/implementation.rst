@@ -217,7 +217,8 @@ opw_cmdq_access           5,987     5                            +384.8 ps    sy
 opw_cmdq_state            19,633    none                         +285.0 ps    synth-unit
 opw_cmdq_index            21,228    none                         +662.2 ps    synth-unit (three reads, two
                                                                               writes)
-opw_sched_seq             17,951    38                           +471.4 ps    synth-unit, with opw_sched_ctx
+opw_sched_seq             17,951    38                           +471.4 ps    synth-unit, with opw_sched_ctx,
+                                                                              before the run positions
 opw_sched_stage           18,133    none                         +68.8 ps     synth-unit
 opw_sched_join            26,324    none                         +436.9 ps    synth-unit
 opw_sched_plan            14,684    none                         +199.7 ps    synth-unit, before the chain term
@@ -225,9 +226,11 @@ opw_sched_plan            14,684    none                         +199.7 ps    sy
 opw_sched_table           21,494    none                         +839.9 ps    synth-unit, before the fields of
                                                                               the selected job were added
 opw_sched_cmd             29,986    none                         +355.7 ps    synth-unit, before the retire
-                                                                              handshake output and the record
-                                                                              write error were added
-opw_sched_res             6,933     none                         +630.4 ps    synth-unit
+                                                                              handshake output, the record
+                                                                              write error and the run
+                                                                              positions were added
+opw_sched_res             6,933     none                         +630.4 ps    synth-unit, before the run
+                                                                              positions
 opw_sched_fetch           2,933     8                            +954.5 ps    synth-unit
 opw_sched_rdmux           1,558     none                         +854.2 ps    synth-unit, before the burst
                                                                               address queue
@@ -252,6 +255,7 @@ opw_merge_root            47,437    none                         +409.7 ps    sy
 opw_merge_store           9,637     64 (128x64 register file)    +1,040.4 ps  synth-unit (one of four per tree)
 opw_merge_lcode           25,266    13 (32x46 register file)     -81.8 ps     synth-unit
 opw_merge_out             1,606     none                         +437.2 ps    synth-unit
+opw_merge_leafpos         10,775    none                         +566.3 ps    synth-unit
 opw_merge_join            not run   \-                           \-           not reached in the session
 opw_merge_tie             not run   \-                           \-           not reached in the session
 opw_merge_refill          not run   \-                           \-           stopped in ABC after 45 minutes on

@@ -88,6 +88,7 @@ rtl/merge/opw_merge_join.sv
 rtl/merge/opw_merge_tie.sv
 rtl/merge/opw_merge_root.sv
 rtl/merge/opw_merge_store.sv
+rtl/merge/opw_merge_leafpos.sv
 rtl/merge/opw_merge_subtree.sv
 rtl/merge/opw_merge_tree.sv
 rtl/merge/opw_merge_wide.sv

@@ -48,7 +48,10 @@ module opw_merge
     output slot_beat_t   stream_o,
     output logic         stream_valid_o,
     input  logic         stream_ready_i,
-    input  job_mask_t    job_kill_i
+    input  job_mask_t    job_kill_i,
+    // run positions of the emitted records, kept until the next command
+    output tree_pos_t    leaf_position_o,
+    output merge_ways_t  leaf_ways_o
 );
 
   typedef enum logic [1:0] {
@@ -117,6 +120,13 @@ module opw_merge
 
   always_ff @(posedge clk_i) begin
     if (cmd_valid_i && cmd_ready_o) cmd_q <= cmd_i;
+  end
+
+  logic cmd_loaded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cmd_loaded_q <= 1'b0;
+    else cmd_loaded_q <= cmd_valid_i && cmd_ready_o;
   end
 
   // A killed pass ends once every handshake on offer has completed
@@ -365,6 +375,9 @@ module opw_merge
   logic                                               root_end;
   logic                                               root_valid;
   logic                                               root_ready;
+  logic                                               root_valid_open;
+  logic                                               root_ready_open;
+  logic                                               leafpos_busy;
   tie_req_t                                           tie_req;
   logic                                               tie_req_valid;
   logic                                               tie_req_ready;
@@ -488,7 +501,7 @@ module opw_merge
       .root_mask_o    (root_mask),
       .root_end_o     (root_end),
       .root_valid_o   (root_valid),
-      .root_ready_i   (root_ready),
+      .root_ready_i   (root_ready_open),
       .tie_req_o      (tie_req),
       .tie_req_valid_o(tie_req_valid),
       .tie_req_ready_i(tie_req_ready),
@@ -519,7 +532,7 @@ module opw_merge
       .elem_i          (root_elem),
       .mask_i          (root_mask),
       .end_i           (root_end),
-      .elem_valid_i    (root_valid),
+      .elem_valid_i    (root_valid_open),
       .elem_ready_o    (root_ready),
       .tie_req_i       (tie_req),
       .tie_req_valid_i (tie_req_valid),
@@ -557,6 +570,37 @@ module opw_merge
       .line_odd_data_i   (store_odd_data[3]),
       .line_codes_o      (line_codes)
   );
+
+  // ===========================================================================
+  // Run positions
+  // ===========================================================================
+
+  // The root waits while the region capacity is divided out at the start of
+  // a counted pass, which is well inside the first refill latency
+  assign root_valid_open = root_valid && !leafpos_busy;
+  assign root_ready_open = root_ready && !leafpos_busy;
+
+  opw_merge_leafpos #(
+      .Cfg(Cfg)
+  ) u_leafpos (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .load_i          (cmd_loaded_q),
+      .track_i         (cmd_q.positions && from_memory && !to_spm),
+      .region_bytes_i  (cmd_q.limit_bytes),
+      .record_bytes_i  (cmd_q.rec_bytes),
+      .skip_records_i  (cmd_q.skip),
+      .leaf_set_i      (leaf_take),
+      .leaf_set_run_i  (leaf_i.leaf),
+      .leaf_set_start_i(leaf_pos_t'(leaf_i.skip)),
+      .elem_i          (root_elem),
+      .mask_i          (root_mask),
+      .take_i          (root_valid_open && root_ready_open && !root_end),
+      .busy_o          (leafpos_busy),
+      .position_o      (leaf_position_o)
+  );
+
+  assign leaf_ways_o = cmd_q.ways;
 
   // Leaf storage, one copy a root read port
   for (genvar c = 0; c < RootWidth; c++) begin : g_store

@@ -100,6 +100,9 @@ package opw_pkg;
 
   typedef logic [AxiAddrWidth-1:0] addr_t;
   typedef logic [AxiDataWidth-1:0] beat_t;
+  typedef logic [39:0] leaf_pos_t;  // records of one merge run
+  typedef leaf_pos_t [MaxMergeWays-1:0] tree_pos_t;  // every run of one merge tree
+  typedef logic [5:0] merge_ways_t;
   typedef logic [AxiStrbWidth-1:0] strb_t;
   typedef logic [AxiIdWidth-1:0] axi_id_t;
   typedef logic [PasidWidth-1:0] pasid_t;
@@ -598,6 +601,10 @@ package opw_pkg;
     spm_line_t   out_base;     // output area (two halves)
     logic [15:0] out_lines;    // lines per output half
     spm_line_t   pool_base;    // staging pool for a merge pass
+    logic        positions;    // count run positions (last merge pass)
+    logic [63:0] limit_bytes;  // output region of that pass
+    logic [7:0]  rec_bytes;    // bytes a record takes in the region
+    logic [63:0] skip;         // records the writer drops first
   } merge_cmd_t;
 
   // One leaf of a merge pass: a run in memory

@@ -92,6 +92,8 @@ module opw_sched
     input  logic           [           1:0] merge_leaf_ready_i,
     input  engine_done_t   [           1:0] merge_done_i,
     input  logic           [           1:0] merge_done_valid_i,
+    input  tree_pos_t      [           1:0] leaf_position_i,
+    input  merge_ways_t    [           1:0] leaf_ways_i,
     // opw_wr
     output stream_cfg_t    [NumStreams-1:0] stream_cfg_o,
     output logic           [NumStreams-1:0] stream_cfg_valid_o,
@@ -186,6 +188,8 @@ module opw_sched
   logic                                         cont_merge;
   logic                                         plan_write;
   logic                                         pass_release;
+  logic                                         leaf_hold;
+  logic                                         leaf_done;
   logic                                         record_build;
   logic                                         retire_issue;
   logic                                         rungen_issue;
@@ -273,6 +277,8 @@ module opw_sched
       .cont_merge_o     (cont_merge),
       .plan_write_o     (plan_write),
       .pass_release_o   (pass_release),
+      .leaf_hold_o      (leaf_hold),
+      .leaf_done_o      (leaf_done),
       .complete_o       (record_build),
       .retire_issue_o   (retire_issue),
       .sel_o            (sel),
@@ -540,6 +546,8 @@ module opw_sched
       .records_i         (records),
       .class_i           (ctx.seg_class),
       .release_i         (pass_release),
+      .leaf_hold_i       (leaf_hold),
+      .leaf_done_i       (leaf_done),
       .job_end_i         (job_end),
       .leaf_plan_i       (leaves_plan),
       .killed_i          (killed),
@@ -594,6 +602,8 @@ module opw_sched
       .class_line_i(class_line),
       .hjoin_line_i(hjoin_line),
       .cont_push_i(cont_push),
+      .positions_i(leaf_position_i),
+      .ways_i(leaf_ways_i),
       .complete_i(record_build),
       .retire_i(retire_issue),
       .rungen_line_i(rungen_line),

@@ -35,6 +35,8 @@ module opw_sched_cmd
     input  addr_t                         merge_out_base_i,
     input  logic         [           2:0] cont_beat_i,
     input  logic         [          31:0] cont_kind_i,
+    input  tree_pos_t    [  NumTrees-1:0] positions_i,
+    input  merge_ways_t  [  NumTrees-1:0] ways_i,
     input  status_e                       status_i,
     input  addr_t                         err_addr_i,
     input  err_src_e                      err_src_i,
@@ -231,6 +233,12 @@ module opw_sched_cmd
       merge_cmd_o[tree_i].ways      <= merge_ways_i;
       merge_cmd_o[tree_i].sets      <= merge_sets_i;
       merge_cmd_o[tree_i].pool_base <= pool_line_i;
+      if (merge_to_output_i) begin
+        merge_cmd_o[tree_i].positions   <= 1'b1;
+        merge_cmd_o[tree_i].limit_bytes <= ctx_i.output_size;
+        merge_cmd_o[tree_i].rec_bytes   <= ctx_i.out_bytes;
+        merge_cmd_o[tree_i].skip        <= ctx_i.skip;
+      end
     end
   end
 
@@ -335,11 +343,30 @@ module opw_sched_cmd
   // Record writes and retire
   // ===========================================================================
 
+  // Beats 1 to 4 of the continuation of a suspended merge pass hold the run
+  // positions of its tree, eight 64-bit fields a beat
+  logic  positions_saved;
+  beat_t cont_data;
+
+  assign positions_saved = (cont_kind_i == ContPassMerge);
+
+  always_comb begin
+    cont_data = '0;
+    if (cont_beat_i == '0) begin
+      cont_data = build_continuation(ctx_i, cont_kind_i);
+      if (positions_saved) cont_data[415:384] = 32'(ways_i[tree_i]);
+    end else if (positions_saved && cont_beat_i <= 3'd4) begin
+      for (int k = 0; k < 8; k++) begin
+        cont_data[64*k+:64] = 64'(positions_i[tree_i][8*(32'(cont_beat_i)-1)+k]);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (cont_push_i) begin
       wr_req_o           <= '0;
       wr_req_o.addr      <= ctx_i.continuation_addr + addr_t'({cont_beat_i, 6'd0});
-      wr_req_o.data      <= (cont_beat_i == '0) ? build_continuation(ctx_i, cont_kind_i) : '0;
+      wr_req_o.data      <= cont_data;
       wr_req_o.strb      <= '1;
       wr_req_o.pasid     <= ctx_i.pasid;
       wr_req_o.job       <= sel_i;

@@ -25,6 +25,8 @@ module opw_sched_res
     input  logic                            records_i,           // no normalizer in the pass
     input  logic        [SegClassWidth-1:0] class_i,             // segments of a partition or build
     input  logic                            release_i,           // end of the pass of sel_i
+    input  logic                            leaf_hold_i,         // the pass suspended
+    input  logic                            leaf_done_i,         // its continuation is out
     input  logic                            job_end_i,           // sel_i gives up the hash table
     input  leaf_plan_t                      leaf_plan_i,
     input  job_mask_t                       killed_i,
@@ -144,9 +146,31 @@ module opw_sched_res
   assign join_stream_free_o = !join_pend_q;
   assign hjoin_line_o = hjoin_line_q;
 
+  // ===========================================================================
+  // Run positions of a suspended merge pass
+  // ===========================================================================
+
+  // A tree whose pass suspended keeps its run positions until the job has
+  // written them to its continuation, so it is not given out before then
+  logic [NumTrees-1:0] leaf_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leaf_hold_q <= '0;
+    end else begin
+      for (int t = 0; t < NumTrees; t++) begin
+        if (release_i && leaf_hold_i && tree_busy_q[t] && tree_owner_q[t] == sel_i) begin
+          leaf_hold_q[t] <= 1'b1;
+        end else if ((leaf_done_i && tree_owner_q[t] == sel_i) || killed_i[tree_owner_q[t]]) begin
+          leaf_hold_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int t = 0; t < NumTrees; t++) begin
-      tree_free_o[t] = !tree_busy_q[t] && !merge_mbox_i[t] && !leaves_busy[t];
+      tree_free_o[t] = !tree_busy_q[t] && !merge_mbox_i[t] && !leaves_busy[t] && !leaf_hold_q[t];
     end
   end
 
@@ -369,6 +393,9 @@ module opw_sched_res
 
   merge_needs_free_tree :
   assert property (@(posedge clk_i) disable iff (!rst_ni) merge_issue_i |-> !tree_busy_q[tree_i]);
+
+  held_tree_not_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_issue_i |-> !leaf_hold_q[tree_i]);
 
   segments_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

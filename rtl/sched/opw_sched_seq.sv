@@ -40,6 +40,8 @@ module opw_sched_seq
     output logic                               cont_merge_o,
     output logic                               plan_write_o,
     output logic                               pass_release_o,
+    output logic                               leaf_hold_o,
+    output logic                               leaf_done_o,
     output logic                               complete_o,
     output logic                               retire_issue_o,
     // selected job
@@ -205,6 +207,12 @@ module opw_sched_seq
   endfunction
   assign cont_push_o     = (seq_q == SeqSuspend) && !killed_i[sel_q] &&
       (ctx_q.continuation_addr != '0) && (!wr_mbox_i || wr_req_ready_i);
+
+  // Run positions of a merge pass that suspends
+  assign leaf_hold_o = (seq_q == SeqPassDone) && !killed_i[sel_q] && (stage_job.op == PktSort) &&
+      out_pass_i[sel_q] && (cont_kind_o == ContPassMerge) && stream_status_i[tree_sel_q].full;
+  assign leaf_done_o = (seq_q == SeqSuspend) && (killed_i[sel_q] ||
+      (ctx_q.continuation_addr == '0) || (cont_push_o && beat_q == 3'(ContWrites - 1)));
 
   assign launch_ready_o = ready_i && (seq_q == SeqIdle) && (service_i == '0) &&
       (|free_i) && fetch_cmd_ready_i;

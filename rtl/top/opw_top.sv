@@ -218,6 +218,10 @@ module opw_top
   logic           [            1:0] refill_rsp_valid;
   logic           [            1:0] refill_rsp_ready;
 
+  // run positions of a suspended merge pass
+  tree_pos_t      [            1:0] leaf_position;
+  merge_ways_t    [            1:0] leaf_ways;
+
   // write streams
   stream_cfg_t    [ NumStreams-1:0] stream_cfg;
   logic           [ NumStreams-1:0] stream_cfg_valid;
@@ -522,6 +526,8 @@ module opw_top
       .merge_leaf_ready_i (merge_leaf_ready),
       .merge_done_i       (merge_done),
       .merge_done_valid_i (merge_done_valid),
+      .leaf_position_i    (leaf_position),
+      .leaf_ways_i        (leaf_ways),
       .stream_cfg_o       (stream_cfg),
       .stream_cfg_valid_o (stream_cfg_valid),
       .stream_status_i    (stream_status),
@@ -893,7 +899,9 @@ module opw_top
       .stream_o          (merge0_stream),
       .stream_valid_o    (merge0_stream_valid),
       .stream_ready_i    (stream_ready[StreamMerge0]),
-      .job_kill_i        (job_kill)
+      .job_kill_i        (job_kill),
+      .leaf_position_o   (leaf_position[0]),
+      .leaf_ways_o       (leaf_ways[0])
   );
 
   // merge1 is the last tree of run generation and always writes to the
@@ -936,7 +944,9 @@ module opw_top
       .stream_o          (merge1_stream),
       .stream_valid_o    (merge1_stream_valid),
       .stream_ready_i    (stream_ready[StreamMerge1]),
-      .job_kill_i        (job_kill)
+      .job_kill_i        (job_kill),
+      .leaf_position_o   (leaf_position[1]),
+      .leaf_ways_o       (leaf_ways[1])
   );
 
   // ===========================================================================

@@ -25,6 +25,7 @@ SOURCES := \
 	$(ROOT)/rtl/merge/opw_merge_store.sv \
 	$(ROOT)/rtl/merge/opw_merge_pack.sv \
 	$(ROOT)/rtl/merge/opw_merge_out.sv \
+	$(ROOT)/rtl/merge/opw_merge_leafpos.sv \
 	$(ROOT)/rtl/merge/opw_merge.sv \
 	tb_merge.sv
 

@@ -59,6 +59,8 @@ module tb_merge;
   logic         stream_valid;
   logic         stream_ready;
   job_mask_t    job_kill;
+  leaf_pos_t    [Ways-1:0] leaf_position;
+  logic         [     5:0] leaf_ways;
 
   opw_merge #(
       .Cfg(OpwDefaultCfg)
@@ -98,7 +100,9 @@ module tb_merge;
       .stream_o          (stream),
       .stream_valid_o    (stream_valid),
       .stream_ready_i    (stream_ready),
-      .job_kill_i        (job_kill)
+      .job_kill_i        (job_kill),
+      .leaf_position_o   (leaf_position),
+      .leaf_ways_o       (leaf_ways)
   );
 
   // ===========================================================================
@@ -266,6 +270,7 @@ module tb_merge;
   int unsigned num_sets;
   int unsigned set_ways [MaxSets];
   rec_t        expect_q [MaxSets] [   $];
+  int unsigned expect_leaf_q[MaxSets] [$];
   rec_t        got_q    [MaxSets] [   $];
   int unsigned got_sets;
   int unsigned errors;
@@ -294,6 +299,7 @@ module tb_merge;
     int unsigned pos [Ways];
     key_t        head[Ways];
     expect_q[set].delete();
+    expect_leaf_q[set].delete();
     for (int l = 0; l < Ways; l++) begin
       pos[l] = run_skip[set][l];
       if (pos[l] < run_count[set][l]) head[l] = key_of(recs[run_first[set][l]+pos[l]]);
@@ -306,6 +312,7 @@ module tb_merge;
       end
       if (best < 0) break;
       expect_q[set].push_back(recs[run_first[set][best]+pos[best]]);
+      expect_leaf_q[set].push_back(best);
       pos[best]++;
       if (pos[best] < run_count[set][best]) begin
         head[best] = key_of(recs[run_first[set][best]+pos[best]]);
@@ -736,6 +743,28 @@ module tb_merge;
     return c;
   endfunction
 
+  // Run positions after a one-set pass whose region takes the first limit
+  // records: the start of each run plus its records among them
+  function automatic void check_leaf_positions(string name, longint unsigned limit);
+    longint unsigned want[Ways];
+    reference_merge(0);
+    for (int l = 0; l < Ways; l++) want[l] = run_skip[0][l];
+    for (int i = 0; i < expect_q[0].size() && longint'(i) < limit; i++) begin
+      want[expect_leaf_q[0][i]]++;
+    end
+    if (32'(leaf_ways) != set_ways[0]) begin
+      $display("  %s: leaf ways %0d, expected %0d", name, leaf_ways, set_ways[0]);
+      errors++;
+    end
+    for (int l = 0; l < Ways; l++) begin
+      if (64'(leaf_position[l]) != want[l]) begin
+        $display("  %s: run %0d position %0d, expected %0d (region of %0d records)", name, l,
+                 leaf_position[l], want[l], limit);
+        errors++;
+      end
+    end
+  endfunction
+
   // Compare every set with the reference
   function automatic void check_sets(string name);
     for (int s = 0; s < int'(num_sets); s++) begin
@@ -834,6 +863,7 @@ module tb_merge;
                                  int unsigned records, int unsigned ways, bit ragged, bit skip);
     int unsigned start;
     int unsigned total;
+    longint unsigned limit;
     longint unsigned base;
     reset_test();
     set_shape(kb);
@@ -857,10 +887,18 @@ module tb_merge;
     load_memory(base);
     if (debug) $display("%0d memory loaded, %0d records", cycle, total);
     start = cycle;
+    // A one-set pass counts run positions up to a region that ends inside the
+    // pass or after it, with a partial record at its end
+    limit = (sets == 1 && $urandom_range(1) == 1) ? 64'($urandom_range(total)) : 64'(total) + 64'd3;
     begin
       merge_cmd_t c;
       c      = base_cmd(MergeFromMemory, MergeToStream);
       c.ways = 6'(ways);
+      if (sets == 1) begin
+        c.positions   = 1'b1;
+        c.rec_bytes   = 8'(slot_bytes);
+        c.limit_bytes = limit * 64'(slot_bytes) + 64'($urandom_range(slot_bytes - 1));
+      end
       send_cmd(c);
     end
     for (int s = 0; s < int'(sets); s++) begin
@@ -877,6 +915,7 @@ module tb_merge;
       end
     end
     wait_done(name, 200000 + 40 * total);
+    if (sets == 1 && !stop_sending) check_leaf_positions(name, limit);
     finish_test(name, start, total);
   endtask
 

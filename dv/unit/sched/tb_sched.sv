@@ -178,6 +178,8 @@ module tb_sched;
       .merge_leaf_ready_i (merge_leaf_ready),
       .merge_done_i       (merge_done),
       .merge_done_valid_i (merge_done_valid),
+      .leaf_position_i    ('0),
+      .leaf_ways_i        ('0),
       .stream_cfg_o       (stream_cfg),
       .stream_cfg_valid_o (stream_cfg_valid),
       .stream_status_i    (stream_status),
