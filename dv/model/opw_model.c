@@ -690,7 +690,7 @@ typedef struct {
   opw_expect_t e;
   uint8_t     *out;
   uint64_t     out_len;
-  uint8_t      cont[64];
+  uint8_t      cont[OPW_CONT_BYTES];
   int          has_cont;
 } mjob_t;
 
@@ -896,7 +896,37 @@ static void emit_records(mjob_t *job, const uint8_t *records, uint64_t total, ui
   }
 }
 
-static void run_sort(mjob_t *job, desc_t *d, const opw_key_t *keys, int kb, uint64_t skip) {
+/*
+ * Run length of the last merge pass, 0 when the sort has none. A table of more
+ * than one run before filtering is merged even when one run survives.
+ */
+static uint64_t last_pass_run(uint64_t table_rows, uint64_t rows, uint64_t run_records) {
+  uint64_t length = run_records;
+  if (table_rows <= run_records) return 0;
+  while ((rows + length - 1) / length > OPW_MAX_LEAVES) length *= OPW_MAX_LEAVES;
+  return length;
+}
+
+/*
+ * Records of a SORT still to be emitted, in output order, for a last merge
+ * pass that starts run i at record start[i]
+ */
+static void merge_remainder(const uint8_t *records, const uint64_t *order, uint64_t rows,
+                           uint64_t record_bytes, uint64_t run_length, const uint64_t *start,
+                           uint64_t *run_of, uint8_t *out) {
+  uint64_t seen[OPW_MAX_LEAVES] = {0};
+  uint64_t kept = 0;
+  uint64_t i;
+  for (i = 0; i < rows; i++) {
+    uint64_t run = order[i] / run_length;
+    if (seen[run]++ < start[run]) continue;
+    memcpy(out + kept * record_bytes, records + i * record_bytes, (size_t)record_bytes);
+    run_of[kept++] = run;
+  }
+}
+
+static void run_sort(mjob_t *job, desc_t *d, const opw_key_t *keys, int kb, uint64_t skip,
+                     const uint8_t *cont) {
   uint32_t pasid = job->e.pasid;
   scan_t s;
   uint64_t *order;
@@ -908,6 +938,12 @@ static void run_sort(mjob_t *job, desc_t *d, const opw_key_t *keys, int kb, uint
   uint64_t runs;
   uint64_t required;
   uint64_t record_bytes = (uint64_t)kb + 8;
+  uint64_t run_length;
+  uint64_t leaves;
+  uint64_t leaf_count;
+  int positional;
+  uint64_t start[OPW_MAX_LEAVES] = {0};
+  uint64_t *run_of = NULL;
   uint64_t i;
 
   if (blocks > 32) blocks = 32;
@@ -932,7 +968,56 @@ static void run_sort(mjob_t *job, desc_t *d, const opw_key_t *keys, int kb, uint
     memcpy(records + i * record_bytes, s.keys + order[i] * (uint64_t)kb, (size_t)kb);
     put_le(records + i * record_bytes + kb, s.row_id[order[i]], 8);
   }
-  emit_records(job, records, s.rows, record_bytes, skip, 1);
+  run_length = last_pass_run(n_rows, s.rows, run_records);
+  leaves = run_length ? (s.rows + run_length - 1) / run_length : 0;
+  positional = cont && get_le(cont + 8, 4) == 1;
+  leaf_count = positional ? get_le(cont + 48, 4) : 0;
+
+  /* Continuation check of a resumed last merge pass */
+  if (positional) {
+    uint64_t sum = 0;
+    int ok = leaves && leaf_count == leaves;
+    for (i = 0; ok && i < leaf_count; i++) {
+      uint64_t length = i + 1 < leaves ? run_length : s.rows - i * run_length;
+      start[i] = get_le(cont + 64 + 8 * i, 8);
+      if (start[i] > length) ok = 0;
+      sum += start[i];
+    }
+    if (!ok || sum != skip) {
+      set_error(job, OPW_ST_INVALID_DESCRIPTOR);
+      job->e.origin_queue = -1;
+      free(records);
+      free(order);
+      scan_free(&s);
+      return;
+    }
+  } else if (leaves) {
+    for (i = 0; i < skip && i < s.rows; i++) start[order[i] / run_length]++;
+  }
+
+  /* Records still owed, placed after the emitted ones */
+  if (leaves) {
+    uint8_t *owed = (uint8_t *)malloc((size_t)((s.rows ? s.rows : 1) * record_bytes));
+    run_of = (uint64_t *)malloc((size_t)(s.rows ? s.rows : 1) * sizeof(uint64_t));
+    merge_remainder(records, order, s.rows, record_bytes, run_length, start, run_of,
+                    owed + skip * record_bytes);
+    free(records);
+    records = owed;
+  }
+  emit_records(job, records, s.rows, record_bytes, skip, leaves ? 1 : 0);
+
+  /* Leaf positions of a suspended merge pass */
+  job->e.pass_kind = leaves ? 1 : 0;
+  if (job->has_cont && leaves) {
+    job->e.leaf_count = (int)leaves;
+    for (i = 0; i < job->e.rows; i++) start[run_of[i]]++;
+    put_le(job->cont + 48, leaves, 4);
+    for (i = 0; i < leaves; i++) {
+      job->e.leaf_pos[i] = start[i];
+      put_le(job->cont + 64 + 8 * i, start[i], 8);
+    }
+  }
+  free(run_of);
   job->e.table_rows = s.rows;
   job->e.sorted_scan = !d->table[0].rowid_list && !d->num_predicates && skip == 0 &&
                        job->e.status == OPW_ST_OK;
@@ -1142,7 +1227,7 @@ static void run_command(mjob_t *job, const uint8_t *packet) {
   int kb0 = 0;
   int kb1 = 0;
   uint8_t raw[512];
-  uint8_t cont[64];
+  uint8_t cont[OPW_CONT_BYTES];
   desc_t d;
   uint64_t skip = 0;
   int filter;
@@ -1190,7 +1275,7 @@ static void run_command(mjob_t *job, const uint8_t *packet) {
   }
 
   if (d.op == OPW_PKT_SORT)
-    run_sort(job, &d, keys0, kb0, skip);
+    run_sort(job, &d, keys0, kb0, skip, job->e.kind == OPW_PKT_RESUME ? cont : NULL);
   else if (d.op == OPW_PKT_PARTITION)
     run_partition(job, &d, keys0, kb0);
   else

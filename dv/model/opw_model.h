@@ -24,7 +24,9 @@ enum {
   OPW_MAX_KEYS    = 4,
   OPW_MAX_COLUMNS = 8,
   OPW_MAX_KEY     = 68,
-  OPW_CONT_MAGIC  = 0x4F50574E
+  OPW_CONT_MAGIC  = 0x4F50574E,
+  OPW_CONT_BYTES  = 512,
+  OPW_MAX_LEAVES  = 32
 };
 
 enum {
@@ -200,6 +202,9 @@ typedef struct {
   uint64_t table_rows;
   const uint8_t *out_data;
   uint64_t out_len;
+  int      pass_kind;        /* continuation pass kind of a suspended SORT */
+  int      leaf_count;       /* runs of a suspended last merge pass, else 0 */
+  uint64_t leaf_pos[OPW_MAX_LEAVES];
 } opw_expect_t;
 
 int      opw_model_expect(int job, opw_expect_t *expect);

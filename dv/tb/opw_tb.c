@@ -90,6 +90,7 @@ static int           trace;
 static range_t       watch[8];
 static int64_t       watch_first[8][2];
 static int64_t       watch_last[8][2];
+static int64_t       watch_beats[8][2];
 static uint64_t     *completion_pa;
 static size_t        completion_count;
 static size_t        completion_capacity;
@@ -571,6 +572,25 @@ static void copy_to_model(uint32_t pasid, uint64_t va, uint64_t bytes) {
 
 /* A record write that got an error response leaves memory unchanged, so the
    model retires the job without it when it expects the same failure */
+/* Leaf positions of a suspended SORT against the model */
+static void check_leaf_positions(const opw_expect_t *e, uint64_t cont_pa) {
+  uint8_t leaves[OPW_CONT_BYTES];
+  int i;
+  opw_image_read(&dut_image, cont_pa, leaves, sizeof(leaves));
+  if ((int)get_le(leaves + 48, 4) != e->leaf_count)
+    SB_ERROR("queue %d packet %u: continuation leaf_count %d expected %d", e->queue, e->index,
+             (int)get_le(leaves + 48, 4), e->leaf_count);
+  if (e->leaf_count && (int)get_le(leaves + 8, 4) != e->pass_kind)
+    SB_ERROR("queue %d packet %u: continuation pass_kind %d expected %d", e->queue, e->index,
+             (int)get_le(leaves + 8, 4), e->pass_kind);
+  for (i = 0; i < OPW_MAX_LEAVES; i++) {
+    uint64_t got = get_le(leaves + 64 + 8 * i, 8);
+    if (got != e->leaf_pos[i])
+      SB_ERROR("queue %d packet %u: continuation leaf_position[%d] %llu expected %llu", e->queue,
+               e->index, i, (unsigned long long)got, (unsigned long long)e->leaf_pos[i]);
+  }
+}
+
 static void check_completion(int job, uint64_t pa, const burst_t *own, int failed) {
   opw_expect_t e;
   uint8_t record[64];
@@ -666,6 +686,7 @@ static void check_completion(int job, uint64_t pa, const burst_t *own, int faile
                    e.queue, e.index, (unsigned long long)get_le(cont, 4), (int)get_le(cont + 4, 4),
                    (unsigned long long)get_le(cont + 16, 8), e.origin_queue,
                    (unsigned long long)(e.emitted_before + e.rows));
+        check_leaf_positions(&e, cont_pa);
         if (left) opw_model_set_remainder(job, left, left_len);
       }
     }
@@ -740,11 +761,14 @@ void tb_watch(int slot, int pasid, int64_t va, int64_t bytes) {
   watch[slot].bytes = (uint64_t)bytes;
   watch_first[slot][0] = watch_first[slot][1] = -1;
   watch_last[slot][0] = watch_last[slot][1] = -1;
+  watch_beats[slot][0] = watch_beats[slot][1] = 0;
 }
 
 int64_t tb_watch_cycle(int slot, int write, int last) {
   return last ? watch_last[slot][write] : watch_first[slot][write];
 }
+
+int64_t tb_watch_beats(int slot, int write) { return watch_beats[slot][write]; }
 
 static void note_beat(uint64_t pa, int write, int64_t cycle) {
   int i;
@@ -752,6 +776,7 @@ static void note_beat(uint64_t pa, int write, int64_t cycle) {
     if (!watch[i].bytes || pa < watch[i].pa || pa - watch[i].pa >= watch[i].bytes) continue;
     if (watch_first[i][write] < 0) watch_first[i][write] = cycle;
     watch_last[i][write] = cycle;
+    watch_beats[i][write]++;
   }
 }
 

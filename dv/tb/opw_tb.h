@@ -45,6 +45,7 @@ int64_t tb_model_log(int i, int what);
 /* Scoreboard */
 void    tb_watch(int slot, int pasid, int64_t va, int64_t bytes);
 int64_t tb_watch_cycle(int slot, int write, int last);
+int64_t tb_watch_beats(int slot, int write);
 int     tb_errors(void);
 int     tb_completions(void);
 int64_t tb_beats(int write);

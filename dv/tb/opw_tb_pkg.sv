@@ -133,6 +133,10 @@ package opw_tb_pkg;
     input int write,
     input int last
   );
+  import "DPI-C" function longint tb_watch_beats(
+    input int slot,
+    input int write
+  );
   import "DPI-C" function int tb_errors();
   import "DPI-C" function int tb_completions();
   import "DPI-C" function longint tb_beats(input int write);

@@ -913,6 +913,8 @@
       "test_sort_resume_chain":                test_sort_resume_chain();
       "test_sort_resume_after_abort":          test_sort_resume_after_abort();
       "test_resume_bad_continuation":          test_resume_bad_continuation();
+      "test_sort_resume_leaf_traffic":         test_sort_resume_leaf_traffic();
+      "test_resume_leaf_past_end":             test_resume_leaf_past_end();
       "test_random_mix_1",
       "test_random_mix_2",
       "test_random_mix_3":                     test_random_mix();

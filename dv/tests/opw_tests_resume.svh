@@ -88,3 +88,85 @@
     expect_log_entry(2, CodeInvalidDescriptor, 0, suspended.descriptor);
     if (log_entries.size() != 0) fail($sformatf("%0d unexpected error log entries", log_entries.size()));
   endtask
+
+  // =============================================================================
+  // Leaf positions
+  // =============================================================================
+
+  // 70,000 records in three runs with 64 distinct keys, suspended four times in
+  // its merge pass. Each resumed pass may read the remaining records of every
+  // run and one partial line a run from the scratch region, nothing more.
+  task test_sort_resume_leaf_traffic();
+    job_t   job;
+    job_t   next_job;
+    longint regions  [4] = '{15000 * 16, 15000 * 16, 15000 * 16, 5000 * 16};
+    longint signals  [4] = '{2, 2, 2, 0};
+    longint rows = 70000;
+    longint runs = 3;
+    longint emitted = 20000;
+    longint scratch_bytes;
+    longint limit;
+    longint beats;
+    int     index;
+    int     pasid;
+    setup_queues(1, 4);
+    pasid = ring_pasid[0];
+    sort_case("sort_resume_runs", 0, emitted, 0, job, index);
+    expect_signal(0, job, 2);
+    scratch_bytes = tb_host_read(pasid, job.descriptor + 16, 8);
+
+    foreach (regions[i]) begin
+      tb_watch(3, pasid, job.scratch, scratch_bytes);
+      resume_job(0, 0, job, regions[i], next_job, index);
+      expect_signal(0, next_job, signals[i]);
+      beats = tb_watch_beats(3, 0);
+      limit = ((rows - emitted) * 16 + 63) / 64 + runs;
+      $display("resume %0d: %0d scratch read beats for %0d remaining records, limit %0d", i,
+               beats, rows - emitted, limit);
+      if (beats > limit) begin
+        fail($sformatf("resume %0d read %0d scratch beats, over the limit of %0d", i, beats,
+                       limit));
+      end
+      emitted += regions[i] / 16;
+      job = next_job;
+    end
+    drain();
+  endtask
+
+  // A two-run merge suspended at 20,000 records. Run 1 holds one record, so a
+  // position of 2 lies past its end. Run 0 gives up the difference so that the
+  // positions still add up to emitted and only the range rule is broken.
+  task test_resume_leaf_past_end();
+    job_t        suspended;
+    job_t        bad;
+    job_t        good;
+    logic [31:0] value;
+    longint      first;
+    longint      second;
+    int          index;
+    int          pasid;
+    setup_queues(3, 4, 1);
+    pasid = ring_pasid[0];
+    sort_case("sort_multirun_fence", 0, 20000, 0, suspended, index);
+    expect_signal(0, suspended, 2);
+    expect_equal("continuation leaf_count", tb_host_read(pasid, suspended.continuation + 48, 4), 2);
+    first  = tb_host_read(pasid, suspended.continuation + 64, 8);
+    second = tb_host_read(pasid, suspended.continuation + 72, 8);
+    expect_equal("positions against emitted", first + second, 20000);
+
+    tb_host_write(pasid, suspended.continuation + 64, first + second - 2, 8);
+    tb_host_write(pasid, suspended.continuation + 72, 2, 8);
+    resume_job(1, 0, suspended, 32769 * 16, bad, index);
+    expect_signal(1, bad, -CodeInvalidDescriptor);
+    reg_read(queue_reg(0, QwHeld), value);
+    expect_equal("HELD of queue 0 after the refused resume", value, 1);
+
+    tb_host_write(pasid, suspended.continuation + 64, first, 8);
+    tb_host_write(pasid, suspended.continuation + 72, second, 8);
+    resume_job(2, 0, suspended, 32769 * 16, good, index);
+    expect_signal(2, good, 0);
+    drain();
+    collect_log();
+    expect_log_entry(1, CodeInvalidDescriptor, 0, suspended.descriptor);
+    if (log_entries.size() != 0) fail($sformatf("%0d unexpected error log entries", log_entries.size()));
+  endtask
