@@ -232,6 +232,7 @@ opw_sched_cmd             29,986    none                         +355.7 ps    sy
 opw_sched_res             6,933     none                         +630.4 ps    synth-unit, before the run
                                                                               positions
 opw_sched_fetch           2,933     8                            +954.5 ps    synth-unit
+opw_sched_positions       5,060     5 (64x64 register file)      +853.7 ps    synth-unit
 opw_sched_rdmux           1,558     none                         +854.2 ps    synth-unit, before the burst
                                                                               address queue
 opw_rd                    211,378   90                           -2,621.4 ps  synth-unit with the hierarchy kept,

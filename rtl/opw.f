@@ -24,6 +24,7 @@ rtl/sched/opw_sched_cmd.sv
 rtl/sched/opw_sched_ctx.sv
 rtl/sched/opw_sched_fetch.sv
 rtl/sched/opw_sched_leaves.sv
+rtl/sched/opw_sched_positions.sv
 rtl/sched/opw_sched_plan.sv
 rtl/sched/opw_sched_res.sv
 rtl/sched/opw_sched_table.sv

@@ -205,6 +205,20 @@ module opw_sched
   logic         [                          2:0] cont_beat;
   logic         [                         31:0] cont_kind;
   leaf_plan_t                                   leaves_plan;
+  leaf_plan_t                                   resume_plan;
+  logic                                         cont_refused;
+  logic         [                 NumTrees-1:0] leaves_refused;
+  logic                                         cont_beat_valid;
+  job_id_t                                      cont_beat_job;
+  logic         [                          2:0] cont_beat_index;
+  merge_ways_t  [                  MaxJobs-1:0] position_count;
+  job_mask_t                                    position_sum_ok;
+  logic         [                 NumTrees-1:0] position_read;
+  job_id_t      [                 NumTrees-1:0] position_job;
+  pos_word_t    [                 NumTrees-1:0] position_word;
+  logic         [                 NumTrees-1:0] position_grant;
+  logic         [                 NumTrees-1:0] position_valid;
+  leaf_pos_t    [                          7:0] position_data;
   logic         [                          5:0] merge_ways;
   logic         [                         15:0] merge_sets;
   logic                                         merge_to_output;
@@ -279,6 +293,8 @@ module opw_sched
       .pass_release_o   (pass_release),
       .leaf_hold_o      (leaf_hold),
       .leaf_done_o      (leaf_done),
+      .leaves_refused_i (leaves_refused),
+      .cont_refused_o   (cont_refused),
       .complete_o       (record_build),
       .retire_issue_o   (retire_issue),
       .sel_o            (sel),
@@ -399,6 +415,7 @@ module opw_sched
       .seq_status_we_i   (seq_status_we),
       .seq_status_i      (seq_status),
       .cont_checked_i    (cont_checked),
+      .cont_refused_i    (cont_refused),
       .cont_accept_i     (cont_accept),
       .cont_merge_i      (cont_merge),
       .plan_write_i      (plan_write),
@@ -485,23 +502,56 @@ module opw_sched
   );
 
   opw_sched_fetch u_fetch (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cmd_i         (fetch_cmd),
-      .cmd_valid_i   (fetch_cmd_valid),
-      .cmd_ready_o   (fetch_cmd_ready),
-      .done_o        (fetch_done),
-      .done_valid_o  (fetch_done_valid),
-      .desc_re_i     (desc_re),
-      .desc_raddr_i  (desc_raddr),
-      .desc_rdata_o  (desc_rdata),
-      .rd_req_o      (fetch_rd_req),
-      .rd_req_valid_o(fetch_rd_req_valid),
-      .rd_req_ready_i(fetch_rd_req_ready),
-      .rd_rsp_i      (fetch_rd_rsp),
-      .rd_rsp_valid_i(fetch_rd_rsp_valid),
-      .rd_rsp_ready_o(fetch_rd_rsp_ready)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cmd_i            (fetch_cmd),
+      .cmd_valid_i      (fetch_cmd_valid),
+      .cmd_ready_o      (fetch_cmd_ready),
+      .done_o           (fetch_done),
+      .done_valid_o     (fetch_done_valid),
+      .desc_re_i        (desc_re),
+      .desc_raddr_i     (desc_raddr),
+      .desc_rdata_o     (desc_rdata),
+      .rd_req_o         (fetch_rd_req),
+      .rd_req_valid_o   (fetch_rd_req_valid),
+      .rd_req_ready_i   (fetch_rd_req_ready),
+      .rd_rsp_i         (fetch_rd_rsp),
+      .rd_rsp_valid_i   (fetch_rd_rsp_valid),
+      .rd_rsp_ready_o   (fetch_rd_rsp_ready),
+      .cont_beat_valid_o(cont_beat_valid),
+      .cont_beat_job_o  (cont_beat_job),
+      .cont_beat_index_o(cont_beat_index)
   );
+
+  // ===========================================================================
+  // Saved run positions
+  // ===========================================================================
+
+  opw_sched_positions u_positions (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .beat_valid_i(cont_beat_valid),
+      .beat_job_i  (cont_beat_job),
+      .beat_index_i(cont_beat_index),
+      .beat_i      (fetch_rd_rsp.data),
+      .count_o     (position_count),
+      .sum_ok_o    (position_sum_ok),
+      .read_i      (position_read),
+      .read_job_i  (position_job),
+      .read_word_i (position_word),
+      .grant_o     (position_grant),
+      .data_valid_o(position_valid),
+      .data_o      (position_data)
+  );
+
+  // The last merge pass of a RESUME whose continuation saved run positions
+  always_comb begin
+    resume_plan = leaves_plan;
+    resume_plan.positional      = sel_cont_resume && merge_to_output &&
+        (ctx.cont_pass == ContPassMerge[2:0]);
+    resume_plan.position_count = position_count[sel];
+    resume_plan.position_sum_ok = position_sum_ok[sel];
+  end
 
   opw_sched_rdmux u_rdmux (
       .clk_i            (clk_i),
@@ -549,7 +599,7 @@ module opw_sched
       .leaf_hold_i       (leaf_hold),
       .leaf_done_i       (leaf_done),
       .job_end_i         (job_end),
-      .leaf_plan_i       (leaves_plan),
+      .leaf_plan_i       (resume_plan),
       .killed_i          (killed),
       .running_i         (running),
       .front_mbox_i      (front_mbox),
@@ -580,7 +630,14 @@ module opw_sched
       .stream_done_i     ({stream_status_i[StreamMerge1].done, stream_status_i[StreamMerge0].done}),
       .merge_leaf_o      (merge_leaf_o),
       .merge_leaf_valid_o(merge_leaf_valid_o),
-      .merge_leaf_ready_i(merge_leaf_ready_i)
+      .merge_leaf_ready_i(merge_leaf_ready_i),
+      .position_read_o   (position_read),
+      .position_job_o    (position_job),
+      .position_word_o   (position_word),
+      .position_grant_i  (position_grant),
+      .position_valid_i  (position_valid),
+      .position_data_i   (position_data),
+      .refused_o         (leaves_refused)
   );
 
   opw_sched_cmd u_cmd (

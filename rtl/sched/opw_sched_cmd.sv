@@ -98,6 +98,11 @@ module opw_sched_cmd
     };
   end
 
+  // A pass resumed from saved run positions emits no record twice, so the
+  // writer and the tree drop nothing
+  logic positional;
+  assign positional = resume_i && merge_to_output_i && (ctx_i.cont_pass == ContPassMerge[2:0]);
+
   // Every scan-fed pass takes the scan, opw_norm and opw_filt
   assign scan_issue = rungen_issue_i || part_issue_i || build_issue_i || probe_issue_i;
   assign probe_side = probe_issue_i || part_issue_i && ctx_i.walk.side;
@@ -237,7 +242,7 @@ module opw_sched_cmd
         merge_cmd_o[tree_i].positions   <= 1'b1;
         merge_cmd_o[tree_i].limit_bytes <= ctx_i.output_size;
         merge_cmd_o[tree_i].rec_bytes   <= ctx_i.out_bytes;
-        merge_cmd_o[tree_i].skip        <= ctx_i.skip;
+        merge_cmd_o[tree_i].skip        <= positional ? '0 : ctx_i.skip;
       end
     end
   end
@@ -288,7 +293,7 @@ module opw_sched_cmd
         stream_cfg_q[tree_i].base         <= ctx_i.output_base;
         stream_cfg_q[tree_i].limit_bytes  <= ctx_i.output_size;
         stream_cfg_q[tree_i].compact      <= 1'b1;
-        stream_cfg_q[tree_i].skip_records <= ctx_i.skip;
+        stream_cfg_q[tree_i].skip_records <= positional ? '0 : ctx_i.skip;
       end else begin
         stream_cfg_q[tree_i].base        <= merge_out_base_i;
         stream_cfg_q[tree_i].limit_bytes <= ctx_i.area_bytes;

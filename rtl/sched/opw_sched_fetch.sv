@@ -29,7 +29,11 @@ module opw_sched_fetch
     input  rd_ctrl_rsp_t                     rd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                             rd_rsp_valid_i,
-    output logic                             rd_rsp_ready_o
+    output logic                             rd_rsp_ready_o,
+    // continuation beats as they arrive
+    output logic                             cont_beat_valid_o,
+    output job_id_t                          cont_beat_job_o,
+    output logic         [              2:0] cont_beat_index_o
 );
 
   localparam int unsigned TrackDepth = 4;
@@ -211,6 +215,10 @@ module opw_sched_fetch
       .raddr_i(desc_raddr_i),
       .rdata_o(desc_rdata_o)
   );
+
+  assign cont_beat_valid_o = beat_take && track_head.cont;
+  assign cont_beat_job_o   = track_head.job;
+  assign cont_beat_index_o = beat_index[2:0];
 
   // ===========================================================================
   // Completion of a fetch

@@ -229,7 +229,12 @@ package opw_sched_pkg;
     logic [63:0] rows;
     logic [5:0]  ways;
     logic [15:0] sets;
+    logic        positional;       // resume the runs from saved positions
+    merge_ways_t position_count;   // leaf_count of the continuation
+    logic        position_sum_ok;  // the positions add up to emitted
   } leaf_plan_t;
+
+  typedef logic [1:0] pos_word_t;  // word of eight run positions
 
   function automatic desc_table_t table_of(beat_t beat);
     return desc_table_t'(beat[$bits(desc_table_t)-1:0]);
@@ -504,7 +509,7 @@ package opw_sched_pkg;
     cmd.chain_base  = ctx.walk.chain_base;
     cmd.chain_bytes = ctx.walk.chain_bytes;
     if (ctx.walk.table_lines != '0) cmd.area_lines = (SpmLineWidth + 1)'(ctx.walk.table_lines);
-    offset          = '0;
+    offset = '0;
     for (int k = 0; k < MaxKeyCols; k++) begin
       if (3'(k) < desc.num_keys[2:0]) begin
         cmd.null_valid[k] = key_nullable(desc, tables, k);

@@ -60,7 +60,15 @@ module opw_sched_res
     input  logic        [     NumTrees-1:0] stream_done_i,
     output merge_leaf_t [     NumTrees-1:0] merge_leaf_o,
     output logic        [     NumTrees-1:0] merge_leaf_valid_o,
-    input  logic        [     NumTrees-1:0] merge_leaf_ready_i
+    input  logic        [     NumTrees-1:0] merge_leaf_ready_i,
+    // saved run positions
+    output logic        [     NumTrees-1:0] position_read_o,
+    output job_id_t     [     NumTrees-1:0] position_job_o,
+    output pos_word_t   [     NumTrees-1:0] position_word_o,
+    input  logic        [     NumTrees-1:0] position_grant_i,
+    input  logic        [     NumTrees-1:0] position_valid_i,
+    input  leaf_pos_t   [              7:0] position_data_i,
+    output logic        [     NumTrees-1:0] refused_o
 );
 
   localparam int unsigned TotalSegments = SpmBanks * Cfg.SpmBankLines / SpmSegLines;
@@ -370,15 +378,22 @@ module opw_sched_res
 
   for (genvar t = 0; t < NumTrees; t++) begin : g_leaves
     opw_sched_leaves u_leaves (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .plan_i      (leaf_plan_i),
-        .start_i     (merge_issue_i && (tree_i == 1'(t))),
-        .kill_i      (tree_busy_q[t] && killed_i[tree_owner_q[t]]),
-        .busy_o      (leaves_busy[t]),
-        .leaf_o      (merge_leaf_o[t]),
-        .leaf_valid_o(merge_leaf_valid_o[t]),
-        .leaf_ready_i(merge_leaf_ready_i[t])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .plan_i          (leaf_plan_i),
+        .start_i         (merge_issue_i && (tree_i == 1'(t))),
+        .kill_i          (tree_busy_q[t] && killed_i[tree_owner_q[t]]),
+        .busy_o          (leaves_busy[t]),
+        .leaf_o          (merge_leaf_o[t]),
+        .leaf_valid_o    (merge_leaf_valid_o[t]),
+        .leaf_ready_i    (merge_leaf_ready_i[t]),
+        .position_read_o (position_read_o[t]),
+        .position_job_o  (position_job_o[t]),
+        .position_word_o (position_word_o[t]),
+        .position_grant_i(position_grant_i[t]),
+        .position_valid_i(position_valid_i[t]),
+        .position_data_i (position_data_i),
+        .refused_o       (refused_o[t])
     );
   end
 

@@ -42,6 +42,8 @@ module opw_sched_seq
     output logic                               pass_release_o,
     output logic                               leaf_hold_o,
     output logic                               leaf_done_o,
+    input  logic           [     NumTrees-1:0] leaves_refused_i,
+    output logic                               cont_refused_o,
     output logic                               complete_o,
     output logic                               retire_issue_o,
     // selected job
@@ -207,6 +209,12 @@ module opw_sched_seq
   endfunction
   assign cont_push_o     = (seq_q == SeqSuspend) && !killed_i[sel_q] &&
       (ctx_q.continuation_addr != '0) && (!wr_mbox_i || wr_req_ready_i);
+
+  // A refused resume leaves the HELD counts as they are
+  logic merge_refused;
+  assign merge_refused = (cont_kind_o == ContPassMerge) && leaves_refused_i[tree_sel_q];
+  assign cont_refused_o = (seq_q == SeqPassDone) && !killed_i[sel_q] && out_pass_i[sel_q] &&
+      (stage_job.op == PktSort) && merge_refused;
 
   // Run positions of a merge pass that suspends
   assign leaf_hold_o = (seq_q == SeqPassDone) && !killed_i[sel_q] && (stage_job.op == PktSort) &&
@@ -498,7 +506,13 @@ module opw_sched_seq
               end
 
               default: begin
-                if (out_pass_i[sel_q]) begin
+                if (out_pass_i[sel_q] && merge_refused) begin
+                  ctx_q.rows_written  <= '0;
+                  ctx_q.bytes_written <= '0;
+                  seq_status          <= StatusInvalidDescriptor;
+                  seq_status_we       <= 1'b1;
+                  seq_phase           <= PhComplete;
+                end else if (out_pass_i[sel_q]) begin
                   ctx_q.rows_written  <= stream_status_i[tree_sel_q].rows;
                   ctx_q.bytes_written <= stream_status_i[tree_sel_q].bytes;
                   ctx_q.cursor        <= ctx_q.rows;

@@ -24,6 +24,7 @@ module opw_sched_table
     input  logic                             seq_status_we_i,
     input  status_e                          seq_status_i,
     input  logic                             cont_checked_i,
+    input  logic                             cont_refused_i,
     input  logic                             cont_accept_i,
     input  logic                             cont_merge_i,
     input  logic                             plan_write_i,
@@ -462,6 +463,7 @@ module opw_sched_table
 
       // Flags set by the sequencer
       if (cont_checked_i) cont_ok_q[sel_i] <= 1'b1;
+      if (cont_refused_i) cont_ok_q[sel_i] <= 1'b0;
       if (cont_accept_i) begin
         merge_next_q[sel_i] <= cont_merge_i;
       end

@@ -10,7 +10,7 @@ SEEDS     ?= 1 2 3
 # File lists are relative to the repository root, where Verilator runs
 SOURCES := rtl/lint_waivers.vlt -f rtl/opw_lib.f \
            rtl/sched/opw_sched_pkg.sv rtl/sched/opw_sched_fetch.sv rtl/sched/opw_sched_plan.sv \
-           rtl/sched/opw_sched_leaves.sv rtl/sched/opw_sched_res.sv rtl/sched/opw_sched_cmd.sv \
+           rtl/sched/opw_sched_leaves.sv rtl/sched/opw_sched_positions.sv rtl/sched/opw_sched_res.sv rtl/sched/opw_sched_cmd.sv \
            rtl/sched/opw_sched_table.sv rtl/sched/opw_sched_rdmux.sv rtl/sched/opw_sched_join.sv \
            rtl/sched/opw_sched_seq.sv rtl/sched/opw_sched_ctx.sv rtl/sched/opw_sched_stage.sv \
            rtl/sched/opw_sched.sv dv/unit/sched/tb_sched.sv

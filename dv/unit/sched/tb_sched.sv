@@ -178,8 +178,8 @@ module tb_sched;
       .merge_leaf_ready_i (merge_leaf_ready),
       .merge_done_i       (merge_done),
       .merge_done_valid_i (merge_done_valid),
-      .leaf_position_i    ('0),
-      .leaf_ways_i        ('0),
+      .leaf_position_i    (leaf_position),
+      .leaf_ways_i        (leaf_ways),
       .stream_cfg_o       (stream_cfg),
       .stream_cfg_valid_o (stream_cfg_valid),
       .stream_status_i    (stream_status),
@@ -450,12 +450,19 @@ module tb_sched;
     int         timer;
   } tree_t;
 
-  tree_t                 tree          [       2];
-  stream_cfg_t           scfg          [       2];
-  logic            [1:0] stream_active;
-  int                    stream_timer  [       2];
-  longint unsigned       total_rows    [job_id_t];  // rows of the job's table
-  int                    busy_hold     [job_id_t];  // cycles wr_busy stays up after a pass
+  tree_t tree[2];
+
+  // Run positions as a tree reports them. The model tree emits the runs of a
+  // set one after the other, leaf 0 first.
+  tree_pos_t [1:0] leaf_position;
+  merge_ways_t [1:0] leaf_ways;
+  longint unsigned run_records[2][MaxMergeWays];
+  longint unsigned run_start[2][MaxMergeWays];
+  stream_cfg_t scfg[2];
+  logic [1:0] stream_active;
+  int stream_timer[2];
+  longint unsigned total_rows[job_id_t];  // rows of the job's table
+  int busy_hold[job_id_t];  // cycles wr_busy stays up after a pass
 
   for (genvar t = 0; t < 2; t++) begin : g_tree
     always_ff @(posedge clk) begin
@@ -473,8 +480,15 @@ module tb_sched;
           tree[t].leaves_left <= (merge_cmd[t].src == MergeFromMemory) ?
               int'(merge_cmd[t].ways) * int'(merge_cmd[t].sets) : 0;
           tree[t].timer <= 0;
+          leaf_ways[t] <= merge_cmd[t].ways;
+          for (int l = 0; l < MaxMergeWays; l++) begin
+            run_records[t][l] = 0;
+            run_start[t][l]   = 0;
+          end
         end
         if (merge_leaf_valid[t] && merge_leaf_ready[t]) begin
+          run_records[t][merge_leaf[t].leaf] = merge_leaf[t].records;
+          run_start[t][merge_leaf[t].leaf]   = merge_leaf[t].skip;
           leaf_log[t].push_back(merge_leaf[t]);
           leaf_all.push_back(merge_leaf[t]);
           tree[t].leaves_left <= tree[t].leaves_left - 1;
@@ -505,14 +519,27 @@ module tb_sched;
         end else if (stream_active[t] && !tree[t].active && !merge_cmd_valid[t]) begin
           stream_timer[t] <= stream_timer[t] + 1;
           if (stream_timer[t] == 10) begin
-            longint unsigned rows, fit, room;
+            longint unsigned rows, fit, room, taken;
             rows = total_rows[scfg[t].job];
+            if (tree[t].cmd.src == MergeFromMemory && scfg[t].compact) begin
+              rows = 0;
+              for (int l = 0; l < MaxMergeWays; l++) rows += run_records[t][l] - run_start[t][l];
+            end
             if (scfg[t].compact) begin
               room = rows - scfg[t].skip_records;
               fit  = scfg[t].limit_bytes / scfg[t].out_bytes;
               stream_status[t].full <= (room > fit);
               rows = (room > fit) ? fit : room;
               stream_status[t].bytes <= rows * scfg[t].out_bytes;
+
+              // Positions after the records dropped and written, in run order
+              taken = scfg[t].skip_records + rows;
+              for (int l = 0; l < MaxMergeWays; l++) begin
+                longint unsigned left;
+                left = run_records[t][l] - run_start[t][l];
+                leaf_position[t][l] <= leaf_pos_t'(run_start[t][l] + ((taken < left) ? taken : left));
+                taken -= (taken < left) ? taken : left;
+              end
             end else begin
               stream_status[t].bytes <= rows * scfg[t].shape.slot_bytes;
             end

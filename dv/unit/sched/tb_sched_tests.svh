@@ -490,10 +490,13 @@ task automatic test_resume_merge_level();
   cont = mem_read(64'h7800);
   check(cont[31:0] == 32'h4F50574E && cont[63:32] == 20, "merge continuation header");
   check(cont[191:128] == 1000, "merge continuation emitted");
+  check(cont[95:64] == 1 && cont[415:384] == 4, "merge continuation pass and leaf count");
+  cont = mem_read(64'h7840);
+  check(cont[63:0] == 1000 && cont[255:64] == '0, "merge continuation run positions");
   check_completion(StatusSuspended, 1000, 16000, 6'd20, 7, 64'hB000);
 
-  // Resume through another queue: no run generation, the merge of the four
-  // runs again
+  // Resume through another queue: no run generation, the four runs again
+  // from their saved positions
   clear_logs();
   send_launch(PktResume, 6'd21, 3, 64'h90000, 64'hA100_0000, 64'h1000_0000, 64'h7800, 64'hB040);
   wait_retires(1);
@@ -501,19 +504,56 @@ task automatic test_resume_merge_level();
   check(leaf_all.size() == 4, "resume merges the four runs again");
   if (leaf_all.size() == 4) begin
     check(leaf_all[0].addr == s.scratch_base && leaf_all[3].records == 11, "resume leaves");
+    check(leaf_all[0].skip == 1000 && leaf_all[1].skip == 0 && leaf_all[3].skip == 0,
+          "resume leaves start at the saved positions");
   end
   for (int t = 0; t < 2; t++) begin
     foreach (stream_log[t][i]) begin
       check(
-          stream_log[t][i].compact && stream_log[t][i].skip_records == 1000 &&
+          stream_log[t][i].compact && stream_log[t][i].skip_records == 0 &&
             stream_log[t][i].base == 64'hA100_0000,
-          "resumed merge stream skips emitted records");
+          "resumed merge stream drops no record");
     end
   end
   check_completion(StatusOk, s.rows - 1000, (s.rows - 1000) * 16, 6'd21, 3, 64'hB040);
   check(retire_log.size() != 0 && retire_log[$].resume && retire_log[$].origin_queue == 20,
         "merge resume retire");
   finish_test("test_resume_merge_level", start_errors);
+endtask
+
+// A saved position past the end of its run: run 3 holds 11 records and is
+// given 12, and run 0 gives up as many, so only the range rule breaks. The
+// RESUME sends every leaf empty, ends with INVALID_DESCRIPTOR and changes no
+// HELD count.
+task automatic test_resume_merge_refused();
+  int    start_errors;
+  sort_t s;
+  beat_t cont;
+  start_errors = errors;
+  clear_logs();
+  s              = plain_sort(3 * 32768 + 11);
+  s.scratch_size = s.rows * 16;
+  put_descriptor(64'h98000, s);
+  for (int j = 0; j < 16; j++) total_rows[j] = s.rows;
+  send_launch(PktSort, 6'd22, 9, 64'h98000, 64'hA200_0000, 1000 * 16, 64'h7C00, 64'hB100);
+  wait_retires(1);
+  check_completion(StatusSuspended, 1000, 16000, 6'd22, 9, 64'hB100);
+
+  cont = mem_read(64'h7C40);
+  check(cont[63:0] == 1000, "suspended merge position of run 0");
+  cont[63:0]    = 64'd988;
+  cont[255:192] = 64'd12;
+  memory[64'h7C40>>6] = cont;
+  clear_logs();
+  send_launch(PktResume, 6'd23, 4, 64'h98000, 64'hA300_0000, 64'h1000_0000, 64'h7C00, 64'hB140);
+  wait_retires(1);
+  check(leaf_all.size() == 4, "refused resume still sends the four leaves");
+  foreach (leaf_all[i]) begin
+    check(leaf_all[i].skip == leaf_all[i].records, "refused resume sends empty leaves");
+  end
+  check_completion(StatusInvalidDescriptor, 0, 0, 6'd23, 4, 64'hB140);
+  check(retire_log.size() != 0 && !retire_log[$].resume, "refused resume retires as plain");
+  finish_test("test_resume_merge_refused", start_errors);
 endtask
 
 // ---------------------------------------------------------------------------
@@ -1162,6 +1202,7 @@ task automatic run_tests();
   test_abort_queue();
   test_concurrent();
   test_resume_merge_level();
+  test_resume_merge_refused();
   test_table_full();
   test_unused_keys();
   test_partition();

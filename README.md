@@ -181,7 +181,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | Run generation of the 1 Mi-record sort reaches 3.38 records a cycle against 3.4 (perf_sort_1m), and sorted input 3.39 (perf_merge_skewed), on the tree before the layout splits | The stall count of the run shows the scan waiting on the normalizer and the normalizer waiting on the bitonic network. The normalizer alone gives 4.00 rows a cycle and the bitonic network alone 3.96 records a cycle in their unit testbenches, so the writer's wait for merge0 to free a half of the group area is the likely limit. It has not been measured |
 | Merge of four key values at 0.81 records a cycle in the merge unit testbench | Few-key input changes leaf often |
 | Bitonic run generator below port rate for 32-byte slots (1.21 records a cycle) and all-equal 80-byte keys (0.11) | Keys over 8 bytes are sorted one group at a time through the tie-break rounds |
-| A suspended SORT resumes by running the suspended pass again and skipping the records already emitted, and a JOIN by building and probing again (a partitioned JOIN partitions again and goes to the saved partition). test_sort_resume_leaf_traffic and test_resume_leaf_past_end fail for this reason | A suspended merge pass writes the run position of every leaf to its continuation, and the scoreboard checks them against the model, but the RESUME side does not yet read them back, check them or start the leaves there |
+| A suspended SORT merge pass resumes each run from the position saved in its continuation, and a continuation whose positions break a rule of the specification is refused. Both have passed only the scheduler and merge unit testbenches, so test_sort_resume_leaf_traffic and test_resume_leaf_past_end stay listed | The top-level simulator could not be built with this change in its session. A JOIN still resumes by building and probing again, and a single-run SORT by generating its run again |
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
 | Modules over the 40,000-cell layout limit: opw_rd_scan_issue (56,933 cells with its two tile planners), opw_rd_deliver before its split (45,915), and the filter front end and evaluators as a unit (about 301,600 cells in all against the architecture's 20,000) | The burst issue of the scan holds both tile planners. Each filter predicate has its own evaluator with its own beat queue, value window and constants. A pooled filter reached about 262,900 cells but failed setup in its front end and lowered the long-string rate, so it was not taken (doc/implementation.rst, section 5.7). After two attempts the filter budget is missed with 301,600 cells as the figure in the design |
 | Negative setup slack after synthesis in opw_rd and opw_rd_readout (-2,621.4 and -2,831.0 ps), opw_rd_scan (-921.6 ps before the segment register of its burst issue), opw_merge_lcode (-81.8 ps), opw_norm_col (-55.8 ps) and opw_bsort_out (-40.5 ps, before the split) | The paths are listed in doc/implementation.rst, section 4.1. The split units of opw_cmdq_table and opw_sched now meet timing |
