@@ -24,6 +24,7 @@ rtl/sched/opw_sched_cmd.sv
 rtl/sched/opw_sched_ctx.sv
 rtl/sched/opw_sched_fetch.sv
 rtl/sched/opw_sched_leaves.sv
+rtl/sched/opw_sched_positions.sv
 rtl/sched/opw_sched_plan.sv
 rtl/sched/opw_sched_res.sv
 rtl/sched/opw_sched_table.sv
@@ -91,6 +92,7 @@ rtl/merge/opw_merge_join.sv
 rtl/merge/opw_merge_tie.sv
 rtl/merge/opw_merge_root.sv
 rtl/merge/opw_merge_store.sv
+rtl/merge/opw_merge_leafpos.sv
 rtl/merge/opw_merge_subtree.sv
 rtl/merge/opw_merge_tree.sv
 rtl/merge/opw_merge_wide.sv

@@ -35,6 +35,8 @@ module opw_sched_cmd
     input  addr_t                         merge_out_base_i,
     input  logic         [           2:0] cont_beat_i,
     input  logic         [          31:0] cont_kind_i,
+    input  tree_pos_t    [  NumTrees-1:0] positions_i,
+    input  merge_ways_t  [  NumTrees-1:0] ways_i,
     input  status_e                       status_i,
     input  addr_t                         err_addr_i,
     input  err_src_e                      err_src_i,
@@ -95,6 +97,11 @@ module opw_sched_cmd
       desc_cols_t'(stage_i[2+3*t][$bits(desc_cols_t)-1:0])
     };
   end
+
+  // A pass resumed from saved run positions emits no record twice, so the
+  // writer and the tree drop nothing
+  logic positional;
+  assign positional = resume_i && merge_to_output_i && (ctx_i.cont_pass == ContPassMerge[2:0]);
 
   // Every scan-fed pass takes the scan, opw_norm and opw_filt
   assign scan_issue = rungen_issue_i || part_issue_i || build_issue_i || probe_issue_i;
@@ -231,6 +238,12 @@ module opw_sched_cmd
       merge_cmd_o[tree_i].ways      <= merge_ways_i;
       merge_cmd_o[tree_i].sets      <= merge_sets_i;
       merge_cmd_o[tree_i].pool_base <= pool_line_i;
+      if (merge_to_output_i) begin
+        merge_cmd_o[tree_i].positions   <= 1'b1;
+        merge_cmd_o[tree_i].limit_bytes <= ctx_i.output_size;
+        merge_cmd_o[tree_i].rec_bytes   <= ctx_i.out_bytes;
+        merge_cmd_o[tree_i].skip        <= positional ? '0 : ctx_i.skip;
+      end
     end
   end
 
@@ -280,7 +293,7 @@ module opw_sched_cmd
         stream_cfg_q[tree_i].base         <= ctx_i.output_base;
         stream_cfg_q[tree_i].limit_bytes  <= ctx_i.output_size;
         stream_cfg_q[tree_i].compact      <= 1'b1;
-        stream_cfg_q[tree_i].skip_records <= ctx_i.skip;
+        stream_cfg_q[tree_i].skip_records <= positional ? '0 : ctx_i.skip;
       end else begin
         stream_cfg_q[tree_i].base        <= merge_out_base_i;
         stream_cfg_q[tree_i].limit_bytes <= ctx_i.area_bytes;
@@ -335,11 +348,30 @@ module opw_sched_cmd
   // Record writes and retire
   // ===========================================================================
 
+  // Beats 1 to 4 of the continuation of a suspended merge pass hold the run
+  // positions of its tree, eight 64-bit fields a beat
+  logic  positions_saved;
+  beat_t cont_data;
+
+  assign positions_saved = (cont_kind_i == ContPassMerge);
+
+  always_comb begin
+    cont_data = '0;
+    if (cont_beat_i == '0) begin
+      cont_data = build_continuation(ctx_i, cont_kind_i);
+      if (positions_saved) cont_data[415:384] = 32'(ways_i[tree_i]);
+    end else if (positions_saved && cont_beat_i <= 3'd4) begin
+      for (int k = 0; k < 8; k++) begin
+        cont_data[64*k+:64] = 64'(positions_i[tree_i][8*(32'(cont_beat_i)-1)+k]);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (cont_push_i) begin
       wr_req_o           <= '0;
       wr_req_o.addr      <= ctx_i.continuation_addr + addr_t'({cont_beat_i, 6'd0});
-      wr_req_o.data      <= (cont_beat_i == '0) ? build_continuation(ctx_i, cont_kind_i) : '0;
+      wr_req_o.data      <= cont_data;
       wr_req_o.strb      <= '1;
       wr_req_o.pasid     <= ctx_i.pasid;
       wr_req_o.job       <= sel_i;

@@ -25,6 +25,8 @@ module opw_sched_res
     input  logic                            records_i,           // no normalizer in the pass
     input  logic        [SegClassWidth-1:0] class_i,             // segments of a partition or build
     input  logic                            release_i,           // end of the pass of sel_i
+    input  logic                            leaf_hold_i,         // the pass suspended
+    input  logic                            leaf_done_i,         // its continuation is out
     input  logic                            job_end_i,           // sel_i gives up the hash table
     input  leaf_plan_t                      leaf_plan_i,
     input  job_mask_t                       killed_i,
@@ -58,7 +60,15 @@ module opw_sched_res
     input  logic        [     NumTrees-1:0] stream_done_i,
     output merge_leaf_t [     NumTrees-1:0] merge_leaf_o,
     output logic        [     NumTrees-1:0] merge_leaf_valid_o,
-    input  logic        [     NumTrees-1:0] merge_leaf_ready_i
+    input  logic        [     NumTrees-1:0] merge_leaf_ready_i,
+    // saved run positions
+    output logic        [     NumTrees-1:0] position_read_o,
+    output job_id_t     [     NumTrees-1:0] position_job_o,
+    output pos_word_t   [     NumTrees-1:0] position_word_o,
+    input  logic        [     NumTrees-1:0] position_grant_i,
+    input  logic        [     NumTrees-1:0] position_valid_i,
+    input  leaf_pos_t   [              7:0] position_data_i,
+    output logic        [     NumTrees-1:0] refused_o
 );
 
   localparam int unsigned TotalSegments = SpmBanks * Cfg.SpmBankLines / SpmSegLines;
@@ -144,9 +154,31 @@ module opw_sched_res
   assign join_stream_free_o = !join_pend_q;
   assign hjoin_line_o = hjoin_line_q;
 
+  // ===========================================================================
+  // Run positions of a suspended merge pass
+  // ===========================================================================
+
+  // A tree whose pass suspended keeps its run positions until the job has
+  // written them to its continuation, so it is not given out before then
+  logic [NumTrees-1:0] leaf_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leaf_hold_q <= '0;
+    end else begin
+      for (int t = 0; t < NumTrees; t++) begin
+        if (release_i && leaf_hold_i && tree_busy_q[t] && tree_owner_q[t] == sel_i) begin
+          leaf_hold_q[t] <= 1'b1;
+        end else if ((leaf_done_i && tree_owner_q[t] == sel_i) || killed_i[tree_owner_q[t]]) begin
+          leaf_hold_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int t = 0; t < NumTrees; t++) begin
-      tree_free_o[t] = !tree_busy_q[t] && !merge_mbox_i[t] && !leaves_busy[t];
+      tree_free_o[t] = !tree_busy_q[t] && !merge_mbox_i[t] && !leaves_busy[t] && !leaf_hold_q[t];
     end
   end
 
@@ -346,15 +378,22 @@ module opw_sched_res
 
   for (genvar t = 0; t < NumTrees; t++) begin : g_leaves
     opw_sched_leaves u_leaves (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .plan_i      (leaf_plan_i),
-        .start_i     (merge_issue_i && (tree_i == 1'(t))),
-        .kill_i      (tree_busy_q[t] && killed_i[tree_owner_q[t]]),
-        .busy_o      (leaves_busy[t]),
-        .leaf_o      (merge_leaf_o[t]),
-        .leaf_valid_o(merge_leaf_valid_o[t]),
-        .leaf_ready_i(merge_leaf_ready_i[t])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .plan_i          (leaf_plan_i),
+        .start_i         (merge_issue_i && (tree_i == 1'(t))),
+        .kill_i          (tree_busy_q[t] && killed_i[tree_owner_q[t]]),
+        .busy_o          (leaves_busy[t]),
+        .leaf_o          (merge_leaf_o[t]),
+        .leaf_valid_o    (merge_leaf_valid_o[t]),
+        .leaf_ready_i    (merge_leaf_ready_i[t]),
+        .position_read_o (position_read_o[t]),
+        .position_job_o  (position_job_o[t]),
+        .position_word_o (position_word_o[t]),
+        .position_grant_i(position_grant_i[t]),
+        .position_valid_i(position_valid_i[t]),
+        .position_data_i (position_data_i),
+        .refused_o       (refused_o[t])
     );
   end
 
@@ -369,6 +408,9 @@ module opw_sched_res
 
   merge_needs_free_tree :
   assert property (@(posedge clk_i) disable iff (!rst_ni) merge_issue_i |-> !tree_busy_q[tree_i]);
+
+  held_tree_not_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_issue_i |-> !leaf_hold_q[tree_i]);
 
   segments_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
