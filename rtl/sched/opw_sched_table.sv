@@ -178,11 +178,14 @@ module opw_sched_table
   logic [MaxJobs-1:0] tree_q;
 
   // A build counts as waiting only while the hash-join engine is free, so that
-  // a job holding the engine between its passes is never held back by it
+  // a job holding the engine between its passes is never held back by it.
+  // Likewise a histogram counts only while the partitioner keeps no histogram
+  // of another job, because that job must run its scatter to release it.
   always_comb begin
     for (int j = 0; j < MaxJobs; j++) begin
       unique case (pass_q[j])
         PassSort:      wants_front[j] = !merge_next_q[j];
+        PassHistogram: wants_front[j] = !(part_hold_i && part_holder_i != job_id_t'(j));
         PassBuild:     wants_front[j] = hjoin_free_i;
         PassUnmatched: wants_front[j] = 1'b0;
         default:       wants_front[j] = 1'b1;
