@@ -464,8 +464,10 @@ package opw_pkg;
     logic                    error;
   } wr_ctrl_rsp_t;
 
-  // cmdq, sched and chain writer
+  // cmdq, sched and chain writer, with the writes each may have unanswered
   localparam int unsigned WrCtrlClients = 3;
+  localparam int unsigned WrCtrlOwed    = 4;
+  localparam int unsigned WrChainOwed   = 16;
 
   // Issued control write awaiting its B response
   typedef struct packed {

@@ -155,8 +155,12 @@ module opw_wr
   assign ctrl_rsp_ready[1] = sched_rsp_ready_i;
   assign ctrl_rsp_ready[2] = chain_rsp_ready_i;
 
+  // The chain writer is the last client. It gets more writes in flight,
+  // because a build that spills writes one chain line after another.
   for (genvar c = 0; c < WrCtrlClients; c++) begin : g_ctrl
-    opw_wr_ctrl u_ctrl (
+    opw_wr_ctrl #(
+        .Owed((c == WrCtrlClients - 1) ? WrChainOwed : WrCtrlOwed)
+    ) u_ctrl (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .req_i           (ctrl_req[c]),

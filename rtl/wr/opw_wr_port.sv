@@ -80,12 +80,10 @@ module opw_wr_port
   localparam int unsigned SrcBurst = SrcCmpl + 1;
   localparam int unsigned NumSrc = SrcBurst + 1;
   localparam int unsigned SrcWidth = 4;
-  localparam int unsigned CtrlOwed = 4;
+  localparam int unsigned CtrlOwed = (NumCtrl - 1) * WrCtrlOwed + WrChainOwed;
   localparam int unsigned BurstQueue = 2;
   localparam int unsigned OutWidth = $clog2(Cfg.WrOutstanding + 1);
-  localparam int unsigned PendWidth = $clog2(
-      NumCtrl * CtrlOwed + Cfg.WrOutstanding + BurstQueue + 2
-  );
+  localparam int unsigned PendWidth = $clog2(CtrlOwed + Cfg.WrOutstanding + BurstQueue + 2);
 
   typedef logic [SrcWidth-1:0] src_t;
 
