@@ -194,6 +194,41 @@ module opw_tb_top;
   );
 
   // ===========================================================================
+  // Engine state report
+  // ===========================================================================
+
+  // Printed with each progress line, so that a quiet port can be traced to the
+  // unit that waits
+  longint state_interval;
+
+  initial if (!$value$plusargs("progress=%d", state_interval)) state_interval = 0;
+
+  always @(posedge clk) begin
+    if (state_interval > 0 && rst_n && cycle > 0 && cycle % state_interval == 0) begin
+      string jobs;
+      jobs = "";
+      for (int j = 0; j < OpwDefaultCfg.NumJobs; j++) begin
+        if (u_dut.u_sched.u_table.phase_q[j] != opw_sched_pkg::PhFree) begin
+          jobs = {jobs, $sformatf(" %0d:%s/%s", j, u_dut.u_sched.u_table.phase_q[j].name(),
+                                  u_dut.u_sched.u_table.pass_q[j].name())};
+        end
+      end
+      $display("STATE [%0d] jobs%s", cycle, jobs);
+      $display("STATE [%0d] segments %h front %0d/%0d hjoin %0d/%0d pass %s", cycle,
+               u_dut.u_sched.u_res.seg_used_q, u_dut.u_sched.u_res.front_busy_q,
+               u_dut.u_sched.u_res.front_owner_q, u_dut.u_sched.u_res.hjoin_busy_q,
+               u_dut.u_sched.u_res.hjoin_owner_q, u_dut.u_hjoin.pass_q.name());
+      $display({"STATE [%0d] build %s in %0d/%0d writes %0d chain %0d/%0d owed %0d ",
+                "overflow %0d/%0d memory %0d/%0d"}, cycle, u_dut.u_hjoin.u_build.phase_q.name(),
+               u_dut.u_hjoin.u_build.in_valid_i, u_dut.u_hjoin.u_build.in_ready_o,
+               u_dut.u_hjoin.u_build.write_count, u_dut.u_hjoin.u_build.chain_wr_req_valid_o,
+               u_dut.u_hjoin.u_build.chain_wr_req_ready_i, u_dut.u_hjoin.u_build.owed_q,
+               u_dut.u_hjoin.u_build.overflow_used_q, u_dut.u_hjoin.u_build.layout_i.overflow_lines,
+               u_dut.u_hjoin.u_build.memory_used_q, u_dut.u_hjoin.u_build.layout_i.memory_lines);
+    end
+  end
+
+  // ===========================================================================
   // Scratchpad fault injection
   // ===========================================================================
 
