@@ -298,6 +298,7 @@ opw_norm_key              23,315    none                         +1,066.7 ps  sy
 opw_bsort_net_lo          38,488    none                         +1,120.6 ps  synth-unit, before the stage chain
                                                                               moved to opw_bsort_ranks
 opw_bsort_refine          19,447    none                         +307.6 ps    synth-unit, before the split
+opw_bsort_out             20,247    none                         +418.2 ps    synth-unit
 opw_bsort_net_hi          24,638    none                         +837.3 ps    synth-unit
 opw_bsort_in              27,066    32 (128x64 register file)    +128.8 ps    synth-unit
 opw_bsort_issue           33,516    none                         +460.7 ps    synth-unit
