@@ -248,10 +248,8 @@ opw_rd_deliver            24,389    none                         +724.2 ps    sy
 opw_rd_scan_walk          13,326    none                         +185.1 ps    synth-unit
 opw_rd_gather             11,735    8                            -325.6 ps    synth-unit
 opw_rd_extract            36,610    8                            +259.4 ps    synth-unit
-opw_rd_ar                 not run   \-                           \-           queued behind other runs, not
-                                                                              reached in the session
-opw_rd_client             not run   \-                           \-           queued behind other runs, not
-                                                                              reached in the session
+opw_rd_ar                 2,069     none                         +451.8 ps    synth-unit
+opw_rd_client             5,126     none                         +640.0 ps    synth-unit
 opw_rd_mul                not run   \-                           \-           queued behind other runs, not
                                                                               reached in the session
 opw_wr                    191,770   54                           -88.5 ps     synth-unit with the hierarchy kept,
