@@ -253,7 +253,7 @@ opw_merge_store           9,637     64 (128x64 register file)    +1,040.4 ps  sy
 opw_merge_lcode           22,135    13 (32x46 register file)     +208.2 ps    synth-unit
 opw_merge_out             1,606     none                         +437.2 ps    synth-unit
 opw_merge_join            32,670    none                         +454.2 ps    synth-unit
-opw_merge_tie             not run   \-                           \-           not reached in the session
+opw_merge_tie             14,933    none                         +786.7 ps    synth-unit
 opw_merge_refill          not run   \-                           \-           stopped in ABC after 45 minutes on
                                                                               a loaded machine
 opw_merge_fetch           not run   \-                           \-           not reached in the session
@@ -571,7 +571,9 @@ register (depth 20, +566.7 ps at the slow corner).
 The unit testbenches of ``opw_bsort``, ``opw_norm`` and ``opw_merge`` pass
 after the split and after the changes to the network, the key column and the
 leaf codes, with the rates given in the table below. The mutant rows of
-``opw_bsort`` and ``opw_norm`` have not been run on these changes.
+``opw_bsort`` and ``opw_norm`` have not been run on these changes, and no
+top-level test has been run on them, because the simulator build did not
+finish in the session.
 
 =======================================  ==================================  ====================================
 Command                                  Result                              Rates

@@ -185,7 +185,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
 | Modules over the 40,000-cell layout limit: opw_rd_scan_issue (56,933 cells with its two tile planners), opw_rd_deliver before its split (45,915), and the filter front end and evaluators as a unit (about 301,600 cells in all against the architecture's 20,000) | The burst issue of the scan holds both tile planners. Each filter predicate has its own evaluator with its own beat queue, value window and constants. A pooled filter reached about 262,900 cells but failed setup in its front end and lowered the long-string rate, so it was not taken (doc/implementation.rst, section 5.7). After two attempts the filter budget is missed with 301,600 cells as the figure in the design |
 | Negative setup slack after synthesis in opw_rd and opw_rd_readout (-2,621.4 and -2,831.0 ps), opw_rd_scan (-921.6 ps before the segment register of its burst issue) and opw_bsort_out (-40.5 ps, before the split) | The paths are listed in doc/implementation.rst, section 4.1. The split units of opw_cmdq_table and opw_sched now meet timing |
-| Several layout units have not been synthesized: opw_norm_tile, opw_merge_tie, opw_merge_refill, opw_merge_fetch, the split opw_rd_deliver and the three hash-join probe units and the other opw_hjoin modules | The runs were queued and not reached on a heavily loaded machine |
+| Several layout units have not been synthesized: opw_norm_tile, opw_merge_refill, opw_merge_fetch, the split opw_rd_deliver and the three hash-join probe units and the other opw_hjoin modules | The runs were queued and not reached on a heavily loaded machine |
 | The full-size `make synth` has not finished | The hierarchical run with merged module copies reached technology mapping at 4.8 GB after 68 minutes and was stopped when the machine ran short of memory (doc/implementation.rst, section 4.1.1) |
 | The bank slice opw_spm_bank is not routed | After two layout attempts, global routing ended with 14 overflowed edges. The best figure is -11.35 ps of setup slack after clock tree synthesis. Two further runs did not get past placement within their sessions |
 | Random row-ID gathers run at 0.063 rows a cycle, and four-column random gathers at 0.016 | One burst per gathered row under the scan's cap of 20 read IDs. Two attempts to lend idle read IDs to the gather reached 0.174 and 0.114 rows a cycle in the rd unit testbench, but let control reads wait over the 600 cycles that test_rd_stalled_consumer allows, so neither was kept |
