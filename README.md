@@ -171,8 +171,8 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 
 | Issue | Reason |
 |-------|--------|
-| test_join_chain_spill (a partitioned JOIN with all build keys equal) stops: no AXI transfer follows cycle 54,697, and no chain line is read or written | The partition passes end (2,470 reads and 1,032 writes, all answered) and the design then waits internally with the port quiet, so this is a deadlock in the per-partition build, not a rate problem. It is not yet located. The test now ends on its idle watchdog (`+idle=100000`) |
-| test_join_dup_key_chain_area (100,000 copies of one key) had written 8,447 bursts by cycle 600,000 and was still running, so it moved to the perf list | Its chain term of the scratch region is now Nb max(S, 24), and the buckets of a partition above C are sized for C. Whether it ends OK has not been seen |
+| test_join_chain_spill (two partitioned JOINs of one queue with all build keys equal) stopped with the port quiet after cycle 54,697, and the scheduler change that removes the cause has not yet been run at the top level | The 2,470 reads and 1,032 writes are the column scans of the build-side histogram and scatter of job 0 and of the histogram of job 1 (820 bursts each), the 1,025 scatter bursts of job 0 and the control traffic. The probe-side histogram of job 0 then waited for the partitioner, which kept the histogram of job 1 for its scatter, and as the older job it held that scatter back. A histogram that waits on the histogram of another job no longer holds younger jobs back. The scheduler unit testbench passes with the change (`make -C dv/unit/sched run`) |
+| test_join_dup_key_chain_area (100,000 copies of one key) had written 8,447 bursts by cycle 600,000 and was still running, so it moved to the perf list | A rate problem. About 63,000 of its tuples are chained in memory, and every tuple added to a chain line in memory writes that line again. The chain writer could have four writes without a B response, so it wrote about one line every 75 cycles at 300 cycles of write latency. It now has 16, which has not yet been run at the top level. Writing a memory chain line only when it is full or leaves the chain cache would cut the writes to a third |
 | A memory chain walk is limited to about 16 lines a read latency | The chain reader owns one 16-beat reorder-buffer slot in opw_rd, so one burst is on the port at a time |
 | Join probe at 1.98 probes a cycle at the top level (before the full-key compare) and 1.49 in the unit testbench, against 2.5, and 0.04 probes a cycle in the unit testbench when every long key shares one 8-byte prefix | A chain walk blocks the probe group behind it and the probe request buffers are two deep. Long keys have up to 16 full-key compares in flight, but a chain walk of long keys waits for one compare result at a time |
 | Chain matches leave at up to three pairs a beat, and right outer joins and long keys at one | Pairs of different chain lines are not packed into one beat |
