@@ -75,6 +75,8 @@ module opw_rd_scan
   logic                               flush;
   logic                               col_head_valid;
   logic                               col_taken;
+  logic                               col_held_q;
+  job_mask_t                          scan_error;
 
   logic                               mul_start;
   logic                               mul_busy;
@@ -180,7 +182,7 @@ module opw_rd_scan
       .done_o            (done_o),
       .done_valid_o      (done_valid_o),
       .job_kill_i        (job_kill_i),
-      .job_error_i       (job_error_i),
+      .job_error_i       (scan_error),
       .drained_i         (drained_i),
       .col_taken_i       (col_taken),
       .col_scan_last_i   (col_o.scan_last),
@@ -255,6 +257,19 @@ module opw_rd_scan
       .row_push_i        (row_push),
       .last_row_i        (gather_last_row)
   );
+
+  // A read error does not withdraw a beat that the consumer has seen and not
+  // yet taken, because only a job kill may withdraw one. The scan fails once
+  // that beat is taken or the kill arrives.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      col_held_q <= 1'b0;
+    end else begin
+      col_held_q <= col_valid_o && !col_ready_i;
+    end
+  end
+
+  assign scan_error = col_held_q ? '0 : job_error_i;
 
   // Beats of a killed or failed scan are held back until the flush one cycle later
   assign col_valid_o   = col_head_valid && !dead;
@@ -516,6 +531,10 @@ module opw_rd_scan
 `ifndef SYNTHESIS
   col_held_while_dead :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dead |-> !col_valid_o);
+
+  col_held_until_kill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      col_valid_o && !col_ready_i |=> col_valid_o || job_kill_i[cmd_q.job]);
 
   segment_push_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) seg_push |-> seg_ready);
