@@ -405,8 +405,13 @@ module tb_hjoin;
     end
   endtask
 
-  function automatic hjoin_cmd_t make_cmd(hjoin_phase_e phase, join_type_e kind, int unsigned rows,
-                                          int unsigned area_lines, longint unsigned chain_bytes);
+  // Generators that the tests call many times take every input as an argument
+  // and are kept out of line, which keeps the test sequence small to compile
+  function automatic hjoin_cmd_t cmd_of(hjoin_phase_e phase, join_type_e kind, int unsigned rows,
+                                        int unsigned area_lines, longint unsigned chain_bytes,
+                                        logic [7:0] key_bytes, spm_line_t area_base,
+                                        bit nullable);
+    /* verilator no_inline_task */
     hjoin_cmd_t c;
     c = '0;
     c.job = 4'd3;
@@ -425,7 +430,36 @@ module tb_hjoin;
     return c;
   endfunction
 
+  function automatic hjoin_cmd_t make_cmd(hjoin_phase_e phase, join_type_e kind, int unsigned rows,
+                                          int unsigned area_lines, longint unsigned chain_bytes);
+    return cmd_of(phase, kind, rows, area_lines, chain_bytes, key_bytes, area_base, nullable);
+  endfunction
+
+  // One process drives every pass and the test tasks hand it their command.
+  // Each task call is inlined by the simulator, and with the pass body copied
+  // into every call site the test sequence took most of the build to compile.
+  hjoin_cmd_t pass_cmd;
+  status_e pass_status;
+  longint unsigned pass_cycles;
+  bit pass_pending = 0;
+
   task automatic run_pass(hjoin_cmd_t c, output status_e status, output longint unsigned cycles);
+    pass_cmd = c;
+    pass_pending = 1;
+    wait (!pass_pending);
+    status = pass_status;
+    cycles = pass_cycles;
+  endtask
+
+  initial begin
+    forever begin
+      wait (pass_pending);
+      drive_pass(pass_cmd, pass_status, pass_cycles);
+      pass_pending = 0;
+    end
+  end
+
+  task automatic drive_pass(hjoin_cmd_t c, output status_e status, output longint unsigned cycles);
     longint unsigned start;
     @(negedge clk);
     cmd = c;
@@ -472,6 +506,7 @@ module tb_hjoin;
   endfunction
 
   function automatic bit same_multiset(logic [127:0] a[$], logic [127:0] b[$], output string why);
+    /* verilator no_inline_task */
     int unsigned count[logic [127:0]];
     why = "";
     if (a.size() != b.size()) begin
@@ -551,10 +586,37 @@ module tb_hjoin;
     return same_multiset(stored, wanted, why);
   endfunction
 
-  // Build then probe, then the unmatched pass of a right outer join
+  // Joins are run by one process too, for the same reason as the passes
+  string join_name;
+  join_type_e join_kind;
+  int unsigned join_area;
+  longint unsigned join_chain;
+  logic [127:0] join_order[$];
+  bit join_pending = 0;
+
   task automatic join_case(string name, join_type_e kind, int unsigned area_lines = 0,
                            longint unsigned chain_bytes = 64'h10_0000,
                            output logic [127:0] order[$]);
+    join_name = name;
+    join_kind = kind;
+    join_area = area_lines;
+    join_chain = chain_bytes;
+    join_pending = 1;
+    wait (!join_pending);
+    order = join_order;
+  endtask
+
+  initial begin
+    forever begin
+      wait (join_pending);
+      drive_join(join_name, join_kind, join_area, join_chain, join_order);
+      join_pending = 0;
+    end
+  end
+
+  // Build then probe, then the unmatched pass of a right outer join
+  task automatic drive_join(string name, join_type_e kind, int unsigned area_lines,
+                            longint unsigned chain_bytes, output logic [127:0] order[$]);
     status_e status;
     longint unsigned cycles;
     string why;
@@ -585,7 +647,7 @@ module tb_hjoin;
       eop_seen = 0;
       run_pass(make_cmd(HjoinUnmatched, kind, build_rows.size(), area, chain_bytes), status,
                cycles);
-      if (status != StatusOk || !eop_seen) begin
+        if (status != StatusOk || !eop_seen) begin
         check(name, 0, $sformatf("unmatched pass status %0d eop %0d", status, eop_seen));
         return;
       end
@@ -602,43 +664,57 @@ module tb_hjoin;
 
   // Key bytes below shared_prefix are equal in every key, the others follow
   // from the value, with the value itself big-endian in the last 8 bytes
-  function automatic key_t long_key_of(longint unsigned value, int unsigned bytes);
+  function automatic key_t long_key_of(longint unsigned value, int unsigned bytes,
+                                      int unsigned prefix);
+    /* verilator no_inline_task */
     key_t k;
     k = '0;
     for (int b = 0; b < int'(bytes); b++) begin
-      if (b < int'(shared_prefix)) k[8*b+:8] = 8'h70 + 8'(b % 7);
+      if (b < int'(prefix)) k[8*b+:8] = 8'h70 + 8'(b % 7);
       else if (b + 8 < int'(bytes)) k[8*b+:8] = 8'(value * 131 + 64'(b) * 17);
       else k[8*b+:8] = 8'(value >> (8 * (int'(bytes) - 1 - b)));
     end
     return k;
   endfunction
 
-  function automatic key_t key_of(longint unsigned value);
+  function automatic key_t key_value(longint unsigned value, int unsigned bytes,
+                                     int unsigned prefix);
+    /* verilator no_inline_task */
     key_t k;
-    if (key_bytes > 8) return long_key_of(value, key_bytes);
-    // big-endian value in bytes 0 to key_bytes - 1
+    if (bytes > 8) return long_key_of(value, bytes, prefix);
+    // big-endian value in bytes 0 to bytes - 1
     k = '0;
     for (int b = 0; b < 8; b++) begin
-      if (b < int'(key_bytes)) k[8*b+:8] = 8'(value >> (8 * (int'(key_bytes) - 1 - b)));
+      if (b < int'(bytes)) k[8*b+:8] = 8'(value >> (8 * (int'(bytes) - 1 - b)));
     end
     return k;
   endfunction
 
-  function automatic row_t make_row(longint unsigned value, longint unsigned row_id, bit null_key);
+  function automatic key_t key_of(longint unsigned value);
+    return key_value(value, key_bytes, shared_prefix);
+  endfunction
+
+  function automatic row_t row_of(longint unsigned value, longint unsigned row_id, bit null_key,
+                                  bit nullable, int unsigned bytes, int unsigned prefix);
+    /* verilator no_inline_task */
     row_t r;
     r.row = row_id;
     r.is_null = nullable && null_key;
-    if (nullable && key_bytes > 8) begin
+    if (nullable && bytes > 8) begin
       // one null byte, then the value bytes of a column one byte narrower
-      r.key = null_key ? '0 : long_key_of(value, key_bytes - 1) << 8;
+      r.key = null_key ? '0 : long_key_of(value, bytes - 1, prefix) << 8;
       r.key[7:0] = null_key ? 8'h00 : 8'h01;
     end else if (nullable) begin
-      r.key = key_of(null_key ? 0 : value);
+      r.key = key_value(null_key ? 0 : value, bytes, prefix);
       r.key[7:0] = null_key ? 8'h00 : 8'h01;
     end else begin
-      r.key = key_of(value);
+      r.key = key_value(value, bytes, prefix);
     end
     return r;
+  endfunction
+
+  function automatic row_t make_row(longint unsigned value, longint unsigned row_id, bit null_key);
+    return row_of(value, row_id, null_key, nullable, key_bytes, shared_prefix);
   endfunction
 
   function automatic void fill(int unsigned builds, int unsigned probes, int unsigned range,
