@@ -205,6 +205,7 @@ module tb_hjoin;
   int unsigned chain_writes = 0;
   int unsigned chain_reads = 0;
   int unsigned chain_requests = 0;
+  int unsigned scan_chain_reads = 0;
 
   always_ff @(posedge clk) cycle <= cycle + 1;
 
@@ -231,6 +232,7 @@ module tb_hjoin;
       end
       chain_reads += chain_rd_req.beats;
       chain_requests++;
+      if (cmd.phase == HjoinUnmatched) scan_chain_reads += chain_rd_req.beats;
     end
     if (chain_wr_req_valid && chain_wr_req_ready) begin
       wr_pending_t item;
@@ -442,6 +444,7 @@ module tb_hjoin;
   status_e pass_status;
   longint unsigned pass_cycles;
   bit pass_pending = 0;
+  bit pass_abort = 0;
 
   task automatic run_pass(hjoin_cmd_t c, output status_e status, output longint unsigned cycles);
     pass_cmd = c;
@@ -479,10 +482,10 @@ module tb_hjoin;
         if (c.phase != HjoinUnmatched) send_rows(c.phase == HjoinProbe);
       end
       begin
-        while (!done_seen) @(negedge clk);
+        while (!done_seen && !pass_abort) @(negedge clk);
       end
     join_any
-    while (!done_seen) @(negedge clk);
+    while (!done_seen && !pass_abort) @(negedge clk);
     status = done_status;
     cycles = cycle - start;
     if (done_job != c.job) $error("done for job %0d", done_job);
@@ -614,7 +617,8 @@ module tb_hjoin;
     end
   end
 
-  // Build then probe, then the unmatched pass of a right outer join
+  // Build then probe, then the unmatched pass of a right outer join. An
+  // aborted pass ends the join without a verdict, which the caller gives.
   task automatic drive_join(string name, join_type_e kind, int unsigned area_lines,
                             longint unsigned chain_bytes, output logic [127:0] order[$]);
     status_e status;
@@ -626,6 +630,7 @@ module tb_hjoin;
     out_records.delete();
     eop_seen = 0;
     run_pass(make_cmd(HjoinBuild, kind, build_rows.size(), area, chain_bytes), status, cycles);
+    if (pass_abort) return;
     if (status != StatusOk) begin
       check(name, 0, $sformatf("build status %0d", status));
       return;
@@ -635,6 +640,7 @@ module tb_hjoin;
       return;
     end
     run_pass(make_cmd(HjoinProbe, kind, build_rows.size(), area, chain_bytes), status, cycles);
+    if (pass_abort) return;
     if (status != StatusOk) begin
       check(name, 0, $sformatf("probe status %0d", status));
       return;
@@ -647,7 +653,8 @@ module tb_hjoin;
       eop_seen = 0;
       run_pass(make_cmd(HjoinUnmatched, kind, build_rows.size(), area, chain_bytes), status,
                cycles);
-        if (status != StatusOk || !eop_seen) begin
+      if (pass_abort) return;
+      if (status != StatusOk || !eop_seen) begin
         check(name, 0, $sformatf("unmatched pass status %0d eop %0d", status, eop_seen));
         return;
       end
@@ -931,6 +938,32 @@ module tb_hjoin;
           "%0d lines in %0d requests", chain_reads, chain_requests));
   endtask
 
+  // A pass that stops making progress fails here rather than at the watchdog,
+  // and the DUT is reset for the cases after it
+  task automatic bounded_join_case(string name, join_type_e kind, int unsigned area,
+                                   int unsigned budget);
+    logic [127:0] order[$];
+    bit finished;
+    finished = 0;
+    fork
+      begin
+        join_case(name, kind, area, 64'h10_0000, order);
+        finished = 1;
+      end
+      repeat (budget) @(negedge clk);
+    join_any
+    disable fork;
+    if (!finished) begin
+      check(name, 0, $sformatf("no done within %0d cycles", budget));
+      pass_abort = 1;
+      wait (!join_pending);
+      pass_abort = 0;
+      rec_valid = 1'b0;
+      cmd_valid = 1'b0;
+      reset_dut();
+    end
+  endtask
+
   // Kill a probe once its chain reads are on the port. The pass must end
   // without waiting for lines that are dropped.
   task automatic memory_kill_case(string name);
@@ -993,6 +1026,15 @@ module tb_hjoin;
       join_case($sformatf("chain_spill_%s", kinds[k].name()), kinds[k], 80, 64'h10_0000, order_a);
     end
     check("chain_spill_used_memory", chain_writes != 0 && chain_reads != 0, "no chain traffic");
+
+    // Unmatched build tuples in memory chain lines, scanned with the output
+    // stalled so that chain lines arrive while a beat is still held
+    set_stalls(50);
+    fill(150, 40, 2);
+    foreach (probe_rows[i]) probe_rows[i].key = key_of(0);
+    scan_chain_reads = 0;
+    bounded_join_case("unmatched_memory_chain_stalled", JoinRight, 80, 200000);
+    check("unmatched_memory_chain_read", scan_chain_reads != 0, "no chain line read by the scan");
 
     // A chain almost all in memory is read a burst at a time
     set_stalls(0);
