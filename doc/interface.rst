@@ -1093,11 +1093,13 @@ section 11.2.
 A build tuple is placed in the less occupied of its two candidate buckets, and
 each bucket holds four tuples. A tuple that finds both full is chained. The
 chained bucket gives one of its slots to the link of the chain, and a chain
-line holds three tuples. Chain lines are taken first from the on-chip overflow
-area, which is the part of the job's scratchpad allocation that the buckets,
-the tuple store of keys longer than 8 bytes and the match bits of a right
-outer join leave free. When that area is full a chain continues in the scratch
-region, and the probe reads those lines with read ID 3 (section 16.2).
+line holds three tuples. A tuple takes the lowest free slot of its bucket or
+chain line, and a link takes slot 3. Chain lines are taken first from the
+on-chip overflow area, which is the part of the job's scratchpad allocation
+that the buckets, the tuple store of keys longer than 8 bytes and the match
+bits of a right outer join leave free. When that area is full a chain
+continues in the scratch region, and the probe reads those lines with read ID
+3 (section 16.2).
 
 A partition that is still above C after the second level has its buckets
 sized for C build tuples rather than for its own row count, and uses at most

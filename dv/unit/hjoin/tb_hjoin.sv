@@ -528,7 +528,8 @@ module tb_hjoin;
   endfunction
 
   // Walk every bucket and chain in the scratchpad and chain memory models and
-  // collect the stored tuples, which must be exactly the kept build rows
+  // collect the stored tuples, which must be exactly the kept build rows. An
+  // insert takes the lowest free slot, so no tuple sits above a free slot.
   function automatic bit table_holds_build(join_type_e kind, output string why);
     logic [127:0] stored[$];
     logic [127:0] wanted[$];
@@ -546,8 +547,19 @@ module tb_hjoin;
       hops = 0;
       forever begin
         logic [127:0] last;
+        bit gap;
+        gap = 0;
         for (int s = 0; s < 4; s++) begin
-          if (line[s*128+64+:64] != '1) stored.push_back(line[s*128+:128]);
+          if (line[s*128+64+:64] != '1) begin
+            stored.push_back(line[s*128+:128]);
+            if (gap) begin
+              why = $sformatf("bucket %0d hop %0d has slot %0d filled above a free slot", b,
+                              hops, s);
+              return 0;
+            end
+          end else begin
+            gap = 1;
+          end
         end
         last = line[3*128+:128];
         if (last[127:64] != '1 || !last[63]) break;
