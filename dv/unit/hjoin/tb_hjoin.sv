@@ -1206,8 +1206,9 @@ module tb_hjoin;
     $finish;
   end
 
+  // Four million cycles, over five times a +perf_full run
   initial begin
-    #200000000;
+    #40000000;
     $display("FAIL watchdog");
     $display("%0d passed, %0d failed", passes, failures + 1);
     $fatal(1, "watchdog");
