@@ -205,6 +205,7 @@ module tb_hjoin;
   int unsigned chain_writes = 0;
   int unsigned chain_reads = 0;
   int unsigned chain_requests = 0;
+  int unsigned scan_chain_reads = 0;
 
   always_ff @(posedge clk) cycle <= cycle + 1;
 
@@ -231,6 +232,7 @@ module tb_hjoin;
       end
       chain_reads += chain_rd_req.beats;
       chain_requests++;
+      if (cmd.phase == HjoinUnmatched) scan_chain_reads += chain_rd_req.beats;
     end
     if (chain_wr_req_valid && chain_wr_req_ready) begin
       wr_pending_t item;
@@ -405,8 +407,13 @@ module tb_hjoin;
     end
   endtask
 
-  function automatic hjoin_cmd_t make_cmd(hjoin_phase_e phase, join_type_e kind, int unsigned rows,
-                                          int unsigned area_lines, longint unsigned chain_bytes);
+  // Generators that the tests call many times take every input as an argument
+  // and are kept out of line, which keeps the test sequence small to compile
+  function automatic hjoin_cmd_t cmd_of(hjoin_phase_e phase, join_type_e kind, int unsigned rows,
+                                        int unsigned area_lines, longint unsigned chain_bytes,
+                                        logic [7:0] key_bytes, spm_line_t area_base,
+                                        bit nullable);
+    /* verilator no_inline_task */
     hjoin_cmd_t c;
     c = '0;
     c.job = 4'd3;
@@ -425,7 +432,37 @@ module tb_hjoin;
     return c;
   endfunction
 
+  function automatic hjoin_cmd_t make_cmd(hjoin_phase_e phase, join_type_e kind, int unsigned rows,
+                                          int unsigned area_lines, longint unsigned chain_bytes);
+    return cmd_of(phase, kind, rows, area_lines, chain_bytes, key_bytes, area_base, nullable);
+  endfunction
+
+  // One process drives every pass and the test tasks hand it their command.
+  // Each task call is inlined by the simulator, and with the pass body copied
+  // into every call site the test sequence took most of the build to compile.
+  hjoin_cmd_t pass_cmd;
+  status_e pass_status;
+  longint unsigned pass_cycles;
+  bit pass_pending = 0;
+  bit pass_abort = 0;
+
   task automatic run_pass(hjoin_cmd_t c, output status_e status, output longint unsigned cycles);
+    pass_cmd = c;
+    pass_pending = 1;
+    wait (!pass_pending);
+    status = pass_status;
+    cycles = pass_cycles;
+  endtask
+
+  initial begin
+    forever begin
+      wait (pass_pending);
+      drive_pass(pass_cmd, pass_status, pass_cycles);
+      pass_pending = 0;
+    end
+  end
+
+  task automatic drive_pass(hjoin_cmd_t c, output status_e status, output longint unsigned cycles);
     longint unsigned start;
     @(negedge clk);
     cmd = c;
@@ -445,10 +482,10 @@ module tb_hjoin;
         if (c.phase != HjoinUnmatched) send_rows(c.phase == HjoinProbe);
       end
       begin
-        while (!done_seen) @(negedge clk);
+        while (!done_seen && !pass_abort) @(negedge clk);
       end
     join_any
-    while (!done_seen) @(negedge clk);
+    while (!done_seen && !pass_abort) @(negedge clk);
     status = done_status;
     cycles = cycle - start;
     if (done_job != c.job) $error("done for job %0d", done_job);
@@ -472,6 +509,7 @@ module tb_hjoin;
   endfunction
 
   function automatic bit same_multiset(logic [127:0] a[$], logic [127:0] b[$], output string why);
+    /* verilator no_inline_task */
     int unsigned count[logic [127:0]];
     why = "";
     if (a.size() != b.size()) begin
@@ -490,7 +528,8 @@ module tb_hjoin;
   endfunction
 
   // Walk every bucket and chain in the scratchpad and chain memory models and
-  // collect the stored tuples, which must be exactly the kept build rows
+  // collect the stored tuples, which must be exactly the kept build rows. An
+  // insert takes the lowest free slot, so no tuple sits above a free slot.
   function automatic bit table_holds_build(join_type_e kind, output string why);
     logic [127:0] stored[$];
     logic [127:0] wanted[$];
@@ -508,8 +547,19 @@ module tb_hjoin;
       hops = 0;
       forever begin
         logic [127:0] last;
+        bit gap;
+        gap = 0;
         for (int s = 0; s < 4; s++) begin
-          if (line[s*128+64+:64] != '1) stored.push_back(line[s*128+:128]);
+          if (line[s*128+64+:64] != '1) begin
+            stored.push_back(line[s*128+:128]);
+            if (gap) begin
+              why = $sformatf("bucket %0d hop %0d has slot %0d filled above a free slot", b,
+                              hops, s);
+              return 0;
+            end
+          end else begin
+            gap = 1;
+          end
         end
         last = line[3*128+:128];
         if (last[127:64] != '1 || !last[63]) break;
@@ -551,10 +601,38 @@ module tb_hjoin;
     return same_multiset(stored, wanted, why);
   endfunction
 
-  // Build then probe, then the unmatched pass of a right outer join
+  // Joins are run by one process too, for the same reason as the passes
+  string join_name;
+  join_type_e join_kind;
+  int unsigned join_area;
+  longint unsigned join_chain;
+  logic [127:0] join_order[$];
+  bit join_pending = 0;
+
   task automatic join_case(string name, join_type_e kind, int unsigned area_lines = 0,
                            longint unsigned chain_bytes = 64'h10_0000,
                            output logic [127:0] order[$]);
+    join_name = name;
+    join_kind = kind;
+    join_area = area_lines;
+    join_chain = chain_bytes;
+    join_pending = 1;
+    wait (!join_pending);
+    order = join_order;
+  endtask
+
+  initial begin
+    forever begin
+      wait (join_pending);
+      drive_join(join_name, join_kind, join_area, join_chain, join_order);
+      join_pending = 0;
+    end
+  end
+
+  // Build then probe, then the unmatched pass of a right outer join. An
+  // aborted pass ends the join without a verdict, which the caller gives.
+  task automatic drive_join(string name, join_type_e kind, int unsigned area_lines,
+                            longint unsigned chain_bytes, output logic [127:0] order[$]);
     status_e status;
     longint unsigned cycles;
     string why;
@@ -564,6 +642,7 @@ module tb_hjoin;
     out_records.delete();
     eop_seen = 0;
     run_pass(make_cmd(HjoinBuild, kind, build_rows.size(), area, chain_bytes), status, cycles);
+    if (pass_abort) return;
     if (status != StatusOk) begin
       check(name, 0, $sformatf("build status %0d", status));
       return;
@@ -573,6 +652,7 @@ module tb_hjoin;
       return;
     end
     run_pass(make_cmd(HjoinProbe, kind, build_rows.size(), area, chain_bytes), status, cycles);
+    if (pass_abort) return;
     if (status != StatusOk) begin
       check(name, 0, $sformatf("probe status %0d", status));
       return;
@@ -585,6 +665,7 @@ module tb_hjoin;
       eop_seen = 0;
       run_pass(make_cmd(HjoinUnmatched, kind, build_rows.size(), area, chain_bytes), status,
                cycles);
+      if (pass_abort) return;
       if (status != StatusOk || !eop_seen) begin
         check(name, 0, $sformatf("unmatched pass status %0d eop %0d", status, eop_seen));
         return;
@@ -602,43 +683,57 @@ module tb_hjoin;
 
   // Key bytes below shared_prefix are equal in every key, the others follow
   // from the value, with the value itself big-endian in the last 8 bytes
-  function automatic key_t long_key_of(longint unsigned value, int unsigned bytes);
+  function automatic key_t long_key_of(longint unsigned value, int unsigned bytes,
+                                      int unsigned prefix);
+    /* verilator no_inline_task */
     key_t k;
     k = '0;
     for (int b = 0; b < int'(bytes); b++) begin
-      if (b < int'(shared_prefix)) k[8*b+:8] = 8'h70 + 8'(b % 7);
+      if (b < int'(prefix)) k[8*b+:8] = 8'h70 + 8'(b % 7);
       else if (b + 8 < int'(bytes)) k[8*b+:8] = 8'(value * 131 + 64'(b) * 17);
       else k[8*b+:8] = 8'(value >> (8 * (int'(bytes) - 1 - b)));
     end
     return k;
   endfunction
 
-  function automatic key_t key_of(longint unsigned value);
+  function automatic key_t key_value(longint unsigned value, int unsigned bytes,
+                                     int unsigned prefix);
+    /* verilator no_inline_task */
     key_t k;
-    if (key_bytes > 8) return long_key_of(value, key_bytes);
-    // big-endian value in bytes 0 to key_bytes - 1
+    if (bytes > 8) return long_key_of(value, bytes, prefix);
+    // big-endian value in bytes 0 to bytes - 1
     k = '0;
     for (int b = 0; b < 8; b++) begin
-      if (b < int'(key_bytes)) k[8*b+:8] = 8'(value >> (8 * (int'(key_bytes) - 1 - b)));
+      if (b < int'(bytes)) k[8*b+:8] = 8'(value >> (8 * (int'(bytes) - 1 - b)));
     end
     return k;
   endfunction
 
-  function automatic row_t make_row(longint unsigned value, longint unsigned row_id, bit null_key);
+  function automatic key_t key_of(longint unsigned value);
+    return key_value(value, key_bytes, shared_prefix);
+  endfunction
+
+  function automatic row_t row_of(longint unsigned value, longint unsigned row_id, bit null_key,
+                                  bit nullable, int unsigned bytes, int unsigned prefix);
+    /* verilator no_inline_task */
     row_t r;
     r.row = row_id;
     r.is_null = nullable && null_key;
-    if (nullable && key_bytes > 8) begin
+    if (nullable && bytes > 8) begin
       // one null byte, then the value bytes of a column one byte narrower
-      r.key = null_key ? '0 : long_key_of(value, key_bytes - 1) << 8;
+      r.key = null_key ? '0 : long_key_of(value, bytes - 1, prefix) << 8;
       r.key[7:0] = null_key ? 8'h00 : 8'h01;
     end else if (nullable) begin
-      r.key = key_of(null_key ? 0 : value);
+      r.key = key_value(null_key ? 0 : value, bytes, prefix);
       r.key[7:0] = null_key ? 8'h00 : 8'h01;
     end else begin
-      r.key = key_of(value);
+      r.key = key_value(value, bytes, prefix);
     end
     return r;
+  endfunction
+
+  function automatic row_t make_row(longint unsigned value, longint unsigned row_id, bit null_key);
+    return row_of(value, row_id, null_key, nullable, key_bytes, shared_prefix);
   endfunction
 
   function automatic void fill(int unsigned builds, int unsigned probes, int unsigned range,
@@ -855,6 +950,32 @@ module tb_hjoin;
           "%0d lines in %0d requests", chain_reads, chain_requests));
   endtask
 
+  // A pass that stops making progress fails here rather than at the watchdog,
+  // and the DUT is reset for the cases after it
+  task automatic bounded_join_case(string name, join_type_e kind, int unsigned area,
+                                   int unsigned budget);
+    logic [127:0] order[$];
+    bit finished;
+    finished = 0;
+    fork
+      begin
+        join_case(name, kind, area, 64'h10_0000, order);
+        finished = 1;
+      end
+      repeat (budget) @(negedge clk);
+    join_any
+    disable fork;
+    if (!finished) begin
+      check(name, 0, $sformatf("no done within %0d cycles", budget));
+      pass_abort = 1;
+      wait (!join_pending);
+      pass_abort = 0;
+      rec_valid = 1'b0;
+      cmd_valid = 1'b0;
+      reset_dut();
+    end
+  endtask
+
   // Kill a probe once its chain reads are on the port. The pass must end
   // without waiting for lines that are dropped.
   task automatic memory_kill_case(string name);
@@ -917,6 +1038,15 @@ module tb_hjoin;
       join_case($sformatf("chain_spill_%s", kinds[k].name()), kinds[k], 80, 64'h10_0000, order_a);
     end
     check("chain_spill_used_memory", chain_writes != 0 && chain_reads != 0, "no chain traffic");
+
+    // Unmatched build tuples in memory chain lines, scanned with the output
+    // stalled so that chain lines arrive while a beat is still held
+    set_stalls(50);
+    fill(150, 40, 2);
+    foreach (probe_rows[i]) probe_rows[i].key = key_of(0);
+    scan_chain_reads = 0;
+    bounded_join_case("unmatched_memory_chain_stalled", JoinRight, 80, 200000);
+    check("unmatched_memory_chain_read", scan_chain_reads != 0, "no chain line read by the scan");
 
     // A chain almost all in memory is read a burst at a time
     set_stalls(0);
@@ -1076,8 +1206,9 @@ module tb_hjoin;
     $finish;
   end
 
+  // Four million cycles, over five times a +perf_full run
   initial begin
-    #200000000;
+    #40000000;
     $display("FAIL watchdog");
     $display("%0d passed, %0d failed", passes, failures + 1);
     $fatal(1, "watchdog");
