@@ -133,6 +133,7 @@ module tb_merge;
       "spm_blocks_8b",
       "spm_runs_stream",
       "pool_choice",
+      "pool_lead",
       "kill_mid_pass"
   };
 
@@ -1126,6 +1127,67 @@ module tb_merge;
     end
   endtask
 
+  // Shared pool bursts for the first leaf in rank order. Leaf 0 holds the
+  // smallest keys and leaves 1 and 2 only larger ones, so once every leaf has
+  // staged its first bursts, the shared part of the pool belongs to leaf 0.
+  task automatic run_pool_lead(string name);
+    int unsigned     mark;
+    int unsigned     lead;
+    int unsigned     other;
+    int unsigned     start;
+    longint unsigned first;
+    longint unsigned limit;
+    bit              ok;
+    ok          = 1'b1;
+    stall_pct   = 10;
+    mem_latency = 40;
+    refill_cap  = OpwDefaultCfg.RdRefillCap;
+
+    leaf_key_base[0] = 64'h0000_0000_0000_0000;
+    leaf_key_base[1] = 64'h0100_0000_0000_0000;
+    leaf_key_base[2] = 64'h0200_0000_0000_0000;
+    start            = cycle;
+    fork
+      run_memory_pass(name, KeysOrdered, 8, 1, 2048, 3, 1'b0, 1'b0);
+      begin
+        // Hold the requests until every staged burst has arrived, then let
+        // the favored-leaf scan settle on the staged keys
+        while (refill_log.size() < 20 && cycle - start < 20000) @(posedge clk);
+        refill_gate = 1'b1;
+        while ((mreq_addr_q.size() != 0 || refill_rsp_valid) && cycle - start < 20000) begin
+          @(posedge clk);
+        end
+        wait_cycles(50);
+
+        // Bursts once requests flow again. Leaves 1 and 2 can take back only
+        // the guaranteed bursts that they have freed, two each at most, and
+        // leaf 0 gets shared bursts beyond its own two.
+        mark = refill_log.size();
+        refill_gate = 1'b0;
+        wait_cycles(40);
+        first = run_addr(pass_base, 0, 0) & ~64'h3f;
+        limit = first + longint'(run_count[0][0] * slot_bytes);
+        lead  = 0;
+        other = 0;
+        for (int r = int'(mark); r < refill_log.size(); r++) begin
+          if (refill_log[r] >= first && refill_log[r] < limit) lead++;
+          else other++;
+        end
+        if (debug) $display("%0d pool lead: leaf 0 got %0d, others %0d", cycle, lead, other);
+        if (lead < 6 || other > 4) begin
+          $display("  %s: leaves 0, 1 and 2 got %0d and %0d bursts in 40 cycles, expected 6 or more and 4 at most",
+                   name, lead, other);
+          ok = 1'b0;
+        end
+      end
+    join
+    refill_gate = 1'b0;
+    if (!ok) begin
+      passed--;
+      failed++;
+    end
+  endtask
+
   // Keys over 8 bytes that share a prefix, so that nodes compare offset-value
   // codes and fall back to the full keys on equal codes
   task automatic run_prefix_tests();
@@ -1270,6 +1332,7 @@ module tb_merge;
     end
 
     if (selected("pool_choice")) run_pool_choice("pool_choice");
+    if (selected("pool_lead")) run_pool_lead("pool_lead");
     run_prefix_tests();
     if (selected("kill_mid_pass")) run_interrupted("kill_mid_pass", 1'b0);
     if (selected("reset_mid_pass")) run_interrupted("reset_mid_pass", 1'b1);
