@@ -1175,7 +1175,7 @@ module tb_merge;
         end
         if (debug) $display("%0d pool lead: leaf 0 got %0d, others %0d", cycle, lead, other);
         if (lead < 6 || other > 4) begin
-          $display("  %s: leaves 0, 1 and 2 got %0d and %0d bursts in 40 cycles, expected 6 or more and 4 at most",
+          $display("  %s: leaf 0 got %0d bursts in 40 cycles and leaves 1 and 2 got %0d, expected 6 or more and 4 at most",
                    name, lead, other);
           ok = 1'b0;
         end
