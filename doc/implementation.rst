@@ -651,10 +651,10 @@ register (depth 20, +566.7 ps at the slow corner).
 
 The unit testbenches of ``opw_bsort``, ``opw_norm`` and ``opw_merge`` pass
 after the split and after the changes to the network, the key column and the
-leaf codes, with the rates given in the table below. The mutant rows of
-``opw_bsort`` and ``opw_norm`` have not been run on these changes, and no
-top-level test has been run on them, because the simulator build did not
-finish in the session.
+leaf codes, with the rates given in the table below. Their mutant rows
+(``make mutants``) are killed on these changes, except M18, which is proved
+equivalent. No top-level test has been run on them, because the simulator
+build did not finish in the session.
 
 =======================================  ==================================  ====================================
 Command                                  Result                              Rates
