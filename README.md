@@ -193,7 +193,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | opw_sched_seq.sv holds 665 lines, of which about 100 are its port list | The sequencer state machine was kept in one file after its context RAM, descriptor stage and JOIN steps moved out |
 | `duplicates` still lists 31 pairs in rtl/hjoin, mostly port lists, stability assertions and instance blocks | The remaining pairs were not reworked |
 | The opw_cmdq pipeline model took 1,339 s, over the 5-minute limit of `make model` | The context read stage added for the RAM-based queue contexts grew the model by 16 percent. The run was made on a loaded machine and was not repeated after the split of opw_cmdq |
-| Mutant rows M33 and M39 of opw_hjoin survive the hash-join unit testbench, and the line of M34 is gone from opw_hjoin_walk, so `make mutants` fails | The hash-join unit testbench did not kill M33 and M39 in their last run, and the line of M34 was rewritten after its draw |
+| Mutant rows M33 and M39 of opw_hjoin survive the hash-join unit testbench, and the line of M34 is gone from opw_hjoin_walk, so `make mutants` fails | The hash-join unit testbench did not kill M33 and M39 in their last run, and the line of M34 was changed or removed after its draw |
 | `make lint test elab mutants` runs past an hour even on 8 cores, and would take several hours on 2 | In the last full run on 8 cores the lint took 9 minutes, the top-level simulator 14 minutes to build (46 minutes of compile time), the top-level tests 6,124 s of simulation, the hash-join unit testbench over 16 minutes to build, and the mutant rows 36 minutes of CPU time. The wall limits of dv/tests/tests.list are set at twice the times of that run. With every mutant row in `make mutants`, the 36 rows outside the hash join took 5,036 s of CPU time in two runs at `JOBS=2`, and each of the hash-join rows builds the hash-join unit testbench again |
 | The long-key tests test_sort_long_prefix, test_sort_long_equal, test_sort_long_merge_resume, test_partition_long_prefix, test_join_long_prefix and test_random_mix_7 (`+seed=88 +mix_long`) are not in dv/tests/tests.list | They compile in the testbench (a Verilator lint of the test classes) and their tables pass the NumPy cross-check of `make -f dv/test.mk cases`, but the top-level simulator has not been rebuilt with them, so they have not been run and their wall times are not known |
 | Coverage and formal targets are not provided | They join CI once every unit runs at the top level |
