@@ -349,8 +349,9 @@ module opw_sched_join
     next_index = level_index + part_index_t'(1);
     level_end  = (11'(level_index) + 11'd1 == level_count);
     if (advance) begin
-      next.head_step = 2'd0;
-      step.pass_we   = 1'b0;
+      next.head_step   = 2'd0;
+      next.table_lines = '0;
+      step.pass_we     = 1'b0;
       if (!level_end) begin
         head_read = 1'b1;
         if (walk.sub) next.index2 = next_index;
