@@ -1138,6 +1138,53 @@ task automatic test_join_split_resume();
   finish_test("test_join_split_resume", start_errors);
 endtask
 
+// Long keys leave room on chip for a table above C, so the partition of
+// 14,000 equal 64-byte keys is built with its own table size. The walk then
+// goes on to the empty second-level partitions and to partition 3, which must
+// be built in its own allocation class.
+longint long_build1[$] = '{0, 0, 14000, 500};
+longint long_probe1[$] = '{10, 20, 30, 40};
+longint long_build2[$] = '{14000, 0, 0, 0};
+longint long_probe2[$] = '{30, 0, 0, 0};
+
+task automatic test_join_split_long_keys();
+  int     start_errors;
+  sort_t  s;
+  longint region;
+  start_errors = errors;
+  clear_logs();
+  s              = plain_sort(14500);
+  s.width        = '{64, 0, 0, 0};
+  s.kind         = '{KeyString, KeyUint, KeyUint, KeyUint};
+  s.scratch_size = 64'h80_0000;
+  region         = 64'h13_0000;
+  put_join_descriptor(64'hD8000, s, 100, 1'b0, JoinInner);
+  part_required = region;
+  put_header(s.scratch_base, 2, long_build1, 80);
+  put_header(s.scratch_base + region, 2, long_probe1, 80);
+  put_header(s.scratch_base + 2 * region, 2, long_build2, 80);
+  put_header(s.scratch_base + 3 * region, 2, long_probe2, 80);
+  probe_records = 100;
+  send_launch(PktJoin, 6'd23, 1, 64'hD8000, 64'hEF00_0000, 64'h100000, 0, 64'hC7C0);
+  wait_retires(1);
+
+  check(part_log.size() == 8, $sformatf("two levels of partition passes, saw %0d",
+                                        part_log.size()));
+  check(hjoin_log.size() == 4, $sformatf("two partitions built and probed, saw %0d",
+                                         hjoin_log.size()));
+  if (hjoin_log.size() == 4) begin
+    check(hjoin_log[0].phase == HjoinBuild && hjoin_log[0].build_rows == 14000,
+          "inseparable partition first");
+    check(hjoin_log[1].phase == HjoinProbe && hjoin_log[1].area_lines == hjoin_log[0].area_lines,
+          "probe keeps the table size of its build");
+    check(hjoin_log[2].phase == HjoinBuild && hjoin_log[2].build_rows == 500, "partition 3");
+    check(hjoin_log[2].area_lines == 2 * 1024, $sformatf(
+          "two segments hold 500 tuples of 80 bytes, saw %0d lines", hjoin_log[2].area_lines));
+  end
+  check_completion(StatusOk, 200, 200 * 16, 6'd23, 1, 64'hC7C0);
+  finish_test("test_join_split_long_keys", start_errors);
+endtask
+
 // Error responses on the completion record of a job that failed its
 // descriptor check, of one that failed its descriptor read, and of one that
 // ended OK. The job outcome and its address must survive the record error.
@@ -1212,6 +1259,7 @@ task automatic run_tests();
   test_join_right_suspend();
   test_join_split();
   test_join_split_resume();
+  test_join_split_long_keys();
   test_join_probe_suspend();
   test_filter_check();
   test_filter_recount();
