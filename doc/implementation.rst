@@ -250,7 +250,7 @@ opw_rd_stripe_plan        29,531    none                         +163.4 ps    sy
 opw_rd_deliver_bulk       39,350    none                         +856.4 ps    synth-unit
 opw_rd_deliver            24,389    none                         +724.2 ps    synth-unit
 opw_rd_scan_walk          13,326    none                         +185.1 ps    synth-unit
-opw_rd_gather             11,735    8                            -325.6 ps    synth-unit
+opw_rd_gather             11,575    8                            +169.6 ps    synth-unit
 opw_rd_extract            36,610    8                            +259.4 ps    synth-unit
 opw_rd_ar                 2,069     none                         +451.8 ps    synth-unit
 opw_rd_client             5,126     none                         +640.0 ps    synth-unit
@@ -328,9 +328,10 @@ section 5. The failing setup paths are listed below.
   of the burst issue and the item queue, 58 levels deep. The burst issue now
   registers each segment on entry, and its worst path runs from the item queue
   head through the burst size to the column cursor.
-* ``opw_rd_gather``: ``width_i`` through 31 cells to ``value_chunk_o``, from
-  port to port, so it has only the part of the cycle that the input and output
-  delays leave. The gather has not been changed.
+* ``opw_rd_gather`` before the change of section 5.4.3 (-325.6 ps, 11,735
+  cells): ``width_i`` through 31 cells to ``value_chunk_o``, from port to
+  port, so it had only the part of the cycle that the input and output delays
+  leave.
 
 ``opw_bsort_out`` failed by 40.5 ps on the port-to-port path from
 ``lanes_per_record_i`` through the lane positions and the permutation to
@@ -573,6 +574,21 @@ column items with the cursor arithmetic of ``opw_rd_stripe`` and passes them
 through a two-entry register stage (``opw_fifo``) before they leave the unit.
 Without that stage the item output arrived 193.4 ps too late for the output
 delay of a unit port (``make synth-unit UNIT=opw_rd_stripe_issue``).
+
+5.4.3 Gather timing
+~~~~~~~~~~~~~~~~~~~
+
+The gather forms the flag that a row spans two lines when the row address
+enters its address queue, and keeps the flag in the queue entry. The column
+width therefore ends at a flop and no longer reaches the chunk outputs. The pop
+count of the last row of a tile is taken from one bit, whether the window
+holds a second line past the row, because the window never holds more than two
+lines. This removes the 58-bit subtract from the chunk outputs, and an
+assertion checks the bit against the full difference in simulation. The worst
+setup path of ``opw_rd_gather`` now runs from ``row_count_i`` to the list end
+register (+169.6 ps, ``make synth-unit UNIT=opw_rd_gather``). The rd unit
+testbench (``make -C dv/unit/rd run``) passes all 16 tests, and its rates and
+cycle counts are the same as before the change.
 
 5.5 Synthesis front end
 -----------------------

@@ -277,12 +277,20 @@ module opw_rd_gather
   // Row addresses
   // ===========================================================================
 
-  logic [ 2:0] issue_pipe_q;
-  logic        gather_issue;
-  logic [63:0] gather_addr;
-  logic        gather_addr_valid;
-  logic [ 3:0] gather_queued;
-  logic        row_push;
+  typedef struct packed {
+    logic        span2;
+    logic [63:0] addr;
+  } gather_row_t;
+
+  logic        [ 2:0] issue_pipe_q;
+  logic               gather_issue;
+  logic        [63:0] row_addr;
+  gather_row_t        row_entry;
+  gather_row_t        gather_row;
+  logic        [63:0] gather_addr;
+  logic               gather_addr_valid;
+  logic        [ 3:0] gather_queued;
+  logic               row_push;
 
   // The product of a start appears three cycles later, when issue_pipe_q[2] is set
   assign gather_issue = value_active_i && !dead_i && id_head_valid &&
@@ -300,17 +308,24 @@ module opw_rd_gather
     end
   end
 
+  // The second-line flag is formed on entry, so that the column width does not
+  // reach the chunk outputs from the port
+  assign row_addr        = base_i + product_i;
+  assign row_entry.addr  = row_addr;
+  assign row_entry.span2 = (7'(row_addr[5:0]) + width_i) > 7'd64;
+  assign gather_addr     = gather_row.addr;
+
   opw_fifo #(
-      .T    (logic [63:0]),
+      .T    (gather_row_t),
       .Depth(GatherAhead)
   ) u_addr (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
-      .in_data_i  (base_i + product_i),
+      .in_data_i  (row_entry),
       .in_valid_i (issue_pipe_q[2]),
       .in_ready_o (),
-      .out_data_o (gather_addr),
+      .out_data_o (gather_row),
       .out_valid_o(gather_addr_valid),
       .out_ready_i(row_push),
       .count_o    (gather_queued)
@@ -328,6 +343,7 @@ module opw_rd_gather
   logic   [57:0] held_last_q;
   logic          dropped_q;
   logic          span2;
+  logic          window_two;
   logic          last_row;
   logic   [57:0] row_first;
   logic   [57:0] row_last;
@@ -340,7 +356,7 @@ module opw_rd_gather
   chunk_t        row_chunk;
   chunk_t        drop_chunk;
 
-  assign span2    = (7'(gather_addr[5:0]) + width_i) > 7'd64;
+  assign span2    = gather_row.span2;
   assign last_row = (rem_i == n_i - 7'd1);
 
   always_comb begin
@@ -354,6 +370,10 @@ module opw_rd_gather
     read_lines  = (row_last >= read_first) ? 2'(row_last - read_first) + 2'd1 : 2'd0;
     window_last = (row_in_held && held_last_q > row_last) ? held_last_q : row_last;
     need_drop   = (drop_lines != '0) && !dropped_q;
+
+    // The window holds at most two lines, so its length past row_first is one
+    // bit, which keeps the 58-bit subtract off the chunk outputs
+    window_two  = span2 || (row_in_held && (held_last_q != row_first));
   end
 
   assign row_push = value_active_i && gather_addr_valid && !need_drop && both_ready_i;
@@ -392,7 +412,7 @@ module opw_rd_gather
     row_chunk.len       = width_i;
     row_chunk.span2     = span2;
     row_chunk.pos       = pos_i;
-    row_chunk.pop       = last_row ? PopWidth'(window_last - row_first) + PopWidth'(1) : '0;
+    row_chunk.pop       = last_row ? PopWidth'(window_two) + PopWidth'(1) : '0;
     row_chunk.emit      = last_row || (7'(j_i) + 7'd1 == vpb_i);
     row_chunk.index     = ob_first_i;
     row_chunk.count     = 7'(j_i) + 7'd1;
@@ -423,6 +443,10 @@ module opw_rd_gather
   window_lines :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       held_valid_q |-> held_last_q - held_first_q <= 58'd1);
+
+  window_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      gather_addr_valid |-> (window_last - row_first) == 58'(window_two));
 
   address_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
