@@ -193,6 +193,15 @@ module opw_merge_refill
       cur_run_q[issue_leaf].lines[4:0] : 5'(ChunkLines);
   assign free_pop = issue;
 
+  // Run advance of the issuing leaf, formed once for all leaves
+  mem_line_t  issue_next_line;
+  run_count_t issue_next_lines;
+  logic       issue_last;
+
+  assign issue_next_line  = cur_run_q[issue_leaf].line + mem_line_t'(issue_beats);
+  assign issue_next_lines = cur_run_q[issue_leaf].lines - RunWidth'(issue_beats);
+  assign issue_last       = (cur_run_q[issue_leaf].lines == RunWidth'(issue_beats));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q  <= 1'b0;
@@ -359,9 +368,21 @@ module opw_merge_refill
   // Per-leaf chunk lists
   // ===========================================================================
 
+  chunk_t                 next_head;
+  logic   [HeldWidth-1:0] issue_held;
+  logic                   shared_free;
+  logic                   shared_take;
+
   assign pop_chunk = head_q[pool_pop_leaf_i];
   assign pop_frees = pool_pop_i &&
       (5'(head_offset_q[pool_pop_leaf_i]) == chunk_lines_q[pop_chunk] - 5'd1);
+  assign next_head = chunk_next_q[pop_chunk];
+
+  // Shared chunk count. At most one leaf frees and one takes a chunk a cycle,
+  // so the count moves by the two terms of those leaves only.
+  assign issue_held = held_q[issue_leaf] - HeldWidth'(pop_frees && (pool_pop_leaf_i == issue_leaf));
+  assign shared_free = pop_frees && (held_q[pool_pop_leaf_i] > HeldWidth'(OwnChunks));
+  assign shared_take = issue && (issue_held >= HeldWidth'(OwnChunks));
 
   for (genvar l = 0; l < Leaves; l++) begin : g_avail
     assign pool_avail_o[l] = (listed_q[l] != '0) && chunk_landed_q[head_q[l]];
@@ -393,9 +414,6 @@ module opw_merge_refill
       shared_used_q  <= '0;
       chunk_landed_q <= '0;
     end else begin
-      logic [HeldWidth-1:0] shared_used;
-      shared_used = shared_used_q;
-
       for (int l = 0; l < Leaves; l++) begin
         logic accept;
         logic took;
@@ -408,7 +426,7 @@ module opw_merge_refill
         took     = issue && issue_leaf == leaf_t'(l);
         popped   = pool_pop_i && pool_pop_leaf_i == leaf_t'(l);
         freed    = popped && pop_frees;
-        run_done = took && (cur_run_q[l].lines == RunWidth'(issue_beats));
+        run_done = took && issue_last;
         held     = held_q[l];
         listed   = listed_q[l];
 
@@ -430,20 +448,16 @@ module opw_merge_refill
 
         // Chunk accounting
         if (freed) begin
-          if (held > HeldWidth'(OwnChunks)) shared_used = shared_used - 1'b1;
           held   = held - 1'b1;
           listed = listed - 1'b1;
         end
-        if (took) begin
-          if (held >= HeldWidth'(OwnChunks)) shared_used = shared_used + 1'b1;
-          held = held + 1'b1;
-        end
+        if (took) held = held + 1'b1;
         held_q[l] <= held;
 
         // List head and tail
         if (popped) begin
           head_offset_q[l] <= freed ? 4'd0 : head_offset_q[l] + 4'd1;
-          if (freed) head_q[l] <= chunk_next_q[head_q[l]];
+          if (freed) head_q[l] <= next_head;
         end
         if (took) begin
           tail_q[l] <= free_head;
@@ -465,7 +479,7 @@ module opw_merge_refill
       end
       if (issue) chunk_landed_q[free_head] <= 1'b0;
 
-      shared_used_q <= shared_used;
+      shared_used_q <= shared_used_q - HeldWidth'(shared_free) + HeldWidth'(shared_take);
     end
   end
 
@@ -476,7 +490,7 @@ module opw_merge_refill
       logic run_done;
       accept   = run_valid_i && run_ready_o && run_leaf_i == leaf_t'(l);
       took     = issue && issue_leaf == leaf_t'(l);
-      run_done = took && (cur_run_q[l].lines == RunWidth'(issue_beats));
+      run_done = took && issue_last;
       if (run_done || !cur_valid_q[l] || (cur_run_q[l].lines == '0)) begin
         if (nxt_valid_q[l]) begin
           cur_run_q[l] <= nxt_run_q[l];
@@ -486,8 +500,8 @@ module opw_merge_refill
         end
       end else begin
         if (took) begin
-          cur_run_q[l].line  <= cur_run_q[l].line + mem_line_t'(issue_beats);
-          cur_run_q[l].lines <= cur_run_q[l].lines - RunWidth'(issue_beats);
+          cur_run_q[l].line  <= issue_next_line;
+          cur_run_q[l].lines <= issue_next_lines;
         end
         if (accept) nxt_run_q[l] <= run_i;
       end
