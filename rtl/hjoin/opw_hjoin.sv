@@ -353,15 +353,28 @@ module opw_hjoin
   assign bloom_set = pass_q == PassBuild && hashed_valid[0] && consumer_ready &&
       !hashed[0].rec.is_null && !kill;
 
-  opw_hjoin_bloom u_bloom (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (start_q && pass_q == PassBuild),
-      .set_i      (bloom_set),
-      .set_index_i(bloom_query[0]),
-      .query_i    (bloom_query),
-      .hit_o      (bloom_hit)
-  );
+  // Two filter halves, so that each is one layout unit
+  logic [BloomParts-1:0][Lanes-1:0] bloom_part_hit;
+
+  for (genvar b = 0; b < BloomParts; b++) begin : g_bloom
+    opw_hjoin_bloom #(
+        .Parts(BloomParts),
+        .Part (b)
+    ) u_bloom (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (start_q && pass_q == PassBuild),
+        .set_i      (bloom_set),
+        .set_index_i(bloom_query[0]),
+        .query_i    (bloom_query),
+        .hit_o      (bloom_part_hit[b])
+    );
+  end
+
+  always_comb begin
+    bloom_hit = '0;
+    for (int b = 0; b < BloomParts; b++) bloom_hit |= bloom_part_hit[b];
+  end
 
   // ===========================================================================
   // Build

@@ -4,7 +4,11 @@
 
 module opw_hjoin_bloom
   import opw_hjoin_pkg::*;
-(
+#(
+    // The filter is split into parts by its top index bits, one unit a part
+    parameter int unsigned Parts = BloomParts,
+    parameter int unsigned Part  = 0
+) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
     input  logic                                  clear_i,
@@ -14,22 +18,26 @@ module opw_hjoin_bloom
     output logic [     Lanes-1:0]                 hit_o
 );
 
-  localparam int unsigned Bits = 1 << BloomWidth;
+  localparam int unsigned PartWidth = BloomWidth - $clog2(Parts);
+  localparam int unsigned Bits = 1 << PartWidth;
 
   logic [Bits-1:0] filter_q;
+  logic            set_here;
+
+  assign set_here = set_i && (32'(set_index_i >> PartWidth) == Part);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       filter_q <= '0;
     end else if (clear_i) begin
       filter_q <= '0;
-    end else if (set_i) begin
-      filter_q[set_index_i] <= 1'b1;
+    end else if (set_here) begin
+      filter_q[set_index_i[PartWidth-1:0]] <= 1'b1;
     end
   end
 
   for (genvar l = 0; l < Lanes; l++) begin : g_query
-    assign hit_o[l] = filter_q[query_i[l]];
+    assign hit_o[l] = (32'(query_i[l] >> PartWidth) == Part) && filter_q[query_i[l][PartWidth-1:0]];
   end
 
 `ifndef SYNTHESIS
@@ -38,8 +46,8 @@ module opw_hjoin_bloom
   // ===========================================================================
 
   set_sticks :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) set_i && !clear_i |=> filter_q[$past(
-      set_index_i
+  assert property (@(posedge clk_i) disable iff (!rst_ni) set_here && !clear_i |=> filter_q[$past(
+      set_index_i[PartWidth-1:0]
   )]);
 `endif
 

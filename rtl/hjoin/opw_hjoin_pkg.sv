@@ -24,6 +24,7 @@ package opw_hjoin_pkg;
   localparam int unsigned PtrWidth = 32;  // chain line number
   localparam int unsigned SeqWidth = 16;
   localparam int unsigned BloomWidth = 12;  // 4 Ki filter bits
+  localparam int unsigned BloomParts = 2;
   localparam int unsigned PosWidth = SpmLineWidth + 3;  // match bit of a slot
   localparam int unsigned MaxKeyWords = 9;  // 8-byte words of a 68-byte key
   localparam int unsigned TupleWidth = 20;  // tuple-store index
