@@ -254,8 +254,7 @@ opw_rd_gather             11,575    8                            +169.6 ps    sy
 opw_rd_extract            36,610    8                            +259.4 ps    synth-unit
 opw_rd_ar                 2,069     none                         +451.8 ps    synth-unit
 opw_rd_client             5,126     none                         +640.0 ps    synth-unit
-opw_rd_mul                not run   \-                           \-           queued behind other runs, not
-                                                                              reached in the session
+opw_rd_mul                5,628     none                         +507.4 ps    synth-unit
 opw_wr                    191,770   54                           -88.5 ps     synth-unit with the hierarchy kept,
                                                                               before the split into streams,
                                                                               client queues and port
@@ -273,9 +272,11 @@ opw_merge_out             1,606     none                         +437.2 ps    sy
 opw_merge_join            32,670    none                         +454.2 ps    synth-unit
 opw_merge_leafpos         10,775    none                         +566.3 ps    synth-unit
 opw_merge_tie             14,933    none                         +786.7 ps    synth-unit
-opw_merge_refill          not run   \-                           \-           stopped in ABC after 45 minutes on
-                                                                              a loaded machine
-opw_merge_fetch           not run   \-                           \-           not reached in the session
+opw_merge_pack            19,970    none                         +825.1 ps    synth-unit
+opw_merge_refill          101,235   none                         +17.5 ps     synth-unit, over the limit
+                                                                              (section 5.8)
+opw_merge_fetch           279,294   8 (128x64 register file)     -84.5 ps     synth-unit, over the limit
+                                                                              (section 5.9)
 opw_part_ctrl             11,570    14                           +312.4 ps    synth-unit
 opw_part_hash             18,633    none                         +649.2 ps    synth-unit
 opw_part_hist             8,988     32                           +171.9 ps    synth-unit
@@ -289,22 +290,33 @@ opw_part_out              12,295    12                           +489.5 ps    sy
 opw_filt_front            32,126    12                           +360.9 ps    synth-unit
 opw_filt_eval             33,681    14                           +53.0 ps     synth-unit (one of eight)
 opw_norm_col              35,864    none                         +566.7 ps    synth-unit (one of four)
-opw_norm_pack             10,831    none                         +929.9 ps    synth-unit, before the split of
-                                                                              section 5.6
-opw_norm_tile             not run   \-                           \-           not reached in the session
+opw_norm_pack             10,831    none                         +929.9 ps    synth-unit
+opw_norm_tile             15,985    40 (32 128x64, 8 64x64)      +319.4 ps    synth-unit
 opw_norm_key              23,315    none                         +1,066.7 ps  synth-unit
 opw_bsort_net_lo          38,488    none                         +1,120.6 ps  synth-unit, before the stage chain
                                                                               moved to opw_bsort_ranks
-opw_bsort_refine          19,447    none                         +307.6 ps    synth-unit, before the split
+opw_bsort_refine          19,447    none                         +307.6 ps    synth-unit
 opw_bsort_out             20,247    none                         +418.2 ps    synth-unit
 opw_bsort_net_hi          24,638    none                         +837.3 ps    synth-unit
 opw_bsort_in              27,066    32 (128x64 register file)    +128.8 ps    synth-unit
 opw_bsort_issue           33,516    none                         +460.7 ps    synth-unit
 opw_hjoin                 not run   \-                           \-           stopped in ABC after 25 minutes
-opw_hjoin_probe           not run   \-                           \-           stopped in ABC after 68 minutes,
-                                                                              before its split into
-                                                                              opw_hjoin_probe_read, _confirm
-                                                                              and _emit, which were not run
+opw_hjoin_probe_read      74,824    111 (32x46 register file)    +564.2 ps    synth-unit, over the limit
+                                                                              (section 5.10)
+opw_hjoin_probe_confirm   47,936    47 (31 32x46, 16 64x64)      +128.5 ps    synth-unit, over the limit
+                                                                              (section 5.10)
+opw_hjoin_probe_emit      120,531   27 (24 32x46, 3 64x64)       -353.1 ps    synth-unit with opw_hjoin_walk,
+                                                                              over the limit (section 5.10)
+opw_hjoin_walk            not run   \-                           \-           queued behind the runs above
+opw_hjoin_build           not run   \-                           \-           in ABC after 18 minutes, not
+                                                                              finished
+opw_hjoin_store           15,316    none                         +766.7 ps    synth-unit
+opw_hjoin_bloom           21,698    none                         +521.2 ps    synth-unit (one of two halves,
+                                                                              section 5.10)
+opw_hjoin_hash            16,238    none                         +208.7 ps    synth-unit
+opw_hjoin_unpack          21,490    none                         +279.2 ps    synth-unit
+opw_hjoin_rowfetch        15,213    20 (32x46 register file)     +478.2 ps    synth-unit
+opw_hjoin_unmatched       18,563    22 (32x46 register file)     +213.6 ps    synth-unit
 ========================  ========  ===========================  ===========  ==================================
 
 Before the split of the run generator, its network ``opw_bsort_net`` came to
@@ -313,7 +325,8 @@ Before the split of the run generator, its network ``opw_bsort_net`` came to
 instantiate layout units. Under the 40,000-cell limit of a layout unit are
 every unit in the table above except ``opw_rd``, ``opw_rd_scan``,
 ``opw_wr`` and ``opw_merge_root`` as synthesized, whose splits are described in
-section 5. The failing setup paths are listed below.
+section 5, and the units that the table marks as over the limit. The failing
+setup paths are listed below.
 
 * ``opw_rd`` and ``opw_rd_readout`` before the change of section 5.4.1: the
   worst path ran through the read-out pick into one unbuffered net with a
@@ -332,6 +345,14 @@ section 5. The failing setup paths are listed below.
   cells): ``width_i`` through 31 cells to ``value_chunk_o``, from port to
   port, so it had only the part of the cycle that the input and output delays
   leave.
+
+* ``opw_merge_fetch``: from the leaf of the fill register through the code
+  ring pointers to the read address of the code register file. The last two
+  gates drive 16 and 8 loads without buffering and take 741 ps together
+  (section 5.9).
+* ``opw_merge_refill`` before the change of section 5.8 (-1,740.4 ps).
+* ``opw_hjoin_probe_emit``: from ``join_type_i`` to ``load_ecc_o``, 28 levels
+  from port to port (section 5.10).
 
 ``opw_bsort_out`` failed by 40.5 ps on the port-to-port path from
 ``lanes_per_record_i`` through the lane positions and the permutation to
@@ -717,3 +738,59 @@ read grant of the ring, and 64-byte string predicates fell from 0.49 to 0.35
 rows a cycle, so the rework was not taken into the design. Eight predicates of
 four lanes with four search steps each make 128 compares of 64 bits a cycle,
 which at about 200 cells a compare already exceed the budget.
+
+5.8 Merge refill
+----------------
+
+The refill of a merge pass from memory failed setup by 1,740.4 ps in its first
+synthesis run (106,977 cells). The worst path ran from ``pool_pop_leaf_i``
+through the shared chunk count, which was summed through all 32 leaves in
+turn. At most one leaf frees a chunk and one leaf takes a chunk in a cycle, so
+the count now moves by those two terms only. The run advance of the issuing
+leaf and the next list head of the popping leaf are also formed once, rather
+than in every leaf. The unit now meets setup (+17.5 ps, ``make synth-unit
+UNIT=opw_merge_refill``), and the merge unit testbench (``make -C dv/unit/merge
+test``) gives the same 44 results and cycle counts as before the change.
+
+The refill still comes to 101,235 cells, of which 15,878 are flops. The
+run state of 32 leaves (a current and a next run of 100 bits each), the
+staged key of every leaf, the chunk lists of the 128 KiB pool, the in-flight
+list and the beat buffer are all held in flops. It is therefore over the
+40,000-cell limit of a layout unit and must be split or moved onto register
+files before ``make pnr`` can take it.
+
+5.9 Merge fetch
+---------------
+
+The leaf fetch of the merge tree comes to 279,294 cells with 32,512 flops, seven
+times the limit of a layout unit, and fails setup by 84.5 ps (``make
+synth-unit UNIT=opw_merge_fetch``, 41 minutes on a loaded machine). Every one
+of the 32 leaves keeps its current and next run, its line plan and the front
+codes of its ring in flops, and the per-leaf logic is repeated 32 times. The
+unit must be split into groups of leaves, or its per-leaf codes moved onto
+register files, before ``make pnr`` can take it. The failing path ends at a
+register-file read address behind two unbuffered nets, so placement may change
+its figure, but it has not been fixed.
+
+5.10 Hash-join probe units
+--------------------------
+
+The Bloom filter of 4 Ki bits is split by its top index bit into two halves,
+each a layout unit with its own 2 Ki flops and four read selects, and the probe
+takes the OR of the two hits. As one unit the filter came to 43,282 cells, and
+each half now comes to 21,698 cells (+521.2 ps). The hash-join unit testbench
+(``make -C dv/unit/hjoin test``) passes all 101 tests with the halves.
+
+All three probe units are over the limit. ``opw_hjoin_probe_read``
+(74,824 cells, 9,904 flops) holds the eight bucket read ports, each with a
+response queue of eight beats on register files behind a two-beat output
+stage, the window of 16 probe groups and the 80 key compares of 64 bits.
+``opw_hjoin_probe_confirm`` (47,936 cells) holds the long-key ring, the
+confirm queue and two full-key compare ports. Both meet setup.
+``opw_hjoin_probe_emit`` (120,531 cells) holds the chain walker, the match-bit
+marker and the full-key compare of chain entries, and fails setup by 353.1 ps
+on the port-to-port path from ``join_type_i`` through the load decision to
+``load_ecc_o``. The read ports
+could move into units of their own, four ports a unit, with the window and the
+compare left in ``opw_hjoin_probe_read``. This has not been done.
+

@@ -184,9 +184,9 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | A suspended SORT resumes by running the suspended pass again and skipping the records already emitted, and a JOIN by building and probing again (a partitioned JOIN partitions again and goes to the saved partition) | A resume at the saved position of every leaf was built, but with it a suspended two-run merge (test_sort_suspend_merge) ran past its limit, so it was withdrawn until the hang is located |
 | A suspended SORT merge pass resumes each run from the position saved in its continuation, and a continuation whose positions break a rule of the specification is refused. Both have passed only the scheduler and merge unit testbenches, so test_sort_resume_leaf_traffic and test_resume_leaf_past_end stay listed | The top-level simulator could not be built with this change in its session. A JOIN still resumes by building and probing again, and a single-run SORT by generating its run again |
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
-| Modules over the 40,000-cell layout limit: opw_rd_scan_issue (56,933 cells with its two tile planners), opw_rd_deliver before its split (45,915), and the filter front end and evaluators as a unit (about 301,600 cells in all against the architecture's 20,000) | The burst issue of the scan holds both tile planners. Each filter predicate has its own evaluator with its own beat queue, value window and constants. A pooled filter reached about 262,900 cells but failed setup in its front end and lowered the long-string rate, so it was not taken (doc/implementation.rst, section 5.7). After two attempts the filter budget is missed with 301,600 cells as the figure in the design |
-| Negative setup slack after synthesis in opw_rd and opw_rd_readout (-2,621.4 and -2,831.0 ps before their read-out and ID counters were registered, not yet run again as a whole) and opw_rd_scan (-921.6 ps before the segment register of its burst issue) | The paths are listed in doc/implementation.rst, section 4.1. The split units of opw_cmdq_table and opw_sched and the group writer opw_bsort_out (+418.2 ps) now meet timing |
-| Several layout units have not been synthesized: opw_bsort_net_hi, opw_norm_tile, opw_norm_key, opw_merge_join, opw_merge_tie, opw_merge_refill, opw_merge_fetch, the split opw_rd_deliver and the three hash-join probe units and the other opw_hjoin modules | The runs were queued and not reached on a heavily loaded machine |
+| Layout units over the 40,000-cell limit: opw_merge_fetch (279,294 cells), opw_hjoin_probe_emit (120,531 with its chain walker), opw_merge_refill (101,235), opw_hjoin_probe_read (74,824) and opw_hjoin_probe_confirm (47,936), and the filter front end and evaluators as a unit (about 301,600 cells in all against the architecture's 20,000) | The merge fetch and refill keep the runs, codes and chunk lists of all 32 leaves in flops. The probe read unit holds eight bucket read ports, each with a response queue behind a two-beat output stage, and 80 key compares. None of these has been split yet (Opuwo-DBA Implementation, sections 5.8 to 5.10). Each filter predicate has its own evaluator with its own beat queue, value window and constants. A pooled filter reached about 262,900 cells but failed setup in its front end and lowered the long-string rate, so it was not taken (section 5.7). After two attempts the filter budget is missed with 301,600 cells as the figure in the design |
+| Negative setup slack after synthesis in opw_hjoin_probe_emit (-353.1 ps, from join_type_i to load_ecc_o) and opw_merge_fetch (-84.5 ps, through two unbuffered nets to a register-file read address). The wrappers opw_rd (-2,621.4 ps), opw_rd_scan (-921.6 ps) and opw_wr (-88.5 ps) failed in runs with the hierarchy kept, before their splits, and have not been run again as a whole | The paths are listed in Opuwo-DBA Implementation, section 4.1.2. Every other synthesized layout unit meets setup, among them opw_rd_gather (+169.6 ps) and opw_merge_refill (+17.5 ps) after the changes of sections 5.4.3 and 5.8 |
+| opw_hjoin_build and opw_hjoin_walk have no synthesis figure of their own, opw_hjoin as a whole has none, and several rows of the synthesis table were run on RTL older than the tree, as the table notes | The build unit was still in ABC after 18 minutes and the walker was queued behind it when the figures were recorded. The whole join stopped in ABC after 25 minutes. The older rows were not run again |
 | The full-size `make synth` has not finished | The hierarchical run with merged module copies reached technology mapping at 4.8 GB after 68 minutes and was stopped when the machine ran short of memory (doc/implementation.rst, section 4.1.1) |
 | The bank slice opw_spm_bank is not routed | After two layout attempts, global routing ended with 14 overflowed edges. The best figure is -11.35 ps of setup slack after clock tree synthesis. Two further runs did not get past placement within their sessions |
 | Random row-ID gathers run at 0.063 rows a cycle, and four-column random gathers at 0.016 | One burst per gathered row under the scan's cap of 20 read IDs. Two attempts to lend idle read IDs to the gather reached 0.174 and 0.114 rows a cycle in the rd unit testbench, but let control reads wait over the 600 cycles that test_rd_stalled_consumer allows, so neither was kept |
