@@ -122,9 +122,11 @@ are in doc/implementation.rst.
 
 ## 4. Running the tests
 
-Continuous integration runs the command below from the repository root.
+Continuous integration runs the command below from the repository root. The
+four targets are independent, so they run side by side, and each prints its
+output when it ends.
 
-    make lint test elab mutants
+    make -j4 -O lint test elab mutants
 
 `make test` builds the top-level Verilator model once, generates the test tables
 with NumPy, runs every test of dv/tests/tests.list and then every unit testbench
