@@ -74,8 +74,9 @@ The features below run end to end in the top-level tests (`make test`).
 | JOIN on chip of every join type, with keys of 4 to 68 normalized bytes confirmed by a full-key compare, nullable keys, duplicates on both sides, empty sides, single rows, -0.0 matching +0.0, and NaN and nulls under every ordering | test_join_nullable_key, test_join_string_keys, test_join_duplicates, test_join_empty_sides, test_join_single_rows, test_join_float_zero, test_join_build_same_bucket, test_join_float_special_orders |
 | Partitioned JOIN of a build side above the on-chip limit, with a memory error on a partition read | test_join_chain_error, and test_join_large_build of `make -f dv/test.mk perf` |
 | Partitioned JOIN of 13,108 equal 64-byte build keys, whose partition spills its chain into the scratch region | test_join_chain_spill |
-| RESUME of a SORT many times, after an abort of another queue, and with a corrupted continuation | test_sort_resume_chain, test_sort_resume_after_abort, test_resume_bad_continuation |
-| Random mix of SORT, PARTITION, JOIN, barriers, RESUME, errors and aborts over many queues | test_random_mix_1 to test_random_mix_6, test_random_mix_suspend_abort |
+| RESUME of a SORT many times, after an abort of another queue, and with a corrupted continuation. A merge pass resumes every run at the position saved in the continuation, and saved positions past the end of a run are refused | test_sort_resume_chain, test_sort_resume_after_abort, test_resume_bad_continuation, test_sort_resume_leaf_traffic, test_resume_leaf_past_end |
+| SORT, JOIN and PARTITION of 64-byte string keys that share prefixes of 8, 9, 32 and 63 bytes or are all equal, also with a merge pass suspended four times while another queue is aborted | test_sort_long_prefix, test_sort_long_equal, test_sort_long_merge_resume, test_join_long_prefix, test_partition_long_prefix, test_random_mix_7 |
+| Random mix of SORT, PARTITION, JOIN, barriers, RESUME, errors and aborts over many queues | test_random_mix_1 to test_random_mix_7, test_random_mix_suspend_abort |
 | Performance counters, interrupt and error-log addresses of job errors, a job error followed by an error on its completion record write, and the address of a failing filter program burst | test_counters_irq, test_errlog_addresses, test_errlog_job_and_record, test_errlog_program_burst |
 | SECDED correction and uncorrectable errors in the scratchpad | test_ecc_corrected, test_ecc_uncorrectable |
 
@@ -174,7 +175,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 
 | Issue | Reason |
 |-------|--------|
-| test_join_dup_key_chain_area (100,000 copies of one key) had written 8,447 bursts by cycle 600,000 and was still running, so it moved to the perf list | A rate problem. About 63,000 of its tuples are chained in memory, and every tuple added to a chain line in memory writes that line again. The chain writer could have four writes without a B response, so it wrote about one line every 75 cycles at 300 cycles of write latency. It now has 16, which has not yet been run at the top level. Writing a memory chain line only when it is full or leaves the chain cache would cut the writes to a third |
+| test_join_dup_key_chain_area (100,000 copies of one key) had written 8,447 bursts by cycle 600,000 and was still running, so it moved to the perf list | A rate problem. About 63,000 of its tuples are chained in memory, and every tuple added to a chain line in memory writes that line again. The chain writer could have four writes without a B response, so it wrote about one line every 75 cycles at 300 cycles of write latency. It now has 16, and the test has not been run again at the top level. Writing a memory chain line only when it is full or leaves the chain cache would cut the writes to a third |
 | A memory chain walk is limited to about 16 lines a read latency | The chain reader owns one 16-beat reorder-buffer slot in opw_rd, so one burst is on the port at a time |
 | Join probe at 1.98 probes a cycle at the top level (before the full-key compare) and 1.49 in the unit testbench, against 2.5, and 0.04 probes a cycle in the unit testbench when every long key shares one 8-byte prefix | A chain walk blocks the probe group behind it and the probe request buffers are two deep. Long keys have up to 16 full-key compares in flight, but a chain walk of long keys waits for one compare result at a time |
 | Chain matches leave at up to three pairs a beat, and right outer joins and long keys at one | Pairs of different chain lines are not packed into one beat |
@@ -183,19 +184,17 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | Run generation of the 1 Mi-record sort reaches 3.38 records a cycle against 3.4 (perf_sort_1m), and sorted input 3.39 (perf_merge_skewed), on the tree before the layout splits | The stall count of the run shows the scan waiting on the normalizer and the normalizer waiting on the bitonic network. The normalizer alone gives 4.00 rows a cycle and the bitonic network alone 3.96 records a cycle in their unit testbenches, so the writer's wait for merge0 to free a half of the group area is the likely limit. merge0 frees a half once every leaf has read its run, and a leaf reads ahead only as far as its code ring of 8 lines, which is one set run of 16-byte records. A half is therefore freed only when merge0 has nearly drained the set before it. A ring of 16 lines passed all 44 tests of the merge unit testbench, but the sorted, reverse-sorted and all-equal 16-byte merges fell to 3.55, 3.57 and 3.56 records a cycle, so it was not taken. perf_sort_1m and perf_merge_skewed have not been run again on this tree |
 | Merge of four key values at 0.81 records a cycle in the merge unit testbench | Few-key input changes leaf often |
 | Bitonic run generator below port rate for 32-byte slots (1.20 records a cycle) and all-equal 80-byte keys (0.11) | Keys over 8 bytes are sorted one group at a time through the tie-break rounds |
-| A suspended SORT resumes by running the suspended pass again and skipping the records already emitted, and a JOIN by building and probing again (a partitioned JOIN partitions again and goes to the saved partition) | A resume at the saved position of every leaf was built, but with it a suspended two-run merge (test_sort_suspend_merge) ran past its limit, so it was withdrawn until the hang is located |
-| A suspended SORT merge pass resumes each run from the position saved in its continuation, and a continuation whose positions break a rule of the specification is refused. Both have passed only the scheduler and merge unit testbenches, so test_sort_resume_leaf_traffic and test_resume_leaf_past_end stay listed | The top-level simulator could not be built with this change in its session. A JOIN still resumes by building and probing again, and a single-run SORT by generating its run again |
+| A JOIN resumes by building and probing again (a partitioned JOIN partitions again and goes to the saved partition), and a SORT suspended in run generation generates its run again | Only a merge pass saves the position of every run in its continuation |
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
 | Layout units over the 40,000-cell limit: opw_merge_fetch (279,294 cells), opw_hjoin_probe_emit (120,531 with its chain walker), opw_merge_refill (101,235), opw_hjoin_probe_read (74,824) and opw_hjoin_probe_confirm (47,936), and the filter front end and evaluators as a unit (about 301,600 cells in all against the architecture's 20,000) | The merge fetch and refill keep the runs, codes and chunk lists of all 32 leaves in flops. The probe read unit holds eight bucket read ports, each with a response queue behind a two-beat output stage, and 80 key compares. None of these has been split yet (Opuwo-DBA Implementation, sections 5.8 to 5.10). Each filter predicate has its own evaluator with its own beat queue, value window and constants. A pooled filter reached about 262,900 cells but failed setup in its front end and lowered the long-string rate, so it was not taken (section 5.7). After two attempts the filter budget is missed with 301,600 cells as the figure in the design |
 | Negative setup slack after synthesis in opw_hjoin_probe_emit (-353.1 ps, from join_type_i to load_ecc_o) and opw_merge_fetch (-84.5 ps, through two unbuffered nets to a register-file read address). The wrappers opw_rd (-2,621.4 ps), opw_rd_scan (-921.6 ps) and opw_wr (-88.5 ps) failed in runs with the hierarchy kept, before their splits, and have not been run again as a whole | The paths are listed in Opuwo-DBA Implementation, section 4.1.2. Every other synthesized layout unit meets setup, among them opw_rd_gather (+169.6 ps) and opw_merge_refill (+17.5 ps) after the changes of sections 5.4.3 and 5.8 |
 | opw_hjoin_build and opw_hjoin_walk have no synthesis figure of their own, opw_hjoin as a whole has none, and several rows of the synthesis table were run on RTL older than the tree, as the table notes | The build unit was still in ABC after 18 minutes and the walker was queued behind it when the figures were recorded. The whole join stopped in ABC after 25 minutes. The older rows were not run again |
-| The full-size `make synth` has not finished | The hierarchical run with merged module copies reached technology mapping at 4.8 GB after 68 minutes and was stopped when the machine ran short of memory (doc/implementation.rst, section 4.1.1) |
+| The full-size `make synth` has not finished | The hierarchical run with merged module copies reached technology mapping at 4.8 GB after 68 minutes and was stopped when the machine ran short of memory (doc/implementation.rst, section 4.1.1). A later run with one core was ended by the kernel's out-of-memory killer in technology mapping after 29 minutes, at 2.9 GB, while several simulator builds ran beside it |
 | The bank slice opw_spm_bank is not routed | After two layout attempts, global routing ended with 14 overflowed edges. The best figure is -11.35 ps of setup slack after clock tree synthesis. Two further runs did not get past placement within their sessions |
 | Random row-ID gathers run at 0.063 rows a cycle, and four-column random gathers at 0.016 | One burst per gathered row under the scan's cap of 20 read IDs. Two attempts to lend idle read IDs to the gather reached 0.174 and 0.114 rows a cycle in the rd unit testbench, but let control reads wait over the 600 cycles that test_rd_stalled_consumer allows, so neither was kept |
 | opw_sched_seq.sv holds 665 lines, of which about 100 are its port list | The sequencer state machine was kept in one file after its context RAM, descriptor stage and JOIN steps moved out |
 | `duplicates` still lists 31 pairs in rtl/hjoin, mostly port lists, stability assertions and instance blocks | The remaining pairs were not reworked |
 | The opw_cmdq pipeline model took 1,339 s, over the 5-minute limit of `make model` | The context read stage added for the RAM-based queue contexts grew the model by 16 percent. The run was made on a loaded machine and was not repeated after the split of opw_cmdq |
-| Mutant rows M33 and M39 of opw_hjoin survive the hash-join unit testbench, and the line of M34 is gone from opw_hjoin_walk, so `make mutants` fails | The hash-join unit testbench did not kill M33 and M39 in their last run, and the line of M34 was changed or removed after its draw |
+| Mutant M34 of opw_hjoin is waived as equivalent on an argument, not proved, and M31 and M35 are killed only by testbench checks of internal flags during reset | A dsec proof of M34 needs opw_hjoin_probe, and the RAM cut of dv/mutants/prove leaves read data of its walk row buffer undriven there, so the proof could not be run. The faults of M31 and M35 cannot be seen at the ports of their units, and their proofs were not decided (dv/mutants/README.rst, section 4) |
 | `make lint test elab mutants` runs past an hour even on 8 cores, and would take several hours on 2 | In the last full run on 8 cores the lint took 9 minutes, the top-level simulator 14 minutes to build (46 minutes of compile time), the top-level tests 6,124 s of simulation, the hash-join unit testbench over 16 minutes to build, and the mutant rows 36 minutes of CPU time. The wall limits of dv/tests/tests.list are set at twice the times of that run. With every mutant row in `make mutants`, the 36 rows outside the hash join took 5,036 s of CPU time in two runs at `JOBS=2`, and each of the hash-join rows builds the hash-join unit testbench again |
-| The long-key tests test_sort_long_prefix, test_sort_long_equal, test_sort_long_merge_resume, test_partition_long_prefix, test_join_long_prefix and test_random_mix_7 (`+seed=88 +mix_long`) are not in dv/tests/tests.list | They compile in the testbench (a Verilator lint of the test classes) and their tables pass the NumPy cross-check of `make -f dv/test.mk cases`, but the top-level simulator has not been rebuilt with them, so they have not been run and their wall times are not known |
 | Coverage and formal targets are not provided | They join CI once every unit runs at the top level |
