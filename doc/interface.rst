@@ -1107,6 +1107,12 @@ seven of its tuples, so a partition of one key keeps at most C tuples on chip
 and chains the rest in the scratch region. The on-chip JOIN and partitions of
 at most C build tuples use the whole overflow area.
 
+The build keeps the last four chain lines that it added to in a cache. A chain
+line in memory is written exactly once, when its three tuple slots are full,
+when the cache evicts it, or at the end of the build pass. A line that has left
+the cache is not added to again, and the next tuple of its chain starts a new
+line. The build pass ends only after every chain line write has its B response.
+
 A chain in memory is read with several lines in flight. Chain lines in memory
 are allocated at rising addresses and each new line links to the previous
 one, so the probe reads a burst of up to 16 lines ending at the line it needs
@@ -1361,10 +1367,8 @@ ARID      Client                 Use
 The fetch, signal, control and chain clients keep their IDs for themselves, so
 a stalled bulk consumer never blocks them. AWID values are chosen by the block, and the memory may return B
 responses of different IDs in any order. Writes with the same AWID must be
-performed by the memory in issue order. The block relies on this for the
-overflow chains of a hash join, because the chain writer uses one AWID and may
-write a chain line again while the B response of its previous write is still
-outstanding.
+performed by the memory in issue order. The chain writer of a hash join uses one AWID
+and writes each chain line once (section 12.4).
 
 =====================
 17. Performance

@@ -71,10 +71,11 @@ module opw_hjoin_build
     line_t     chain_data;
   } write_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PhaseIdle,
     PhaseInit,
     PhaseRun,
+    PhaseFlush,
     PhaseMeta
   } phase_e;
 
@@ -194,6 +195,7 @@ module opw_hjoin_build
   // ===========================================================================
 
   logic [CacheLines-1:0] cache_valid_q;
+  logic [CacheLines-1:0] cache_dirty_q;  // memory line newer than its copy in memory
   link_t [CacheLines-1:0] cache_link_q;
   line_t [CacheLines-1:0] cache_data_q;
   logic [$clog2(CacheLines)-1:0] cache_next_q;
@@ -210,6 +212,11 @@ module opw_hjoin_build
   logic allocate;
   logic cache_hit;
   logic [$clog2(CacheLines)-1:0] cache_index;
+  logic cache_put;
+  logic cache_dirty;
+  logic evict;
+  link_t cache_link_new;
+  line_t cache_data_new;
 
   function automatic logic [2:0] occupancy(line_t line);
     logic [2:0] count;
@@ -219,6 +226,15 @@ module opw_hjoin_build
     end
     if (slot_is_link(get_slot(line, 3))) count = 3'd4;
     return count;
+  endfunction
+
+  function automatic logic chain_full(line_t line);
+    logic full;
+    full = 1'b1;
+    for (int s = 0; s < ChainSlots; s++) begin
+      if (!slot_is_data(get_slot(line, s))) full = 1'b0;
+    end
+    return full;
   endfunction
 
   function automatic line_t put_slot(line_t line, int unsigned s, slot_t slot);
@@ -243,6 +259,8 @@ module opw_hjoin_build
     link_t fresh;
     logic placed;
     logic [15:0] new_tag;
+    logic chained;
+    logic line_open;
 
     modify = pend_valid && (&rsp_head_valid) && write_count < 2'(WriteDepth);
     hit1 =
@@ -279,10 +297,12 @@ module opw_hjoin_build
         memory_used_q
     };
 
+    // A bucket without a link has no chain line to look up
+    chained = slot_is_link(get_slot(bucket, 3));
     cache_hit = 1'b0;
     cache_index = cache_next_q;
     for (int c = 0; c < CacheLines; c++) begin
-      if (cache_valid_q[c] && cache_link_q[c].memory == head.memory &&
+      if (chained && cache_valid_q[c] && cache_link_q[c].memory == head.memory &&
           cache_link_q[c].line == head.line) begin
         cache_hit   = 1'b1;
         cache_index = c[$clog2(CacheLines)-1:0];
@@ -352,6 +372,29 @@ module opw_hjoin_build
         write_new.chain_data = put_slot(put_slot(EmptyLine, 0, tuple), 3, link_slot(head));
       end
     end
+
+    // A memory chain line is written once it is full or leaves the cache,
+    // because a write for every tuple costs a burst each. Scratchpad chain
+    // lines are written at every change.
+    line_open      = !chain_full(write_new.chain_data);
+    cache_put      = write_new.has_chain;
+    cache_link_new = write_new.chain_link;
+    cache_data_new = write_new.chain_data;
+    cache_dirty    = 1'b0;
+    if (write_new.has_chain && write_new.chain_link.memory && line_open) begin
+      write_new.has_chain = 1'b0;
+      cache_dirty = 1'b1;
+    end
+
+    // An evicted line takes the chain write of the entry. A dirty line exists
+    // only once the overflow area is used up, so the new line is in memory
+    // too and has just been held back.
+    evict = cache_put && !cache_hit && cache_valid_q[cache_next_q] && cache_dirty_q[cache_next_q];
+    if (evict) begin
+      write_new.has_chain  = 1'b1;
+      write_new.chain_link = cache_link_q[cache_next_q];
+      write_new.chain_data = cache_data_q[cache_next_q];
+    end
   end
 
   assign pend_pop   = modify;
@@ -361,23 +404,50 @@ module opw_hjoin_build
   logic write_push;
   assign write_push = modify && !stop_q && !ecc_error && !overflow;
 
+  logic cache_store;
+  logic [$clog2(CacheLines)-1:0] cache_slot;
+
+  assign cache_store = write_push && cache_put;
+  assign cache_slot  = cache_hit ? cache_index : cache_next_q;
+
+  // Dirty memory lines still in the cache at the end of the build
+  logic [CacheLines-1:0] flush_left;
+  logic [$clog2(CacheLines)-1:0] flush_index;
+  logic flush_go;
+
+  assign flush_left = cache_valid_q & cache_dirty_q;
+
+  always_comb begin
+    flush_index = '0;
+    for (int c = CacheLines - 1; c >= 0; c--) begin
+      if (flush_left[c]) flush_index = c[$clog2(CacheLines)-1:0];
+    end
+  end
+
+  assign flush_go = phase_q == PhaseFlush && !stop_q && flush_left != '0 && chain_wr_req_ready_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       table_valid_q   <= '0;
       cache_valid_q   <= '0;
+      cache_dirty_q   <= '0;
       cache_next_q    <= '0;
       overflow_used_q <= '0;
       memory_used_q   <= '0;
     end else if (start_i) begin
       table_valid_q   <= '0;
       cache_valid_q   <= '0;
+      cache_dirty_q   <= '0;
       cache_next_q    <= '0;
       overflow_used_q <= '0;
       memory_used_q   <= '0;
+    end else if (phase_q == PhaseFlush) begin
+      if (flush_go) cache_dirty_q[flush_index] <= 1'b0;
     end else if (modify) begin
       table_valid_q[pend_head.seq] <= write_push && write_new.has_bucket;
-      if (write_push && write_new.has_chain) begin
-        cache_valid_q[cache_hit?cache_index : cache_next_q] <= 1'b1;
+      if (cache_store) begin
+        cache_valid_q[cache_slot] <= 1'b1;
+        cache_dirty_q[cache_slot] <= cache_dirty;
         if (!cache_hit) cache_next_q <= cache_next_q + 1'b1;
       end
       if (write_push && allocate) begin
@@ -391,9 +461,9 @@ module opw_hjoin_build
     if (modify) begin
       table_line_q[pend_head.seq] <= write_new.bucket_line;
       table_data_q[pend_head.seq] <= write_new.bucket_data;
-      if (write_push && write_new.has_chain) begin
-        cache_link_q[cache_hit?cache_index : cache_next_q] <= write_new.chain_link;
-        cache_data_q[cache_hit?cache_index : cache_next_q] <= write_new.chain_data;
+      if (cache_store) begin
+        cache_link_q[cache_slot] <= cache_link_new;
+        cache_data_q[cache_slot] <= cache_data_new;
       end
     end
   end
@@ -436,10 +506,13 @@ module opw_hjoin_build
   assign init_go     = phase_q == PhaseInit;
 
   always_comb begin
+    ptr_t  chain_line;
+    line_t chain_data;
     spm_wr_req_valid_o   = 1'b0;
     spm_wr_req_o         = '{write: 1'b1, line: '0, wdata: EmptyLine, job: job_i};
     chain_wr_req_valid_o = 1'b0;
-    chain_wr_req_o       = '0;
+    chain_line           = write_head.chain_link.line;
+    chain_data           = write_head.chain_data;
     if (init_go) begin
       spm_wr_req_valid_o = 1'b1;
       spm_wr_req_o.line  = area_base_i + SpmLineWidth'(init_count_q);
@@ -451,6 +524,10 @@ module opw_hjoin_build
       spm_wr_req_valid_o = 1'b1;
       spm_wr_req_o.line  = layout_i.meta_line;
       spm_wr_req_o.wdata = LineWidth'({memory_used_q, ptr_t'(overflow_used_q)});
+    end else if (phase_q == PhaseFlush) begin
+      chain_wr_req_valid_o = !stop_q && flush_left != '0;
+      chain_line           = cache_link_q[flush_index].line;
+      chain_data           = cache_data_q[flush_index];
     end else if (need_bucket) begin
       spm_wr_req_valid_o = 1'b1;
       spm_wr_req_o.line  = write_head.bucket_line;
@@ -463,8 +540,8 @@ module opw_hjoin_build
       chain_wr_req_valid_o = 1'b1;
     end
     chain_wr_req_o = '{
-        addr: chain_base_i + {26'd0, write_head.chain_link.line, 6'd0},
-        data: write_head.chain_data,
+        addr: chain_base_i + {26'd0, chain_line, 6'd0},
+        data: chain_data,
         strb: '1,
         pasid: pasid_i,
         job: job_i,
@@ -473,10 +550,14 @@ module opw_hjoin_build
     };
   end
 
-  assign bucket_go = need_bucket && spm_wr_req_ready_i && !init_go && phase_q != PhaseMeta;
-  assign chain_go = need_chain && !need_bucket && !init_go && phase_q != PhaseMeta &&
+  logic write_phase;
+
+  assign write_phase = phase_q == PhaseRun;
+  assign bucket_go = write_phase && need_bucket && spm_wr_req_ready_i;
+  assign chain_go = write_phase && need_chain && !need_bucket &&
       (write_head.chain_link.memory ? chain_wr_req_ready_i : spm_wr_req_ready_i);
-  assign write_pop = (bucket_go && !write_head.has_chain) || chain_go;
+  assign write_pop = write_phase && write_valid && !(need_bucket && !bucket_go) &&
+      (!write_head.has_chain || chain_go);
   assign chain_wr_rsp_ready_o = 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -538,6 +619,18 @@ module opw_hjoin_build
         end
         if (phase_q == PhaseRun && idle_inside &&
             (in_done_i || (stop_q && status_q == StatusAborted))) begin
+          if (flush_left != '0 && !stop_q) begin
+            phase_q <= PhaseFlush;
+          end else if (layout_i.bitmap_lines != '0 && !stop_q) begin
+            phase_q <= PhaseMeta;
+          end else begin
+            phase_q <= PhaseIdle;
+            done_o  <= 1'b1;
+          end
+        end
+
+        // The probe reads chain lines only after their B responses
+        if (phase_q == PhaseFlush && (stop_q || flush_left == '0) && owed_q == '0) begin
           if (layout_i.bitmap_lines != '0 && !stop_q) begin
             phase_q <= PhaseMeta;
           end else begin
@@ -570,7 +663,25 @@ module opw_hjoin_build
 
   placed_somewhere :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_push |-> write_new.has_bucket || write_new.has_chain);
+      write_push |-> write_new.has_bucket || write_new.has_chain || cache_put);
+
+  dirty_only_in_memory :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cache_store && cache_dirty |-> cache_link_new.memory);
+
+  eviction_beside_held_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_push && evict |-> cache_dirty && write_new.chain_link.memory);
+
+  dirty_line_replaced_by_itself :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cache_store && !evict && cache_valid_q[cache_slot] && cache_dirty_q[cache_slot] |->
+      cache_link_q[cache_slot].line == cache_link_new.line &&
+      cache_link_q[cache_slot].memory == cache_link_new.memory);
+
+  flush_after_input :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      phase_q == PhaseFlush |-> !pend_valid && !write_valid);
 
   spm_write_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -191,6 +191,7 @@ module tb_hjoin;
 
   beat_t chain_mem[longint unsigned];
   bit chain_bad[longint unsigned];
+  bit chain_written[longint unsigned];
   typedef struct {
     longint unsigned due;
     rd_bulk_rsp_t rsp;
@@ -238,6 +239,7 @@ module tb_hjoin;
       if (wr_queue.size() != 0 && wr_queue[$].due > item.due) item.due = wr_queue[$].due;
       item.rsp = '{tag: chain_wr_req.tag, error: 1'b0};
       chain_mem[chain_wr_req.addr] = chain_wr_req.data;
+      chain_written[chain_wr_req.addr] = 1'b1;
       if (!chain_wr_req.job_write || chain_wr_req.strb != '1) $error("chain write fields");
       wr_queue.push_back(item);
       chain_writes++;
@@ -841,18 +843,23 @@ module tb_hjoin;
   endtask
 
   // One key in a small area, so the chain lives in memory. A walk must have
-  // more than one line in flight, so the reads come in bursts.
+  // more than one line in flight, so the reads come in bursts, and each
+  // memory chain line is written once.
   task automatic memory_walk_case(string name, int unsigned area);
     logic [127:0] order[$];
     longint unsigned start;
     longint unsigned walk_cycles;
     start = cycle;
+    chain_writes = 0;
+    chain_written.delete();
     join_case(name, JoinInner, area, 64'h10_0000, order);
     walk_cycles = cycle - start;
     $display("PERF %s %0d chain lines in %0d requests, %0d cycles", name, chain_reads,
              chain_requests, walk_cycles);
     check({name, "_in_bursts"}, chain_requests != 0 && chain_reads >= 4 * chain_requests, $sformatf(
           "%0d lines in %0d requests", chain_reads, chain_requests));
+    check({name, "_written_once"}, chain_writes != 0 && chain_writes == chain_written.num(),
+          $sformatf("%0d writes to %0d lines", chain_writes, chain_written.num()));
   endtask
 
   // Kill a probe once its chain reads are on the port. The pass must end
@@ -924,6 +931,20 @@ module tb_hjoin;
     chain_reads = 0;
     chain_requests = 0;
     memory_walk_case("memory_chain_bursts", 50);
+
+    // More memory chains than the build caches, so partly filled lines are
+    // evicted and written before they are full
+    foreach (kinds[k]) begin
+      set_stalls(10);
+      fill(150, 60, 12);
+      chain_writes = 0;
+      chain_written.delete();
+      join_case($sformatf("memory_chains_evicted_%s", kinds[k].name()), kinds[k], 50, 64'h10_0000,
+                order_a);
+      check($sformatf("memory_chains_evicted_%s_used_memory", kinds[k].name()),
+            chain_written.num() > 4 && chain_writes == chain_written.num(), $sformatf(
+            "%0d writes to %0d memory chain lines", chain_writes, chain_written.num()));
+    end
 
     // Kill while a memory chain is walked, then a clean join
     set_stalls(10);
