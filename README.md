@@ -74,6 +74,7 @@ The features below run end to end in the top-level tests (`make test`).
 | JOIN on chip of every join type, with keys of 4 to 68 normalized bytes confirmed by a full-key compare, nullable keys, duplicates on both sides, empty sides, single rows, -0.0 matching +0.0, and NaN and nulls under every ordering | test_join_nullable_key, test_join_string_keys, test_join_duplicates, test_join_empty_sides, test_join_single_rows, test_join_float_zero, test_join_build_same_bucket, test_join_float_special_orders |
 | Partitioned JOIN of a build side above the on-chip limit, with a memory error on a partition read | test_join_chain_error, and test_join_large_build of `make -f dv/test.mk perf` |
 | Partitioned JOIN of 13,108 equal 64-byte build keys, whose partition spills its chain into the scratch region | test_join_chain_spill |
+| Partitioned JOIN of 100,000 equal 8-byte build keys, with 21,043 chain lines in the scratch region | test_join_dup_key_chain_area of `make -f dv/test.mk perf` |
 | RESUME of a SORT many times, after an abort of another queue, and with a corrupted continuation | test_sort_resume_chain, test_sort_resume_after_abort, test_resume_bad_continuation |
 | Random mix of SORT, PARTITION, JOIN, barriers, RESUME, errors and aborts over many queues | test_random_mix_1 to test_random_mix_6, test_random_mix_suspend_abort |
 | Performance counters, interrupt and error-log addresses of job errors, a job error followed by an error on its completion record write, and the address of a failing filter program burst | test_counters_irq, test_errlog_addresses, test_errlog_job_and_record, test_errlog_program_burst |
@@ -172,7 +173,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 
 | Issue | Reason |
 |-------|--------|
-| test_join_dup_key_chain_area (100,000 copies of one key) had written 8,447 bursts by cycle 600,000 and was still running, so it moved to the perf list | A rate problem. About 63,000 of its tuples are chained in memory, and every tuple added to a chain line in memory writes that line again. The chain writer could have four writes without a B response, so it wrote about one line every 75 cycles at 300 cycles of write latency. It now has 16, which has not yet been run at the top level. Writing a memory chain line only when it is full or leaves the chain cache would cut the writes to a third |
+| test_join_dup_key_chain_area (100,000 copies of one key) stays in the perf list. It ends OK after about 1.0 million cycles and 675 s of wall time on a loaded machine, too long for `make test` | Its 21,043 memory chain lines are now written once each, about one every 21 cycles with 16 writes unanswered, and the probe then walks them at about 16 lines every 255 cycles (next row) |
 | A memory chain walk is limited to about 16 lines a read latency | The chain reader owns one 16-beat reorder-buffer slot in opw_rd, so one burst is on the port at a time |
 | Join probe at 1.98 probes a cycle at the top level (before the full-key compare) and 1.49 in the unit testbench, against 2.5, and 0.04 probes a cycle in the unit testbench when every long key shares one 8-byte prefix | A chain walk blocks the probe group behind it and the probe request buffers are two deep. Long keys have up to 16 full-key compares in flight, but a chain walk of long keys waits for one compare result at a time |
 | Chain matches leave at up to three pairs a beat, and right outer joins and long keys at one | Pairs of different chain lines are not packed into one beat |
