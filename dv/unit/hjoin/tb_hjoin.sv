@@ -933,17 +933,30 @@ module tb_hjoin;
     memory_walk_case("memory_chain_bursts", 50);
 
     // More memory chains than the build caches, so partly filled lines are
-    // evicted and written before they are full
+    // evicted and written before they are full. The end of the build writes
+    // at most four partly filled lines, the rest are evictions.
     foreach (kinds[k]) begin
+      int unsigned partial;
       set_stalls(10);
       fill(150, 60, 12);
       chain_writes = 0;
       chain_written.delete();
       join_case($sformatf("memory_chains_evicted_%s", kinds[k].name()), kinds[k], 50, 64'h10_0000,
                 order_a);
-      check($sformatf("memory_chains_evicted_%s_used_memory", kinds[k].name()),
-            chain_written.num() > 4 && chain_writes == chain_written.num(), $sformatf(
-            "%0d writes to %0d memory chain lines", chain_writes, chain_written.num()));
+      partial = 0;
+      foreach (chain_written[addr]) begin
+        bit open_line;
+        open_line = 1'b0;
+        for (int s = 0; s < 3; s++) if (chain_mem[addr][s*128+64+:64] == '1) open_line = 1'b1;
+        if (open_line) partial++;
+      end
+      check($sformatf("memory_chains_evicted_%s_written_once", kinds[k].name()),
+            chain_writes == chain_written.num() && partial > 4, $sformatf(
+            "%0d writes to %0d memory chain lines, %0d partly filled",
+            chain_writes,
+            chain_written.num(),
+            partial
+            ));
     end
 
     // Kill while a memory chain is walked, then a clean join
