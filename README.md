@@ -124,11 +124,13 @@ are in doc/implementation.rst.
 
 ## 4. Running the tests
 
-Continuous integration runs the command below from the repository root. The
-four targets are independent, so they run side by side, and each prints its
-output when it ends.
+Continuous integration runs the command below from the repository root. Lint,
+the tests and elaboration are independent, so they run side by side, and each
+prints its output when it ends. The mutant rows follow on their own, because
+their testbench builds beside the top-level build would need more memory than
+24 GB.
 
-    make -j4 -O lint test elab mutants
+    make -j3 -O lint test elab && make mutants
 
 `make test` builds the top-level Verilator model once, generates the test tables
 with NumPy, runs every test of dv/tests/tests.list and then every unit testbench
