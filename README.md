@@ -127,8 +127,8 @@ are in doc/implementation.rst.
 Continuous integration runs the command below from the repository root. Lint,
 the tests and elaboration are independent, so they run side by side, and each
 prints its output when it ends. The mutant rows follow on their own, because
-their testbench builds beside the top-level build would need more memory than
-24 GB.
+with their testbench builds beside the top-level build and elaboration the
+machine ran out of memory.
 
     make -j3 -O lint test elab && make mutants
 
