@@ -92,15 +92,15 @@ of the targets says so.
 |-----------------------------------------------------|------------------|---------------------------|-------------------------------------------------|
 | Doorbell handshake to fetch ARVALID, idle queue     | 16 cycles or less | 9 cycles                 | `make test` (test_dispatch_idle)                |
 | The same while two other queues run sorts           | 16 cycles or less | 9 cycles                 | `make test` (test_dispatch_under_load)          |
-| Sort of 1 Mi 16-byte records, run generation        | 3.4 records a cycle | 3.38 records a cycle (309,883 cycles) | `make -f dv/test.mk perf` (perf_sort_1m) |
+| Sort of 1 Mi 16-byte records, run generation        | 3.4 records a cycle | 3.38 records a cycle (310,215 cycles) | `make -f dv/test.mk perf` (perf_sort_1m) |
 | Same job, merge pass of 32 runs                     | 3.4 records a cycle | 3.67 records a cycle | `make -f dv/test.mk perf` (perf_sort_1m) |
-| Sort of sorted input, run generation and merge pass | 3.4 records a cycle | 3.39 and 3.66 records a cycle | `make -f dv/test.mk perf` (perf_merge_skewed) |
+| Sort of sorted input, run generation and merge pass | 3.4 records a cycle | 3.39 and 3.64 records a cycle | `make -f dv/test.mk perf` (perf_merge_skewed) |
 | Merge of sorted, reverse-sorted and all-equal 16-byte records, 300 cycles of latency | 3.4 records a cycle | 3.64, 3.65 and 3.65 records a cycle | `make -C dv/unit/merge test` (perf_merge_sorted, perf_merge_reverse, perf_merge_equal) |
 | Merge of random 16-byte records, and of four key values | 3.4 records a cycle | 3.70 and 0.81 records a cycle | `make -C dv/unit/merge test` (perf_merge_16b, perf_merge_few_keys) |
 | Merge of 64-byte keys with tied 8-byte prefixes, sorted 64-byte keys and all-equal 64-byte keys | 75 % of the write port (0.67 records a cycle) | 0.74, 0.67 and 0.67 records a cycle | `make -C dv/unit/merge test` (perf_merge_64b_prefix8, perf_merge_64b_sorted, perf_merge_64b_equal) |
 | Bitonic run generator alone, 16-byte records        | 3.4 records a cycle | 3.96 records a cycle   | `make -C dv/unit/bsort test`                    |
-| Join probe phase, 262,144 probes, 8-byte uniform keys | 2.5 probes a cycle | 1.98 probes a cycle before the full-key compare of opw_hjoin (the unit testbench gives 1.49 after it) | `make -f dv/test.mk perf` (perf_join_probe), `make -C dv/unit/hjoin test` |
-| The same with Zipf-like probe keys                  | 1.5 probes a cycle | 2.29 probes a cycle before the full-key compare (2.33 in the unit testbench after it) | `make -f dv/test.mk perf` (perf_join_probe_zipf) |
+| Join probe phase, 262,144 probes, 8-byte uniform keys | 2.5 probes a cycle | 1.87 probes a cycle (the unit testbench gives 1.53) | `make -f dv/test.mk perf` (perf_join_probe), `make -C dv/unit/hjoin test` |
+| The same with Zipf-like probe keys                  | 1.5 probes a cycle | 2.22 probes a cycle (2.05 in the unit testbench) | `make -f dv/test.mk perf` (perf_join_probe_zipf) |
 | Filter, 16-byte records, one to eight predicates on one column | 4 rows a cycle | 3.90 rows a cycle for each count | `make -C dv/unit/filt test` |
 | Filter, two predicates on the key and another column, and eight predicates on the key and seven 1-byte columns | 4 rows a cycle | 3.87 and 3.85 rows a cycle | `make -C dv/unit/filt test` |
 | Partitioner, 16-byte records, histogram and scatter passes, p = 10 | 4 records a cycle | 4.00 and 3.62 records a cycle (scatter 3.48 with Zipf keys, 3.31 at p = 4, 3.15 at p = 1) | `make -C dv/unit/part test`        |
@@ -111,14 +111,10 @@ of the targets says so.
 | opw_cmdq fetch pipeline model                       | no error within 5 minutes | no error, 7,826,279 states in 1,339 s on a loaded machine | `make model` |
 
 All top-level performance runs use 300 cycles of read and write-response
-latency and 5 percent random stalls on every channel. No run of perf.list was
-repeated after the split of the run generator, the key normalizer, the merge
-root, the read DMA scan, the queue table and the scheduler into layout units,
-the burst walk of memory chains and the changed chain term of the scratch
-region. perf_merge_skewed and perf_sort_1m were run on the tree before those
-changes, perf_join_probe, perf_join_probe_zipf and perf_scan_rates before the
-earlier changes to opw_hjoin, opw_rd and opw_merge, and perf_sort_long_keys has
-not been repeated. The unit testbench figures were measured on this tree, and
+latency and 5 percent random stalls on every channel. perf_sort_1m, perf_merge_skewed,
+perf_join_probe and perf_join_probe_zipf were run on this tree. perf_scan_rates
+was run before the changes to opw_rd and opw_hjoin of this tree and has not
+been repeated. The unit testbench figures were measured on this tree, and
 the dispatch figures by `make test` on this tree. Synthesis and layout results
 are in doc/implementation.rst.
 
@@ -180,11 +176,11 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 |-------|--------|
 | test_join_dup_key_chain_area (100,000 copies of one key) stays in the perf list. It ends OK after about 1.0 million cycles and 675 s of wall time on a loaded machine, too long for `make test` | Its 21,043 memory chain lines are now written once each, about one every 21 cycles with 16 writes unanswered, and the probe then walks them at about 16 lines every 255 cycles (next row) |
 | A memory chain walk is limited to about 16 lines a read latency | The chain reader owns one 16-beat reorder-buffer slot in opw_rd, so one burst is on the port at a time |
-| Join probe at 1.98 probes a cycle at the top level (before the full-key compare) and 1.49 in the unit testbench, against 2.5, and 0.04 probes a cycle in the unit testbench when every long key shares one 8-byte prefix | A chain walk blocks the probe group behind it and the probe request buffers are two deep. Long keys have up to 16 full-key compares in flight, but a chain walk of long keys waits for one compare result at a time |
+| Join probe at 1.87 probes a cycle at the top level and 1.53 in the unit testbench, against 2.5, and 0.04 probes a cycle in the unit testbench when every long key shares one 8-byte prefix | A chain walk blocks the probe group behind it and the probe request buffers are two deep. Long keys have up to 16 full-key compares in flight, but a chain walk of long keys waits for one compare result at a time |
 | Chain matches leave at up to three pairs a beat, and right outer joins and long keys at one | Pairs of different chain lines are not packed into one beat |
 | The partitioner scatters 3.15 to 3.62 records a cycle against 4 (3.62 at p = 10, 3.31 at p = 4, 3.15 at p = 1, `make -C dv/unit/part test`) | The staging area of a partition is single-buffered, so a partition that has just flushed waits for the flush read before it stages its next line |
 | Long string predicates run at 0.49 rows a cycle for 64-byte strings | A string column over 8 bytes is compared 8 bytes a cycle for one value at a time |
-| Run generation of the 1 Mi-record sort reaches 3.38 records a cycle against 3.4 (perf_sort_1m), and sorted input 3.39 (perf_merge_skewed), on the tree before the layout splits | The stall count of the run shows the scan waiting on the normalizer and the normalizer waiting on the bitonic network. The normalizer alone gives 4.00 rows a cycle and the bitonic network alone 3.96 records a cycle in their unit testbenches, so the writer's wait for merge0 to free a half of the group area is the likely limit. merge0 frees a half once every leaf has read its run, and a leaf reads ahead only as far as its code ring of 8 lines, which is one set run of 16-byte records. A half is therefore freed only when merge0 has nearly drained the set before it. A ring of 16 lines passed all 44 tests of the merge unit testbench, but the sorted, reverse-sorted and all-equal 16-byte merges fell to 3.55, 3.57 and 3.56 records a cycle, so it was not taken. perf_sort_1m and perf_merge_skewed have not been run again on this tree |
+| Run generation of the 1 Mi-record sort reaches 3.38 records a cycle against 3.4 (perf_sort_1m), and sorted input 3.39 (perf_merge_skewed), also on this tree after the layout splits | The stall count of the run shows the scan waiting on the normalizer and the normalizer waiting on the bitonic network. The normalizer alone gives 4.00 rows a cycle and the bitonic network alone 3.96 records a cycle in their unit testbenches, so the writer's wait for merge0 to free a half of the group area is the likely limit. merge0 frees a half once every leaf has read its run, and a leaf reads ahead only as far as its code ring of 8 lines, which is one set run of 16-byte records. A half is therefore freed only when merge0 has nearly drained the set before it. A ring of 16 lines passed all 44 tests of the merge unit testbench, but the sorted, reverse-sorted and all-equal 16-byte merges fell to 3.55, 3.57 and 3.56 records a cycle, so it was not taken. |
 | Merge of four key values at 0.81 records a cycle in the merge unit testbench | Few-key input changes leaf often |
 | Bitonic run generator below port rate for 32-byte slots (1.20 records a cycle) and all-equal 80-byte keys (0.11) | Keys over 8 bytes are sorted one group at a time through the tie-break rounds |
 | A JOIN resumes by building and probing again (a partitioned JOIN partitions again and goes to the saved partition), and a SORT suspended in run generation generates its run again | Only a merge pass saves the position of every run in its continuation |
@@ -195,7 +191,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | The full-size `make synth` has not finished | The hierarchical run with merged module copies reached technology mapping at 4.8 GB after 68 minutes and was stopped when the machine ran short of memory (doc/implementation.rst, section 4.1.1). A later run with one core was ended by the kernel's out-of-memory killer in technology mapping after 29 minutes, at 2.9 GB, while several simulator builds ran beside it |
 | The bank slice opw_spm_bank is not routed | After two layout attempts, global routing ended with 14 overflowed edges. The best figure is -11.35 ps of setup slack after clock tree synthesis. Two further runs did not get past placement within their sessions |
 | Random row-ID gathers run at 0.063 rows a cycle, and four-column random gathers at 0.016 | One burst per gathered row under the scan's cap of 20 read IDs. Two attempts to lend idle read IDs to the gather reached 0.174 and 0.114 rows a cycle in the rd unit testbench, but let control reads wait over the 600 cycles that test_rd_stalled_consumer allows, so neither was kept |
-| opw_sched_seq.sv holds 665 lines, of which about 100 are its port list | The sequencer state machine was kept in one file after its context RAM, descriptor stage and JOIN steps moved out |
+| opw_sched_seq.sv holds 687 lines, of which about 100 are its port list | The sequencer state machine was kept in one file after its context RAM, descriptor stage and JOIN steps moved out |
 | `duplicates` still lists 31 pairs in rtl/hjoin, mostly port lists, stability assertions and instance blocks | The remaining pairs were not reworked |
 | The opw_cmdq pipeline model took 1,339 s, over the 5-minute limit of `make model` | The context read stage added for the RAM-based queue contexts grew the model by 16 percent. The run was made on a loaded machine and was not repeated after the split of opw_cmdq |
 | Mutant M34 of opw_hjoin is waived as equivalent on an argument, not proved, and M31 and M35 are killed only by testbench checks of internal flags during reset | A dsec proof of M34 needs opw_hjoin_probe, and the RAM cut of dv/mutants/prove leaves read data of its walk row buffer undriven there, so the proof could not be run. The faults of M31 and M35 cannot be seen at the ports of their units, and their proofs were not decided (dv/mutants/README.rst, section 4) |
