@@ -68,9 +68,10 @@ R8    A sorted or low-cardinality input drains    Major     A 128 KiB staging po
       latency, so the pass runs near 0.8                    key is smallest.
       records a cycle.
 R9    At 80 percent occupancy with two choices    Major     Overflow chains use an on-chip overflow     perf_join_probe
-      about 4 percent of buckets overflow, so               area first and continue in memory only      (known issue)
-      about 8 percent of probes wait 300                    when it is full.
-      cycles on a chain in memory.
+      about 4 percent of buckets overflow, so               area first and continue in memory only      (known issue),
+      about 8 percent of probes wait 300                    when it is full.                            test_join_chain_spill
+      cycles on a chain in memory.                                                                      test_join_dup_key_chain_area
+                                                                                                        (perf list)
 R10   A 64-byte merge node compares two 64-byte   Critical  Nodes carry a 64-bit key code and the       perf_sort_long_keys
       keys in its one-cycle select loop, which              leaf index, records stay in the leaf
       misses 1876 ps, and 31 such nodes exceed              FIFOs, and equal codes fall back to a
@@ -113,9 +114,9 @@ Case  Failing case                                Severity  Rule                
                                                             13.3).
 4     A build side of billions of rows is         Major     Both sides are partitioned by hash, an      test_join_large_build (perf
       partitioned once, and a large partition               oversized partition is partitioned again    list)
-      spills into long memory chains that each              with fresh hash bits, and chains remain
-      cost 300 cycles a hop.                                only for duplicates that hashing cannot
-                                                            separate (section 12.3).
+      spills into long memory chains that each              with fresh hash bits, and chains remain     test_join_chain_spill,
+      cost 300 cycles a hop.                                only for duplicates that hashing cannot     test_join_dup_key_chain_area
+                                                            separate (section 12.3).                    (perf list)
 5     Packet fetches, signal reads and            Major     Packet fetch has read ID 0 with a pool of   test_dispatch_under_load
       descriptor reads share one control read               16 single-beat reads in flight, and
       ID. A slow descriptor read holds every                signal reads and job control reads have
