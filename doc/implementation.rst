@@ -436,6 +436,30 @@ congestion of the densest 2 percent of the slice stayed above 1.1 after three
 inflation rounds. The run was slowed by the load of the machine, and gives no
 route, DRC count or extracted slack. The bank slice is still not routed.
 
+A fifth run, ``make pnr UNIT=opw_spm_bank NUM_CORES=1`` from an empty work
+folder, placed the global placer in its timing-driven mode without the
+routability mode. It finished placement and clock tree synthesis and was in
+global routing when the session ended. Its stages are listed in the table
+below, with the worst setup slack at the slow corner after each stage. The
+machine ran several simulator builds at the same time, so the wall times are
+long.
+
+=====================  ===========  ==========================================================
+Stage                  Wall time    Figures
+=====================  ===========  ==========================================================
+Synthesis              1.4 min      15,775 cells and 32 macros
+Floorplan              6.7 min      WC setup +336.9 ps
+Macro placement        7.3 min      \-
+Global placement       66.2 min     WC setup -139.0 ps
+Resizing               22.4 min     WC setup -79.2 ps
+Detailed placement     53.9 min     WC setup -69.4 ps
+Clock tree synthesis   finished     WC setup -16.95 ps, total negative slack -33.4 ps
+=====================  ===========  ==========================================================
+
+The run gives no route, DRC count or extracted slack yet. The best figure of
+the bank slice is therefore -11.35 ps of setup slack after clock tree
+synthesis, from the second run.
+
 =====================
 5. Findings
 =====================

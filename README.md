@@ -189,7 +189,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | Negative setup slack after synthesis in opw_hjoin_probe_emit (-353.1 ps, from join_type_i to load_ecc_o) and opw_merge_fetch (-84.5 ps, through two unbuffered nets to a register-file read address). The wrappers opw_rd (-2,621.4 ps), opw_rd_scan (-921.6 ps) and opw_wr (-88.5 ps) failed in runs with the hierarchy kept, before their splits, and have not been run again as a whole | The paths are listed in Opuwo-DBA Implementation, section 4.1.2. Every other synthesized layout unit meets setup, among them opw_rd_gather (+169.6 ps) and opw_merge_refill (+17.5 ps) after the changes of sections 5.4.3 and 5.8 |
 | opw_hjoin_build and opw_hjoin_walk have no synthesis figure of their own, opw_hjoin as a whole has none, and several rows of the synthesis table were run on RTL older than the tree, as the table notes | The build unit was still in ABC after 18 minutes and the walker was queued behind it when the figures were recorded. The whole join stopped in ABC after 25 minutes. The older rows were not run again |
 | The full-size `make synth` has not finished | The hierarchical run with merged module copies reached technology mapping at 4.8 GB after 68 minutes and was stopped when the machine ran short of memory (doc/implementation.rst, section 4.1.1). A later run with one core was ended by the kernel's out-of-memory killer in technology mapping after 29 minutes, at 2.9 GB, while several simulator builds ran beside it |
-| The bank slice opw_spm_bank is not routed | After two layout attempts, global routing ended with 14 overflowed edges. The best figure is -11.35 ps of setup slack after clock tree synthesis. Two further runs did not get past placement within their sessions |
+| The bank slice opw_spm_bank is not routed | After two layout attempts, global routing ended with 14 overflowed edges. The best figure is -11.35 ps of setup slack after clock tree synthesis. Two further runs did not get past placement within their sessions. A fifth run without the routability mode finished placement and clock tree synthesis (-16.95 ps) and was in global routing when its session ended |
 | Random row-ID gathers run at 0.063 rows a cycle, and four-column random gathers at 0.016 | One burst per gathered row under the scan's cap of 20 read IDs. Two attempts to lend idle read IDs to the gather reached 0.174 and 0.114 rows a cycle in the rd unit testbench, but let control reads wait over the 600 cycles that test_rd_stalled_consumer allows, so neither was kept |
 | opw_sched_seq.sv holds 687 lines, of which about 100 are its port list | The sequencer state machine was kept in one file after its context RAM, descriptor stage and JOIN steps moved out |
 | `duplicates` still lists 31 pairs in rtl/hjoin, mostly port lists, stability assertions and instance blocks | The remaining pairs were not reworked |
