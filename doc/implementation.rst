@@ -437,7 +437,7 @@ inflation rounds. The run was slowed by the load of the machine, and gives no
 route, DRC count or extracted slack. The bank slice is still not routed.
 
 A fifth run, ``make pnr UNIT=opw_spm_bank NUM_CORES=1`` from an empty work
-folder, placed the global placer in its timing-driven mode without the
+folder, ran the global placer in its timing-driven mode without the
 routability mode. It finished placement and clock tree synthesis and was in
 global routing when the session ended. Its stages are listed in the table
 below, with the worst setup slack at the slow corner after each stage. The
