@@ -196,5 +196,5 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | The opw_cmdq pipeline model took 1,339 s, over the 5-minute limit of `make model` | The context read stage added for the RAM-based queue contexts grew the model by 16 percent. The run was made on a loaded machine and was not repeated after the split of opw_cmdq |
 | The mutant rows of opw_merge do not run in CI. `make mutants` without UNITS runs them, and every one was killed by the quick merge set in runs of two rows at a time | The quick merge set builds its testbench without C++ optimization. In a full `make mutants` run the seven merge rows that start first, beside other work on the machine, ran past the row limit of 1,900 s without finishing their builds, while the two that started later were killed in 371 s each. Where that build spends its time has not been measured |
 | Mutant M34 of opw_hjoin is waived as equivalent on an argument, not proved, and M31 and M35 are killed only by testbench checks of internal flags during reset | A dsec proof of M34 needs opw_hjoin_probe, and the RAM cut of dv/mutants/prove leaves read data of its walk row buffer undriven there, so the proof could not be run. The faults of M31 and M35 cannot be seen at the ports of their units, and their proofs were not decided (dv/mutants/README.rst, section 4) |
-| `make lint test elab mutants` runs past an hour even on 8 cores, and would take several hours on 2 | In the last full run on 8 cores the lint took 9 minutes, the top-level simulator 14 minutes to build (46 minutes of compile time), the top-level tests 6,124 s of simulation, the hash-join unit testbench over 16 minutes to build, and the mutant rows 36 minutes of CPU time. The wall limits of dv/tests/tests.list are set at twice the times of that run. With every mutant row in `make mutants`, the 36 rows outside the hash join took 5,036 s of CPU time in two runs at `JOBS=2`, and each of the hash-join rows builds the hash-join unit testbench again |
+| The CI command would take well over an hour on 2 cores | On 8 cores, with no other work on the machine, `.ci/run` took 35 minutes: lint, the tests and elaboration side by side for 30 minutes (the top-level tests 5,206 s of simulation in an earlier run), then the 32 mutant rows outside the merge unit for 437 s. The wall limits of dv/tests/tests.list are set at two to three times the times of a run on a loaded machine |
 | Coverage and formal targets are not provided | They join CI once every unit runs at the top level |
