@@ -409,7 +409,25 @@ module opw_hjoin_probe_emit
       .chain_rd_rsp_ready_o(chain_rd_rsp_ready_o)
   );
 
-  assign load       = emit_ready && items_left == '0 && !walk_active_q && !walk_busy;
+  // The group is done when the picks take every item left. That is decided
+  // from the registered items alone, so the command fields and the output
+  // ready do not run through the four pick stages to the load outputs.
+  logic [$clog2(Items+1)-1:0] item_count;
+  logic                       chain_pending;
+  logic                       items_done;
+
+  always_comb begin
+    item_count    = '0;
+    chain_pending = 1'b0;
+    for (int i = 0; i < Items; i++) begin
+      item_count = item_count + ($clog2(Items + 1))'(items_q[i]);
+      if (i % LaneItems == ChainItem && items_q[i]) chain_pending = 1'b1;
+    end
+    items_done = (items_q == '0) ||
+        (emit_free && !chain_pending && (item_count <= (right ? 1 : 4)));
+  end
+
+  assign load       = emit_ready && items_done && !walk_active_q && !walk_busy;
   assign load_o     = load;
   assign load_ecc_o = load && emit_ecc;
 
@@ -584,6 +602,9 @@ module opw_hjoin_probe_emit
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  items_done_matches_picks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) items_done == (items_left == '0));
 
   stream_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
