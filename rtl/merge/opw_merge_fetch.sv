@@ -464,8 +464,7 @@ module opw_merge_fetch
   logic                                                       fill_valid;
   leaf_t                                                      fill_leaf;
   logic        [LeafWidth+CodePtrWidth-1:0]                   fill_addr;
-  logic                                                       fill_valid_q;
-  leaf_t                                                      fill_leaf_q;
+  logic        [                Leaves-1:0]                   fill_back_q;
   leaf_t                                                      last_fill_q;
   line_codes_t                                                fill_data;
   logic        [                Leaves-1:0][CodePtrWidth-1:0] fill_slot;
@@ -547,7 +546,7 @@ module opw_merge_fetch
     // them, and a pushed entry joins the front directly when every entry
     // ahead of it is there. An end-only entry never writes the RAM, because
     // its codes are never used.
-    assign fill_back = fill_valid_q && fill_leaf_q == leaf_t'(l);
+    assign fill_back = fill_back_q[l];
     assign front_after_pop = front_count_q - FrontCountWidth'(code_pop[l]);
     assign front_after_fill = front_after_pop + FrontCountWidth'(fill_back);
     assign push_front       = code_push[l] &&
@@ -679,20 +678,18 @@ module opw_merge_fetch
     fill_addr = {fill_leaf, fill_slot[fill_leaf]};
   end
 
+  // The returning fill is kept one-hot, because its decode was on the path
+  // from the fill pick back to the RAM read address
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_valid_q <= 1'b0;
-      last_fill_q  <= leaf_t'(Leaves - 1);
+      fill_back_q <= '0;
+      last_fill_q <= leaf_t'(Leaves - 1);
     end else if (flush_i) begin
-      fill_valid_q <= 1'b0;
+      fill_back_q <= '0;
     end else begin
-      fill_valid_q <= fill_valid;
+      for (int l = 0; l < Leaves; l++) fill_back_q[l] <= fill_valid && (fill_leaf == leaf_t'(l));
       if (fill_valid) last_fill_q <= fill_leaf;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fill_valid) fill_leaf_q <= fill_leaf;
   end
 
   opw_ram_1r1w #(
