@@ -111,6 +111,7 @@ module opw_hjoin_walk
   logic req_valid_q;
   where_t req_q;
   logic [CountWidth-1:0] req_last_q;  // lines of the request minus one
+  addr_t req_addr_q;
   logic [CountWidth:0] issue_lines;
   logic [RingWidth:0] ring_room;
   logic kind_ok;
@@ -145,8 +146,18 @@ module opw_hjoin_walk
   assign spm_valid_o = req_valid_q && !req_q.memory;
   assign spm_line_o = SpmLineWidth'(req_q.line);
   assign chain_rd_req_valid_o = req_valid_q && req_q.memory;
+
+  // The burst address is formed when the request is loaded, because the chain
+  // base would otherwise reach the request port through a 64-bit add
+  always_ff @(posedge clk_i) begin
+    if (issue_go) begin
+      req_addr_q <= chain_base_i +
+          {26'd0, issue_q.line - ptr_t'(CountWidth'(issue_lines - 1'b1)), 6'd0};
+    end
+  end
+
   assign chain_rd_req_o = '{
-          addr: chain_base_i + {26'd0, req_q.line - ptr_t'(req_last_q), 6'd0},
+          addr: req_addr_q,
           beats: 16'(req_last_q) + 16'd1,
           pasid: pasid_i,
           job: job_i
@@ -448,6 +459,11 @@ module opw_hjoin_walk
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  request_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chain_rd_req_valid_o |->
+      req_addr_q == chain_base_i + {26'd0, req_q.line - ptr_t'(req_last_q), 6'd0});
 
   start_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !active_q);
