@@ -120,6 +120,7 @@ rtl/hjoin/opw_hjoin_rdport.sv
 rtl/hjoin/opw_hjoin_verify.sv
 rtl/hjoin/opw_hjoin_store.sv
 rtl/hjoin/opw_hjoin_rowfetch.sv
+rtl/hjoin/opw_hjoin_probe_ports.sv
 rtl/hjoin/opw_hjoin_probe_read.sv
 rtl/hjoin/opw_hjoin_probe_confirm.sv
 rtl/hjoin/opw_hjoin_probe_emit.sv

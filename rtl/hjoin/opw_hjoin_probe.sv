@@ -84,45 +84,87 @@ module opw_hjoin_probe
   logic mark_rsp_valid;
   spm_req_t [3:0] verify_req;
   logic [3:0] verify_req_valid;
+  spm_line_t [ProbePorts-1:0] port_line;
+  logic [ProbePorts-1:0] port_push;
+  logic [ProbePorts-1:0] port_ready;
+  logic [ProbePorts-1:0] port_rsp_valid;
+  logic [ProbePorts-1:0] port_pop;
 
   opw_hjoin_probe_read u_read (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .job_i             (job_i),
-      .long_i            (long_i),
-      .go_i              (running_q && !stop_q),
-      .in_i              (in_i),
-      .in_valid_i        (in_valid_i),
-      .in_bloom_i        (in_bloom_i),
-      .dispatch_o        (dispatch),
-      .head_o            (head),
-      .head_valid_o      (head_valid),
-      .head_pop_i        (head_pop),
-      .rsp_head_o        (rsp_head),
-      .lane_match_o      (lane_match),
-      .port_link_o       (port_link),
-      .lane_walk_o       (lane_walk),
-      .head_ready_o      (head_ready),
-      .head_ecc_o        (head_ecc),
-      .idle_o            (read_idle),
-      .walk_line_i       (walk_line),
-      .walk_valid_i      (walk_valid),
-      .walk_ready_o      (walk_ready),
-      .walk_rsp_valid_o  (walk_rsp_valid),
-      .mark_line_i       (mark_line),
-      .mark_valid_i      (mark_valid),
-      .mark_ready_o      (mark_ready),
-      .mark_rsp_valid_o  (mark_rsp_valid),
-      .verify_req_i      (verify_req),
-      .verify_req_valid_i(verify_req_valid),
-      .spm_rd_req_o      (spm_rd_req_o),
-      .spm_rd_req_valid_o(spm_rd_req_valid_o),
-      .spm_rd_req_ready_i(spm_rd_req_ready_i),
-      .spm_rd_rsp_i      (spm_rd_rsp_i),
-      .spm_rd_rsp_valid_i(spm_rd_rsp_valid_i)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .go_i            (running_q && !stop_q),
+      .in_i            (in_i),
+      .in_valid_i      (in_valid_i),
+      .in_bloom_i      (in_bloom_i),
+      .dispatch_o      (dispatch),
+      .head_o          (head),
+      .head_valid_o    (head_valid),
+      .head_pop_i      (head_pop),
+      .lane_match_o    (lane_match),
+      .port_link_o     (port_link),
+      .lane_walk_o     (lane_walk),
+      .head_ready_o    (head_ready),
+      .head_ecc_o      (head_ecc),
+      .port_line_o     (port_line),
+      .port_push_o     (port_push),
+      .port_ready_i    (port_ready),
+      .port_rsp_i      (rsp_head),
+      .port_rsp_valid_i(port_rsp_valid),
+      .port_pop_o      (port_pop)
   );
 
-  assign in_ready_o = dispatch || (stop_q && running_q);
+  // The read ports are split into two halves, each a layout unit. The upper
+  // half also holds the port that the walker and the match-bit reads share,
+  // and the lower half drives its side outputs low.
+  localparam int unsigned HalfPorts = ProbePorts / 2;
+
+  logic [1:0] ports_idle;
+  logic [1:0] walk_ready_half;
+  logic [1:0] walk_rsp_valid_half;
+  logic [1:0] mark_ready_half;
+  logic [1:0] mark_rsp_valid_half;
+
+  for (genvar h = 0; h < 2; h++) begin : g_ports
+    opw_hjoin_probe_ports #(
+        .First(h * HalfPorts)
+    ) u_ports (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .job_i             (job_i),
+        .long_i            (long_i),
+        .line_i            (port_line[h*HalfPorts+:HalfPorts]),
+        .push_i            (port_push[h*HalfPorts+:HalfPorts]),
+        .ready_o           (port_ready[h*HalfPorts+:HalfPorts]),
+        .rsp_head_o        (rsp_head[h*HalfPorts+:HalfPorts]),
+        .rsp_head_valid_o  (port_rsp_valid[h*HalfPorts+:HalfPorts]),
+        .rsp_pop_i         (port_pop[h*HalfPorts+:HalfPorts]),
+        .idle_o            (ports_idle[h]),
+        .walk_line_i       (walk_line),
+        .walk_valid_i      (walk_valid),
+        .walk_ready_o      (walk_ready_half[h]),
+        .walk_rsp_valid_o  (walk_rsp_valid_half[h]),
+        .mark_line_i       (mark_line),
+        .mark_valid_i      (mark_valid),
+        .mark_ready_o      (mark_ready_half[h]),
+        .mark_rsp_valid_o  (mark_rsp_valid_half[h]),
+        .verify_req_i      (verify_req[2*h+:2]),
+        .verify_req_valid_i(verify_req_valid[2*h+:2]),
+        .spm_rd_req_o      (spm_rd_req_o[h*HalfPorts+:HalfPorts]),
+        .spm_rd_req_valid_o(spm_rd_req_valid_o[h*HalfPorts+:HalfPorts]),
+        .spm_rd_req_ready_i(spm_rd_req_ready_i[h*HalfPorts+:HalfPorts]),
+        .spm_rd_rsp_i      (spm_rd_rsp_i[h*HalfPorts+:HalfPorts]),
+        .spm_rd_rsp_valid_i(spm_rd_rsp_valid_i[h*HalfPorts+:HalfPorts])
+    );
+  end
+
+  assign read_idle      = ports_idle == '1;
+  assign walk_ready     = |walk_ready_half;
+  assign walk_rsp_valid = |walk_rsp_valid_half;
+  assign mark_ready     = |mark_ready_half;
+  assign mark_rsp_valid = |mark_rsp_valid_half;
+
+  assign in_ready_o     = dispatch || (stop_q && running_q);
 
   // ===========================================================================
   // Full-key compare of long keys

@@ -22,6 +22,7 @@ SOURCES := \
 	$(ROOT)/rtl/hjoin/opw_hjoin_verify.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_store.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_rowfetch.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_probe_ports.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_probe_read.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_probe_confirm.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_probe_emit.sv \
