@@ -362,7 +362,9 @@ module opw_sched_plan
   // 24 bytes.
   logic [63:0] chain_bytes;
 
-  assign chain_bytes = (slot_units == 3'd1) ?
+  // The registered slot multiple is used, because the one formed from the key
+  // columns ran from job_i through the two adds to split_q
+  assign chain_bytes = (slot_units_q == 3'd1) ?
       (table_i.row_count << 4) + (table_i.row_count << 3) : required_q;
 
   always_ff @(posedge clk_i) begin
@@ -402,6 +404,10 @@ module opw_sched_plan
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  slot_units_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == PlanArea |-> slot_units_q == slot_units);
+
   no_restart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == PlanIdle);
 
