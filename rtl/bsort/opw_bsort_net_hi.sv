@@ -1,5 +1,5 @@
 // =============================================================================
-// opw_bsort_net_hi.sv : Last level of the bitonic network
+// opw_bsort_net_hi.sv : Last five stages of the bitonic network
 // =============================================================================
 
 module opw_bsort_net_hi
@@ -22,8 +22,8 @@ module opw_bsort_net_hi
   opw_bsort_ranks #(
       .T         (T),
       .Tag       (Tag),
-      .FirstStage(6),
-      .Stages    (4)
+      .FirstStage(LoStages),
+      .Stages    (NetStages - LoStages)
   ) u_ranks (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -41,6 +41,18 @@ module opw_bsort_net_hi
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Every block of eight leaves the first three levels, which end with the
+  // first stage here, sorted alternately ascending and descending
+  for (genvar i = 1; i < NetWays; i++) begin : g_blocks
+    if (i % 8 != 0) begin : g_inner
+      localparam bit Ascending = ((i & 8) == 0);
+      blocks_sorted :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          u_ranks.level_valid[1] |-> (u_ranks.level[1][i-1] <= u_ranks.level[1][i]) == Ascending ||
+          u_ranks.level[1][i-1] == u_ranks.level[1][i]);
+    end
+  end
+
   for (genvar i = 1; i < NetWays; i++) begin : g_sorted
     output_sorted :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

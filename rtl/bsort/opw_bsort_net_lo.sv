@@ -1,5 +1,5 @@
 // =============================================================================
-// opw_bsort_net_lo.sv : First three levels of the bitonic network
+// opw_bsort_net_lo.sv : First five stages of the bitonic network
 // =============================================================================
 
 module opw_bsort_net_lo
@@ -51,7 +51,7 @@ module opw_bsort_net_lo
       .T         (T),
       .Tag       (Tag),
       .FirstStage(0),
-      .Stages    (6)
+      .Stages    (LoStages)
   ) u_ranks (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -69,15 +69,15 @@ module opw_bsort_net_lo
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // Every block of eight leaves the first three levels sorted, alternately
-  // ascending and descending
+  // Every block of four leaves the first two levels (three stages) sorted,
+  // alternately ascending and descending
   for (genvar i = 1; i < NetWays; i++) begin : g_blocks
-    if (i % 8 != 0) begin : g_inner
-      localparam bit Ascending = ((i & 8) == 0);
+    if (i % 4 != 0) begin : g_inner
+      localparam bit Ascending = ((i & 4) == 0);
       blocks_sorted :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          out_valid_o |-> (out_data_o[i-1] <= out_data_o[i]) == Ascending ||
-          out_data_o[i-1] == out_data_o[i]);
+          u_ranks.level_valid[3] |-> (u_ranks.level[3][i-1] <= u_ranks.level[3][i]) == Ascending ||
+          u_ranks.level[3][i-1] == u_ranks.level[3][i]);
     end
   end
 `endif

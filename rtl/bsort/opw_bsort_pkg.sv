@@ -5,6 +5,8 @@
 package opw_bsort_pkg;
 
   localparam int unsigned NetWays = 16;
+  localparam int unsigned NetStages = 10;  // four levels of 1 to 4 stages
+  localparam int unsigned LoStages = 5;  // stages in opw_bsort_net_lo
   localparam int unsigned GroupRecords = 32;
   localparam int unsigned GroupsPerHalf = 32;
   localparam int unsigned PosWidth = 5;
