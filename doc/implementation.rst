@@ -217,24 +217,20 @@ opw_cmdq_access           5,987     5                            +384.8 ps    sy
 opw_cmdq_state            19,633    none                         +285.0 ps    synth-unit
 opw_cmdq_index            21,228    none                         +662.2 ps    synth-unit (three reads, two
                                                                               writes)
-opw_sched_seq             17,951    38                           +471.4 ps    synth-unit, with opw_sched_ctx,
-                                                                              before the run positions
+opw_sched_seq             18,081    38 (32x46 register file)     +471.4 ps    synth-unit, with opw_sched_ctx
 opw_sched_stage           18,133    none                         +68.8 ps     synth-unit
 opw_sched_join            26,324    none                         +436.9 ps    synth-unit
-opw_sched_plan            14,684    none                         +199.7 ps    synth-unit, before the chain term
-                                                                              of section 12.3 changed
-opw_sched_table           21,494    none                         +839.9 ps    synth-unit, before the fields of
-                                                                              the selected job were added
-opw_sched_cmd             29,986    none                         +355.7 ps    synth-unit, before the retire
-                                                                              handshake output, the record
-                                                                              write error and the run
-                                                                              positions were added
-opw_sched_res             6,933     none                         +630.4 ps    synth-unit, before the run
-                                                                              positions
+opw_sched_plan            15,333    none                         +175.5 ps    synth-unit
+opw_sched_table           23,357    none                         +565.2 ps    synth-unit
+opw_sched_cmd             36,295    none                         +572.2 ps    synth-unit
+opw_sched_res             11,643    none                         +548.0 ps    synth-unit
 opw_sched_fetch           2,933     8                            +954.5 ps    synth-unit
 opw_sched_positions       5,060     5 (64x64 register file)      +853.7 ps    synth-unit
-opw_sched_rdmux           1,558     none                         +854.2 ps    synth-unit, before the burst
-                                                                              address queue
+opw_sched_rdmux           2,733     none                         +783.4 ps    synth-unit
+opw_sched_records         9,887     none                         +779.4 ps    synth-unit
+opw_sched_route           not run   \-                           \-           stopped reading the constraints,
+                                                                              because the module has no flop for
+                                                                              the port delays to refer to
 opw_rd                    211,378   90                           -2,621.4 ps  synth-unit with the hierarchy kept,
                                                                               before the scan split and the
                                                                               registered read-out
@@ -259,7 +255,9 @@ opw_wr                    191,770   54                           -88.5 ps     sy
                                                                               before the split into streams,
                                                                               client queues and port
 opw_wr_port               31,399    2                            +354.0 ps    synth-unit
-opw_wr_stream             34,383    13                           +486.2 ps    synth-unit, before the reload state
+opw_wr_stream             34,494    13 (32x46 register file)     +511.7 ps    synth-unit
+opw_wr_burst              5,865     none                         +1,027.3 ps  synth-unit
+opw_wr_ctrl               6,258     none                         +960.2 ps    synth-unit (one of three)
 opw_merge_subtree         35,527    none                         +559.7 ps    synth-unit (four leaves, one of
                                                                               eight)
 opw_merge_wide            28,831    none                         +569.5 ps    synth-unit (four-wide node, one of
@@ -275,7 +273,7 @@ opw_merge_tie             14,933    none                         +786.7 ps    sy
 opw_merge_pack            19,970    none                         +825.1 ps    synth-unit
 opw_merge_refill          101,235   none                         +17.5 ps     synth-unit, over the limit
                                                                               (section 5.8)
-opw_merge_fetch           279,294   8 (128x64 register file)     -84.5 ps     synth-unit, over the limit
+opw_merge_fetch           279,445   8 (128x64 register file)     -84.4 ps     synth-unit, over the limit
                                                                               (section 5.9)
 opw_part_ctrl             11,570    14                           +312.4 ps    synth-unit
 opw_part_hash             18,633    none                         +649.2 ps    synth-unit
@@ -293,23 +291,25 @@ opw_norm_col              35,864    none                         +566.7 ps    sy
 opw_norm_pack             10,831    none                         +929.9 ps    synth-unit
 opw_norm_tile             15,985    40 (32 128x64, 8 64x64)      +319.4 ps    synth-unit
 opw_norm_key              23,315    none                         +1,066.7 ps  synth-unit
-opw_bsort_net_lo          38,488    none                         +1,120.6 ps  synth-unit, before the stage chain
-                                                                              moved to opw_bsort_ranks
+opw_bsort_net_lo          32,480    none                         +1,129.8 ps  synth-unit, five stages
 opw_bsort_refine          19,447    none                         +307.6 ps    synth-unit
 opw_bsort_out             20,247    none                         +418.2 ps    synth-unit
-opw_bsort_net_hi          24,638    none                         +837.3 ps    synth-unit
+opw_bsort_net_hi          32,653    none                         +853.6 ps    synth-unit, five stages
 opw_bsort_in              27,066    32 (128x64 register file)    +128.8 ps    synth-unit
 opw_bsort_issue           33,516    none                         +460.7 ps    synth-unit
 opw_hjoin                 not run   \-                           \-           stopped in ABC after 25 minutes
-opw_hjoin_probe_read      74,824    111 (32x46 register file)    +564.2 ps    synth-unit, over the limit
-                                                                              (section 5.10)
+opw_hjoin_probe_read      18,058    15 (32x46 register file)     +473.0 ps    synth-unit, after the read ports
+                                                                              moved out
+opw_hjoin_probe_ports     24,284    48 (32x46 register file)     +677.4 ps    synth-unit (upper half with the
+                                                                              walk port, one of two)
 opw_hjoin_probe_confirm   47,936    47 (31 32x46, 16 64x64)      +128.5 ps    synth-unit, over the limit
                                                                               (section 5.10)
-opw_hjoin_probe_emit      120,531   27 (24 32x46, 3 64x64)       -353.1 ps    synth-unit with opw_hjoin_walk,
+opw_hjoin_probe_emit      119,372   27 (24 32x46, 3 64x64)       +86.1 ps     synth-unit with opw_hjoin_walk,
                                                                               over the limit (section 5.10)
-opw_hjoin_walk            not run   \-                           \-           queued behind the runs above
-opw_hjoin_build           not run   \-                           \-           in ABC after 18 minutes, not
-                                                                              finished
+opw_hjoin_walk            21,050    3 (64x64 register file)      +358.3 ps    synth-unit, with the registered
+                                                                              burst address
+opw_hjoin_build           128,502   24 (32x46 register file)     -1,042.7 ps  synth-unit, 51 minutes, over the
+                                                                              limit (section 5.10)
 opw_hjoin_store           15,316    none                         +766.7 ps    synth-unit
 opw_hjoin_bloom           21,698    none                         +521.2 ps    synth-unit (one of two halves,
                                                                               section 5.10)
@@ -345,14 +345,21 @@ setup paths are listed below.
   cells): ``width_i`` through 31 cells to ``value_chunk_o``, from port to
   port, so it had only the part of the cycle that the input and output delays
   leave.
-
-* ``opw_merge_fetch``: from the leaf of the fill register through the code
-  ring pointers to the read address of the code register file. The last two
-  gates drive 16 and 8 loads without buffering and take 741 ps together
-  (section 5.9).
+* ``opw_merge_fetch``: from ``from_memory_i`` through the leaf eligibility
+  and the leaf pick to ``pool_pop_leaf_o``, from port to port, where the pick
+  drives a chain of seven buffers (section 5.9).
 * ``opw_merge_refill`` before the change of section 5.8 (-1,740.4 ps).
-* ``opw_hjoin_probe_emit``: from ``join_type_i`` to ``load_ecc_o``, 28 levels
-  from port to port (section 5.10).
+* ``opw_sched_plan`` after the chain term of the scratch region changed
+  (-310.8 ps): from ``job_i`` through the slot multiple of the key columns and
+  the chain term to the scratch total. The chain term now takes the slot
+  multiple that the plan registers in its check step, an assertion checks
+  that the two agree, and the scheduler unit testbench (``make -C
+  dv/unit/sched run``) gives the same results as before.
+* ``opw_hjoin_build``: from the pending-insert queue through the slot choice
+  of a bucket line to the line write queue, 56 levels (section 5.10).
+* ``opw_hjoin_probe_emit`` before the changes of section 5.10: from
+  ``join_type_i`` to ``load_ecc_o`` (-353.1 ps), then from ``chain_base_i`` to
+  ``chain_rd_req_o`` (-196.6 ps).
 
 ``opw_bsort_out`` failed by 40.5 ps on the port-to-port path from
 ``lanes_per_record_i`` through the lane positions and the permutation to
@@ -374,7 +381,15 @@ write address and the record queue data of ``opw_filt_eval`` and
 ``opw_filt_front`` (4.9 ps at the slow corner and 12.8 ps at the fast corner),
 ``grant_last_i`` of ``opw_rd_readout`` (the same figures), ``init_state_i`` of
 ``opw_part_bank`` (2.8 ps at the fast corner) and ``fetch_ctx_queue_i`` of
-``opw_cmdq_access`` (6.6 ps at the fast corner).
+``opw_cmdq_access`` (6.6 ps at the fast corner). The same holds for the
+row-ID ring data ``list_data_i`` of ``opw_rd_gather`` and for the response
+data of every hash-join read port, in ``opw_hjoin_build``,
+``opw_hjoin_probe_ports``, ``opw_hjoin_probe_emit``, ``opw_hjoin_rowfetch``
+and ``opw_hjoin_unmatched``, the window data of ``opw_hjoin_probe_read`` and
+the key ring data of ``opw_hjoin_probe_confirm`` (at most 4.9 ps at the slow
+corner and 12.8 ps at the fast corner). In ``opw_wr_stream`` a strobe flop
+reaches the data pin of a beat register file and fails hold by 3.8 ps at the
+fast corner before placement.
 
 4.2 Layout
 ----------
@@ -661,8 +676,10 @@ Unit                    Content
                         staging words of the two network halves
 ``opw_bsort_issue``     Pass issue, group credits, the even and odd holds, the final
                         compare-exchange layer and the order queue
-``opw_bsort_net_lo``    Input register and the six stages of network levels 1 to 3
-``opw_bsort_net_hi``    The four stages of network level 4
+``opw_bsort_net_lo``    Input register and the first five network stages (levels 1 and
+                        2 and two stages of level 3)
+``opw_bsort_net_hi``    The last five network stages (the last stage of level 3 and
+                        level 4)
 ``opw_bsort_refine``    Tie-break rounds on the later key words
 ``opw_bsort_out``       Group writer and half tokens
 ======================  ==============================================================
@@ -672,11 +689,14 @@ Both network units hold one ``opw_bsort_ranks``, a chain of
 as parameters. ``opw_bsort_stage`` is one compare-exchange rank with its
 register, and ``opw_bsort_net_lo`` adds its input register ahead of the chain.
 A stage with its 1,200 flops comes to about 5,500
-cells, so ``opw_bsort_net_lo`` (38,488 cells with its input register) is close
-to the limit. Its worst stage-to-stage path leaves +1,120.6 ps at the slow
-corner, so two compare-exchange stages would fit between registers and the
-network could drop about half of its flops. Neither this nor moving one stage
-into ``opw_bsort_net_hi`` has been done.
+cells. With six stages and its input register ``opw_bsort_net_lo`` came to
+40,824 cells after the stage chain moved to ``opw_bsort_ranks``, over the
+limit, so the last stage of level 3 moved to ``opw_bsort_net_hi``
+(``LoStages`` in ``opw_bsort_pkg``). Every stage keeps its register, so the
+network timing is unchanged. The worst stage-to-stage path leaves +1,129.8 ps
+at the slow corner, so two compare-exchange stages would fit between
+registers and the network could drop about half of its flops. This has not
+been done.
 
 The units of ``opw_norm`` are listed in the table below.
 
@@ -786,35 +806,58 @@ files before ``make pnr`` can take it.
 5.9 Merge fetch
 ---------------
 
-The leaf fetch of the merge tree comes to 279,294 cells with 32,512 flops, seven
-times the limit of a layout unit, and fails setup by 84.5 ps (``make
-synth-unit UNIT=opw_merge_fetch``, 41 minutes on a loaded machine). Every one
-of the 32 leaves keeps its current and next run, its line plan and the front
-codes of its ring in flops, and the per-leaf logic is repeated 32 times. The
-unit must be split into groups of leaves, or its per-leaf codes moved onto
-register files, before ``make pnr`` can take it. The failing path ends at a
-register-file read address behind two unbuffered nets, so placement may change
-its figure, but it has not been fixed.
+The leaf fetch of the merge tree comes to 279,445 cells with 33,821 flops,
+seven times the limit of a layout unit (``make synth-unit
+UNIT=opw_merge_fetch``, 29 minutes). Every one of the 32 leaves keeps its
+current and next run, its line plan and the front codes of its ring in flops,
+and the per-leaf logic is repeated 32 times. The unit must be split into
+groups of leaves, or its per-leaf codes moved onto register files, before
+``make pnr`` can take it.
 
-5.10 Hash-join probe units
---------------------------
+Its first run failed setup by 84.5 ps from the leaf of the returning code fill
+through the fill pick to the read address of the code register file, with the
+leaf decode at the start of the path. The returning fill is now kept as a
+one-hot register, and that path meets timing. The unit still fails by 84.4 ps
+on the port path from ``from_memory_i`` through the leaf pick to
+``pool_pop_leaf_o``. The merge unit testbench gives the same 44 results and
+cycle counts with the one-hot fill.
+
+5.10 Hash-join units
+--------------------
 
 The Bloom filter of 4 Ki bits is split by its top index bit into two halves,
 each a layout unit with its own 2 Ki flops and four read selects, and the probe
 takes the OR of the two hits. As one unit the filter came to 43,282 cells, and
-each half now comes to 21,698 cells (+521.2 ps). The hash-join unit testbench
-(``make -C dv/unit/hjoin test``) passes all 101 tests with the halves.
+each half now comes to 21,698 cells (+521.2 ps).
 
-All three probe units are over the limit. ``opw_hjoin_probe_read``
-(74,824 cells, 9,904 flops) holds the eight bucket read ports, each with a
-response queue of eight beats on register files behind a two-beat output
-stage, the window of 16 probe groups and the 80 key compares of 64 bits.
-``opw_hjoin_probe_confirm`` (47,936 cells) holds the long-key ring, the
-confirm queue and two full-key compare ports. Both meet setup.
-``opw_hjoin_probe_emit`` (120,531 cells) holds the chain walker, the match-bit
-marker and the full-key compare of chain entries, and fails setup by 353.1 ps
-on the port-to-port path from ``join_type_i`` through the load decision to
-``load_ecc_o``. The read ports
-could move into units of their own, four ports a unit, with the window and the
-compare left in ``opw_hjoin_probe_read``. This has not been done.
+The eight bucket read ports of the probe moved from ``opw_hjoin_probe_read``
+into two instances of ``opw_hjoin_probe_ports``, four ports each. Every port
+keeps its response queue of eight beats on register files behind a two-beat
+output stage, so one port comes to 5,932 cells. The upper half also holds the
+port that the chain walker and the match-bit reads share, and the lower half
+drives its side outputs low. ``opw_hjoin_probe_read`` keeps the dispatch, the
+window of 16 probe groups and the 80 key compares of 64 bits. It came to
+74,824 cells with the ports and now comes to 18,058 cells. The split adds no
+register, so every path between the two units is the one that ran inside
+``opw_hjoin_probe_read`` before.
 
+``opw_hjoin_probe_emit`` failed setup by 353.1 ps from ``join_type_i`` through
+the four pick stages of the output beat to ``load_ecc_o``. A group is done
+when the picks take every item left, which is decided now from the count of
+registered items, the pending chain item and the free output, and an
+assertion checks this against the picks. The next path ran from
+``chain_base_i`` through the 64-bit address add of the chain walker to
+``chain_rd_req_o`` (-196.6 ps). ``opw_hjoin_walk`` now forms the burst address
+when it loads the request, and an assertion checks the registered address
+against the chain base while the request waits.
+
+The hash-join unit testbench (``make -C dv/unit/hjoin test``) gives the same
+101 results and cycle counts after each of these changes.
+
+Three units remain over the limit. ``opw_hjoin_probe_confirm`` (47,936 cells,
++128.5 ps) holds the long-key ring, the confirm queue and two full-key compare
+ports. ``opw_hjoin_probe_emit`` holds the chain walker, the match-bit marker
+and the full-key compare of chain entries, with the walker alone at 21,050
+cells. ``opw_hjoin_build`` (128,502 cells) fails setup by 1,042.7 ps from the
+pending-insert queue through the slot choice of a bucket line to the line
+write queue, 56 levels deep. None of the three has been split.
