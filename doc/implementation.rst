@@ -129,7 +129,9 @@ the same. After it the port delays include the insertion delay that a flop of
 the neighbouring unit sees, about 130 ps at the fast corner and 210 ps at the
 slow corner for the library unit. Taken from ``clk_i``, every input that
 reaches a flop or a macro directly failed hold by that whole delay, and the
-hold repair ran out of buffers.
+hold repair ran out of buffers. A unit without flops, such as the record
+demultiplexer ``opw_sched_route``, has only port-to-port paths, and its port
+delays are given relative to ``clk_i``.
 
 3.2 Exceptions
 --------------
@@ -228,9 +230,8 @@ opw_sched_fetch           2,933     8                            +954.5 ps    sy
 opw_sched_positions       5,060     5 (64x64 register file)      +853.7 ps    synth-unit
 opw_sched_rdmux           2,733     none                         +783.4 ps    synth-unit
 opw_sched_records         9,887     none                         +779.4 ps    synth-unit
-opw_sched_route           not run   \-                           \-           stopped reading the constraints,
-                                                                              because the module has no flop for
-                                                                              the port delays to refer to
+opw_sched_route           526       none                         +962.1 ps    synth-unit, delays from the clock
+                                                                              (section 3.1)
 opw_rd                    211,378   90                           -2,621.4 ps  synth-unit with the hierarchy kept,
                                                                               before the scan split and the
                                                                               registered read-out
@@ -278,8 +279,11 @@ opw_merge_fetch           279,445   8 (128x64 register file)     -84.4 ps     sy
 opw_part_ctrl             11,570    14                           +312.4 ps    synth-unit
 opw_part_hash             18,633    none                         +649.2 ps    synth-unit
 opw_part_hist             8,988     32                           +171.9 ps    synth-unit
-opw_part_scatter          16,429    56                           +177.0 ps    synth-unit, before the scatter
-                                                                              banks
+opw_part_scatter          274,869   56 (128x64 register file)    -436.7 ps    synth-unit of the wrapper, which
+                                                                              now only holds opw_part_dispatch,
+                                                                              eight opw_part_bank and
+                                                                              opw_part_port, so its paths cross
+                                                                              units
 opw_part_bank             31,873    7 (128x64 register file)     +203.7 ps    synth-unit (one of eight)
 opw_part_dispatch         16,589    none                         +577.1 ps    synth-unit
 opw_part_align            7,112     none                         +288.7 ps    synth-unit

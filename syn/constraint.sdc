@@ -33,13 +33,18 @@ set data_outputs [all_outputs]
 # synthesis they include the tree delay that a flop of the neighbouring unit
 # sees. Taken from the clock port, every input into a flop or macro fails hold
 # by the whole tree delay.
+# A unit without flops (a feed-through demultiplexer) has only port-to-port
+# paths, so its delays are taken from the clock itself.
 set reference_flop [lindex [get_cells -hierarchical -filter "ref_name =~ DFF*"] 0]
-set reference_pin  [get_pins [get_full_name $reference_flop]/CLK]
+set reference       {}
+if {$reference_flop ne ""} {
+  set reference [list -reference_pin [get_pins [get_full_name $reference_flop]/CLK]]
+}
 
-set_input_delay  -max $input_delay_max  -clock core_clock -reference_pin $reference_pin $data_inputs
-set_input_delay  -min $input_delay_min  -clock core_clock -reference_pin $reference_pin $data_inputs
-set_output_delay -max $output_delay_max -clock core_clock -reference_pin $reference_pin $data_outputs
-set_output_delay -min $output_delay_min -clock core_clock -reference_pin $reference_pin $data_outputs
+set_input_delay  -max $input_delay_max  -clock core_clock {*}$reference $data_inputs
+set_input_delay  -min $input_delay_min  -clock core_clock {*}$reference $data_inputs
+set_output_delay -max $output_delay_max -clock core_clock {*}$reference $data_outputs
+set_output_delay -min $output_delay_min -clock core_clock {*}$reference $data_outputs
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 $data_outputs
