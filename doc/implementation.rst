@@ -328,9 +328,9 @@ Before the split of the run generator, its network ``opw_bsort_net`` came to
 ``opw_sched``, ``opw_bsort``, ``opw_norm`` and ``opw_merge_root`` now only
 instantiate layout units. Under the 40,000-cell limit of a layout unit are
 every unit in the table above except ``opw_rd``, ``opw_rd_scan``,
-``opw_wr`` and ``opw_merge_root`` as synthesized, whose splits are described in
-section 5, and the units that the table marks as over the limit. The failing
-setup paths are listed below.
+``opw_wr``, ``opw_merge_root`` and ``opw_part_scatter`` as synthesized, which
+are wrappers of layout units, and the units that the table marks as over the
+limit. The failing setup paths are listed below.
 
 * ``opw_rd`` and ``opw_rd_readout`` before the change of section 5.4.1: the
   worst path ran through the read-out pick into one unbuffered net with a
