@@ -1047,17 +1047,46 @@ module tb_merge;
     end
   endtask
 
+  // Pool tests: hold the refill requests once 20 bursts have been asked for,
+  // until every burst in flight has arrived
+  task automatic hold_refills(int unsigned start);
+    while (refill_log.size() < 20 && cycle - start < 20000) @(posedge clk);
+    refill_gate = 1'b1;
+    while ((mreq_addr_q.size() != 0 || refill_rsp_valid) && cycle - start < 20000) begin
+      @(posedge clk);
+    end
+    wait_cycles(50);
+  endtask
+
+  // Pool tests: release the requests and count, over 40 cycles, the bursts
+  // that fall in the run of one leaf and those that do not
+  task automatic count_released_bursts(int unsigned leaf, output int unsigned hits,
+                                       output int unsigned others);
+    int unsigned     mark;
+    longint unsigned first;
+    longint unsigned limit;
+    mark        = refill_log.size();
+    refill_gate = 1'b0;
+    wait_cycles(40);
+    first  = run_addr(pass_base, 0, leaf) & ~64'h3f;
+    limit  = first + longint'(run_count[0][leaf] * slot_bytes);
+    hits   = 0;
+    others = 0;
+    for (int r = int'(mark); r < refill_log.size(); r++) begin
+      if (refill_log[r] >= first && refill_log[r] < limit) hits++;
+      else others++;
+    end
+  endtask
+
   // Staging pool choice. Leaf 2 arrives late with the smallest keys of the
   // set, while leaves 0 and 1 already have records staged. Beyond its two
   // guaranteed bursts, the pool must then go to leaf 2, whose run has nothing
   // staged yet. Its own staged key from the previous pass is the largest there
   // was, so that key must not count for the new run.
   task automatic run_pool_choice(string name);
-    int unsigned     mark;
     int unsigned     hits;
+    int unsigned     other;
     int unsigned     start;
-    longint unsigned first;
-    longint unsigned limit;
     bit              ok;
     ok          = 1'b1;
     stall_pct   = 10;
@@ -1084,12 +1113,7 @@ module tb_merge;
       run_memory_pass(name, KeysOrdered, 8, 1, 2048, 3, 1'b0, 1'b0);
       begin
         // Let leaves 0 and 1 stage a few bursts, then hold the requests
-        while (refill_log.size() < 20 && cycle - start < 20000) @(posedge clk);
-        refill_gate = 1'b1;
-        while ((mreq_addr_q.size() != 0 || refill_rsp_valid) && cycle - start < 20000) begin
-          @(posedge clk);
-        end
-        wait_cycles(50);
+        hold_refills(start);
         hold_release = 1'b1;
         while (!(leaf_valid && leaf_ready && leaf.leaf == 5'd2) && cycle - start < 20000) begin
           @(posedge clk);
@@ -1098,18 +1122,9 @@ module tb_merge;
 
         // Count the bursts of leaf 2 in the 40 cycles after requests flow again.
         // One is already waiting for another leaf, and two are guaranteed.
-        mark = refill_log.size();
-        refill_gate = 1'b0;
-        wait_cycles(40);
-        first = run_addr(pass_base, 0, 2) & ~64'h3f;
-        limit = first + longint'(run_count[0][2] * slot_bytes);
-        hits  = 0;
-        for (int r = int'(mark); r < refill_log.size(); r++) begin
-          if (refill_log[r] >= first && refill_log[r] < limit) hits++;
-        end
+        count_released_bursts(2, hits, other);
         if (debug) begin
-          $display("%0d pool choice: leaf 2 got %0d of %0d requests", cycle, hits,
-                   refill_log.size() - mark);
+          $display("%0d pool choice: leaf 2 got %0d of %0d requests", cycle, hits, hits + other);
         end
         if (hits < 6) begin
           $display("  %s: leaf 2 got %0d bursts in 40 cycles after it arrived, expected 6 or more",
@@ -1131,12 +1146,9 @@ module tb_merge;
   // smallest keys and leaves 1 and 2 only larger ones, so once every leaf has
   // staged its first bursts, the shared part of the pool belongs to leaf 0.
   task automatic run_pool_lead(string name);
-    int unsigned     mark;
     int unsigned     lead;
     int unsigned     other;
     int unsigned     start;
-    longint unsigned first;
-    longint unsigned limit;
     bit              ok;
     ok          = 1'b1;
     stall_pct   = 10;
@@ -1152,27 +1164,12 @@ module tb_merge;
       begin
         // Hold the requests until every staged burst has arrived, then let
         // the favored-leaf scan settle on the staged keys
-        while (refill_log.size() < 20 && cycle - start < 20000) @(posedge clk);
-        refill_gate = 1'b1;
-        while ((mreq_addr_q.size() != 0 || refill_rsp_valid) && cycle - start < 20000) begin
-          @(posedge clk);
-        end
-        wait_cycles(50);
+        hold_refills(start);
 
         // Bursts once requests flow again. Leaves 1 and 2 can take back only
         // the guaranteed bursts that they have freed, two each at most, and
         // leaf 0 gets shared bursts beyond its own two.
-        mark = refill_log.size();
-        refill_gate = 1'b0;
-        wait_cycles(40);
-        first = run_addr(pass_base, 0, 0) & ~64'h3f;
-        limit = first + longint'(run_count[0][0] * slot_bytes);
-        lead  = 0;
-        other = 0;
-        for (int r = int'(mark); r < refill_log.size(); r++) begin
-          if (refill_log[r] >= first && refill_log[r] < limit) lead++;
-          else other++;
-        end
+        count_released_bursts(0, lead, other);
         if (debug) $display("%0d pool lead: leaf 0 got %0d, others %0d", cycle, lead, other);
         if (lead < 6 || other > 4) begin
           $display("  %s: leaf 0 got %0d bursts in 40 cycles and leaves 1 and 2 got %0d, expected 6 or more and 4 at most",
