@@ -122,7 +122,12 @@ rtl/hjoin/opw_hjoin_store.sv
 rtl/hjoin/opw_hjoin_rowfetch.sv
 rtl/hjoin/opw_hjoin_probe_ports.sv
 rtl/hjoin/opw_hjoin_probe_read.sv
+rtl/hjoin/opw_hjoin_probe_issue.sv
+rtl/hjoin/opw_hjoin_probe_compare.sv
 rtl/hjoin/opw_hjoin_probe_confirm.sv
+rtl/hjoin/opw_hjoin_probe_pick.sv
+rtl/hjoin/opw_hjoin_probe_beat.sv
+rtl/hjoin/opw_hjoin_probe_chain.sv
 rtl/hjoin/opw_hjoin_probe_emit.sv
 rtl/hjoin/opw_hjoin_probe.sv
 rtl/hjoin/opw_hjoin.sv

@@ -1,5 +1,5 @@
 // =============================================================================
-// opw_hjoin_probe_confirm.sv : Full-key compare of long probe keys
+// opw_hjoin_probe_confirm.sv : Long-key confirm of the probe
 // =============================================================================
 
 module opw_hjoin_probe_confirm
@@ -18,10 +18,7 @@ module opw_hjoin_probe_confirm
     input  logic                                      key_push_i,
     output logic                                      key_room_o,
     // window head
-    // Only lane 0 and the read sources of the window head are used
-    /* verilator lint_off UNUSEDSIGNAL */
     input  probe_group_t                              head_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  spm_rsp_t       [    ProbePorts-1:0]       rsp_head_i,
     input  logic           [2*SlotsPerLine-1:0]       match_i,             // lane 0
     input  logic           [               1:0]       walk_i,              // lane 0
@@ -47,267 +44,75 @@ module opw_hjoin_probe_confirm
     input  logic           [               1:0]       spm_rd_rsp_valid_i
 );
 
-  localparam int unsigned KeyDepth = 32;  // long-key probes between unpack and confirm
-  localparam int unsigned ConfirmDepth = 16;  // long-key probes and compares in flight
-  localparam int unsigned KeyPtrWidth = $clog2(KeyDepth);
-
-  /* verilator lint_off PINCONNECTEMPTY */
-
-  // The rest of each long probe key waits in a ring, in probe order, until its
-  // group reaches the window head. There every prefix match is sent to the
-  // full-key compare with its own copy of the key, and the group moves on to
-  // the confirm queue, so the compares of many probes overlap. A group is
-  // loaded for emission once the results of all its compares are back.
-
   // ===========================================================================
-  // Key ring
+  // Compare requests
   // ===========================================================================
 
-  logic [KeyPtrWidth-1:0] key_wr_q;
-  logic [KeyPtrWidth-1:0] key_rd_q;
-  logic [KeyPtrWidth-1:0] key_rd_next;
-  logic [KeyPtrWidth:0] key_count_q;
-  logic [511:0] head_key;
-  logic key_pop;
-  logic confirm_take;
-
-  assign key_room_o  = 32'(key_count_q) < KeyDepth;
-  assign key_rd_next = key_pop ? key_rd_q + 1'b1 : key_rd_q;
-  assign key_pop     = long_i && key_count_q != '0 && (confirm_take || stop_i);
-
-  // The read address runs one pop ahead, so the key of a new head is ready
-  // in the cycle after the pop
-  opw_ram_1r1w #(
-      .Depth(KeyDepth),
-      .Width(512)
-  ) u_keys (
-      .clk_i  (clk_i),
-      .we_i   (key_push_i),
-      .waddr_i(key_wr_q),
-      .wdata_i(key_i),
-      .re_i   (1'b1),
-      .raddr_i(key_rd_next),
-      .rdata_o(head_key)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      key_wr_q    <= '0;
-      key_rd_q    <= '0;
-      key_count_q <= '0;
-    end else if (start_i) begin
-      key_wr_q    <= '0;
-      key_rd_q    <= '0;
-      key_count_q <= '0;
-    end else begin
-      if (key_push_i) key_wr_q <= key_wr_q + 1'b1;
-      key_rd_q    <= key_rd_next;
-      key_count_q <= key_count_q + (KeyPtrWidth + 1)'(key_push_i) - (KeyPtrWidth + 1)'(key_pop);
-    end
-  end
-
-  // ===========================================================================
-  // Compare issue at the window head, lowest slot first
-  // ===========================================================================
-
-  logic [2*SlotsPerLine-1:0] issued_q;
-  logic [2*SlotsPerLine-1:0] to_issue;
-  logic [2*SlotsPerLine-1:0] issue_pick;
-  logic [2:0] issue_slot;
-  tuple_t issue_index;
+  logic [511:0] verify_key;
+  tuple_t verify_index;
   logic verify_valid;
   logic verify_ready;
-  logic verify_issue;
-  logic verify_equal;
-  logic [63:0] verify_row;
-  logic verify_bad;
-  logic verify_out_valid;
-  logic verify_take;
-  logic confirm_go;
-  logic confirm_ready;
-  logic walk_key_ready;
-  logic walk_key_push;
-  probe_confirm_t confirm_new;
 
-  assign to_issue = (head_ecc_i || stop_i) ? '0 : match_i & ~issued_q;
-  assign issue_pick = to_issue & (~to_issue + 1'b1);
-  assign walk_key_push = head_i.need[0] && walk_i != '0 && !head_ecc_i && !stop_i;
-  assign confirm_go = long_i && head_ready_i && confirm_ready && (walk_key_ready || !walk_key_push);
-  assign verify_valid = confirm_go && to_issue != '0;
-  assign verify_issue = verify_valid && verify_ready;
-  assign confirm_take = confirm_go && (to_issue == '0 || (verify_issue && to_issue == issue_pick));
-  assign take_o = confirm_take;
+  // ===========================================================================
+  // Key ring, compare issue and confirm queue
+  // ===========================================================================
 
-  always_comb begin
-    issue_slot = '0;
-    for (int s = 2 * SlotsPerLine - 1; s >= 0; s--) if (to_issue[s]) issue_slot = 3'(s);
-    issue_index = tuple_t
-        '(get_slot(rsp_head_i[head_i.src[issue_slot[2]]].rdata, 32'(issue_slot[1:0])) [127:64]);
-  end
+  opw_hjoin_probe_issue u_issue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (start_i),
+      .long_i         (long_i),
+      .stop_i         (stop_i),
+      .key_i          (key_i),
+      .key_push_i     (key_push_i),
+      .key_room_o     (key_room_o),
+      .head_i         (head_i),
+      .rsp_head_i     (rsp_head_i),
+      .match_i        (match_i),
+      .walk_i         (walk_i),
+      .link_i         (link_i),
+      .head_ready_i   (head_ready_i),
+      .head_ecc_i     (head_ecc_i),
+      .take_o         (take_o),
+      .confirm_o      (confirm_o),
+      .confirm_valid_o(confirm_valid_o),
+      .confirm_pop_i  (confirm_pop_i),
+      .walk_key_o     (walk_key_o),
+      .verify_key_o   (verify_key),
+      .verify_index_o (verify_index),
+      .verify_valid_o (verify_valid),
+      .verify_ready_i (verify_ready)
+  );
 
-  always_comb begin
-    confirm_new.valid    = head_i.valid[0];
-    confirm_new.need     = head_i.need[0];
-    confirm_new.rec      = head_i.rec[0];
-    confirm_new.compared = issued_q | (verify_issue ? issue_pick : '0);
-    confirm_new.walk     = walk_i;
-    confirm_new.link[0]  = link_i[head_i.src[0]];
-    confirm_new.link[1]  = link_i[head_i.src[1]];
-    confirm_new.line[0]  = head_i.line[0];
-    confirm_new.line[1]  = head_i.line[1];
-    confirm_new.ecc      = head_ecc_i;
-    confirm_new.walk_key = walk_key_push;
-  end
+  // ===========================================================================
+  // Compares and results of the confirm head
+  // ===========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issued_q <= '0;
-    end else if (start_i || confirm_take) begin
-      issued_q <= '0;
-    end else if (verify_issue) begin
-      issued_q <= issued_q | issue_pick;
-    end
-  end
-
-  opw_hjoin_verify #(
-      .Inflight(ConfirmDepth)
-  ) u_verify (
+  opw_hjoin_probe_compare u_compare (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .start_i           (start_i),
       .job_i             (job_i),
-      .base_i            (tuple_base_i),
+      .long_i            (long_i),
+      .tuple_base_i      (tuple_base_i),
       .slot_lanes_i      (slot_lanes_i),
-      .key_i             (head_key),
-      .index_i           (issue_index),
+      .key_i             (verify_key),
+      .index_i           (verify_index),
       .valid_i           (verify_valid),
       .ready_o           (verify_ready),
-      .equal_o           (verify_equal),
-      .row_o             (verify_row),
-      .bad_o             (verify_bad),
-      .out_valid_o       (verify_out_valid),
-      .out_ready_i       (verify_take),
+      .compared_i        (confirm_o.compared),
+      .confirm_valid_i   (confirm_valid_o),
+      .confirm_pop_i     (confirm_pop_i),
+      .complete_o        (complete_o),
+      .equal_o           (equal_o),
+      .equal_row_o       (equal_row_o),
+      .bad_o             (bad_o),
       .idle_o            (idle_o),
       .spm_rd_req_o      (spm_rd_req_o),
       .spm_rd_req_valid_o(spm_rd_req_valid_o),
       .spm_rd_req_ready_i(spm_rd_req_ready_i),
       .spm_rd_rsp_i      (spm_rd_rsp_i),
-      .spm_rd_rsp_valid_i(spm_rd_rsp_valid_i & {2{long_i}})
+      .spm_rd_rsp_valid_i(spm_rd_rsp_valid_i)
   );
-
-  // ===========================================================================
-  // Confirm queue
-  // ===========================================================================
-
-  probe_confirm_t confirm_head;
-  logic confirm_valid;
-
-  opw_fifo #(
-      .T    (probe_confirm_t),
-      .Depth(ConfirmDepth)
-  ) u_confirm (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (confirm_new),
-      .in_valid_i (confirm_take),
-      .in_ready_o (confirm_ready),
-      .out_data_o (confirm_head),
-      .out_valid_o(confirm_valid),
-      .out_ready_i(confirm_pop_i),
-      .count_o    ()
-  );
-
-  assign confirm_o       = confirm_head;
-  assign confirm_valid_o = confirm_valid;
-
-  logic [511:0] walk_key_head;
-  logic walk_key_valid;
-
-  opw_fifo #(
-      .T    (logic [511:0]),
-      .Depth(2)
-  ) u_walk_key (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (head_key),
-      .in_valid_i (confirm_take && walk_key_push),
-      .in_ready_o (walk_key_ready),
-      .out_data_o (walk_key_head),
-      .out_valid_o(walk_key_valid),
-      .out_ready_i(confirm_pop_i && confirm_head.walk_key),
-      .count_o    ()
-  );
-
-  always_ff @(posedge clk_i) begin
-    if (confirm_pop_i && confirm_head.walk_key) walk_key_o <= walk_key_head;
-  end
-
-  // ===========================================================================
-  // Results of the confirm head, in slot order
-  // ===========================================================================
-
-  logic [2*SlotsPerLine-1:0] collected_q;
-  logic [2*SlotsPerLine-1:0] equal_q;
-  logic [2*SlotsPerLine-1:0][63:0] equal_row_q;
-  logic [2*SlotsPerLine-1:0] to_collect;
-  logic [2*SlotsPerLine-1:0] collect_pick;
-
-  assign to_collect = confirm_valid ? confirm_head.compared & ~collected_q : '0;
-  assign collect_pick = to_collect & (~to_collect + 1'b1);
-  assign verify_take = verify_out_valid && to_collect != '0;
-  assign complete_o = confirm_valid &&
-      (to_collect == '0 || (verify_take && to_collect == collect_pick));
-  assign bad_o = verify_take && verify_bad;
-
-  always_comb begin
-    equal_o = equal_q;
-    equal_row_o = equal_row_q;
-    for (int s = 0; s < 2 * SlotsPerLine; s++) begin
-      if (verify_take && collect_pick[s]) begin
-        equal_o[s] = verify_equal;
-        equal_row_o[s] = verify_row;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      collected_q <= '0;
-      equal_q     <= '0;
-    end else if (start_i || confirm_pop_i) begin
-      collected_q <= '0;
-      equal_q     <= '0;
-    end else if (verify_take) begin
-      collected_q <= collected_q | collect_pick;
-      equal_q     <= equal_o;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    equal_row_q <= equal_row_o;
-  end
-
-  /* verilator lint_on PINCONNECTEMPTY */
-
-`ifndef SYNTHESIS
-  // ===========================================================================
-  // Assertions
-  // ===========================================================================
-
-  walk_key_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      confirm_pop_i && confirm_head.walk_key |-> walk_key_valid);
-
-  compares_in_slot_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      confirm_take |-> !long_i || stop_i || head_ecc_i || confirm_new.compared == match_i);
-
-  key_ring_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(key_count_q) <= KeyDepth);
-
-  pop_when_complete :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) confirm_pop_i |-> complete_o);
-`endif
 
 endmodule

@@ -32,6 +32,9 @@ module opw_hjoin_verify
 );
 
   localparam int unsigned CreditWidth = $clog2(Inflight + 1);
+  // The key queue is made at least 16 deep so that it maps onto register
+  // files rather than flops. The credit still holds it to Inflight keys.
+  localparam int unsigned KeyDepth = (Inflight < 16) ? 16 : Inflight;
   localparam int unsigned LaneWidth = LaneBytes * 8;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -114,11 +117,12 @@ module opw_hjoin_verify
   // Each compare keeps its own key, so requests of several probes can be in
   // flight at once
   logic [511:0] key_head;
+  logic key_valid;
 
   if (Compare) begin : g_keys
     opw_fifo #(
         .T    (logic [511:0]),
-        .Depth(Inflight)
+        .Depth(KeyDepth)
     ) u_key (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -127,7 +131,7 @@ module opw_hjoin_verify
         .in_valid_i (issue),
         .in_ready_o (),
         .out_data_o (key_head),
-        .out_valid_o(),
+        .out_valid_o(key_valid),
         .out_ready_i(arrive),
         .count_o    ()
     );
@@ -135,6 +139,7 @@ module opw_hjoin_verify
     logic unused_key;
     assign unused_key = ^key_i;
     assign key_head   = '0;
+    assign key_valid  = 1'b1;
   end
 
   // ===========================================================================
@@ -232,6 +237,9 @@ module opw_hjoin_verify
 
   credit_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditWidth'(Inflight));
+
+  key_at_arrival :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive |-> key_valid);
 
   result_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -24,7 +24,12 @@ SOURCES := \
 	$(ROOT)/rtl/hjoin/opw_hjoin_rowfetch.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_probe_ports.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_probe_read.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_probe_issue.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_probe_compare.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_probe_confirm.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_probe_pick.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_probe_beat.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_probe_chain.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_probe_emit.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_probe.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin.sv \
