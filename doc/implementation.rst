@@ -306,10 +306,17 @@ opw_hjoin_probe_read      18,058    15 (32x46 register file)     +473.0 ps    sy
                                                                               moved out
 opw_hjoin_probe_ports     24,284    48 (32x46 register file)     +677.4 ps    synth-unit (upper half with the
                                                                               walk port, one of two)
-opw_hjoin_probe_confirm   47,936    47 (31 32x46, 16 64x64)      +128.5 ps    synth-unit, over the limit
-                                                                              (section 5.10)
+opw_hjoin_probe_confirm   47,936    47 (31 32x46, 16 64x64)      +128.5 ps    synth-unit, before the split into
+                                                                              opw_hjoin_probe_issue and
+                                                                              opw_hjoin_probe_compare
+opw_hjoin_probe_issue     12,997    15 (7 32x46, 8 64x64)        +549.2 ps    synth-unit
+opw_hjoin_probe_compare   34,926    32 (24 32x46, 8 64x64)       +491.3 ps    synth-unit
 opw_hjoin_probe_emit      119,372   27 (24 32x46, 3 64x64)       +86.1 ps     synth-unit with opw_hjoin_walk,
-                                                                              over the limit (section 5.10)
+                                                                              before the split (section 5.10)
+opw_hjoin_probe_pick      13,170    none                         +136.3 ps    synth-unit
+opw_hjoin_probe_beat      14,478    none                         +1,118.3 ps  synth-unit (lanes 0 and 1, one of
+                                                                              two)
+opw_hjoin_probe_chain     31,039    32 (24 32x46, 8 64x64)       +608.3 ps    synth-unit
 opw_hjoin_walk            21,050    3 (64x64 register file)      +358.3 ps    synth-unit, with the registered
                                                                               burst address
 opw_hjoin_build           128,502   24 (32x46 register file)     -1,042.7 ps  synth-unit, 51 minutes, over the
@@ -328,7 +335,8 @@ Before the split of the run generator, its network ``opw_bsort_net`` came to
 ``opw_sched``, ``opw_bsort``, ``opw_norm`` and ``opw_merge_root`` now only
 instantiate layout units. Under the 40,000-cell limit of a layout unit are
 every unit in the table above except ``opw_rd``, ``opw_rd_scan``,
-``opw_wr``, ``opw_merge_root`` and ``opw_part_scatter`` as synthesized, which
+``opw_wr``, ``opw_merge_root``, ``opw_part_scatter``,
+``opw_hjoin_probe_emit`` and ``opw_hjoin_probe_confirm`` as synthesized, which
 are wrappers of layout units, and the units that the table marks as over the
 limit. The failing setup paths are listed below.
 
@@ -388,9 +396,10 @@ write address and the record queue data of ``opw_filt_eval`` and
 ``opw_cmdq_access`` (6.6 ps at the fast corner). The same holds for the
 row-ID ring data ``list_data_i`` of ``opw_rd_gather`` and for the response
 data of every hash-join read port, in ``opw_hjoin_build``,
-``opw_hjoin_probe_ports``, ``opw_hjoin_probe_emit``, ``opw_hjoin_rowfetch``
-and ``opw_hjoin_unmatched``, the window data of ``opw_hjoin_probe_read`` and
-the key ring data of ``opw_hjoin_probe_confirm`` (at most 4.9 ps at the slow
+``opw_hjoin_probe_ports``, ``opw_hjoin_probe_chain``,
+``opw_hjoin_probe_compare``, ``opw_hjoin_rowfetch`` and
+``opw_hjoin_unmatched``, the window data of ``opw_hjoin_probe_read`` and the
+key ring data of ``opw_hjoin_probe_issue`` (at most 4.9 ps at the slow
 corner and 12.8 ps at the fast corner). In ``opw_wr_stream`` a strobe flop
 reaches the data pin of a beat register file and fails hold by 3.8 ps at the
 fast corner before placement.
@@ -858,10 +867,69 @@ against the chain base while the request waits.
 The hash-join unit testbench (``make -C dv/unit/hjoin test``) gives the same
 101 results and cycle counts after each of these changes.
 
-Three units remain over the limit. ``opw_hjoin_probe_confirm`` (47,936 cells,
-+128.5 ps) holds the long-key ring, the confirm queue and two full-key compare
-ports. ``opw_hjoin_probe_emit`` holds the chain walker, the match-bit marker
-and the full-key compare of chain entries, with the walker alone at 21,050
-cells. ``opw_hjoin_build`` (128,502 cells) fails setup by 1,042.7 ps from the
+``opw_hjoin_probe_emit`` and ``opw_hjoin_probe_confirm`` now only instantiate
+layout units, which are listed in the table below.
+
+===========================  ===========================================================
+Unit                         Content
+===========================  ===========================================================
+``opw_hjoin_probe_pick``     Emit order of the loaded group, the four picks of a beat,
+                             the chain walk control, the output valid and the match-bit
+                             marker
+``opw_hjoin_probe_beat``     Probe and build rows of the loaded group and two record lanes
+                             of the output beat (two instances)
+``opw_hjoin_walk``           Overflow chain walk
+``opw_hjoin_probe_chain``    Full-key compare of the chain matches of long keys, with
+                             their position queue
+``opw_hjoin_probe_issue``    Long-key ring, compare issue at the window head and the
+                             confirm queue
+``opw_hjoin_probe_compare``  Full-key compares of long probe keys and the results of the
+                             confirm head
+===========================  ===========================================================
+
+Most of the 119,372 cells of the emit unit were in its output beat, where each
+of the four picks selected a 128-bit record among 40 items, with a port
+multiplexer in front of every slot item. Each pick now names the port and
+slot of its build row as a one-hot vector, so a record lane selects one of the
+32 port slots directly. The record lanes are split over two instances of
+``opw_hjoin_probe_beat``, and each holds its own copy of the 2,048 bits of
+group rows. The picks are formed from the registered items alone and gated by
+the free output afterwards, so the output ready does not run through the four
+pick stages. No register is added, and every cycle of the emit order is as
+before.
+
+The compare of long-key chain matches keeps its own compare port and its key
+queue. That queue is now 16 deep, so it maps onto register files, while the
+credit of the compare still holds it to eight keys, and an assertion checks
+that the key of every arriving line is at the queue head. The confirm unit is
+split between the key ring with the confirm queue and the compare with the
+result collection of the confirm head.
+
+Every unit of the two wrappers meets setup at the slow corner as synthesized
+(section 4.1.2). The tightest is ``opw_hjoin_probe_pick`` (+136.3 ps), on the
+port path from ``join_type_i`` through the picks to ``pick_count_o``. The emit
+units come to 94,215 cells in all (the pick unit, two beat units, the walker
+at 21,050 cells from its earlier run and the chain compare), against 119,372
+before. The confirm units come to 47,923 cells, about as before, because the
+split divides the unit without removing logic. The chain compare holds eight
+more 64x64 register files for its key queue.
+
+The hash-join unit testbench (``make -C dv/unit/hjoin test``) gives 114
+passed and 0 failed after the split, with the same cycle counts as before it.
+Its measured runs are given in the table below. No top-level test has been
+run on the split.
+
+===========================  ====================================  ===================
+Run                          Cycles                                Rate
+===========================  ====================================  ===================
+``rate_uniform_small``       8,192 probes in 5,328 cycles          1.54 probes a cycle
+``rate_zipf_small``          8,192 probes in 4,176 cycles          1.96 probes a cycle
+``chain_rate_equal_keys``    30,000 pairs in 11,186 cycles         2.68 pairs a cycle
+``rate_long_9_nullable``     4,000 probes in 109,710 cycles        0.04 probes a cycle
+``memory_chain_bursts``      920 chain lines in 60 requests,       \-
+                             4,755 cycles
+===========================  ====================================  ===================
+
+``opw_hjoin_build`` (128,502 cells) fails setup by 1,042.7 ps from the
 pending-insert queue through the slot choice of a bucket line to the line
-write queue, 56 levels deep. None of the three has been split.
+write queue, 56 levels deep, and has not been split.
