@@ -916,8 +916,9 @@ more 64x64 register files for its key queue.
 
 The hash-join unit testbench (``make -C dv/unit/hjoin test``) gives 114
 passed and 0 failed after the split, with the same cycle counts as before it.
-Its measured runs are given in the table below. No top-level test has been
-run on the split.
+Its measured runs are given in the table below. The hash-join rows of the
+mutant table keep their verdicts (``UNITS=hjoin dv/mutants/run``, four killed
+and M34 waived). No top-level test has been run on the split.
 
 ===========================  ====================================  ===================
 Run                          Cycles                                Rate
