@@ -42,11 +42,72 @@ def shared_prefix_keys(rng, rows, width, spec):
     return dictionary[rng.integers(0, dictionary.shape[0], size=rows)]
 
 
+MASK64 = (1 << 64) - 1
+GOLDEN = 0x9E3779B97F4A7C15
+
+
+def rotl5(x):
+    return ((x << 5) | (x >> 59)) & MASK64
+
+
+def fold(key):
+    x = 0
+    padded = bytes(key) + bytes(-len(key) % 8)
+    for j in range(0, len(padded), 8):
+        x = rotl5(x) ^ int.from_bytes(padded[j:j + 8], "big")
+    return x
+
+
+def mix(x):
+    x ^= x >> 31
+    x = (x * GOLDEN) & MASK64
+    return x ^ (x >> 29)
+
+
+def unmix(h):
+    x = h ^ (h >> 29) ^ (h >> 58)
+    x = (x * pow(GOLDEN, -1, 1 << 64)) & MASK64
+    return x ^ (x >> 31) ^ (x >> 62)
+
+
+def key_hash(key):
+    return mix(fold(key))
+
+
+# Two keys of one stem whose hashes differ only in bit 0, so that no
+# partition bit can separate them. The second key changes its last word.
+def hash_pair(width, stem_letter):
+    first = bytes([stem_letter]) * (width - 1) + b"a"
+    head = fold(first[:width - 8]) if width > 8 else 0
+    last = unmix(key_hash(first) ^ 1) ^ rotl5(head)
+    second = first[:width - 8] + last.to_bytes(8, "big")
+    assert key_hash(second) == key_hash(first) ^ 1
+    return first, second
+
+
+def dictionary_words(spec, width):
+    words = np.random.default_rng(spec.get("dict_seed", 1))
+    alphabet = np.frombuffer(b"abcdefgh", dtype=np.uint8)
+    return alphabet[words.integers(0, 8, size=(spec.get("domain", 16), width))]
+
+
 def column_values(rng, rows, spec):
     kind = spec["kind"]
     width = spec["width"]
     dist = spec.get("dist", "uniform")
     if kind == "string":
+        if dist == "dominant":
+            # one key in most rows, dictionary words at random positions
+            data = dictionary_words(spec, width)[rng.integers(0, spec.get("domain", 16), size=rows)]
+            data[rng.permutation(rows)[: spec["dominant_rows"]]] = ord("k")
+            return data
+        if dist == "hash_pair":
+            # the pair alternates over the first pair_rows rows
+            pair = np.frombuffer(b"".join(hash_pair(width, ord("q"))), dtype=np.uint8)
+            data = dictionary_words(spec, width)[rng.integers(0, spec.get("domain", 16), size=rows)]
+            count = spec["pair_rows"]
+            data[:count] = pair.reshape(2, width)[np.arange(count) % 2]
+            return data
         if dist == "equal":
             data = np.full((rows, width), ord("k"), dtype=np.uint8)
         elif dist == "small":
@@ -87,6 +148,9 @@ def column_values(rng, rows, spec):
         raw = np.full(rows, 0x5A, dtype=np.uint64)
     elif dist == "sorted":
         raw = np.arange(rows, dtype=np.uint64)
+    elif dist == "period":
+        # row index modulo the period, shifted by a signed offset
+        raw = (np.arange(rows, dtype=np.int64) % spec["period"] + spec.get("offset", 0)).astype(np.uint64)
     elif dist == "zipf":
         raw = zipf_ranks(rng, rows, spec.get("domain", 1 << 16)).astype(np.uint64)
     elif dist == "small":
@@ -237,6 +301,22 @@ def generate(case_path, out_root, library):
     return True
 
 
+# The hash of section 11.1 against its worked examples and the C model
+def check_hash(library):
+    examples = [("01020304", 0x8242E839C1871F46), ("0000000000000001", 0x9E3779BD8EF1B1DE),
+                ("0102030405060708090A0B0C", 0x6BF4D42CEAF02D70)]
+    ok = all(key_hash(bytes.fromhex(key)) == value for key, value in examples)
+    if library:
+        model = ctypes.CDLL(str(library))
+        model.opw_key_hash.restype = ctypes.c_uint64
+        for key in [bytes.fromhex(k) for k, _ in examples] + list(hash_pair(64, ord("q"))):
+            buffer = (ctypes.c_uint8 * len(key))(*key)
+            ok &= model.opw_key_hash(buffer, ctypes.c_int(len(key))) == key_hash(key)
+    if not ok:
+        print("partition hash differs from the examples or the model")
+    return ok
+
+
 def null_rate_of(column):
     return column.get("nulls", 0.0)
 
@@ -250,7 +330,7 @@ def main():
     arguments = parser.parse_args()
 
     out_root = pathlib.Path(arguments.out)
-    ok = True
+    ok = check_hash(arguments.model)
     for case_path in sorted(pathlib.Path(arguments.cases).glob("*.json")):
         group = json.loads(case_path.read_text()).get("group", "test")
         if group != arguments.group:

@@ -82,6 +82,9 @@ static int           sb_errors;
 static int           sb_completions;
 static uint64_t      beats_read;
 static uint64_t      ar_count[64];
+static uint64_t      ar_first[64];
+static uint64_t      ar_low[64];
+static uint64_t      ar_high[64];
 static uint64_t      error_addr[256];
 static int           error_bursts;
 static uint64_t      beats_written;
@@ -201,6 +204,9 @@ void tb_init(int seed, int rd_latency, int wr_latency, int stall, int interleave
   sb_errors = 0;
   sb_completions = 0;
   memset(ar_count, 0, sizeof(ar_count));
+  memset(ar_first, 0, sizeof(ar_first));
+  memset(ar_low, 0, sizeof(ar_low));
+  memset(ar_high, 0, sizeof(ar_high));
   error_bursts = 0;
   memset(watch, 0, sizeof(watch));
   tb_axi_reset();
@@ -863,6 +869,12 @@ int64_t tb_error_burst_addr(int i) {
 
 int64_t tb_ar_count(int id) { return (int64_t)ar_count[id & 63]; }
 
+/* Bursts of one read ID: 0 the first address, 1 the lowest, 2 the end of the highest */
+int64_t tb_ar_span(int id, int which) {
+  if (which == 0) return (int64_t)ar_first[id & 63];
+  return (int64_t)(which == 1 ? ar_low[id & 63] : ar_high[id & 63]);
+}
+
 static int burst_legal(int64_t addr, int len, int size, int burst, const char *channel) {
   if (size != 6 || burst != 1 || len > 15 || addr % 64 ||
       ((uint64_t)addr % 4096) + 64ull * (uint64_t)(len + 1) > 4096) {
@@ -884,6 +896,13 @@ void tb_ar(int id, int64_t addr, int len, int size, int burst, int user, int64_t
   if (trace)
     printf("[%lld] AR id %d addr %llx len %d pasid %d\n", (long long)cycle, id,
            (unsigned long long)addr, len, user);
+  if (!ar_count[id & 63]) {
+    ar_first[id & 63] = (uint64_t)addr;
+    ar_low[id & 63] = (uint64_t)addr;
+  }
+  if ((uint64_t)addr < ar_low[id & 63]) ar_low[id & 63] = (uint64_t)addr;
+  if ((uint64_t)addr + 64ull * (uint64_t)(len + 1) > ar_high[id & 63])
+    ar_high[id & 63] = (uint64_t)addr + 64ull * (uint64_t)(len + 1);
   ar_count[id & 63]++;
   memset(&b, 0, sizeof(b));
   b.id = id;

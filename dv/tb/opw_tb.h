@@ -66,6 +66,7 @@ int     tb_outstanding(void);
 int     tb_error_burst_count(void);
 int64_t tb_error_burst_addr(int i);
 int64_t tb_ar_count(int id);
+int64_t tb_ar_span(int id, int which);
 
 /* Filter constants */
 void    tb_filter_constants(int pasid, int64_t dst, int64_t src, int stride, int count, int kind,

@@ -150,6 +150,10 @@ package opw_tb_pkg;
   import "DPI-C" function int tb_error_burst_count();
   import "DPI-C" function longint tb_error_burst_addr(input int i);
   import "DPI-C" function longint tb_ar_count(input int id);
+  import "DPI-C" function longint tb_ar_span(
+    input int id,
+    input int which
+  );
   import "DPI-C" function void tb_filter_constants(
     input int pasid,
     input longint dst,
