@@ -846,6 +846,7 @@
   `include "opw_tests_errlog.svh"
   `include "opw_tests_corner.svh"
   `include "opw_tests_long_keys.svh"
+  `include "opw_tests_filter.svh"
 
   // =============================================================================
   // Dispatch by name
@@ -937,6 +938,13 @@
       "test_sort_long_merge_resume":           test_sort_long_merge_resume();
       "test_join_long_prefix":                 test_join_long_prefix();
       "test_partition_long_prefix":            test_partition_long_prefix();
+      "test_filter_unsigned_ops":              test_filter_int_ops(0);
+      "test_filter_signed_ops":                test_filter_int_ops(4);
+      "test_filter_float_string_ops":          test_filter_float_string_ops();
+      "test_filter_in_lists":                  test_filter_in_lists();
+      "test_filter_beat_edges":                test_filter_beat_edges();
+      "test_filter_trees":                     test_filter_trees();
+      "test_filter_commands":                  test_filter_commands();
       "perf_scan_rates":                       perf_scan_rates();
       "perf_sort_1m":                          perf_sort("perf_sort_1m", "sort 1 Mi records", 0);
       "perf_sort_long_keys":                   perf_sort("perf_sort_long_keys", "sort 64-byte keys", 1);
