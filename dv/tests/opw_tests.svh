@@ -847,6 +847,7 @@
   `include "opw_tests_corner.svh"
   `include "opw_tests_long_keys.svh"
   `include "opw_tests_filter.svh"
+  `include "opw_tests_chain.svh"
 
   // =============================================================================
   // Dispatch by name
@@ -945,6 +946,14 @@
       "test_filter_beat_edges":                test_filter_beat_edges();
       "test_filter_trees":                     test_filter_trees();
       "test_filter_commands":                  test_filter_commands();
+      "test_join_chain_inner":                 test_join_chain_type(0);
+      "test_join_chain_left":                  test_join_chain_type(1);
+      "test_join_chain_right":                 test_join_chain_type(2);
+      "test_join_chain_semi":                  test_join_chain_type(3);
+      "test_join_chain_anti":                  test_join_chain_type(4);
+      "test_join_chain_interleave":            test_join_chain_interleave(0);
+      "test_join_chain_interleave_right":      test_join_chain_interleave(2);
+      "test_join_chain_read_error":            test_join_chain_read_error();
       "perf_scan_rates":                       perf_scan_rates();
       "perf_sort_1m":                          perf_sort("perf_sort_1m", "sort 1 Mi records", 0);
       "perf_sort_long_keys":                   perf_sort("perf_sort_long_keys", "sort 64-byte keys", 1);
