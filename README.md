@@ -70,10 +70,12 @@ The features below run end to end in the top-level tests (`make test`).
 | Descriptor checks, memory error responses                 | test_invalid_descriptor, test_memory_error |
 | Reset alone, in mid-traffic and with an access in the first cycle after it | test_reset_idle, test_reset_mid_traffic, test_access_first_cycle_after_reset |
 | Filter programs on SORT, PARTITION and both sides of an on-chip or partitioned JOIN, with the program checks and filters that reject every row | test_sort_filter, test_filter_all_none_tree, test_filter_malformed, test_partition_filter, test_join_filter, test_join_filter_partitioned, test_join_filter_rejects_all |
+| Every filter operator on integers of every width, dates, binary32, binary64 and strings of 8 to 64 bytes, nullable columns, in-lists of 1, 2, 15 and 16 constants, rows rejected at the edges of a beat, and eight predicates under several tree shapes on every command | test_filter_unsigned_ops, test_filter_signed_ops, test_filter_float_string_ops, test_filter_in_lists, test_filter_beat_edges, test_filter_trees, test_filter_commands |
 | PARTITION in radix and hash mode with p from 0 to 10, the region check with RESUME, write errors, empty and single-row inputs at p = 10, NaN, -0.0, +0.0 and nulls under every ordering | test_partition_modes, test_partition_bits, test_partition_region_small, test_partition_one_bucket, test_partition_empty, test_partition_write_error, test_partition_p10_empty_single, test_partition_float_special_orders |
 | JOIN on chip of every join type, with keys of 4 to 68 normalized bytes confirmed by a full-key compare, nullable keys, duplicates on both sides, empty sides, single rows, -0.0 matching +0.0, and NaN and nulls under every ordering | test_join_nullable_key, test_join_string_keys, test_join_duplicates, test_join_empty_sides, test_join_single_rows, test_join_float_zero, test_join_build_same_bucket, test_join_float_special_orders |
 | Partitioned JOIN of a build side above the on-chip limit, with a memory error on a partition read | test_join_chain_error, and test_join_large_build of `make -f dv/test.mk perf` |
 | Partitioned JOIN of 13,108 equal 64-byte build keys, whose partition spills its chain into the scratch region | test_join_chain_spill |
+| Every join type on a partition of one 64-byte key whose chain continues in the scratch region, chains of two keys whose lines alternate in memory, and an error response on a chain read | test_join_chain_inner, test_join_chain_left, test_join_chain_right, test_join_chain_semi, test_join_chain_anti, test_join_chain_interleave, test_join_chain_interleave_right, test_join_chain_read_error |
 | Partitioned JOIN of 100,000 equal 8-byte build keys, with 21,043 chain lines in the scratch region | test_join_dup_key_chain_area of `make -f dv/test.mk perf` |
 | RESUME of a SORT many times, after an abort of another queue, and with a corrupted continuation. A merge pass resumes every run at the position saved in the continuation, and saved positions past the end of a run are refused | test_sort_resume_chain, test_sort_resume_after_abort, test_resume_bad_continuation, test_sort_resume_leaf_traffic, test_resume_leaf_past_end |
 | SORT, JOIN and PARTITION of 64-byte string keys that share prefixes of 8, 9, 32 and 63 bytes or are all equal, also with a merge pass suspended four times while another queue is aborted | test_sort_long_prefix, test_sort_long_equal, test_sort_long_merge_resume, test_join_long_prefix, test_partition_long_prefix, test_random_mix_7 |
