@@ -40,6 +40,7 @@ rtl/rd/opw_rd_ar.sv
 rtl/rd/opw_rd_client.sv
 rtl/rd/opw_rd_deliver.sv
 rtl/rd/opw_rd_deliver_bulk.sv
+rtl/rd/opw_rd_chain.sv
 rtl/rd/opw_rd_extract.sv
 rtl/rd/opw_rd_gather.sv
 rtl/rd/opw_rd_mul.sv

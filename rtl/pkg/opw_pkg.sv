@@ -72,6 +72,7 @@ package opw_pkg;
 
   localparam int unsigned BeatBytes = 64;
   localparam int unsigned MaxBurstBeats = 16;
+  localparam int unsigned RdChainBursts = 21;  // chain bursts in flight on read ID 3
   localparam int unsigned PageBytes = 4096;
 
   localparam int unsigned MaxQueues = 64;

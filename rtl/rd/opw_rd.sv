@@ -66,6 +66,7 @@ module opw_rd
     output logic               err_valid_o,
     input  logic               err_ready_i,
     input  job_mask_t          job_kill_i,
+    output job_mask_t          job_busy_o,
     output logic               beat_o
 );
 
@@ -73,6 +74,7 @@ module opw_rd
   // Parameters
   // ===========================================================================
 
+  localparam int unsigned IdSched = 2;
   localparam int unsigned BulkLimit = Cfg.RdOutstanding - Cfg.RdFetchPool - 3 * RdCtrlBursts;
 
   if (Cfg.RdRobBeats / RdSlotBeats != RdNumSlots) begin : g_bad_rob
@@ -313,6 +315,7 @@ module opw_rd
       .NumSlots  (RdNumSlots),
       .FetchPool (Cfg.RdFetchPool),
       .CtrlBursts(RdCtrlBursts),
+      .ChainBursts(RdChainBursts),
       .BulkLimit (BulkLimit),
       .issue_t   (rd_issue_t)
   ) u_ar (
@@ -360,6 +363,18 @@ module opw_rd
   axi_id_t       bulk_free_id;
   logic          r_last;
   axi_id_t       r_id;
+  logic          chain_end;
+  job_id_t       chain_end_job;
+  logic          rd_end;
+  logic          rd2_end;
+  logic          rd2_valid_q;
+  rd_read_meta_t rd2_q;
+  logic          chain_meta_pop;
+  logic    [AxiDataWidth:0] chain_beat;
+  logic          chain_beat_last;
+  logic          chain_beat_valid;
+  rd_bulk_rsp_t  chain_rsp;
+  logic          chain_push;
 
   opw_rd_track #(
       .Cfg        (Cfg),
@@ -367,6 +382,7 @@ module opw_rd
       .NumBulk    (RdNumBulk),
       .NumSlots   (RdNumSlots),
       .CtrlBursts (RdCtrlBursts),
+      .ChainBursts(RdChainBursts),
       .ctrl_meta_t(rd_ctrl_meta_t),
       .issue_t    (rd_issue_t)
   ) u_track (
@@ -389,13 +405,18 @@ module opw_rd
       .ctrl_meta_o      (ctrl_meta),
       .ctrl_meta_valid_o(ctrl_meta_valid),
       .ctrl_meta_ready_o(ctrl_meta_ready),
-      .ctrl_meta_pop_i  (ctrl_meta_pop),
+      .ctrl_meta_pop_i  (ctrl_meta_pop | {chain_meta_pop, 3'b000}),
       .ctrl_free_o      (ctrl_free),
       .ctrl_out_o       (ctrl_out),
       .bulk_out_o       (bulk_out),
       .id_free_o        (id_free),
       .bulk_ready_o     (bulk_ready),
       .scan_grant_o     (scan_grant),
+      .chain_end_i      (chain_end),
+      .chain_end_job_i  (chain_end_job),
+      .rd_end_i         (rd_end),
+      .rd_end_job_i     (rd2_q.job),
+      .job_busy_o       (job_busy_o),
       .striped_i        (scan_striped),
       .flush_i          (scan_flush),
       .plan_beats_i     (plan_beats),
@@ -412,8 +433,6 @@ module opw_rd
 
   logic          [RdNumRsp-1:0][RdRspCountWidth-1:0] rc_count;
   logic          [ RdNumRc-1:0]                      rc_pending_q;
-  logic                                              rd2_valid_q;
-  rd_read_meta_t                                     rd2_q;
 
   opw_rd_readout #(
       .NumCtrl      (RdNumCtrl),
@@ -447,6 +466,9 @@ module opw_rd
       .r_last_o         (r_last),
       .r_id_o           (r_id),
       .beat_o           (beat_o),
+      .chain_beat_o     (chain_beat),
+      .chain_beat_last_o(chain_beat_last),
+      .chain_beat_valid_o(chain_beat_valid),
       .ctrl_meta_i      (ctrl_meta),
       .ctrl_meta_valid_i(ctrl_meta_valid),
       .ctrl_meta_pop_o  (ctrl_meta_pop),
@@ -464,17 +486,44 @@ module opw_rd
       .rc_pending_o     (rc_pending_q),
       .scan_empty_o     (scan_empty),
       .rd2_valid_o      (rd2_valid_q),
+      .rd2_end_o        (rd2_end),
       .rd2_o            (rd2_q),
       .rdata_o          (rob_rdata)
   );
+
+  // ===========================================================================
+  // Chain beats
+  // ===========================================================================
+
+
+  opw_rd_chain #(
+      .ctrl_meta_t(rd_ctrl_meta_t)
+  ) u_chain (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .beat_i      (chain_beat),
+      .beat_last_i (chain_beat_last),
+      .beat_valid_i(chain_beat_valid),
+      .meta_i      (ctrl_meta[RdIdChain]),
+      .meta_valid_i(ctrl_meta_valid[RdIdChain]),
+      .meta_pop_o  (chain_meta_pop),
+      .dead_jobs_i (dead_jobs),
+      .rsp_o       (chain_rsp),
+      .rsp_push_o  (chain_push),
+      .burst_end_o (chain_end),
+      .burst_job_o (chain_end_job)
+  );
+
+  // Job reads end at the delivery stage, dropped or not
+  assign rd_end = rd2_end && (rd2_q.client == 3'(IdSched) || rd2_q.client >= 3'(RdNumCtrl));
 
   // ===========================================================================
   // Delivery, drop and error report
   // ===========================================================================
 
   rd_bulk_rsp_t                            bulk_rsp;
-  logic         [3:0]                      bulk_push;
-  logic         [3:0][RdRspCountWidth-1:0] bulk_count;
+  logic         [2:0]                      bulk_push;
+  logic         [2:0][RdRspCountWidth-1:0] bulk_count;
 
   opw_rd_deliver #(
       .NumRc        (RdNumRsp),
@@ -511,6 +560,7 @@ module opw_rd
 
   opw_rd_deliver_bulk #(
       .RspDepth     (RdRspDepth),
+      .ChainDepth   (RdChainRspDepth),
       .RspCountWidth(RdRspCountWidth)
   ) u_deliver_bulk (
       .clk_i             (clk_i),
@@ -518,6 +568,8 @@ module opw_rd
       .rsp_i             (bulk_rsp),
       .push_i            (bulk_push),
       .count_o           (bulk_count),
+      .chain_i           (chain_rsp),
+      .chain_push_i      (chain_push),
       .job_kill_i        (job_kill_i),
       .chain_rsp_o       (chain_rsp_o),
       .chain_rsp_valid_o (chain_rsp_valid_o),

@@ -10,6 +10,7 @@ module opw_rd_ar
     parameter int unsigned NumSlots   = opw_rd_pkg::RdNumSlots,
     parameter int unsigned FetchPool  = 16,
     parameter int unsigned CtrlBursts = opw_rd_pkg::RdCtrlBursts,
+    parameter int unsigned ChainBursts = RdChainBursts,
     parameter int unsigned BulkLimit  = 36,
     parameter int unsigned CountWidth = $clog2(NumSlots + 1),
     parameter type         issue_t    = opw_rd_pkg::rd_issue_t
@@ -44,6 +45,7 @@ module opw_rd_ar
 );
 
   localparam int unsigned IdFetch = 0;
+  localparam int unsigned IdChain = 3;
 
   // ===========================================================================
   // Eligibility
@@ -58,6 +60,14 @@ module opw_rd_ar
   axi_ax_t               ar_q;
   logic                  ar_valid_q;
 
+  // Chain bursts past the reserved ones count against the bulk limit
+  logic [CountWidth-1:0] chain_extra;
+  logic                  shared_room;
+
+  assign chain_extra = (32'(ctrl_out_i[IdChain]) > CtrlBursts) ?
+      CountWidth'(ctrl_out_i[IdChain]) - CountWidth'(CtrlBursts) : '0;
+  assign shared_room = (32'(bulk_out_i) + 32'(chain_extra)) < BulkLimit;
+
   // Reserved ring space for control IDs, caps for bulk
   always_comb begin
     for (int c = 0; c < NumCtrl; c++) begin
@@ -65,8 +75,11 @@ module opw_rd_ar
           (ctrl_free_i[c] >= ctrl_issue_i[c].beats) &&
           (32'(ctrl_out_i[c]) < ((c == IdFetch) ? FetchPool : CtrlBursts));
     end
+    ctrl_ok[IdChain] = ctrl_valid_i[IdChain] && ctrl_meta_ready_i[IdChain] &&
+        (32'(ctrl_out_i[IdChain]) < ChainBursts) &&
+        (32'(ctrl_out_i[IdChain]) < CtrlBursts || shared_room);
     for (int k = 0; k < NumBulk; k++) begin
-      bulk_ok[k] = bulk_valid_i[k] && order_ready_i[k] && any_free && (32'(bulk_out_i) < BulkLimit);
+      bulk_ok[k] = bulk_valid_i[k] && order_ready_i[k] && any_free && shared_room;
     end
   end
 
@@ -139,6 +152,10 @@ module opw_rd_ar
 
   one_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(grant_ctrl_o && grant_bulk_o));
+
+  shared_within_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(bulk_out_i) + 32'(chain_extra) <= BulkLimit);
 `endif
 
 endmodule

@@ -36,8 +36,8 @@ module opw_rd_deliver
     input  logic                                             sched_rsp_ready_i,
     // bulk and scan queues of opw_rd_deliver_bulk
     output rd_bulk_rsp_t                                     bulk_rsp_o,
-    output logic         [           3:0]                    bulk_push_o,
-    input  logic         [           3:0][RspCountWidth-1:0] bulk_count_i
+    output logic         [           2:0]                    bulk_push_o,
+    input  logic         [           2:0][RspCountWidth-1:0] bulk_count_i
 );
 
   localparam int unsigned IdFetch = 0;
@@ -190,8 +190,10 @@ module opw_rd_deliver
   // ===========================================================================
 
   assign bulk_rsp_o = bulk_rsp;
-  assign bulk_push_o = push[RcScan:RcChain];
-  assign count_o[RcScan:RcChain] = bulk_count_i;
+  // Chain beats never reach the buffer read-out
+  assign bulk_push_o = push[RcScan:RcChain+1];
+  assign count_o[RcScan:RcChain+1] = bulk_count_i;
+  assign count_o[RcChain] = '0;
 
   // ===========================================================================
   // Assertions

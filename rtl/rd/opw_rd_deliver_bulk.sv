@@ -6,14 +6,17 @@ module opw_rd_deliver_bulk
   import opw_pkg::*;
 #(
     parameter int unsigned RspDepth      = opw_rd_pkg::RdRspDepth,
+    parameter int unsigned ChainDepth    = opw_rd_pkg::RdChainRspDepth,
     parameter int unsigned RspCountWidth = opw_rd_pkg::RdRspCountWidth
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
-    // read data of the chain reader, the refills and the scan
+    // read data of the refills and the scan, then of the chain reader
     input  rd_bulk_rsp_t                          rsp_i,
-    input  logic         [3:0]                    push_i,
-    output logic         [3:0][RspCountWidth-1:0] count_o,
+    input  logic         [2:0]                    push_i,
+    output logic         [2:0][RspCountWidth-1:0] count_o,
+    input  rd_bulk_rsp_t                          chain_i,
+    input  logic                                  chain_push_i,
     input  job_mask_t                             job_kill_i,
     // clients
     output rd_bulk_rsp_t                          chain_rsp_o,
@@ -46,20 +49,26 @@ module opw_rd_deliver_bulk
   assign refill_head_dead[1] = refill_head_valid[1] && job_kill_i[refill_rsp_o[1].job];
   assign refill_rsp_valid_o  = refill_head_valid & ~refill_head_dead;
 
+  // The chain reader takes every beat it has room for, so this queue only
+  // covers clients that hold a few single-beat reads
+  localparam int unsigned ChainCountWidth = $clog2(ChainDepth + 1);
+
+  logic [ChainCountWidth-1:0] chain_count;
+
   opw_fifo #(
       .T    (rd_bulk_rsp_t),
-      .Depth(RspDepth)
+      .Depth(ChainDepth)
   ) u_chain_rsp (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_data_i  (rsp_i),
-      .in_valid_i (push_i[0]),
+      .in_data_i  (chain_i),
+      .in_valid_i (chain_push_i),
       .in_ready_o (),
       .out_data_o (chain_rsp_o),
       .out_valid_o(chain_head_valid),
       .out_ready_i(chain_rsp_ready_i || chain_head_dead),
-      .count_o    (count_o[0])
+      .count_o    (chain_count)
   );
 
   for (genvar k = 0; k < 2; k++) begin : g_refill_rsp
@@ -71,12 +80,12 @@ module opw_rd_deliver_bulk
         .rst_ni     (rst_ni),
         .flush_i    (1'b0),
         .in_data_i  (rsp_i),
-        .in_valid_i (push_i[1+k]),
+        .in_valid_i (push_i[k]),
         .in_ready_o (),
         .out_data_o (refill_rsp_o[k]),
         .out_valid_o(refill_head_valid[k]),
         .out_ready_i(refill_rsp_ready_i[k] || refill_head_dead[k]),
-        .count_o    (count_o[1+k])
+        .count_o    (count_o[k])
     );
   end
 
@@ -88,12 +97,12 @@ module opw_rd_deliver_bulk
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_data_i  (rsp_i.data),
-      .in_valid_i (push_i[3]),
+      .in_valid_i (push_i[2]),
       .in_ready_o (),
       .out_data_o (scan_src_o),
       .out_valid_o(scan_src_valid_o),
       .out_ready_i(scan_src_ready_i),
-      .count_o    (count_o[3])
+      .count_o    (count_o[2])
   );
 
   // ===========================================================================
@@ -101,7 +110,11 @@ module opw_rd_deliver_bulk
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  for (genvar k = 0; k < 4; k++) begin : g_room
+  chain_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chain_push_i |-> 32'(chain_count) < ChainDepth);
+
+  for (genvar k = 0; k < 3; k++) begin : g_room
     push_has_room :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         push_i[k] |-> 32'(count_o[k]) < RspDepth);

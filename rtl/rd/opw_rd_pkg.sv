@@ -20,6 +20,11 @@ package opw_rd_pkg;
   localparam int unsigned RdCtrlBursts = 4;
   localparam int unsigned RdIdChain = 3;
 
+  // Chain bursts (RdChainBursts) share read ID 3 in request order and skip
+  // the reorder buffer. Four are kept for the chain reader, the rest come out
+  // of the bulk limit.
+  localparam int unsigned RdChainRspDepth = 8;
+
   // Bulk issue sources
   localparam int unsigned RdNumBulk = 4;
   localparam int unsigned RdBulkScan = 0;

@@ -40,6 +40,10 @@ module opw_rd_readout
     output logic                                           r_last_o,
     output axi_id_t                                        r_id_o,
     output logic                                           beat_o,
+    // chain beats, in request order past the buffer
+    output logic       [AxiDataWidth:0]                    chain_beat_o,
+    output logic                                           chain_beat_last_o,
+    output logic                                           chain_beat_valid_o,
     // control slots
     input  ctrl_meta_t [   NumCtrl-1:0]                    ctrl_meta_i,
     input  logic       [   NumCtrl-1:0]                    ctrl_meta_valid_i,
@@ -62,12 +66,14 @@ module opw_rd_readout
     output logic                                           scan_empty_o,
     // read data and its client, two cycles after the pick
     output logic                                           rd2_valid_o,
+    output logic                                           rd2_end_o,
     output rd_meta_t                                       rd2_o,
     output logic       [AxiDataWidth:0]                    rdata_o
 );
 
   localparam int unsigned BulkScan = 0;
   localparam int unsigned BulkList = 3;
+  localparam int unsigned IdChain = 3;
   localparam int unsigned RcRefill0 = 4;
   localparam int unsigned RcList = 7;
   localparam int unsigned RcScan = 6;
@@ -138,6 +144,15 @@ module opw_rd_readout
   assign r_id_o     = r_q.id;
   assign beat_o     = r_valid_i && r_ready_q;
 
+  logic write_chain;
+  logic write_rob;
+
+  assign write_chain        = write_q && write_id == axi_id_t'(IdChain);
+  assign write_rob          = write_q && !write_chain;
+  assign chain_beat_o       = write_data;
+  assign chain_beat_last_o  = r_q.last;
+  assign chain_beat_valid_o = write_chain;
+
   // ===========================================================================
   // Write side: per-ID beat count
   // ===========================================================================
@@ -156,7 +171,7 @@ module opw_rd_readout
         wcount_q[i] <= '0;
       end else if (grant_i && grant_id_i == axi_id_t'(i)) begin
         wcount_q[i] <= '0;
-      end else if (write_q && write_id == axi_id_t'(i)) begin
+      end else if (write_rob && write_id == axi_id_t'(i)) begin
         wcount_q[i] <= wcount_q[i] + 5'd1;
       end
     end
@@ -173,12 +188,12 @@ module opw_rd_readout
     if (!rst_ni) begin
       rob_we_q <= 1'b0;
     end else begin
-      rob_we_q <= write_q;
+      rob_we_q <= write_rob;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (write_q) begin
+    if (write_rob) begin
       rob_waddr_q <= rob_waddr;
       rob_wdata_q <= write_data;
     end
@@ -272,6 +287,7 @@ module opw_rd_readout
       rc_req[c]  = (wcount_q[c] != ctrl_rcount_q[c]) && ctrl_meta_valid_i[c] && rc_room[c];
       rc_end[c]  = (5'(ctrl_index_q[c]) == ctrl_meta_i[c].beats - 5'd1);
     end
+    rc_req[IdChain] = 1'b0;
     for (int k = 1; k < NumBulk; k++) begin
       rc_slot[bulk_client(k)] = bulk_q[k].id;
       rc_beat[bulk_client(k)] = bulk_q[k].beat;
@@ -523,6 +539,7 @@ module opw_rd_readout
   assign rd_burst_end_o = rd_burst_end;
   assign rc_pending_o   = rc_read1_q | rc_read2_q;
   assign rd2_valid_o    = rd2_valid_q;
+  assign rd2_end_o      = rd2_valid_q && rd2_end_q;
 
   // ===========================================================================
   // Assertions
@@ -531,11 +548,11 @@ module opw_rd_readout
 `ifndef SYNTHESIS
   slot_not_overrun :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_q && 32'(write_id) < NumCtrl |-> (wcount_q[write_id] - ctrl_rcount_q[write_id[1:0]]) < 5'd16);
+      write_rob && 32'(write_id) < NumCtrl |-> (wcount_q[write_id] - ctrl_rcount_q[write_id[1:0]]) < 5'd16);
 
   bulk_beat_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_q && 32'(write_id) >= NumCtrl |-> wcount_q[write_id] < 5'd16);
+      write_rob && 32'(write_id) >= NumCtrl |-> wcount_q[write_id] < 5'd16);
 
   scan_arrived_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -10,6 +10,7 @@ module opw_rd_track
     parameter  int unsigned NumBulk     = opw_rd_pkg::RdNumBulk,
     parameter  int unsigned NumSlots    = opw_rd_pkg::RdNumSlots,
     parameter  int unsigned CtrlBursts  = opw_rd_pkg::RdCtrlBursts,
+    parameter  int unsigned ChainBursts = RdChainBursts,
     parameter  type         ctrl_meta_t = opw_rd_pkg::rd_ctrl_meta_t,
     parameter  type         issue_t     = opw_rd_pkg::rd_issue_t,
     localparam int unsigned CountWidth  = $clog2(NumSlots + 1)
@@ -48,6 +49,12 @@ module opw_rd_track
     output logic       [  NumSlots-1:0]      id_free_o,
     output logic       [   NumBulk-1:0]      bulk_ready_o,
     output logic                             scan_grant_o,
+    // job bursts on the port or in the reorder buffer
+    input  logic                             chain_end_i,
+    input  job_id_t                          chain_end_job_i,
+    input  logic                             rd_end_i,
+    input  job_id_t                          rd_end_job_i,
+    output job_mask_t                        job_busy_o,
     // scan delivery plan
     input  logic                             striped_i,
     input  logic                             flush_i,
@@ -60,6 +67,7 @@ module opw_rd_track
 );
 
   localparam int unsigned IdFetch = 0;
+  localparam int unsigned IdSched = 2;
   localparam int unsigned IdChain = 3;
   localparam int unsigned BulkScan = 0;
   localparam int unsigned BulkList = 3;
@@ -99,7 +107,7 @@ module opw_rd_track
     if (c == IdChain) begin : g_chain
       opw_fifo #(
           .T    (ctrl_meta_t),
-          .Depth(CtrlBursts)
+          .Depth(ChainBursts)
       ) u_meta (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
@@ -156,17 +164,53 @@ module opw_rd_track
     end
   end
 
+  // Chain data bypasses the reorder buffer, so its ring count stays full
   for (genvar c = 0; c < NumCtrl; c++) begin : g_ctrl_count
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         ctrl_free_q[c] <= 5'(SlotBeats);
         ctrl_out_q[c]  <= '0;
       end else begin
-        ctrl_free_q[c] <= ctrl_free_q[c] - (ctrl_push[c] ? grant_req_i.beats : 5'd0) +
-            5'(ctrl_read_now[c]);
+        if (c != IdChain) begin
+          ctrl_free_q[c] <= ctrl_free_q[c] - (ctrl_push[c] ? grant_req_i.beats : 5'd0) +
+              5'(ctrl_read_now[c]);
+        end
         ctrl_out_q[c] <= ctrl_out_q[c] + 5'(ctrl_push[c]) - 5'(ctrl_done_now[c]);
       end
     end
+  end
+
+  // ===========================================================================
+  // Job bursts in flight
+  // ===========================================================================
+
+  // A job read counts from its grant until its last beat is delivered or
+  // dropped. Packet fetches and signal reads belong to no job.
+  logic                         job_grant;
+  logic [MaxJobs-1:0][CountWidth-1:0] job_count_q;
+
+  assign job_grant = grant_bulk_i ||
+      (grant_ctrl_i && (ctrl_pick_i == 3'(IdSched) || ctrl_pick_i == 3'(IdChain)));
+
+  for (genvar j = 0; j < MaxJobs; j++) begin : g_job_count
+    logic up;
+    logic down_chain;
+    logic down_rd;
+
+    assign up = job_grant && grant_req_i.job == job_id_t'(j);
+    assign down_chain = chain_end_i && chain_end_job_i == job_id_t'(j);
+    assign down_rd = rd_end_i && rd_end_job_i == job_id_t'(j);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        job_count_q[j] <= '0;
+      end else begin
+        job_count_q[j] <= job_count_q[j] + CountWidth'(up) - CountWidth'(down_chain) -
+            CountWidth'(down_rd);
+      end
+    end
+
+    assign job_busy_o[j] = job_count_q[j] != '0;
   end
 
   // A bulk ID returns to the pool one cycle after the last beat of its burst
@@ -271,6 +315,11 @@ module opw_rd_track
 
   scan_within_cap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(scan_held_q) <= Cfg.RdScanCap);
+
+  job_count_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(chain_end_i && job_count_q[chain_end_job_i] == '0) &&
+      !(rd_end_i && job_count_q[rd_end_job_i] == '0));
 
   ctrl_ring_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

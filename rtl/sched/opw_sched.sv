@@ -109,7 +109,8 @@ module opw_sched
     input  logic                            cmpl_req_ready_i,
     input  cmpl_rsp_t                       cmpl_rsp_i,
     input  logic                            cmpl_rsp_valid_i,
-    input  job_mask_t                       wr_busy_i
+    input  job_mask_t                       wr_busy_i,
+    input  job_mask_t                       rd_busy_i
 );
 
   // ===========================================================================
@@ -447,6 +448,7 @@ module opw_sched
       .cmpl_mbox_i       (cmpl_mbox),
       .retire_mbox_i     (retire_mbox),
       .wr_busy_i         (wr_busy_i),
+      .rd_busy_i         (rd_busy_i),
       .abort_queue_i     (abort_queue_i),
       .abort_code_i      (abort_code_i),
       .abort_valid_i     (abort_valid_i),

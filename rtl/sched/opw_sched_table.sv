@@ -57,6 +57,7 @@ module opw_sched_table
     input  logic                             cmpl_mbox_i,
     input  logic                             retire_mbox_i,
     input  job_mask_t                        wr_busy_i,
+    input  job_mask_t                        rd_busy_i,
     // events
     input  queue_id_t                        abort_queue_i,
     input  status_e                          abort_code_i,
@@ -223,7 +224,7 @@ module opw_sched_table
         PhReady: service[j] = killed_q[j] || (startable && !blocked);
         PhSuspend: service[j] = !wr_mbox_i;
         PhHeadWait: service[j] = killed_q[j] || !wr_busy_i[j];
-        PhComplete: service[j] = !cmpl_mbox_i;
+        PhComplete: service[j] = !cmpl_mbox_i && !rd_busy_i[j];
         PhRetire: service[j] = !retire_mbox_i;
         default: service[j] = 1'b0;
       endcase
@@ -425,7 +426,7 @@ module opw_sched_table
             end
           end
           PhDrain: begin
-            if (!wr_busy_i[j]) phase_q[j] <= PhComplete;
+            if (!wr_busy_i[j] && !rd_busy_i[j]) phase_q[j] <= PhComplete;
           end
           PhCmplWait: begin
             if (cmpl_rsp_valid_i && cmpl_rsp_i.job == job_id_t'(j)) begin

@@ -157,6 +157,7 @@ module opw_top
   cmpl_rsp_t                        cmpl_rsp;
   logic                             cmpl_rsp_valid;
   job_mask_t                        wr_busy;
+  job_mask_t                        rd_busy;
 
   // engine commands
   scan_cmd_t                        scan_cmd;
@@ -542,7 +543,8 @@ module opw_top
       .cmpl_req_ready_i   (cmpl_req_ready),
       .cmpl_rsp_i         (cmpl_rsp),
       .cmpl_rsp_valid_i   (cmpl_rsp_valid),
-      .wr_busy_i          (wr_busy)
+      .wr_busy_i          (wr_busy),
+      .rd_busy_i          (rd_busy)
   );
 
   // ===========================================================================
@@ -602,6 +604,7 @@ module opw_top
       .err_valid_o       (rd_err_valid),
       .err_ready_i       (rd_err_ready),
       .job_kill_i        (job_kill),
+      .job_busy_o        (rd_busy),
       .beat_o            (rd_beat)
   );
 

@@ -15,6 +15,7 @@ RTL := $(ROOT)/rtl/pkg/opw_pkg.sv \
        $(ROOT)/rtl/rd/opw_rd_ar.sv \
        $(ROOT)/rtl/rd/opw_rd_track.sv \
        $(ROOT)/rtl/rd/opw_rd_deliver_bulk.sv \
+       $(ROOT)/rtl/rd/opw_rd_chain.sv \
        $(ROOT)/rtl/rd/opw_rd_deliver.sv \
        $(ROOT)/rtl/rd/opw_rd_readout.sv \
        $(ROOT)/rtl/rd/opw_rd_stripe.sv \

@@ -52,6 +52,7 @@ module tb_opw_rd;
   logic               err_valid;
   logic               err_ready;
   job_mask_t          job_kill;
+  job_mask_t          job_busy;
   logic               beat;
 
   opw_rd #(
@@ -107,6 +108,7 @@ module tb_opw_rd;
       .err_valid_o       (err_valid),
       .err_ready_i       (err_ready),
       .job_kill_i        (job_kill),
+      .job_busy_o        (job_busy),
       .beat_o            (beat)
   );
 
@@ -179,6 +181,7 @@ module tb_opw_rd;
   burst_t pending[$];
   int outstanding_by_id[64];
   int max_outstanding = 0;
+  int max_chain = 0;
   longint unsigned ar_count = 0;
 
   function automatic bit chance(int unsigned pct);
@@ -209,6 +212,14 @@ module tb_opw_rd;
         ar_count++;
         if (pending.size() > max_outstanding) max_outstanding = pending.size();
         if (pending.size() > 64) fail("more than 64 reads outstanding");
+        if (outstanding_by_id[3] > 21) fail("more than 21 chain bursts outstanding");
+        begin
+          automatic int bulk_now = 0;
+          for (int i = 4; i < 64; i++) bulk_now += outstanding_by_id[i];
+          if (bulk_now + ((outstanding_by_id[3] > 4) ? outstanding_by_id[3] - 4 : 0) > 36)
+            fail("bulk and shared chain bursts over 36");
+          if (outstanding_by_id[3] > max_chain) max_chain = outstanding_by_id[3];
+        end
       end
       ar_ready <= !chance(stall_pct);
 
@@ -336,6 +347,7 @@ module tb_opw_rd;
   int bulk_done[3];
   int bulk_ready_pct = 90;
   bit bulk_drop_check = 1'b1;
+  int chain_errors_seen = 0;
 
   for (genvar k = 0; k < 3; k++) begin : g_bulk
     always @(posedge clk or negedge rst_n) begin
@@ -368,6 +380,9 @@ module tb_opw_rd;
               fail($sformatf("bulk %0d: data of %h beat %0d", k, e.addr, bulk_beat[k]));
             end
             if (bulk_rsp[k].job != e.job) fail($sformatf("bulk %0d: job", k));
+            if (k == 2 && bulk_rsp[k].error != (a >= err_lo && a < err_hi))
+              fail($sformatf("chain: error flag of %h", a));
+            if (k == 2 && bulk_rsp[k].error) chain_errors_seen++;
             if (bulk_rsp[k].last != (bulk_beat[k] == e.beats - 1))
               fail($sformatf("bulk %0d: last", k));
             bulk_beat[k]++;
@@ -378,7 +393,8 @@ module tb_opw_rd;
             end
           end
         end
-        bulk_rsp_ready[k] <= chance(bulk_ready_pct);
+        // The chain reader reserves room for every line it requests
+        bulk_rsp_ready[k] <= (k == 2) ? 1'b1 : chance(bulk_ready_pct);
       end
     end
   end
@@ -843,6 +859,113 @@ module tb_opw_rd;
     finish_test();
   endtask
 
+  // Chain bursts in request order on read ID 3: many in flight at a long
+  // random latency beside bulk traffic, an error flag passed on with its beat,
+  // and a kill while bursts are on the port
+  task automatic test_chain_bursts();
+    longint unsigned t0;
+    longint unsigned worst;
+    rd_bulk_req_t q;
+    int seen;
+    current = "test_rd_chain_bursts";
+    latency = 300;
+    jitter = 100;
+    stall_pct = 5;
+    do_reset();
+    max_chain = 0;
+
+    // Whole 1 KiB blocks, as the walker asks for them, and refills beside them
+    for (int i = 0; i < 120; i++) begin
+      q = '0;
+      q.pasid = pasid_t'($urandom);
+      q.addr = 64'h50_0000_0000 + (longint'($urandom_range(1 << 14)) << 10);
+      q.addr[59:40] = q.pasid;
+      q.beats = 16'($urandom_range(16, 1));
+      q.addr = q.addr + longint'(16 - int'(q.beats)) * 64;
+      q.job = 4'd5;
+      bulk_todo[2].push_back(q);
+    end
+    for (int k = 0; k < 2; k++) begin
+      for (int i = 0; i < 40; i++)
+      bulk_todo[k].push_back(random_bulk(k, 64'h8_0000_0000 * (k + 1), 200));
+    end
+
+    // Fetch dispatch while the chain and bulk clients load the port
+    wait_cycles(600);
+    worst = 0;
+    for (int i = 0; i < 10; i++) begin
+      ctrl_todo[0].push_back(random_ctrl(0, 64'h1_0000_0000));
+      do @(posedge clk); while (!ctrl_req_valid[0]);
+      t0 = cycle;
+      while (!(ar_valid && ar.id == 6'd0)) @(posedge clk);
+      if (cycle - t0 > worst) worst = cycle - t0;
+      wait_cycles($urandom_range(40, 1));
+    end
+    $display("fetch dispatch under chain load: %0d cycles to ARVALID", worst);
+    if (worst > 16) fail($sformatf("fetch dispatch took %0d cycles under chain load", worst));
+    wait_idle(400000);
+    $display("chain bursts in flight: at most %0d (limit 21)", max_chain);
+    if (max_chain < 17) fail($sformatf("only %0d chain bursts in flight", max_chain));
+    for (int k = 0; k < 3; k++)
+      if (bulk_done[k] != ((k == 2) ? 120 : 40))
+        fail($sformatf("bulk %0d finished %0d", k, bulk_done[k]));
+
+    // One chain beat with an error response: passed on, the job goes on
+    err_seen.delete();
+    chain_errors_seen = 0;
+    err_lo = 64'h60_0000_0540;
+    err_hi = err_lo + 64;
+    for (int i = 0; i < 8; i++) begin
+      bulk_todo[2].push_back('{addr: 64'h60_0000_0000 + longint'(i) * 1024, beats: 16'd16,
+                               pasid: '0, job: 4'd6});
+    end
+    wait_idle(100000);
+    if (chain_errors_seen != 1) fail($sformatf("%0d chain beats flagged", chain_errors_seen));
+    if (err_seen.size() != 0) fail("chain beat error reported as a job error");
+    if (bulk_done[2] != 128) fail($sformatf("chain finished %0d bursts", bulk_done[2]));
+    err_lo = 0;
+    err_hi = 0;
+
+    // Kill with chain bursts on the port: nothing reaches the client, the job
+    // stays busy until the last beat is back, and the next job reads normally
+    bulk_drop_check = 1'b0;
+    for (int i = 0; i < 60; i++) begin
+      bulk_todo[2].push_back('{addr: 64'h70_0000_0000 + longint'(i) * 1024, beats: 16'd16,
+                               pasid: '0, job: 4'd9});
+    end
+    while (outstanding_by_id[3] < 12) @(posedge clk);
+    @(negedge clk);
+    job_kill[9] = 1'b1;
+    wait_cycles(2);
+    seen = 0;
+    while (outstanding_by_id[3] != 0) begin
+      @(posedge clk);
+      if (!job_busy[9]) seen++;
+    end
+    if (seen != 0) fail("job not busy while its chain bursts were on the port");
+    wait_cycles(8);
+    if (job_busy[9]) fail("job still busy after its chain bursts drained");
+    if (job_busy != '0) fail($sformatf("busy jobs %b after the drain", job_busy));
+    @(negedge clk);
+    job_kill[9] = 1'b0;
+    bulk_todo[2].delete();
+    bulk_exp[2].delete();
+    bulk_beat[2] = 0;
+    wait_cycles(20);
+    bulk_drop_check = 1'b1;
+    for (int i = 0; i < 30; i++) begin
+      q = random_bulk(2, 64'h20_0000_0000, 16);
+      q.job = 4'd9;
+      bulk_todo[2].push_back(q);
+    end
+    wait_idle(100000);
+    if (job_busy != '0) fail("jobs busy after the last test reads");
+    latency = 20;
+    jitter = 30;
+    stall_pct = 10;
+    finish_test();
+  endtask
+
   task automatic test_reset_mid_traffic();
     current = "test_rd_reset_mid_traffic";
     do_reset();
@@ -1068,6 +1191,7 @@ module tb_opw_rd;
     test_scan_mixed();
     test_stalled_consumer();
     test_error_and_kill();
+    test_chain_bursts();
     test_reset_mid_traffic();
     test_scan_abort();
     test_fetch_dispatch();
