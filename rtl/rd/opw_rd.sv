@@ -373,8 +373,6 @@ module opw_rd
   logic    [AxiDataWidth:0] chain_beat;
   logic          chain_beat_last;
   logic          chain_beat_valid;
-  rd_bulk_rsp_t  chain_rsp;
-  logic          chain_push;
 
   opw_rd_track #(
       .Cfg        (Cfg),
@@ -497,6 +495,7 @@ module opw_rd
 
 
   opw_rd_chain #(
+      .Depth      (RdChainRspDepth),
       .ctrl_meta_t(rd_ctrl_meta_t)
   ) u_chain (
       .clk_i       (clk_i),
@@ -508,8 +507,10 @@ module opw_rd
       .meta_valid_i(ctrl_meta_valid[RdIdChain]),
       .meta_pop_o  (chain_meta_pop),
       .dead_jobs_i (dead_jobs),
-      .rsp_o       (chain_rsp),
-      .rsp_push_o  (chain_push),
+      .job_kill_i  (job_kill_i),
+      .rsp_o       (chain_rsp_o),
+      .rsp_valid_o (chain_rsp_valid_o),
+      .rsp_ready_i (chain_rsp_ready_i),
       .burst_end_o (chain_end),
       .burst_job_o (chain_end_job)
   );
@@ -560,7 +561,6 @@ module opw_rd
 
   opw_rd_deliver_bulk #(
       .RspDepth     (RdRspDepth),
-      .ChainDepth   (RdChainRspDepth),
       .RspCountWidth(RdRspCountWidth)
   ) u_deliver_bulk (
       .clk_i             (clk_i),
@@ -568,12 +568,7 @@ module opw_rd
       .rsp_i             (bulk_rsp),
       .push_i            (bulk_push),
       .count_o           (bulk_count),
-      .chain_i           (chain_rsp),
-      .chain_push_i      (chain_push),
       .job_kill_i        (job_kill_i),
-      .chain_rsp_o       (chain_rsp_o),
-      .chain_rsp_valid_o (chain_rsp_valid_o),
-      .chain_rsp_ready_i (chain_rsp_ready_i),
       .refill_rsp_o      (refill_rsp_o),
       .refill_rsp_valid_o(refill_rsp_valid_o),
       .refill_rsp_ready_i(refill_rsp_ready_i),

@@ -1,27 +1,21 @@
 // =============================================================================
-// opw_rd_deliver_bulk.sv : Read DMA bulk and scan response queues
+// opw_rd_deliver_bulk.sv : Read DMA refill and scan response queues
 // =============================================================================
 
 module opw_rd_deliver_bulk
   import opw_pkg::*;
 #(
     parameter int unsigned RspDepth      = opw_rd_pkg::RdRspDepth,
-    parameter int unsigned ChainDepth    = opw_rd_pkg::RdChainRspDepth,
     parameter int unsigned RspCountWidth = opw_rd_pkg::RdRspCountWidth
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
-    // read data of the refills and the scan, then of the chain reader
+    // read data of the refills and the scan
     input  rd_bulk_rsp_t                          rsp_i,
     input  logic         [2:0]                    push_i,
     output logic         [2:0][RspCountWidth-1:0] count_o,
-    input  rd_bulk_rsp_t                          chain_i,
-    input  logic                                  chain_push_i,
     input  job_mask_t                             job_kill_i,
     // clients
-    output rd_bulk_rsp_t                          chain_rsp_o,
-    output logic                                  chain_rsp_valid_o,
-    input  logic                                  chain_rsp_ready_i,
     output rd_bulk_rsp_t [1:0]                    refill_rsp_o,
     output logic         [1:0]                    refill_rsp_valid_o,
     input  logic         [1:0]                    refill_rsp_ready_i,
@@ -38,38 +32,12 @@ module opw_rd_deliver_bulk
   // ===========================================================================
 
   // Beats of a job killed after they were queued are dropped at the output
-  logic       chain_head_valid;
-  logic       chain_head_dead;
   logic [1:0] refill_head_valid;
   logic [1:0] refill_head_dead;
 
-  assign chain_head_dead     = chain_head_valid && job_kill_i[chain_rsp_o.job];
-  assign chain_rsp_valid_o   = chain_head_valid && !chain_head_dead;
   assign refill_head_dead[0] = refill_head_valid[0] && job_kill_i[refill_rsp_o[0].job];
   assign refill_head_dead[1] = refill_head_valid[1] && job_kill_i[refill_rsp_o[1].job];
   assign refill_rsp_valid_o  = refill_head_valid & ~refill_head_dead;
-
-  // The chain reader takes every beat it has room for, so this queue only
-  // covers clients that hold a few single-beat reads
-  localparam int unsigned ChainCountWidth = $clog2(ChainDepth + 1);
-
-  logic [ChainCountWidth-1:0] chain_count;
-
-  opw_fifo #(
-      .T    (rd_bulk_rsp_t),
-      .Depth(ChainDepth)
-  ) u_chain_rsp (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (chain_i),
-      .in_valid_i (chain_push_i),
-      .in_ready_o (),
-      .out_data_o (chain_rsp_o),
-      .out_valid_o(chain_head_valid),
-      .out_ready_i(chain_rsp_ready_i || chain_head_dead),
-      .count_o    (chain_count)
-  );
 
   for (genvar k = 0; k < 2; k++) begin : g_refill_rsp
     opw_fifo #(
@@ -110,10 +78,6 @@ module opw_rd_deliver_bulk
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  chain_has_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      chain_push_i |-> 32'(chain_count) < ChainDepth);
-
   for (genvar k = 0; k < 3; k++) begin : g_room
     push_has_room :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
