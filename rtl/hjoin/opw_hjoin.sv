@@ -467,7 +467,7 @@ module opw_hjoin
   logic probe_chain_valid;
   logic probe_chain_rsp_ready;
 
-  // A walk cut short by an abort or a memory error leaves bursts on the port.
+  // A walk cut short by an abort leaves bursts on the port.
   // Their lines are taken and dropped here, so the chain reader never stalls
   // on them and a later pass never sees them.
   logic chain_stale;

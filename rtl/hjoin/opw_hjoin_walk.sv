@@ -48,10 +48,12 @@ module opw_hjoin_walk
     output logic chain_rd_rsp_ready_o
 );
 
-  localparam int unsigned Depth = 32;  // chain lines in flight or waiting
-  localparam int unsigned SpmDepth = 8;  // of them scratchpad lines
   localparam int unsigned BurstLines = MaxBurstBeats;
+  localparam int unsigned Bursts = RdChainBursts;  // memory bursts in flight or waiting
+  localparam int unsigned Depth = Bursts * BurstLines;  // chain lines in flight or waiting
+  localparam int unsigned SpmDepth = 8;  // of them scratchpad lines
   localparam int unsigned RingWidth = $clog2(Depth);
+  localparam int unsigned RamDepth = 1 << RingWidth;
   localparam int unsigned CountWidth = $clog2(BurstLines);
   localparam int unsigned RowsWidth = ChainSlots * 64;
 
@@ -63,17 +65,23 @@ module opw_hjoin_walk
   // Chain lines are allocated one after another and each new line links to
   // the previous head. Once a chain has stepped to the line below, the lines
   // further below are requested before their links are known. Lines in
-  // memory are guessed from the first one on, a burst at a time, because a
-  // memory line costs a full read latency. A line that turns out not to be
-  // the next one of the chain is dropped when it arrives, together with its
-  // error flag. The row IDs of the ring sit in a RAM beside the flags.
+  // memory are guessed from the first one on, a burst at a time and up to
+  // Bursts bursts ahead, because a memory line costs a full read latency. A
+  // line that turns out not to be the next one of the chain is dropped when
+  // it is reached, together with its error flag. The ring sits in a RAM, and
+  // the line number of each entry follows from its request.
   typedef struct packed {
-    where_t                where;
     logic [ChainSlots-1:0] match;
     logic                  link;
     where_t                next;
     logic                  bad;
+    logic [RowsWidth-1:0]  rows;
   } entry_t;
+
+  typedef struct packed {
+    where_t                top;
+    logic [CountWidth-1:0] last;  // lines of the request minus one
+  } request_t;
 
   logic active_q;
   logic draining_q;
@@ -88,12 +96,13 @@ module opw_hjoin_walk
   logic ahead_q;  // the chain has stepped to the line below
   logic ring_memory_q;  // kind of the lines held in the ring
 
-  entry_t [Depth-1:0] ring_q;
-  logic [Depth-1:0] filled_q;
-  logic [RingWidth-1:0] issue_ptr_q;
-  logic [RingWidth-1:0] arrive_ptr_q;
+  // Ring positions carry one bit above the RAM address, so that a position
+  // behind the arrival point reads as negative
+  logic [RingWidth:0] issue_ptr_q;
+  logic [RingWidth:0] arrive_ptr_q;
   logic [CountWidth-1:0] arrive_beat_q;
-  logic [RingWidth-1:0] use_ptr_q;
+  logic [RingWidth:0] use_ptr_q;
+  logic [CountWidth-1:0] use_beat_q;
   logic [RingWidth:0] held_q;  // reserved and not yet used or dropped
   logic [ChainSlots-1:0] taken_q;
 
@@ -103,11 +112,13 @@ module opw_hjoin_walk
 
   // A request is held in a register until it is taken, so it stays stable
   // while the walk moves on. A memory request reads the lines from the
-  // guess down to as many as a burst holds, lowest address first.
+  // guess down to the start of its aligned 1 KiB block or to line 0, lowest
+  // address first, so it never crosses a 4 KiB boundary. It is issued only
+  // when the ring has room for all of its lines, so every chain beat is
+  // taken when it arrives.
   logic issue_go;
   logic issued;
   logic kill_now;
-  logic error_now;
   logic req_valid_q;
   where_t req_q;
   logic [CountWidth-1:0] req_last_q;  // lines of the request minus one
@@ -115,22 +126,17 @@ module opw_hjoin_walk
   logic [CountWidth:0] issue_lines;
   logic [RingWidth:0] ring_room;
   logic kind_ok;
-
-  logic [Depth-1:0] reserve;
+  logic request_room;
+  logic [CountWidth-1:0] block_line;
 
   assign ring_room = (RingWidth + 1)'(Depth) - held_q;
-
-  always_comb begin
-    for (int i = 0; i < Depth; i++) begin
-      reserve[i] = (CountWidth + 1)'(RingWidth'(i - 32'(issue_ptr_q))) < issue_lines;
-    end
-  end
+  assign block_line = chain_base_i[6+:CountWidth] + issue_q.line[CountWidth-1:0];
 
   always_comb begin
     issue_lines = (CountWidth + 1)'(1);
     if (issue_q.memory) begin
-      issue_lines = (CountWidth + 1)'(BurstLines);
-      if (issue_q.line < ptr_t'(BurstLines)) issue_lines = (CountWidth + 1)'(issue_q.line + 1'b1);
+      issue_lines = (CountWidth + 1)'(block_line) + 1'b1;
+      if (issue_q.line < ptr_t'(block_line)) issue_lines = (CountWidth + 1)'(issue_q.line + 1'b1);
     end
   end
 
@@ -139,8 +145,8 @@ module opw_hjoin_walk
   assign kind_ok = held_q == '0 || ring_memory_q == issue_q.memory;
 
   assign issued = req_valid_q && (req_q.memory ? chain_rd_req_ready_i : spm_ready_i);
-  assign issue_go = active_q && !draining_q && !kill_i && !error_now && issue_ok_q && expect_valid_q && kind_ok &&
-      (!req_valid_q || issued) &&
+  assign issue_go = active_q && !draining_q && !kill_i && issue_ok_q && expect_valid_q && kind_ok &&
+      request_room && (!req_valid_q || issued) &&
       (issue_q.memory ? ring_room >= (RingWidth + 1)'(issue_lines) :
                         32'(held_q) < SpmDepth);
   assign spm_valid_o = req_valid_q && !req_q.memory;
@@ -168,8 +174,9 @@ module opw_hjoin_walk
   // Arrivals
   // ===========================================================================
 
-  // Each request leaves its line count in a queue. The lines of a memory
-  // burst arrive lowest address first and fill their entries backwards.
+  // Each request leaves its first line and line count in two queues, one
+  // for the arrivals and one for the use. The lines of a memory burst arrive
+  // lowest address first and fill their entries backwards.
   logic [CountWidth-1:0] burst_last;
   logic burst_valid;
   logic burst_pop;
@@ -180,30 +187,52 @@ module opw_hjoin_walk
   logic [RingWidth-1:0] arrive_slot;
   logic [RowsWidth-1:0] arrive_rows;
   logic ring_reset;
+  request_t issue_request;
+  request_t use_request;
+  logic use_valid;
+  logic use_end;
 
   // Lines of a walk that was cut short are ignored
   assign arrived_memory = chain_rd_rsp_valid_i && active_q;
   assign arrived = spm_rsp_valid_i && active_q || arrived_memory;
   assign data = arrived_memory ? chain_rd_data_i : spm_data_i;
-  assign arrive_slot = arrive_ptr_q + RingWidth'(burst_last - arrive_beat_q);
+  assign arrive_slot = arrive_ptr_q[RingWidth-1:0] + RingWidth'(burst_last - arrive_beat_q);
   assign burst_pop = arrived && arrive_beat_q == burst_last;
 
-  // Every request takes one entry of a queue as deep as the ring, so it
-  // never fills and its count is not needed
+  assign issue_request = '{top: issue_q, last: CountWidth'(issue_lines - 1'b1)};
+
+  // A request is issued only while the use queue has room, and the arrival
+  // queue empties first, so neither count is needed
   /* verilator lint_off PINCONNECTEMPTY */
   opw_fifo #(
       .T    (logic [CountWidth-1:0]),
-      .Depth(Depth)
+      .Depth(Bursts)
   ) u_bursts (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (ring_reset),
-      .in_data_i  (CountWidth'(issue_lines - 1'b1)),
+      .in_data_i  (issue_request.last),
       .in_valid_i (issue_go),
       .in_ready_o (),
       .out_data_o (burst_last),
       .out_valid_o(burst_valid),
       .out_ready_i(burst_pop),
+      .count_o    ()
+  );
+
+  opw_fifo #(
+      .T    (request_t),
+      .Depth(Bursts)
+  ) u_use (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (ring_reset),
+      .in_data_i  (issue_request),
+      .in_valid_i (issue_go),
+      .in_ready_o (request_room),
+      .out_data_o (use_request),
+      .out_valid_o(use_valid),
+      .out_ready_i(use_end),
       .count_o    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -220,8 +249,11 @@ module opw_hjoin_walk
   // ===========================================================================
 
   entry_t head;
+  where_t head_where;
   logic [RowsWidth-1:0] head_rows;
   logic head_filled;
+  logic [RingWidth:0] use_ahead;
+  logic head_arrived;
   logic head_used;
   logic head_drop;
   logic [ChainSlots-1:0] left;
@@ -230,9 +262,18 @@ module opw_hjoin_walk
   logic step_done;
   logic pop;
 
-  assign head = ring_q[use_ptr_q];
-  assign head_filled = held_q != '0 && filled_q[use_ptr_q];
-  assign head_used = head_filled && expect_valid_q && !draining_q && head.where == expect_q;
+  // The head has arrived when its request has, or when the beat of its line
+  // has come in the request that is arriving now
+  assign use_ahead = use_ptr_q - arrive_ptr_q;
+  assign head_arrived = use_ahead[RingWidth] ||
+      (burst_valid && use_ahead <= (RingWidth + 1)'(burst_last) &&
+       (use_ahead + (RingWidth + 1)'(arrive_beat_q)) > (RingWidth + 1)'(burst_last));
+  assign head_where = '{
+          memory: use_request.top.memory,
+          line: use_request.top.line - ptr_t'(use_beat_q)
+      };
+  assign head_filled = held_q != '0 && head_arrived;
+  assign head_used = head_filled && expect_valid_q && !draining_q && head_where == expect_q;
   assign head_drop = head_filled && !head_used;
   assign left = head.bad ? '0 : head.match & ~taken_q;
   assign first = left & ~(left - 1'b1);
@@ -248,51 +289,65 @@ module opw_hjoin_walk
   assign matches_o = head_used ? left : '0;
   assign rows_o = head_rows;
   assign row_o = head_rows[64*first_slot+:64];
-  assign pos_o = head.where.memory ?
-      PosWidth'((32'(area_lines_i) + head.where.line) << 2) + PosWidth'(first_slot) :
-      PosWidth'((head.where.line - 32'(area_base_i)) << 2) + PosWidth'(first_slot);
+  assign pos_o = head_where.memory ?
+      PosWidth'((32'(area_lines_i) + head_where.line) << 2) + PosWidth'(first_slot) :
+      PosWidth'((head_where.line - 32'(area_base_i)) << 2) + PosWidth'(first_slot);
   assign step_done = head_used && (left == '0 || take_all_i || (match_take_i && left == first));
   assign pop = step_done || head_drop;
+  assign use_end = pop && use_beat_q == use_request.last;
 
-  // Row IDs, read one pop ahead. A read of the entry being written this
+  // Ring entries, read one pop ahead. A read of the entry being written this
   // cycle returns the old word, so the new one is passed around the RAM.
   logic [RingWidth-1:0] use_ptr_next;
-  logic [RowsWidth-1:0] ram_rows;
-  logic [RowsWidth-1:0] bypass_rows_q;
+  entry_t arrive_entry;
+  entry_t ram_entry;
+  entry_t bypass_entry_q;
   logic bypass_q;
 
-  assign use_ptr_next = pop ? use_ptr_q + 1'b1 : use_ptr_q;
-  assign head_rows = bypass_q ? bypass_rows_q : ram_rows;
+  assign use_ptr_next = use_ptr_q[RingWidth-1:0] + RingWidth'(pop);
+  assign head = bypass_q ? bypass_entry_q : ram_entry;
+  assign head_rows = head.rows;
+
+  assign arrive_entry = '{
+          match: match,
+          link: slot_is_link(get_slot(data, 3)),
+          next: '{
+              memory: slot_link(get_slot(data, 3)).memory,
+              line: slot_link(get_slot(data, 3)).line
+          },
+          bad: arrived_memory ? chain_rd_error_i : spm_bad_i,
+          rows: arrive_rows
+      };
 
   opw_ram_1r1w #(
-      .Depth(Depth),
-      .Width(RowsWidth)
-  ) u_rows (
+      .Depth(RamDepth),
+      .Width($bits(entry_t))
+  ) u_ring (
       .clk_i  (clk_i),
       .we_i   (arrived),
       .waddr_i(arrive_slot),
-      .wdata_i(arrive_rows),
+      .wdata_i(arrive_entry),
       .re_i   (1'b1),
       .raddr_i(use_ptr_next),
-      .rdata_o(ram_rows)
+      .rdata_o(ram_entry)
   );
 
   always_ff @(posedge clk_i) begin
     bypass_q <= arrived && arrive_slot == use_ptr_next;
-    if (arrived) bypass_rows_q <= arrive_rows;
+    if (arrived) bypass_entry_q <= arrive_entry;
   end
 
   // ===========================================================================
   // Walk state
   // ===========================================================================
 
-  // A killed walk, or one that meets a memory error, stops at once. The read
-  // DMA drops the memory lines of such a job that are not yet on the port, so
-  // they never arrive and the ring is emptied here. Scratchpad lines of a
-  // killed walk still arrive and are dropped as usual.
+  // A killed walk stops at once. The read DMA drops the memory lines of a
+  // killed job until its last burst is off the port, so they never arrive
+  // and the ring is emptied here. Scratchpad lines of a killed walk still
+  // arrive and are dropped as usual. A line with an error response ends the
+  // walk only when it is used, and the walk then drains like any other.
   assign kill_now   = active_q && kill_i && (ring_memory_q || held_q == '0);
-  assign error_now  = arrived_memory && chain_rd_error_i;
-  assign ring_reset = kill_now || error_now;
+  assign ring_reset = kill_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -310,11 +365,11 @@ module opw_hjoin_walk
       issue_ok_q     <= 1'b0;
       ahead_q        <= 1'b0;
       ring_memory_q  <= 1'b0;
-      filled_q       <= '0;
       issue_ptr_q    <= '0;
       arrive_ptr_q   <= '0;
       arrive_beat_q  <= '0;
       use_ptr_q      <= '0;
+      use_beat_q     <= '0;
       held_q         <= '0;
       taken_q        <= '0;
       done_o         <= 1'b0;
@@ -352,25 +407,22 @@ module opw_hjoin_walk
         req_q <= issue_q;
         req_last_q <= CountWidth'(issue_lines - 1'b1);
         ring_memory_q <= issue_q.memory;
-        issue_ptr_q <= issue_ptr_q + RingWidth'(issue_lines);
-        for (int i = 0; i < Depth; i++) begin
-          if (reserve[i]) filled_q[i] <= 1'b0;
-        end
+        issue_ptr_q <= issue_ptr_q + (RingWidth + 1)'(issue_lines);
         issue_q.line <= issue_q.line - ptr_t'(issue_lines);
         issue_ok_q   <= issue_q.memory ? issue_q.line >= ptr_t'(issue_lines) : ahead_q;
       end
 
       if (arrived) begin
-        filled_q[arrive_slot] <= 1'b1;
         arrive_beat_q <= burst_pop ? '0 : arrive_beat_q + 1'b1;
-        if (burst_pop) arrive_ptr_q <= arrive_ptr_q + RingWidth'(burst_last) + 1'b1;
+        if (burst_pop) arrive_ptr_q <= arrive_ptr_q + (RingWidth + 1)'(burst_last) + 1'b1;
       end
 
       if (match_take_i && !step_done) taken_q <= taken_q | first;
 
       if (pop) begin
-        use_ptr_q <= use_ptr_q + 1'b1;
-        taken_q   <= '0;
+        use_ptr_q  <= use_ptr_q + 1'b1;
+        use_beat_q <= use_end ? '0 : use_beat_q + 1'b1;
+        taken_q    <= '0;
       end
       held_q <= held_q + (issue_go ? (RingWidth + 1)'(issue_lines) : '0) - (RingWidth + 1)'(pop);
 
@@ -380,15 +432,16 @@ module opw_hjoin_walk
         if (head.bad) begin
           expect_valid_q <= 1'b0;
           draining_q     <= 1'b1;
-          ecc_error_o    <= 1'b1;
+          ecc_error_o    <= !head_where.memory;
+          mem_error_o    <= head_where.memory;
         end else if (head.link) begin
           expect_q <= head.next;
-          if (head.next.memory != head.where.memory ||
-              head.next.line != head.where.line - 1'b1) begin
+          if (head.next.memory != head_where.memory ||
+              head.next.line != head_where.line - 1'b1) begin
             issue_q    <= head.next;
             issue_ok_q <= 1'b1;
             ahead_q    <= 1'b0;
-          end else if (!head.where.memory) begin
+          end else if (!head_where.memory) begin
             issue_ok_q <= 1'b1;
             ahead_q    <= 1'b1;
           end
@@ -419,7 +472,6 @@ module opw_hjoin_walk
       end
 
       if (ring_reset) begin
-        mem_error_o   <= error_now;
         active_q      <= 1'b0;
         draining_q    <= 1'b0;
         done_o        <= 1'b1;
@@ -428,28 +480,13 @@ module opw_hjoin_walk
         use_ptr_q     <= issue_ptr_q;
         arrive_ptr_q  <= issue_ptr_q;
         arrive_beat_q <= '0;
-        filled_q      <= '0;
+        use_beat_q    <= '0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (start_i && !active_q) key_q <= key_i;
-    if (arrived) begin
-      ring_q[arrive_slot].match <= match;
-      ring_q[arrive_slot].link <= slot_is_link(get_slot(data, 3));
-      ring_q[arrive_slot].next <= '{
-          memory: slot_link(get_slot(data, 3)).memory,
-          line: slot_link(get_slot(data, 3)).line
-      };
-      ring_q[arrive_slot].bad <= !arrived_memory && spm_bad_i;
-    end
-    for (int i = 0; i < Depth; i++) begin
-      if (issue_go && reserve[i]) begin
-        ring_q[i].where.memory <= issue_q.memory;
-        ring_q[i].where.line   <= issue_q.line - ptr_t'(RingWidth'(i - 32'(issue_ptr_q)));
-      end
-    end
   end
 
   assign busy_o  = active_q;
@@ -477,11 +514,20 @@ module opw_hjoin_walk
 
   arrival_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      arrived |-> held_q != '0 && burst_valid && !filled_q[arrive_slot]);
+      arrived |-> held_q != '0 && burst_valid && use_valid);
 
-  memory_lines_in_order :
+  // Every chain beat is taken, because its ring entry was reserved at issue
+  chain_always_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      arrived_memory && !chain_rd_error_i |-> ring_q[arrive_slot].where.memory);
+      chain_rd_rsp_valid_i |-> chain_rd_rsp_ready_o);
+
+  burst_in_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chain_rd_req_valid_o |->
+      (5'(req_addr_q[6+:CountWidth]) + 5'(req_last_q)) < 5'(BurstLines));
+
+  head_has_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q != '0 |-> use_valid);
 
   arrival_of_ring_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -957,6 +957,97 @@ module tb_hjoin;
           $sformatf("%0d writes to %0d lines", chain_writes, chain_written.num()));
   endtask
 
+  // One key whose chain is nearly all in memory, walked by a few probes at
+  // 300 cycles of read latency. Each probe reads the whole memory chain, so
+  // the rate is the memory chain lines used a cycle over the probe pass.
+  task automatic memory_chain_rate_case(string name, int unsigned builds, int unsigned probes);
+    status_e status;
+    longint unsigned build_cycles;
+    longint unsigned probe_cycles;
+    int unsigned saved_latency;
+    int unsigned memory_lines;
+    string why;
+    int unsigned area;
+    real rate;
+    saved_latency = mem_latency;
+
+    // Buckets for the build rows and two overflow lines, as in the table layout
+    area = ((builds * 5 + 255) / 256) * 16 + 2;
+    fill(builds, probes, 1);
+    reference(JoinInner);
+    set_stalls(5);
+    mem_latency = 300;
+    chain_written.delete();
+    run_pass(make_cmd(HjoinBuild, JoinInner, builds, area, 64'h10_0000), status, build_cycles);
+    check({name, "_build"}, status == StatusOk, $sformatf("build status %0d", status));
+    memory_lines = chain_written.num();
+    out_records.delete();
+    eop_seen = 0;
+    chain_requests = 0;
+    run_pass(make_cmd(HjoinProbe, JoinInner, builds, area, 64'h10_0000), status, probe_cycles);
+    rate = real'(memory_lines) * real'(probes) / real'(probe_cycles);
+    $display("PERF %s %0d memory chain lines, %0d probes, %0d bursts, %0d cycles, %.3f lines a cycle",
+             name, memory_lines, probes, chain_requests, probe_cycles, rate);
+    check(name, status == StatusOk && same_multiset(out_records, expected, why), why);
+    check({name, "_rate"}, rate > 0.5, $sformatf("%.3f lines a cycle", rate));
+    mem_latency = saved_latency;
+  endtask
+
+  // Two keys in separate memory chains that interleave, so a walk of one
+  // reads lines of the other and drops them. An error response on a dropped
+  // line has no effect, and one on a used line ends the probe.
+  task automatic dropped_error_case(string name);
+    logic [127:0] order[$];
+    status_e status;
+    longint unsigned cycles;
+    int unsigned marked;
+    bit mixed;
+    mixed = 1;
+    for (int attempt = 0; attempt < 8 && mixed; attempt++) begin
+      key_t one;
+      key_t two;
+
+      // Each attempt uses another pair of keys, until their chains are apart
+      one = key_of(64'(2 * attempt + 7));
+      two = key_of(64'(2 * attempt + 8));
+      fill(150, 30, 2);
+      foreach (build_rows[i]) build_rows[i].key = (build_rows[i].key == key_of(0)) ? one : two;
+      foreach (probe_rows[i]) probe_rows[i].key = build_rows[0].key;
+      chain_mem.delete();
+      join_case({name, "_clean"}, JoinInner, 50, 64'h10_0000, order);
+      mixed = 0;
+      marked = 0;
+      chain_bad.delete();
+      foreach (chain_mem[a]) begin
+        bit own;
+        bit other;
+        own   = 0;
+        other = 0;
+        for (int s = 0; s < 3; s++) begin
+          if (chain_mem[a][s*128+:64] == build_rows[0].key[63:0]) own = 1;
+          else if (chain_mem[a][s*128+64+:64] != '1) other = 1;
+        end
+        if (own && other) mixed = 1;
+        if (!own && other) begin
+          chain_bad[a] = 1;
+          marked++;
+        end
+      end
+    end
+    check({name, "_setup"}, !mixed && marked != 0, "no separate chains to mark");
+    chain_reads = 0;
+    join_case({name, "_dropped"}, JoinInner, 50, 64'h10_0000, order);
+    check({name, "_dropped_read"}, chain_reads != 0, "no chain lines read");
+    chain_bad.delete();
+    foreach (chain_mem[a]) begin
+      for (int s = 0; s < 3; s++) begin
+        if (chain_mem[a][s*128+:64] == build_rows[0].key[63:0]) chain_bad[a] = 1;
+      end
+    end
+    status_case({name, "_used"}, HjoinProbe, JoinInner, 50, 64'h10_0000, StatusMemoryError);
+    chain_bad.delete();
+  endtask
+
   // A pass that stops making progress fails here rather than at the watchdog,
   // and the DUT is reset for the cases after it
   task automatic bounded_join_case(string name, join_type_e kind, int unsigned area,
@@ -998,6 +1089,8 @@ module tb_hjoin;
         repeat (3) @(negedge clk);
         job_kill = 16'h0008;
         @(negedge clk);
+        // The kill is held until the chain bursts of the job are off the port
+        while (rd_queue.size() != 0) @(negedge clk);
         job_kill = '0;
       end
     join
@@ -1061,6 +1154,11 @@ module tb_hjoin;
     chain_reads = 0;
     chain_requests = 0;
     memory_walk_case("memory_chain_bursts", 50);
+
+    // Memory chain walked near the port rate, then errors on dropped lines
+    memory_chain_rate_case("memory_chain_rate", 3000, 6);
+    set_stalls(10);
+    dropped_error_case("memory_error_dropped_line");
 
     // More memory chains than the build caches, so partly filled lines are
     // evicted and written before they are full. The end of the build writes
