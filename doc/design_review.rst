@@ -204,3 +204,37 @@ F7    The continuation of a probe pass was        Minor     The rule and finding
       keep.
 ====  ==========================================  ========  ==========================================  ==============================
 
+
+==============================
+5. Review of the chain reader
+==============================
+
+The memory chain walk of a JOIN partition of one key was reviewed before it
+was changed. Three ways to keep more chain lines in flight were worked through
+the same cases: four read IDs for the chain reader, bulk IDs lent to it, and
+several bursts in request order on read ID 3. The last was chosen with 21
+bursts in flight, because it is the only one that failed none of the cases and
+it keeps the chain a single entry of the control arbitration. The findings
+below hold for every one of the three and are fixed in the built design.
+
+====  ==========================================  ========  ==========================================  ==============================
+ID    Failing case                                Severity  Fix or reason for none                      Test or run
+====  ==========================================  ========  ==========================================  ==============================
+C1    An error response on a chain line read      Major     An error ends the job only when the probe   memory_error_dropped_line
+      ahead of its link ends the job, but which             uses the line, and an error on a dropped    (hash-join unit testbench),
+      lines are read ahead depends on arrival               line has no effect (section 12.4).          test_rd_chain_bursts
+      timing, so the outcome cannot be                                                                  (opw_rd unit test)
+      predicted.
+C2    The scratch region is only 64-byte          Minor     The first burst of a walk ends at its       burst_in_block assertion of
+      aligned, so a 16-line chain burst crosses             aligned 1 KiB block and later bursts are    opw_hjoin_walk,
+      a 4 KiB boundary in 15 of 64 positions                whole blocks (section 12.4).                test_join_chain_spill
+      and is split into two bursts.
+C3    A walker ring of 32 lines holds only two    Major     The ring holds 16 lines for each of the     memory_chain_rate
+      bursts, about 0.095 lines a cycle at 300              21 bursts in flight, 336 in all, in RAM.    (hash-join unit testbench),
+      cycles of latency.                                                                                test_join_dup_key_chain_area
+                                                                                                        (perf list)
+C4    A suspended or ended job frees its entry    Major     The completion record is written only       test_rd_chain_bursts
+      while chain bursts are still on the port,             after the last beat of every read burst     (opw_rd unit test),
+      and a late beat reaches a new job with                of the job (section 15.1).                  test_join_abort_chain_barrier
+      the same index.
+====  ==========================================  ========  ==========================================  ==============================

@@ -566,7 +566,9 @@ opw_rd_track                ID pool, control rings, scan cap, registered release
 opw_rd_readout              R capture, order queues, pick, and the reorder
                             buffer on 72 register files
 opw_rd_deliver              Drop rule, error pick and the three control queues
-opw_rd_deliver_bulk         Chain, refill and scan response queues
+opw_rd_deliver_bulk         Refill and scan response queues
+opw_rd_chain                Chain burst queue head, drop rule and chain
+                            response queue
 opw_rd_gather               Row-ID ring, address queue, line reuse
 opw_rd_mul                  Shared 64 by 16 bit multiplier
 opw_rd_scan_seq             Command and segment sequencer
@@ -598,7 +600,7 @@ returns to the pool one cycle after the last beat of its burst is picked.
 The loop from the pick to the count of a response queue is one cycle longer as
 a result. A client is picked only while its queue count plus its picks of the
 last two cycles is below its depth, so every queue has one entry more than
-before: four in the chain, refill and scan queues (``RdRspDepth``) and three in
+before: four in the refill and scan queues (``RdRspDepth``) and three in
 the control queues (``RdCtrlRspDepth``). The extra entries bring
 ``opw_rd_deliver_bulk`` to 39,350 cells, so another queue entry or beat field
 there would take it over the 40,000-cell limit. The rates of the rd unit testbench
@@ -653,6 +655,39 @@ setup path of ``opw_rd_gather`` now runs from ``row_count_i`` to the list end
 register (+169.6 ps, ``make synth-unit UNIT=opw_rd_gather``). The rd unit
 testbench (``make -C dv/unit/rd run``) passes all 16 tests, and its rates and
 cycle counts are the same as before the change.
+
+5.4.4 Chain reads
+~~~~~~~~~~~~~~~~~
+
+Chain bursts use read ID 3 only, up to ``RdChainBursts`` (21) at a time, and
+the memory returns them in request order. Their beats therefore skip the
+reorder buffer. ``opw_rd_readout`` passes every ID 3 beat from its R capture
+register to ``opw_rd_chain``, which names the burst from the head of the chain
+metadata queue in ``opw_rd_track`` (21 entries), drops the beats of a dead job
+and registers the rest into the chain response queue. The error flag of a beat
+goes to the client with its data, and no job error is reported for it.
+
+The AR arbiter counts chain bursts past the fourth against the bulk limit of
+36, so the bulk clients keep at least 19. The chain stays one entry of the
+control round-robin. The walker issues a burst only when its ring has room for
+every line of it and takes every beat, so the response queue holds 8 entries
+only for the unmatched scan, which keeps at most 8 single-beat chain reads in
+flight and can stall on its output. The queue sits in ``opw_rd_chain`` and not
+in ``opw_rd_deliver_bulk``, which is close to the 40,000-cell limit.
+
+``opw_rd_track`` counts the bursts of each job from the AR grant to the
+delivery or drop of the last beat, for job control, chain and bulk reads. The
+scheduler holds the kill of an ended job and writes a completion record only
+when the count of the job is 0 (``job_busy_o``).
+
+The test ``test_rd_chain_bursts`` of the rd unit testbench runs 120 chain
+bursts at 300 to 400 cycles of random latency beside two refill clients. The
+memory model counts the bursts in flight and fails the test above 21 chain
+bursts or above 36 bulk and shared chain bursts. It reached 21 chain bursts,
+and a packet fetch issued under that load reached ARVALID in 2 cycles. An error
+response on one chain beat reaches the client with the beat and reports no job
+error, and a kill with 12 chain bursts on the port drops every later beat and
+keeps the job busy until the last beat is back.
 
 5.5 Synthesis front end
 -----------------------
@@ -865,3 +900,26 @@ and the full-key compare of chain entries, with the walker alone at 21,050
 cells. ``opw_hjoin_build`` (128,502 cells) fails setup by 1,042.7 ps from the
 pending-insert queue through the slot choice of a bucket line to the line
 write queue, 56 levels deep. None of the three has been split.
+
+5.10.1 Chain walk in memory
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``opw_hjoin_walk`` keeps up to ``RdChainBursts`` (21) memory bursts in flight
+and a ring of 16 lines for each of them (336 lines). The ring entries (match
+bits, link, error flag and the three row IDs, 230 bits) sit in one
+``opw_ram_1r1w`` of 512 entries that is read one pop ahead, with a bypass for
+an entry written in the cycle of its read. No entry holds its line number.
+Each request leaves its first line and line count in two queues of 21 entries,
+one read by the arrivals and one by the use, and the line number of the head
+follows from the use queue. The head has arrived when the arrival point has
+passed its request, or when the beat of its line has come in the request that
+is arriving, which is decided from the ring positions alone.
+
+A burst is issued only when the ring has room for all of its lines and the use
+queue has room for the request. The line count of a memory request comes from
+the block position of the needed line, which is the sum of chain_base bits 9
+to 6 and the low four bits of the line number, so the first burst ends at its
+aligned 1 KiB block and every later one is a whole block. An assertion checks
+that no request leaves its block. The error flag of a memory line is kept in
+its entry and raises ``mem_error_o`` only when the line is used. The walk then
+drains like any other walk that ends.

@@ -1115,12 +1115,19 @@ when the cache evicts it, or at the end of the build pass. A line that has left
 the cache is not added to again, and the next tuple of its chain starts a new
 line. The build pass ends only after every chain line write has its B response.
 
-A chain in memory is read with several lines in flight. Chain lines in memory
+A chain in memory is read with several bursts in flight. Chain lines in memory
 are allocated at rising addresses and each new line links to the previous
-one, so the probe reads a burst of up to 16 lines ending at the line it needs
-next, before their links are known. Lines that turn out not to belong to the
-chain are dropped. Such reads stay inside the scratch region, and an error
-response on any of them ends the job with MEMORY_ERROR.
+one, so the probe reads the lines below the one it needs next before their
+links are known. The first burst runs from the needed line down to the start
+of its aligned 1 KiB block or to chain line 0, whichever is higher, and every
+later burst of the walk covers the next block down, again ending at chain
+line 0. No chain burst crosses a 4 KiB boundary, addresses a line below chain
+line 0 or addresses a line above the one the walk needs next. A burst is
+issued only when the probe can hold all of its lines, and at most 21 chain
+bursts are in flight (section 16.2). Lines that turn out not to belong to the
+chain are dropped. An error response on a chain line ends the job with
+MEMORY_ERROR only when the probe uses that line, and an error response on a
+dropped line has no effect.
 
 ======================
 13. Suspend and resume
@@ -1136,9 +1143,9 @@ SORT these are the first rows_written records of the sorted output. A PARTITION
 suspends only as described in section 11.3.
 
 A suspending job writes its continuation record, waits for the B responses of
-all its writes, and then writes its completion record with status SUSPENDED,
-signal 2 and continuation_addr set. It then frees its job-table entry, and no
-later pass of the job runs.
+all its writes and for the last beat of all its reads, and then writes its
+completion record with status SUSPENDED, signal 2 and continuation_addr set.
+It then frees its job-table entry, and no later pass of the job runs.
 
 Software must leave the descriptor, the input tables and the filter program
 unchanged from the submission of a packet until its completion record, and, for
@@ -1232,6 +1239,7 @@ Error response on a packet fetch        MEMORY_ERROR        Not launched, no com
 Descriptor or filter check failed       INVALID_DESCRIPTOR  Job ends, address = descriptor_addr
 Scratch region too small                SCRATCH_OVERFLOW    Job ends, address = scratch_base
 Error response on a job read or write   MEMORY_ERROR        Job ends, address = AxADDR of the burst
+Error response on a used chain line     MEMORY_ERROR        Job ends, address 0 (section 12.4)
 Uncorrectable scratchpad error          ECC_ERROR           Job ends, address 0
 Error response on a signal read         MEMORY_ERROR        Barrier ends, address = signal address
 Negative signal                         BARRIER_FAILED      Barrier ends, address = signal address
@@ -1311,6 +1319,9 @@ Fetch and header release of one slot               A slot is released only after
                                                    valid, and an INVALID fetch is never released
 Completion record and the job's writes             The record is written after the B response of
                                                    every write of the job, continuation included
+Completion record and the job's reads              The record (OK, SUSPENDED, ABORTED or an error)
+                                                   is written after the last beat of every read
+                                                   burst of the job, dropped chain bursts included
 Completion record and a waiting barrier's poll     The barrier reads the signal again after the
                                                    record's B response, so it sees the new value
                                                    at the latest on that read
@@ -1330,8 +1341,11 @@ Two queues on the AXI4 port                        The order is free
 ----------------------------------
 
 The memory system must make each aligned 64-byte beat single-copy atomic for
-reads and writes. Software must make the body of a slot visible before its
-header, and the signal value 1 visible before it rings the doorbell. A read
+reads and writes. It must accept at least 21 outstanding read bursts with one
+ID without waiting for earlier ones to complete, because the chain reader
+keeps that many on read ID 3. Software must make the body of a slot visible
+before its header, and the signal value 1 visible before it rings the
+doorbell. A read
 issued after the B response of a write to the same address returns the written
 data.
 
@@ -1361,13 +1375,19 @@ ARID      Client                 Use
 0         Packet fetch           Single-beat slot reads, up to 16 in flight
 1         Signal reads           Barrier signal polls
 2         Job control            Descriptors, filter programs, continuation records
-3         Chain reader           Hash-join overflow chains
+3         Chain reader           Hash-join overflow chains, up to 21 bursts in request order
 4 to 63   Bulk                   Column scans, gathers, record scans and merge refills,
                                  one burst per ID
 ========  =====================  =================================================================
 
-The fetch, signal, control and chain clients keep their IDs for themselves, so
-a stalled bulk consumer never blocks them. AWID values are chosen by the block, and the memory may return B
+Of the 64 outstanding read bursts, 16 are kept for packet fetches and 4 each
+for signal reads, job control and the chain reader. The bulk clients and up to
+17 further chain bursts share the other 36, so the bulk clients always keep at
+least 19. The fetch, signal, control and chain clients keep their IDs for
+themselves, so a stalled bulk consumer never blocks them. When a job is aborted
+or ends with an error, its chain issue stops at once, its queued chain bursts
+are dropped, and the chain bursts already issued drain on ID 3 and are
+dropped. AWID values are chosen by the block, and the memory may return B
 responses of different IDs in any order. Writes with the same AWID must be
 performed by the memory in issue order. The chain writer of a hash join uses one AWID
 and writes each chain line once (section 12.4).
