@@ -79,6 +79,7 @@ module tb_sched;
   cmpl_rsp_t                       cmpl_rsp;
   logic                            cmpl_rsp_valid;
   job_mask_t                       wr_busy;
+  job_mask_t                       rd_busy;
   filt_cmd_t                       filt_cmd;
   logic                            filt_cmd_valid;
   logic                            filt_cmd_ready;
@@ -194,7 +195,8 @@ module tb_sched;
       .cmpl_req_ready_i   (cmpl_req_ready),
       .cmpl_rsp_i         (cmpl_rsp),
       .cmpl_rsp_valid_i   (cmpl_rsp_valid),
-      .wr_busy_i          (wr_busy)
+      .wr_busy_i          (wr_busy),
+      .rd_busy_i          (rd_busy)
   );
 
   // ===========================================================================
@@ -617,6 +619,21 @@ module tb_sched;
     for (int j = 0; j < 16; j++) wr_busy[j] = (busy_timer[j] > 0);
   end
 
+  // Reads of a job stay on the port for a random time after its engines stop
+  int read_timer[16];
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < 16; j++) begin
+      if (!rst_n) read_timer[j] <= 0;
+      else if (wr_busy[j]) read_timer[j] <= 1 + int'($urandom % 40);
+      else if (read_timer[j] > 0) read_timer[j] <= read_timer[j] - 1;
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < 16; j++) rd_busy[j] = (read_timer[j] > 0);
+  end
+
   // Continuation writes, completions and retires
   always_ff @(posedge clk) begin
     wr_req_ready   <= rst_n && ($urandom % 3 != 0);
@@ -641,6 +658,11 @@ module tb_sched;
         cmpl_rsp       <= '{job: cmpl_req.job, error: cmpl_req.addr == cmpl_error_addr};
         if (wr_busy[cmpl_req.job]) begin
           $display("NOTE: completion while writes are busy (fenced by opw_wr)");
+        end
+        if (rd_busy[cmpl_req.job]) begin
+          $display("ERROR: completion record of job %0d while its reads are on the port",
+                   cmpl_req.job);
+          errors++;
         end
       end
       if (retire_valid && retire_ready) retire_log.push_back(retire);
