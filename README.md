@@ -107,6 +107,7 @@ of the targets says so.
 | Scan of one dense 8-byte column, and of two 1-byte columns | 1 beat a cycle   | 0.92 and 0.91 beats a cycle | `make -C dv/unit/rd`                   |
 | Row-ID gather, 8-byte column, random and increasing row IDs | port-limited | 0.063 and 0.588 rows a cycle | `make -C dv/unit/rd`                     |
 | Row-ID gather SORT and narrow 8-column scan at the top level | port-limited | 0.050 and 1.745 rows a cycle | `make -f dv/test.mk perf` (perf_scan_rates) |
+| Memory chain walk of one key, six probes of 996 memory lines, 300 cycles of latency | none stated | 0.705 lines a cycle | `make -C dv/unit/hjoin test` (memory_chain_rate) |
 | Queue protocol model                                | no error         | no error, 2,402,267 states | `make model`                                   |
 | opw_cmdq fetch pipeline model                       | no error within 5 minutes | no error, 7,826,279 states in 1,339 s on a loaded machine | `make model` |
 
@@ -174,8 +175,8 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 
 | Issue | Reason |
 |-------|--------|
-| test_join_dup_key_chain_area (100,000 copies of one key) stays in the perf list. It ends OK after about 1.0 million cycles and 675 s of wall time on a loaded machine, too long for `make test` | Its 21,043 memory chain lines are now written once each, about one every 21 cycles with 16 writes unanswered, and the probe then walks them at about 16 lines every 255 cycles (next row) |
-| A memory chain walk is limited to about 16 lines a read latency | The chain reader owns one 16-beat reorder-buffer slot in opw_rd, so one burst is on the port at a time |
+| test_join_dup_key_chain_area (100,000 copies of one key) stays in the perf list. It ends OK after about 0.6 million cycles (6 ms of simulated time at the testbench's 10 ns clock, against about 1.0 million cycles with one chain burst in flight) and 460 s of wall time on a loaded machine, too long for `make test` | Its 21,043 memory chain lines are written once each, about one every 21 cycles with 16 writes unanswered, and that is now most of the run |
+| A memory chain walk of one key reaches 0.705 lines a cycle in the hash-join unit testbench, not the port rate | Each probe of the key reads the whole memory chain again and waits one read latency for its first line |
 | Join probe at 1.87 probes a cycle at the top level and 1.53 in the unit testbench, against 2.5, and 0.04 probes a cycle in the unit testbench when every long key shares one 8-byte prefix | A chain walk blocks the probe group behind it and the probe request buffers are two deep. Long keys have up to 16 full-key compares in flight, but a chain walk of long keys waits for one compare result at a time |
 | Chain matches leave at up to three pairs a beat, and right outer joins and long keys at one | Pairs of different chain lines are not packed into one beat |
 | The partitioner scatters 3.15 to 3.62 records a cycle against 4 (3.62 at p = 10, 3.31 at p = 4, 3.15 at p = 1, `make -C dv/unit/part test`) | The staging area of a partition is single-buffered, so a partition that has just flushed waits for the flush read before it stages its next line |
