@@ -689,11 +689,13 @@ response on one chain beat reaches the client with the beat and reports no job
 error, and a kill with 12 chain bursts on the port drops every later beat and
 keeps the job busy until the last beat is back.
 
-All 87 tests of the top-level list (``make -f dv/test.mk test``, run with the
-unit testbenches of opw_rd, opw_sched and opw_hjoin) pass with these changes,
-and the dispatch figures stay at 9 cycles. The perf-list case
-test_join_dup_key_chain_area ends OK after about 0.6 million cycles, against
-about 1.0 million with one chain burst in flight.
+All 87 tests of the top-level list pass with these changes. They were run with
+``dv/scripts/run_tests.sh`` on the simulator of ``make -f dv/test.mk sim``,
+without the other unit testbenches of ``make test``, and the unit testbenches
+of opw_rd, opw_sched and opw_hjoin pass as well. The dispatch figures stay at 9
+cycles. The perf-list case test_join_dup_key_chain_area (``make -f dv/test.mk
+perf``) ends OK after about 0.6 million cycles, against about 1.0 million with
+one chain burst in flight.
 
 5.5 Synthesis front end
 -----------------------
