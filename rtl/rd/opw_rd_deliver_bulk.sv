@@ -1,5 +1,5 @@
 // =============================================================================
-// opw_rd_deliver_bulk.sv : Read DMA bulk and scan response queues
+// opw_rd_deliver_bulk.sv : Read DMA refill and scan response queues
 // =============================================================================
 
 module opw_rd_deliver_bulk
@@ -10,15 +10,12 @@ module opw_rd_deliver_bulk
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
-    // read data of the chain reader, the refills and the scan
+    // read data of the refills and the scan
     input  rd_bulk_rsp_t                          rsp_i,
-    input  logic         [3:0]                    push_i,
-    output logic         [3:0][RspCountWidth-1:0] count_o,
+    input  logic         [2:0]                    push_i,
+    output logic         [2:0][RspCountWidth-1:0] count_o,
     input  job_mask_t                             job_kill_i,
     // clients
-    output rd_bulk_rsp_t                          chain_rsp_o,
-    output logic                                  chain_rsp_valid_o,
-    input  logic                                  chain_rsp_ready_i,
     output rd_bulk_rsp_t [1:0]                    refill_rsp_o,
     output logic         [1:0]                    refill_rsp_valid_o,
     input  logic         [1:0]                    refill_rsp_ready_i,
@@ -35,32 +32,12 @@ module opw_rd_deliver_bulk
   // ===========================================================================
 
   // Beats of a job killed after they were queued are dropped at the output
-  logic       chain_head_valid;
-  logic       chain_head_dead;
   logic [1:0] refill_head_valid;
   logic [1:0] refill_head_dead;
 
-  assign chain_head_dead     = chain_head_valid && job_kill_i[chain_rsp_o.job];
-  assign chain_rsp_valid_o   = chain_head_valid && !chain_head_dead;
   assign refill_head_dead[0] = refill_head_valid[0] && job_kill_i[refill_rsp_o[0].job];
   assign refill_head_dead[1] = refill_head_valid[1] && job_kill_i[refill_rsp_o[1].job];
   assign refill_rsp_valid_o  = refill_head_valid & ~refill_head_dead;
-
-  opw_fifo #(
-      .T    (rd_bulk_rsp_t),
-      .Depth(RspDepth)
-  ) u_chain_rsp (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (rsp_i),
-      .in_valid_i (push_i[0]),
-      .in_ready_o (),
-      .out_data_o (chain_rsp_o),
-      .out_valid_o(chain_head_valid),
-      .out_ready_i(chain_rsp_ready_i || chain_head_dead),
-      .count_o    (count_o[0])
-  );
 
   for (genvar k = 0; k < 2; k++) begin : g_refill_rsp
     opw_fifo #(
@@ -71,12 +48,12 @@ module opw_rd_deliver_bulk
         .rst_ni     (rst_ni),
         .flush_i    (1'b0),
         .in_data_i  (rsp_i),
-        .in_valid_i (push_i[1+k]),
+        .in_valid_i (push_i[k]),
         .in_ready_o (),
         .out_data_o (refill_rsp_o[k]),
         .out_valid_o(refill_head_valid[k]),
         .out_ready_i(refill_rsp_ready_i[k] || refill_head_dead[k]),
-        .count_o    (count_o[1+k])
+        .count_o    (count_o[k])
     );
   end
 
@@ -88,12 +65,12 @@ module opw_rd_deliver_bulk
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_data_i  (rsp_i.data),
-      .in_valid_i (push_i[3]),
+      .in_valid_i (push_i[2]),
       .in_ready_o (),
       .out_data_o (scan_src_o),
       .out_valid_o(scan_src_valid_o),
       .out_ready_i(scan_src_ready_i),
-      .count_o    (count_o[3])
+      .count_o    (count_o[2])
   );
 
   // ===========================================================================
@@ -101,7 +78,7 @@ module opw_rd_deliver_bulk
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  for (genvar k = 0; k < 4; k++) begin : g_room
+  for (genvar k = 0; k < 3; k++) begin : g_room
     push_has_room :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         push_i[k] |-> 32'(count_o[k]) < RspDepth);
