@@ -87,6 +87,9 @@ rtl/merge/opw_merge_lcode.sv
 rtl/merge/opw_merge_node.sv
 rtl/merge/opw_merge_out.sv
 rtl/merge/opw_merge_pack.sv
+rtl/merge/opw_merge_refill_issue.sv
+rtl/merge/opw_merge_refill_lists.sv
+rtl/merge/opw_merge_refill_land.sv
 rtl/merge/opw_merge_refill.sv
 rtl/merge/opw_merge_join.sv
 rtl/merge/opw_merge_tie.sv

@@ -13,6 +13,9 @@ SOURCES := \
 	$(ROOT)/rtl/lib/opw_ram_1r1w.sv \
 	$(ROOT)/rtl/merge/opw_merge_pkg.sv \
 	$(ROOT)/rtl/merge/opw_merge_fetch.sv \
+	$(ROOT)/rtl/merge/opw_merge_refill_issue.sv \
+	$(ROOT)/rtl/merge/opw_merge_refill_lists.sv \
+	$(ROOT)/rtl/merge/opw_merge_refill_land.sv \
 	$(ROOT)/rtl/merge/opw_merge_refill.sv \
 	$(ROOT)/rtl/merge/opw_merge_node.sv \
 	$(ROOT)/rtl/merge/opw_merge_wide.sv \
