@@ -272,8 +272,12 @@ opw_merge_join            32,670    none                         +454.2 ps    sy
 opw_merge_leafpos         10,775    none                         +566.3 ps    synth-unit
 opw_merge_tie             14,933    none                         +786.7 ps    synth-unit
 opw_merge_pack            19,970    none                         +825.1 ps    synth-unit
-opw_merge_refill          101,235   none                         +17.5 ps     synth-unit, over the limit
+opw_merge_refill          101,235   none                         +17.5 ps     synth-unit, before the split of
+                                                                              section 5.8
+opw_merge_refill_issue    44,697    none                         -268.3 ps    synth-unit, over the limit
                                                                               (section 5.8)
+opw_merge_refill_lists    29,272    none                         +21.5 ps     synth-unit
+opw_merge_refill_land     31,764    none                         +276.0 ps    synth-unit
 opw_merge_fetch           279,445   8 (128x64 register file)     -84.4 ps     synth-unit, over the limit
                                                                               (section 5.9)
 opw_part_ctrl             11,570    14                           +312.4 ps    synth-unit
@@ -325,8 +329,8 @@ opw_hjoin_unmatched       18,563    22 (32x46 register file)     +213.6 ps    sy
 
 Before the split of the run generator, its network ``opw_bsort_net`` came to
 66,301 cells with +1,108.8 ps, over the limit. ``opw_cmdq_table``,
-``opw_sched``, ``opw_bsort``, ``opw_norm`` and ``opw_merge_root`` now only
-instantiate layout units. Under the 40,000-cell limit of a layout unit are
+``opw_sched``, ``opw_bsort``, ``opw_norm``, ``opw_merge_root`` and
+``opw_merge_refill`` now only instantiate layout units. Under the 40,000-cell limit of a layout unit are
 every unit in the table above except ``opw_rd``, ``opw_rd_scan``,
 ``opw_wr``, ``opw_merge_root`` and ``opw_part_scatter`` as synthesized, which
 are wrappers of layout units, and the units that the table marks as over the
@@ -353,6 +357,9 @@ limit. The failing setup paths are listed below.
   and the leaf pick to ``pool_pop_leaf_o``, from port to port, where the pick
   drives a chain of seven buffers (section 5.9).
 * ``opw_merge_refill`` before the change of section 5.8 (-1,740.4 ps).
+* ``opw_merge_refill_issue``: from the current run of a leaf through the leaf
+  wish, the burst choice and the end of the issuing run to ``key_clear_o``,
+  37 levels (section 5.8).
 * ``opw_sched_plan`` after the chain term of the scratch region changed
   (-310.8 ps): from ``job_i`` through the slot multiple of the key columns and
   the chain term to the scratch total. The chain term now takes the slot
@@ -796,16 +803,65 @@ through the shared chunk count, which was summed through all 32 leaves in
 turn. At most one leaf frees a chunk and one leaf takes a chunk in a cycle, so
 the count now moves by those two terms only. The run advance of the issuing
 leaf and the next list head of the popping leaf are also formed once, rather
-than in every leaf. The unit now meets setup (+17.5 ps, ``make synth-unit
-UNIT=opw_merge_refill``), and the merge unit testbench (``make -C dv/unit/merge
-test``) gives the same 44 results and cycle counts as before the change.
+than in every leaf. The unit then met setup (+17.5 ps, ``make synth-unit
+UNIT=opw_merge_refill``), and the merge unit testbench gave the same 44
+results and cycle counts as before the change.
 
-The refill still comes to 101,235 cells, of which 15,878 are flops. The
-run state of 32 leaves (a current and a next run of 100 bits each), the
-staged key of every leaf, the chunk lists of the 128 KiB pool, the in-flight
-list and the beat buffer are all held in flops. It is therefore over the
-40,000-cell limit of a layout unit and must be split or moved onto register
-files before ``make pnr`` can take it.
+As one unit the refill came to 101,235 cells, of which 15,878 were flops,
+because the runs of all 32 leaves, the staged keys, the chunk lists of the
+128 KiB pool, the in-flight list and the beat buffer were all held in flops.
+``opw_merge_refill`` is now a wrapper of the three layout units in the table
+below.
+
+==========================  ===================================================
+Unit                        Contents
+==========================  ===================================================
+``opw_merge_refill_issue``  Current and next run of every leaf, held chunks of
+                            every leaf and the shared count, favored leaf,
+                            burst choice and request register
+``opw_merge_refill_lists``  Free list, chunk list of every leaf, next chunk,
+                            line count and landed flag of every chunk
+``opw_merge_refill_land``   In-flight list, beat buffer, response phase and
+                            staged key of every leaf, scan for the smallest
+                            staged key
+==========================  ===================================================
+
+The split adds no register. The held chunk counts moved to the issue unit,
+which takes the freeing pop from the lists unit, and the favored leaf is
+registered in the issue unit, which the key scan loads at the end of each pass
+over the leaves. The burst choice therefore starts from flops of its own unit,
+and every burst, landing and favored leaf falls in the same cycle as before.
+The merge unit testbench (``make -C dv/unit/merge test``) gives the same 45
+results and cycle counts after the split.
+
+The arrays stay in flops. None of them holds more than 4,096 bits, the size
+above which the RAM wrappers place a macro, so a wrapper would also build it
+from flops. The
+current and next runs together (6,400 bits) would take a macro, but the choice
+reads the run of the issuing leaf in the cycle in which it picks the leaf, to
+size the burst and to end the run, so a registered read would move every
+refill request one cycle later.
+
+The synthesis figures of the three units (``make synth-unit UNIT=<module>``)
+are given in the table below.
+
+==========================  ========  ======  ===========
+Unit                        Cells     Flops   WC slack
+==========================  ========  ======  ===========
+``opw_merge_refill_issue``  44,697    6,858   -268.3 ps
+``opw_merge_refill_lists``  29,272    3,431   +21.5 ps
+``opw_merge_refill_land``   31,764    5,589   +276.0 ps
+==========================  ========  ======  ===========
+
+The lists and landing units are under the 40,000-cell limit and meet setup.
+The issue unit is over the limit and fails setup by 268.3 ps. Its worst path
+starts at the current run of a leaf and runs through the test of which leaves
+want a burst, the burst choice, the run end of the issuing leaf and the key
+clear of every leaf to ``key_clear_o``, 37 levels deep. A next run is taken
+over only when the issuing leaf ends its run, so the next runs (3,200 flops)
+can move out of the unit, and the run end can be formed in every leaf from its
+own line count. The issue unit must be reworked before ``make pnr`` can take
+the refill.
 
 5.9 Merge fetch
 ---------------
