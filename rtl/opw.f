@@ -87,6 +87,7 @@ rtl/merge/opw_merge_lcode.sv
 rtl/merge/opw_merge_node.sv
 rtl/merge/opw_merge_out.sv
 rtl/merge/opw_merge_pack.sv
+rtl/merge/opw_merge_refill_next.sv
 rtl/merge/opw_merge_refill_issue.sv
 rtl/merge/opw_merge_refill_lists.sv
 rtl/merge/opw_merge_refill_land.sv

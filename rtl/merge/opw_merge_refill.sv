@@ -63,6 +63,8 @@ module opw_merge_refill
   leaf_t                 favored_next;
   logic                  land;
   logic [ChunkWidth-1:0] land_chunk;
+  logic                  run_accept;
+  mem_run_t              next_run;
 
   // ===========================================================================
   // Leaf runs and burst choice
@@ -83,6 +85,8 @@ module opw_merge_refill
       .run_leaf_i        (run_leaf_i),
       .run_valid_i       (run_valid_i),
       .run_ready_o       (run_ready_o),
+      .run_accept_o      (run_accept),
+      .next_run_i        (next_run),
       .refill_req_o      (refill_req_o),
       .refill_req_valid_o(refill_req_valid_o),
       .refill_req_ready_i(refill_req_ready_i),
@@ -100,6 +104,18 @@ module opw_merge_refill
       .issue_first_lane_o(issue_first_lane),
       .wants_o           (wants),
       .key_clear_o       (key_clear)
+  );
+
+  opw_merge_refill_next #(
+      .Cfg(Cfg)
+  ) u_next (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .run_i       (run_i),
+      .run_leaf_i  (run_leaf_i),
+      .run_accept_i(run_accept),
+      .issue_leaf_i(issue_leaf),
+      .next_run_o  (next_run)
   );
 
   // ===========================================================================

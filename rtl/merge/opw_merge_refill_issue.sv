@@ -24,6 +24,8 @@ module opw_merge_refill_issue
     input  leaf_t                     run_leaf_i,
     input  logic                      run_valid_i,
     output logic                      run_ready_o,
+    output logic                      run_accept_o,
+    input  mem_run_t                  next_run_i,
     // opw_rd bulk requests
     output rd_bulk_req_t              refill_req_o,
     output logic                      refill_req_valid_o,
@@ -57,7 +59,6 @@ module opw_merge_refill_issue
   mem_run_t     [Leaves-1:0] cur_run_q;
   logic         [Leaves-1:0] cur_first_q;
   logic         [Leaves-1:0] nxt_valid_q;
-  mem_run_t     [Leaves-1:0] nxt_run_q;
   logic         [Leaves-1:0][HeldWidth-1:0] held_q;
   logic         [HeldWidth-1:0]             shared_used_q;
   leaf_t                     favored_q;
@@ -111,11 +112,9 @@ module opw_merge_refill_issue
   // Run advance of the issuing leaf, formed once for all leaves
   mem_line_t  issue_next_line;
   run_count_t issue_next_lines;
-  logic       issue_last;
 
   assign issue_next_line  = cur_run_q[issue_leaf].line + mem_line_t'(issue_beats);
   assign issue_next_lines = cur_run_q[issue_leaf].lines - RunWidth'(issue_beats);
-  assign issue_last       = (cur_run_q[issue_leaf].lines == RunWidth'(issue_beats));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -194,13 +193,16 @@ module opw_merge_refill_issue
 
   logic [Leaves-1:0] advance;
   logic [Leaves-1:0] accept;
+  logic [Leaves-1:0] last_burst;
 
-  assign run_ready_o = !nxt_valid_q[run_leaf_i];
+  assign run_ready_o  = !nxt_valid_q[run_leaf_i];
+  assign run_accept_o = run_valid_i && run_ready_o;
 
   // A new run clears the staged key of its leaf, so that the leaf is favored
   for (genvar l = 0; l < Leaves; l++) begin : g_advance
-    assign accept[l]      = run_valid_i && run_ready_o && run_leaf_i == leaf_t'(l);
-    assign advance[l]     = (issue && issue_leaf == leaf_t'(l) && issue_last) ||
+    assign accept[l]      = run_accept_o && run_leaf_i == leaf_t'(l);
+    assign last_burst[l]  = cur_run_q[l].lines <= RunWidth'(ChunkLines);
+    assign advance[l]     = (issue && issue_leaf == leaf_t'(l) && last_burst[l]) ||
         !cur_valid_q[l] || (cur_run_q[l].lines == '0);
     assign key_clear_o[l] = !flush_i && advance[l] && (nxt_valid_q[l] || accept[l]);
   end
@@ -232,21 +234,19 @@ module opw_merge_refill_issue
     end
   end
 
+  // A waiting next run is taken over only by the issuing leaf, because every
+  // accepted run has lines and a current run never drops to zero lines
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < Leaves; l++) begin
       if (advance[l]) begin
         if (nxt_valid_q[l]) begin
-          cur_run_q[l] <= nxt_run_q[l];
-          if (accept[l]) nxt_run_q[l] <= run_i;
+          cur_run_q[l] <= next_run_i;
         end else if (accept[l]) begin
           cur_run_q[l] <= run_i;
         end
-      end else begin
-        if (issue && issue_leaf == leaf_t'(l)) begin
-          cur_run_q[l].line  <= issue_next_line;
-          cur_run_q[l].lines <= issue_next_lines;
-        end
-        if (accept[l]) nxt_run_q[l] <= run_i;
+      end else if (issue && issue_leaf == leaf_t'(l)) begin
+        cur_run_q[l].line  <= issue_next_line;
+        cur_run_q[l].lines <= issue_next_lines;
       end
     end
   end
@@ -268,6 +268,14 @@ module opw_merge_refill_issue
 
   issue_wants :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> wants[issue_leaf]);
+
+  next_by_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (advance & nxt_valid_q) != '0 |-> issue && (advance & nxt_valid_q) == (Leaves'(1) << issue_leaf));
+
+  current_has_lines :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (cur_valid_q & ~wants) == '0);
 
   next_behind_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -13,6 +13,7 @@ SOURCES := \
 	$(ROOT)/rtl/lib/opw_ram_1r1w.sv \
 	$(ROOT)/rtl/merge/opw_merge_pkg.sv \
 	$(ROOT)/rtl/merge/opw_merge_fetch.sv \
+	$(ROOT)/rtl/merge/opw_merge_refill_next.sv \
 	$(ROOT)/rtl/merge/opw_merge_refill_issue.sv \
 	$(ROOT)/rtl/merge/opw_merge_refill_lists.sv \
 	$(ROOT)/rtl/merge/opw_merge_refill_land.sv \
