@@ -53,7 +53,6 @@ module opw_merge_refill
   logic [           1:0] issue_first_lane;
   logic [    Leaves-1:0] wants;
   logic [    Leaves-1:0] key_clear;
-  logic [    Leaves-1:0] key_clear_last;
   logic                  pop_frees;
   logic [ChunkWidth-1:0] free_head;
   logic                  free_valid;
@@ -104,8 +103,7 @@ module opw_merge_refill
       .issue_first_o     (issue_first),
       .issue_first_lane_o(issue_first_lane),
       .wants_o           (wants),
-      .key_clear_o       (key_clear),
-      .key_clear_last_o  (key_clear_last)
+      .key_clear_o       (key_clear)
   );
 
   opw_merge_refill_next #(
@@ -181,7 +179,6 @@ module opw_merge_refill
       .land_chunk_o      (land_chunk),
       .wants_i           (wants),
       .key_clear_i       (key_clear),
-      .key_clear_last_i  (key_clear_last),
       .favored_load_o    (favored_load),
       .favored_next_o    (favored_next)
   );

@@ -45,8 +45,7 @@ module opw_merge_refill_issue
     output logic                      issue_first_o,
     output logic         [       1:0] issue_first_lane_o,
     output logic         [Leaves-1:0] wants_o,
-    output logic         [Leaves-1:0] key_clear_o,
-    output logic         [Leaves-1:0] key_clear_last_o
+    output logic         [Leaves-1:0] key_clear_o
 );
 
   localparam int unsigned SharedChunks = Chunks - OwnChunks * Leaves;
@@ -107,15 +106,8 @@ module opw_merge_refill_issue
     issue = issue && load_req && free_valid_i && lists_ready_i && inflight_room_i;
   end
 
-  // Burst size of every leaf, so that the choice only selects five bits
-  logic [Leaves-1:0][4:0] leaf_beats;
-
-  for (genvar l = 0; l < Leaves; l++) begin : g_beats
-    assign leaf_beats[l] = (cur_run_q[l].lines < RunWidth'(ChunkLines)) ?
-        cur_run_q[l].lines[4:0] : 5'(ChunkLines);
-  end
-
-  assign issue_beats = leaf_beats[issue_leaf];
+  assign issue_beats = (cur_run_q[issue_leaf].lines < RunWidth'(ChunkLines)) ?
+      cur_run_q[issue_leaf].lines[4:0] : 5'(ChunkLines);
 
   // Run advance of the issuing leaf, formed once for all leaves
   mem_line_t  issue_next_line;
@@ -202,24 +194,17 @@ module opw_merge_refill_issue
   logic [Leaves-1:0] advance;
   logic [Leaves-1:0] accept;
   logic [Leaves-1:0] last_burst;
-  logic [Leaves-1:0] run_waiting;
 
   assign run_ready_o  = !nxt_valid_q[run_leaf_i];
   assign run_accept_o = run_valid_i && run_ready_o;
 
-  // A new run clears the staged key of its leaf, so that the leaf is favored.
-  // The clear by the last burst of a run is completed in the landing unit,
-  // which decodes the issuing leaf itself to keep the burst choice off this
-  // port.
+  // A new run clears the staged key of its leaf, so that the leaf is favored
   for (genvar l = 0; l < Leaves; l++) begin : g_advance
     assign accept[l]      = run_accept_o && run_leaf_i == leaf_t'(l);
     assign last_burst[l]  = cur_run_q[l].lines <= RunWidth'(ChunkLines);
     assign advance[l]     = (issue && issue_leaf == leaf_t'(l) && last_burst[l]) ||
         !cur_valid_q[l] || (cur_run_q[l].lines == '0);
-    assign run_waiting[l] = nxt_valid_q[l] || accept[l];
-    assign key_clear_o[l] = !flush_i && run_waiting[l] &&
-        (!cur_valid_q[l] || (cur_run_q[l].lines == '0));
-    assign key_clear_last_o[l] = !flush_i && run_waiting[l] && last_burst[l];
+    assign key_clear_o[l] = !flush_i && advance[l] && (nxt_valid_q[l] || accept[l]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -43,7 +43,6 @@ module opw_merge_refill_land
     // staged keys and the favored leaf
     input  logic         [      Leaves-1:0]     wants_i,
     input  logic         [      Leaves-1:0]     key_clear_i,
-    input  logic         [      Leaves-1:0]     key_clear_last_i,
     output logic                                favored_load_o,
     output leaf_t                               favored_next_o
 );
@@ -204,9 +203,7 @@ module opw_merge_refill_land
       last_key_q  <= '0;
     end else if (!flush_i) begin
       for (int l = 0; l < Leaves; l++) begin
-        if (key_clear_i[l] || (issue_i && issue_leaf_i == leaf_t'(l) && key_clear_last_i[l])) begin
-          last_key_q[l] <= '0;
-        end
+        if (key_clear_i[l]) last_key_q[l] <= '0;
       end
       if (rsp_write && spm_req_ready_i) begin
         rsp_phase_q[inflight_head.leaf] <= next_phase;
