@@ -274,8 +274,8 @@ opw_merge_tie             14,933    none                         +786.7 ps    sy
 opw_merge_pack            19,970    none                         +825.1 ps    synth-unit
 opw_merge_refill          101,235   none                         +17.5 ps     synth-unit, before the split of
                                                                               section 5.8
-opw_merge_refill_issue    44,697    none                         -268.3 ps    synth-unit, over the limit
-                                                                              (section 5.8)
+opw_merge_refill_issue    33,819    none                         -175.7 ps    synth-unit
+opw_merge_refill_next     17,429    none                         +722.9 ps    synth-unit
 opw_merge_refill_lists    29,272    none                         +21.5 ps     synth-unit
 opw_merge_refill_land     31,764    none                         +276.0 ps    synth-unit
 opw_merge_fetch           279,445   8 (128x64 register file)     -84.4 ps     synth-unit, over the limit
@@ -357,9 +357,9 @@ limit. The failing setup paths are listed below.
   and the leaf pick to ``pool_pop_leaf_o``, from port to port, where the pick
   drives a chain of seven buffers (section 5.9).
 * ``opw_merge_refill`` before the change of section 5.8 (-1,740.4 ps).
-* ``opw_merge_refill_issue``: from the current run of a leaf through the leaf
-  wish, the burst choice and the end of the issuing run to ``key_clear_o``,
-  37 levels (section 5.8).
+* ``opw_merge_refill_issue``: from the current run of a leaf through the burst
+  choice and the end of the issuing run to ``key_clear_o``, 33 levels
+  (section 5.8).
 * ``opw_sched_plan`` after the chain term of the scratch region changed
   (-310.8 ps): from ``job_i`` through the slot multiple of the key columns and
   the chain term to the scratch total. The chain term now takes the slot
@@ -810,15 +810,16 @@ results and cycle counts as before the change.
 As one unit the refill came to 101,235 cells, of which 15,878 were flops,
 because the runs of all 32 leaves, the staged keys, the chunk lists of the
 128 KiB pool, the in-flight list and the beat buffer were all held in flops.
-``opw_merge_refill`` is now a wrapper of the three layout units in the table
+``opw_merge_refill`` is now a wrapper of the four layout units in the table
 below.
 
 ==========================  ===================================================
 Unit                        Contents
 ==========================  ===================================================
-``opw_merge_refill_issue``  Current and next run of every leaf, held chunks of
-                            every leaf and the shared count, favored leaf,
-                            burst choice and request register
+``opw_merge_refill_issue``  Current run of every leaf, held chunks of every
+                            leaf and the shared count, favored leaf, burst
+                            choice and request register
+``opw_merge_refill_next``   Next run of every leaf
 ``opw_merge_refill_lists``  Free list, chunk list of every leaf, next chunk,
                             line count and landed flag of every chunk
 ``opw_merge_refill_land``   In-flight list, beat buffer, response phase and
@@ -826,42 +827,42 @@ Unit                        Contents
                             staged key
 ==========================  ===================================================
 
-The split adds no register. The held chunk counts moved to the issue unit,
-which takes the freeing pop from the lists unit, and the favored leaf is
-registered in the issue unit, which the key scan loads at the end of each pass
-over the leaves. The burst choice therefore starts from flops of its own unit,
-and every burst, landing and favored leaf falls in the same cycle as before.
-The merge unit testbench (``make -C dv/unit/merge test``) gives the same 45
-results and cycle counts after the split.
+The split adds no register, and every burst, landing and favored leaf falls in
+the same cycle as before. The held chunk counts and the favored leaf are
+registered in the issue unit, so the burst choice starts from flops of its own
+unit. A run is accepted only while its leaf has no next run, and a waiting
+next run is taken over only when the issuing leaf ends its run, so the next-run
+unit hands the issue unit the next run of the issuing leaf alone. Every leaf
+forms its run end from its own line count. The merge unit testbench (``make
+-C dv/unit/merge test``) gives the same 45 results and cycle counts after each
+step.
 
 The arrays stay in flops. None of them holds more than 4,096 bits, the size
 above which the RAM wrappers place a macro, so a wrapper would also build it
-from flops. The
-current and next runs together (6,400 bits) would take a macro, but the choice
-reads the run of the issuing leaf in the cycle in which it picks the leaf, to
-size the burst and to end the run, so a registered read would move every
-refill request one cycle later.
+from flops. The current and next runs together (6,400 bits) would take a macro,
+but the choice reads the run of the issuing leaf in the cycle in which it picks
+the leaf, to size the burst and to end the run, so a registered read would
+move every refill request one cycle later.
 
-The synthesis figures of the three units (``make synth-unit UNIT=<module>``)
+The synthesis figures of the four units (``make synth-unit UNIT=<module>``)
 are given in the table below.
 
 ==========================  ========  ======  ===========
 Unit                        Cells     Flops   WC slack
 ==========================  ========  ======  ===========
-``opw_merge_refill_issue``  44,697    6,858   -268.3 ps
+``opw_merge_refill_issue``  33,819    3,658   -175.7 ps
+``opw_merge_refill_next``   17,429    3,200   +722.9 ps
 ``opw_merge_refill_lists``  29,272    3,431   +21.5 ps
 ``opw_merge_refill_land``   31,764    5,589   +276.0 ps
 ==========================  ========  ======  ===========
 
-The lists and landing units are under the 40,000-cell limit and meet setup.
-The issue unit is over the limit and fails setup by 268.3 ps. Its worst path
-starts at the current run of a leaf and runs through the test of which leaves
-want a burst, the burst choice, the run end of the issuing leaf and the key
-clear of every leaf to ``key_clear_o``, 37 levels deep. A next run is taken
-over only when the issuing leaf ends its run, so the next runs (3,200 flops)
-can move out of the unit, and the run end can be formed in every leaf from its
-own line count. The issue unit must be reworked before ``make pnr`` can take
-the refill.
+With the next runs inside, the issue unit came to 44,697 cells and failed
+setup by 268.3 ps. Every unit is now under the 40,000-cell limit, but the
+issue unit still fails setup by 175.7 ps from the current run of a leaf
+through the burst choice and the run end of the issuing leaf to
+``key_clear_o``, 33 levels deep. Forming the key clear of an ending run in
+the landing unit instead moved the worst path to ``issue_first_o`` (32,211
+cells, -233.1 ps), so that change was not kept.
 
 5.9 Merge fetch
 ---------------
