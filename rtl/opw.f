@@ -82,6 +82,8 @@ rtl/bsort/opw_bsort_out.sv
 rtl/bsort/opw_bsort.sv
 rtl/merge/opw_merge_pkg.sv
 rtl/merge/opw_merge.sv
+rtl/merge/opw_merge_fetch_group.sv
+rtl/merge/opw_merge_fetch_issue.sv
 rtl/merge/opw_merge_fetch.sv
 rtl/merge/opw_merge_lcode.sv
 rtl/merge/opw_merge_node.sv

@@ -23,6 +23,12 @@ package opw_merge_pkg;
   localparam int unsigned RunWidth = 40;  // lanes and lines of one leaf run
   localparam int unsigned RootWidth = 4;  // codes a round at the root
   localparam int unsigned SubtreeLeaves = 4;  // leaves of one layout unit
+  localparam int unsigned FetchGroupLeaves = 4;  // leaves of one fetch layout unit
+  localparam int unsigned FetchGroups = Leaves / FetchGroupLeaves;
+  // Code entries of one leaf ring. A power of two, because code RAM slots wrap
+  // with the ring pointers.
+  localparam int unsigned CodeDepth = 8;
+  localparam int unsigned CodeSlotWidth = $clog2(CodeDepth);
   localparam int unsigned Subtrees = Leaves / SubtreeLeaves;
   localparam int unsigned PackLanes = 5;  // lanes into the packer a cycle
   localparam int unsigned KeyBytes = MaxSlotBytes - 8;  // key and padding ahead of the row ID
@@ -63,6 +69,34 @@ package opw_merge_pkg;
     logic [RootWidth-1:0]  last;
     code_t [RootWidth-1:0] code;
   } burst_t;
+
+  // ===========================================================================
+  // Leaf fetch
+  // ===========================================================================
+
+  typedef logic [CodeSlotWidth-1:0] code_slot_t;
+  typedef code_t [LanesPerBeat-1:0] line_codes_t;
+
+  // One stored line of a leaf ring, or an end-only entry
+  typedef struct packed {
+    logic [LanesPerBeat-1:0] start_mask;
+    logic [LanesPerBeat-1:0] last_mask;
+    store_line_t             line;
+    logic                    spill;
+    logic                    set_end;
+  } code_entry_t;
+
+  // Next read of a leaf, offered to the pick
+  typedef struct packed {
+    spm_line_t               line;        // input area line of a run generation pass
+    store_line_t             store_line;
+    logic [LanesPerBeat-1:0] start_mask;
+    logic [LanesPerBeat-1:0] last_mask;
+    logic                    spill;
+    logic                    run_end;
+    logic                    half;
+    logic                    run_first;
+  } fetch_plan_t;
 
   // ===========================================================================
   // Leaf runs and sets

@@ -12,6 +12,8 @@ SOURCES := \
 	$(ROOT)/rtl/lib/opw_rr_arb.sv \
 	$(ROOT)/rtl/lib/opw_ram_1r1w.sv \
 	$(ROOT)/rtl/merge/opw_merge_pkg.sv \
+	$(ROOT)/rtl/merge/opw_merge_fetch_group.sv \
+	$(ROOT)/rtl/merge/opw_merge_fetch_issue.sv \
 	$(ROOT)/rtl/merge/opw_merge_fetch.sv \
 	$(ROOT)/rtl/merge/opw_merge_refill.sv \
 	$(ROOT)/rtl/merge/opw_merge_node.sv \

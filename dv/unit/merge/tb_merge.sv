@@ -558,7 +558,7 @@ module tb_merge;
   always @(posedge clk) begin
     if (spm_rd_req_valid && spm_rd_req_ready) spm_reads++;
     if (refill_rsp_valid && refill_rsp_ready) refill_beats++;
-    if (stream_beats != 0 && !dut.u_fetch.req_valid_q) no_pick_cycles++;
+    if (stream_beats != 0 && !dut.u_fetch.u_issue.req_valid_q) no_pick_cycles++;
   end
 
   // Trace of the root and the leaf runs, with +debug
