@@ -68,7 +68,8 @@ automatically renumbered in order of appearance, children first. Of the 1,589
 modules 244 remain. The 16 bank slices, the 14 wide merge nodes, the eight
 filter evaluators and the eight partitioner banks are each mapped once, and the
 second merge tree adds no module of its own. The eight subtrees of a tree are
-not identical to each other and stay eight modules. The coarse passes then
+not identical to each other and stay eight modules, and so do the eight leaf
+groups of the fetch. The coarse passes then
 run once on the whole design, and their flatten step leaves every kept module
 in place. ``SYNTH_HIERARCHICAL`` is not used, because it runs the coarse passes
 twice. OpenROAD links the hierarchical netlist flat for timing.
@@ -274,8 +275,9 @@ opw_merge_tie             14,933    none                         +786.7 ps    sy
 opw_merge_pack            19,970    none                         +825.1 ps    synth-unit
 opw_merge_refill          101,235   none                         +17.5 ps     synth-unit, over the limit
                                                                               (section 5.8)
-opw_merge_fetch           279,445   8 (128x64 register file)     -84.4 ps     synth-unit, over the limit
-                                                                              (section 5.9)
+opw_merge_fetch_issue     7,940     8 (128x64 register file)     +294.3 ps    synth-unit
+opw_merge_fetch_group     32,073    none                         +51.4 ps     synth-unit (four leaves, one of
+                                                                              eight)
 opw_part_ctrl             11,570    14                           +312.4 ps    synth-unit
 opw_part_hash             18,633    none                         +649.2 ps    synth-unit
 opw_part_hist             8,988     32                           +171.9 ps    synth-unit
@@ -325,12 +327,12 @@ opw_hjoin_unmatched       18,563    22 (32x46 register file)     +213.6 ps    sy
 
 Before the split of the run generator, its network ``opw_bsort_net`` came to
 66,301 cells with +1,108.8 ps, over the limit. ``opw_cmdq_table``,
-``opw_sched``, ``opw_bsort``, ``opw_norm`` and ``opw_merge_root`` now only
-instantiate layout units. Under the 40,000-cell limit of a layout unit are
-every unit in the table above except ``opw_rd``, ``opw_rd_scan``,
-``opw_wr``, ``opw_merge_root`` and ``opw_part_scatter`` as synthesized, which
-are wrappers of layout units, and the units that the table marks as over the
-limit. The failing setup paths are listed below.
+``opw_sched``, ``opw_bsort``, ``opw_norm``, ``opw_merge_root`` and
+``opw_merge_fetch`` now only instantiate layout units. Under the 40,000-cell
+limit of a layout unit are every unit in the table above except ``opw_rd``,
+``opw_rd_scan``, ``opw_wr``, ``opw_merge_root`` and ``opw_part_scatter`` as
+synthesized, which are wrappers of layout units, and the units that the table
+marks as over the limit. The failing setup paths are listed below.
 
 * ``opw_rd`` and ``opw_rd_readout`` before the change of section 5.4.1: the
   worst path ran through the read-out pick into one unbuffered net with a
@@ -349,9 +351,10 @@ limit. The failing setup paths are listed below.
   cells): ``width_i`` through 31 cells to ``value_chunk_o``, from port to
   port, so it had only the part of the cycle that the input and output delays
   leave.
-* ``opw_merge_fetch``: from ``from_memory_i`` through the leaf eligibility
-  and the leaf pick to ``pool_pop_leaf_o``, from port to port, where the pick
-  drives a chain of seven buffers (section 5.9).
+* ``opw_merge_fetch`` before the split of section 5.9 (-84.4 ps): from
+  ``from_memory_i`` through the leaf eligibility and the leaf pick to
+  ``pool_pop_leaf_o``, from port to port, where the pick drove a chain of
+  seven buffers.
 * ``opw_merge_refill`` before the change of section 5.8 (-1,740.4 ps).
 * ``opw_sched_plan`` after the chain term of the scratch region changed
   (-310.8 ps): from ``job_i`` through the slot multiple of the key columns and
@@ -810,21 +813,49 @@ files before ``make pnr`` can take it.
 5.9 Merge fetch
 ---------------
 
-The leaf fetch of the merge tree comes to 279,445 cells with 33,821 flops,
-seven times the limit of a layout unit (``make synth-unit
-UNIT=opw_merge_fetch``, 29 minutes). Every one of the 32 leaves keeps its
-current and next run, its line plan and the front codes of its ring in flops,
-and the per-leaf logic is repeated 32 times. The unit must be split into
-groups of leaves, or its per-leaf codes moved onto register files, before
-``make pnr`` can take it.
+As one unit, the leaf fetch of a merge tree came to 279,445 cells with 33,821
+flops (``make synth-unit UNIT=opw_merge_fetch``, 29 minutes), seven times the
+limit of a layout unit. It failed setup by 84.4 ps from ``from_memory_i``
+through the leaf pick to ``pool_pop_leaf_o``. ``opw_merge_fetch`` now only
+instantiates one ``opw_merge_fetch_issue`` and eight ``opw_merge_fetch_group``
+units, and its ports are unchanged.
 
-Its first run failed setup by 84.5 ps from the leaf of the returning code fill
-through the fill pick to the read address of the code register file, with the
-leaf decode at the start of the path. The returning fill is now kept as a
-one-hot register, and that path meets timing. The unit still fails by 84.4 ps
-on the port path from ``from_memory_i`` through the leaf pick to
-``pool_pop_leaf_o``. The merge unit testbench gives the same 44 results and
-cycle counts with the one-hot fill.
+Each group holds four leaves with their current and next runs, line plans,
+code rings, front codes and emitters. The tree reads the front codes of every
+leaf at once, so they stay in flops, and they make up about three quarters of
+the 4,171 flops of a group. The issue unit holds the leaf pick, the scratchpad
+request register, the read tags, the drain after a flush and the code RAM with
+its fill pick. It takes the eligibility and the line plan of every leaf from
+the groups and returns the pick, the returning line and the code fill.
+
+The runs also stay in flops. A run moves from the next to the current register
+when the current one ends, and several leaves with empty runs can end them in
+the same cycle, so a register file with one read port would delay the closing
+of their sets.
+
+The results of the split are listed in the table below.
+
+=========================  ========  =====  ======  ==========  ===================================================
+Unit                       Cells     Flops  Macros  WC slack    Worst path
+=========================  ========  =====  ======  ==========  ===================================================
+``opw_merge_fetch_issue``  7,940     477    8       +294.3 ps   ``eligible_i`` through the pick to
+                                                                ``pool_pop_leaf_o``
+``opw_merge_fetch_group``  32,073    4,171  none    +51.4 ps    Phase of a leaf run through its line plan to
+                                                                ``plan_o``
+=========================  ========  =====  ======  ==========  ===================================================
+
+Both figures come from ``make synth-unit UNIT=<module>`` at the layout
+configuration. The pick searches for the lowest eligible leaf above the last
+pick, or for the lowest eligible leaf when there is none above it, which is the
+order of the former walk from the last pick. The code fills use the same
+search. Each group takes the slot size from its own register, because from the
+port it would start a path through the lane masks to the plan outputs. The
+slot size is fixed for a pass, and an assertion checks that it does not change
+while a leaf holds a run.
+
+The merge unit testbench gives the same 45 results and cycle counts as before
+the split (``make -C dv/unit/merge test``), among them 3.72 records a cycle
+for the merge of random 16-byte records and 0.74 for 64-byte keys.
 
 5.10 Hash-join units
 --------------------
