@@ -1,5 +1,5 @@
 // =============================================================================
-// opw_merge_fetch.sv : Leaf fetch of the merge tree, issue and leaf groups
+// opw_merge_fetch.sv : Merge tree leaf fetch, issue and leaf groups
 // =============================================================================
 
 module opw_merge_fetch
@@ -53,25 +53,25 @@ module opw_merge_fetch
     output logic                                busy_o
 );
 
-  logic                                              draining;
-  logic                                              run_accept;
-  logic        [Leaves-1:0]                          nxt_valid;
-  logic        [Leaves-1:0]                          null_done;
-  logic        [Leaves-1:0]                          run_half;
-  logic        [Leaves-1:0]                          eligible;
-  fetch_plan_t [Leaves-1:0]                          plan;
-  logic                                              pick_valid;
-  leaf_t                                             pick_leaf;
-  logic                                              line_valid;
-  leaf_t                                             line_leaf;
-  code_entry_t                                       line_entry;
-  line_codes_t                                       line_codes;
-  logic        [Leaves-1:0]                          code_to_ram;
-  code_slot_t  [Leaves-1:0]                          write_slot;
-  logic        [Leaves-1:0]                          fill_want;
-  code_slot_t  [Leaves-1:0]                          fill_slot;
-  logic        [Leaves-1:0]                          fill_back;
-  line_codes_t                                       fill_data;
+  logic                     draining;
+  logic                     run_accept;
+  logic        [Leaves-1:0] nxt_valid;
+  logic        [Leaves-1:0] null_done;
+  logic        [Leaves-1:0] run_half;
+  logic        [Leaves-1:0] eligible;
+  fetch_plan_t [Leaves-1:0] plan;
+  logic                     pick_valid;
+  leaf_t                    pick_leaf;
+  logic                     line_valid;
+  leaf_t                    line_leaf;
+  code_entry_t              line_entry;
+  line_codes_t              line_codes;
+  logic        [Leaves-1:0] code_to_ram;
+  code_slot_t  [Leaves-1:0] write_slot;
+  logic        [Leaves-1:0] fill_want;
+  code_slot_t  [Leaves-1:0] fill_slot;
+  logic        [Leaves-1:0] fill_back;
+  line_codes_t              fill_data;
 
   // ===========================================================================
   // Read issue and code RAM

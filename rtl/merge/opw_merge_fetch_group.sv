@@ -12,43 +12,43 @@ module opw_merge_fetch_group
     /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned First = 0  // tree leaf of local leaf 0
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic                                         flush_i,
-    input  logic                                         from_memory_i,
-    input  logic                                         long_keys_i,
-    input  slot_lanes_t                                  slot_lanes_i,
-    input  logic                                         draining_i,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    flush_i,
+    input  logic                                    from_memory_i,
+    input  logic                                    long_keys_i,
+    input  slot_lanes_t                             slot_lanes_i,
+    input  logic                                    draining_i,
     // leaf runs
-    input  leaf_run_t                                    run_i,
-    input  leaf_t                                        run_leaf_i,
-    input  logic                                         run_accept_i,
-    output logic        [FetchGroupLeaves-1:0]           nxt_valid_o,
-    output logic        [FetchGroupLeaves-1:0]           null_done_o,
-    output logic        [FetchGroupLeaves-1:0]           run_half_o,
+    input  leaf_run_t                               run_i,
+    input  leaf_t                                   run_leaf_i,
+    input  logic                                    run_accept_i,
+    output logic        [FetchGroupLeaves-1:0]      nxt_valid_o,
+    output logic        [FetchGroupLeaves-1:0]      null_done_o,
+    output logic        [FetchGroupLeaves-1:0]      run_half_o,
     // pick
-    input  logic        [FetchGroupLeaves-1:0]           pool_avail_i,
-    output logic        [FetchGroupLeaves-1:0]           eligible_o,
-    output fetch_plan_t [FetchGroupLeaves-1:0]           plan_o,
-    input  logic                                         pick_valid_i,
-    input  leaf_t                                        pick_leaf_i,
-    input  logic        [FetchGroupLeaves-1:0][     1:0] release_i,
+    input  logic        [FetchGroupLeaves-1:0]      pool_avail_i,
+    output logic        [FetchGroupLeaves-1:0]      eligible_o,
+    output fetch_plan_t [FetchGroupLeaves-1:0]      plan_o,
+    input  logic                                    pick_valid_i,
+    input  leaf_t                                   pick_leaf_i,
+    input  logic        [FetchGroupLeaves-1:0][1:0] release_i,
     // lines back from the scratchpad
-    input  logic                                         line_valid_i,
-    input  leaf_t                                        line_leaf_i,
-    input  code_entry_t                                  line_entry_i,
-    input  line_codes_t                                  line_codes_i,
+    input  logic                                    line_valid_i,
+    input  leaf_t                                   line_leaf_i,
+    input  code_entry_t                             line_entry_i,
+    input  line_codes_t                             line_codes_i,
     // code RAM
-    output logic        [FetchGroupLeaves-1:0]           code_to_ram_o,
-    output code_slot_t  [FetchGroupLeaves-1:0]           write_slot_o,
-    output logic        [FetchGroupLeaves-1:0]           fill_want_o,
-    output code_slot_t  [FetchGroupLeaves-1:0]           fill_slot_o,
-    input  logic        [FetchGroupLeaves-1:0]           fill_back_i,
-    input  line_codes_t                                  fill_data_i,
+    output logic        [FetchGroupLeaves-1:0]      code_to_ram_o,
+    output code_slot_t  [FetchGroupLeaves-1:0]      write_slot_o,
+    output logic        [FetchGroupLeaves-1:0]      fill_want_o,
+    output code_slot_t  [FetchGroupLeaves-1:0]      fill_slot_o,
+    input  logic        [FetchGroupLeaves-1:0]      fill_back_i,
+    input  line_codes_t                             fill_data_i,
     // leaf elements into the tree
-    output burst_t      [FetchGroupLeaves-1:0]           elem_o,
-    output logic        [FetchGroupLeaves-1:0]           elem_valid_o,
-    input  logic        [FetchGroupLeaves-1:0]           elem_ready_i
+    output burst_t      [FetchGroupLeaves-1:0]      elem_o,
+    output logic        [FetchGroupLeaves-1:0]      elem_valid_o,
+    input  logic        [FetchGroupLeaves-1:0]      elem_ready_i
 );
 
   localparam int unsigned CodeCountWidth = $clog2(CodeDepth + 1);
@@ -189,14 +189,14 @@ module opw_merge_fetch_group
     assign null_push = cur_valid_q && (cur_run_q.lanes == '0) && (inflight_q == '0) &&
         (32'(count_q) < CodeDepth) && !draining_i;
 
-    assign took      = pick_valid_i && pick_leaf_i == Leaf;
-    assign accept    = run_accept_i && run_leaf_i == Leaf;
+    assign took = pick_valid_i && pick_leaf_i == Leaf;
+    assign accept = run_accept_i && run_leaf_i == Leaf;
     assign line_push = line_valid_i && line_leaf_i == Leaf;
-    assign cur_done  = (took && plan.run_end) || null_push;
+    assign cur_done = (took && plan.run_end) || null_push;
 
     assign nxt_valid_o[l] = nxt_valid_q;
     assign null_done_o[l] = null_push;
-    assign run_half_o[l]  = cur_half_q;
+    assign run_half_o[l] = cur_half_q;
 
     // =========================================================================
     // Run registers

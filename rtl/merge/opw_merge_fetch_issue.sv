@@ -11,60 +11,60 @@ module opw_merge_fetch_issue
     parameter opw_cfg_t Cfg = OpwDefaultCfg
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                flush_i,
-    input  logic                                from_memory_i,
-    input  logic                                long_keys_i,
-    input  job_id_t                             job_i,
-    output logic                                draining_o,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           flush_i,
+    input  logic                           from_memory_i,
+    input  logic                           long_keys_i,
+    input  job_id_t                        job_i,
+    output logic                           draining_o,
     // leaf runs
-    input  leaf_t                               run_leaf_i,
-    input  logic                                run_valid_i,
-    output logic                                run_ready_o,
-    output logic                                run_accept_o,
-    input  logic        [      Leaves-1:0]      nxt_valid_i,
-    input  logic        [      Leaves-1:0]      null_done_i,
-    input  logic        [      Leaves-1:0]      run_half_i,
-    output logic        [      Leaves-1:0]      run_done_o,
-    output logic        [      Leaves-1:0]      run_done_half_o,
+    input  leaf_t                          run_leaf_i,
+    input  logic                           run_valid_i,
+    output logic                           run_ready_o,
+    output logic                           run_accept_o,
+    input  logic        [      Leaves-1:0] nxt_valid_i,
+    input  logic        [      Leaves-1:0] null_done_i,
+    input  logic        [      Leaves-1:0] run_half_i,
+    output logic        [      Leaves-1:0] run_done_o,
+    output logic        [      Leaves-1:0] run_done_half_o,
     // pick
-    input  logic        [      Leaves-1:0]      eligible_i,
-    input  fetch_plan_t [      Leaves-1:0]      plan_i,
-    output logic                                pick_valid_o,
-    output leaf_t                               pick_leaf_o,
+    input  logic        [      Leaves-1:0] eligible_i,
+    input  fetch_plan_t [      Leaves-1:0] plan_i,
+    output logic                           pick_valid_o,
+    output leaf_t                          pick_leaf_o,
     // staging pool lines
-    input  spm_line_t   [      Leaves-1:0]      pool_line_i,
-    output logic                                pool_pop_o,
-    output leaf_t                               pool_pop_leaf_o,
+    input  spm_line_t   [      Leaves-1:0] pool_line_i,
+    output logic                           pool_pop_o,
+    output leaf_t                          pool_pop_leaf_o,
     // scratchpad read port
-    output spm_req_t                            spm_req_o,
-    output logic                                spm_req_valid_o,
-    input  logic                                spm_req_ready_i,
-    input  spm_rsp_t                            spm_rsp_i,
-    input  logic                                spm_rsp_valid_i,
+    output spm_req_t                       spm_req_o,
+    output logic                           spm_req_valid_o,
+    input  logic                           spm_req_ready_i,
+    input  spm_rsp_t                       spm_rsp_i,
+    input  logic                           spm_rsp_valid_i,
     // leaf storage
-    output logic                                store_we_o,
-    output leaf_t                               store_leaf_o,
-    output store_line_t                         store_line_o,
-    output beat_t                               store_data_o,
-    output logic        [LanesPerBeat-1:0]      store_start_mask_o,
-    output logic                                store_spill_o,
-    output logic                                store_run_first_o,
-    input  code_t       [LanesPerBeat-1:0]      line_codes_i,
+    output logic                           store_we_o,
+    output leaf_t                          store_leaf_o,
+    output store_line_t                    store_line_o,
+    output beat_t                          store_data_o,
+    output logic        [LanesPerBeat-1:0] store_start_mask_o,
+    output logic                           store_spill_o,
+    output logic                           store_run_first_o,
+    input  code_t       [LanesPerBeat-1:0] line_codes_i,
     // lines into the leaf rings
-    output logic                                line_valid_o,
-    output leaf_t                               line_leaf_o,
-    output code_entry_t                         line_entry_o,
-    output line_codes_t                         line_codes_o,
+    output logic                           line_valid_o,
+    output leaf_t                          line_leaf_o,
+    output code_entry_t                    line_entry_o,
+    output line_codes_t                    line_codes_o,
     // code RAM
-    input  logic        [      Leaves-1:0]      code_to_ram_i,
-    input  code_slot_t  [      Leaves-1:0]      write_slot_i,
-    input  logic        [      Leaves-1:0]      fill_want_i,
-    input  code_slot_t  [      Leaves-1:0]      fill_slot_i,
-    output logic        [      Leaves-1:0]      fill_back_o,
-    output line_codes_t                         fill_data_o,
-    output logic                                busy_o
+    input  logic        [      Leaves-1:0] code_to_ram_i,
+    input  code_slot_t  [      Leaves-1:0] write_slot_i,
+    input  logic        [      Leaves-1:0] fill_want_i,
+    input  code_slot_t  [      Leaves-1:0] fill_slot_i,
+    output logic        [      Leaves-1:0] fill_back_o,
+    output line_codes_t                    fill_data_o,
+    output logic                           busy_o
 );
 
   localparam int unsigned TagDepth = 16;
@@ -80,29 +80,29 @@ module opw_merge_fetch_issue
     logic                    run_first;
   } tag_t;
 
-  logic                                draining_q;
-  logic                                load_req;
-  logic                                pick_any;
-  logic                                pick_valid;
-  leaf_t                               pick_leaf;
-  leaf_t                               last_pick_q;
-  fetch_plan_t                         pick_plan;
+  logic                                 draining_q;
+  logic                                 load_req;
+  logic                                 pick_any;
+  logic                                 pick_valid;
+  leaf_t                                pick_leaf;
+  leaf_t                                last_pick_q;
+  fetch_plan_t                          pick_plan;
 
-  logic                                tag_push;
-  logic                                tag_ready;
-  tag_t                                tag_in;
-  tag_t                                tag_head;
-  logic                                tag_head_valid;
-  logic                                rsp_take;
+  logic                                 tag_push;
+  logic                                 tag_ready;
+  tag_t                                 tag_in;
+  tag_t                                 tag_head;
+  logic                                 tag_head_valid;
+  logic                                 rsp_take;
   logic        [$clog2(TagDepth+1)-1:0] tag_count;
 
-  spm_req_t                            req_q;
-  logic                                req_valid_q;
-  logic                                s1_valid_q;
-  tag_t                                s1_tag_q;
-  logic                                s2_valid_q;
-  tag_t                                s2_tag_q;
-  logic                                direct_push;
+  spm_req_t                             req_q;
+  logic                                 req_valid_q;
+  logic                                 s1_valid_q;
+  tag_t                                 s1_tag_q;
+  logic                                 s2_valid_q;
+  tag_t                                 s2_tag_q;
+  logic                                 direct_push;
 
   // ===========================================================================
   // Pick and request register
@@ -131,16 +131,16 @@ module opw_merge_fetch_issue
     return ((bits & above) != '0) ? lowest_leaf(bits & above) : lowest_leaf(bits);
   endfunction
 
-  assign pick_leaf = round_robin(eligible_i, last_pick_q);
-  assign pick_any = (eligible_i != '0);
-  assign pick_valid = pick_any && load_req && tag_ready && (32'(tag_count) < TagDepth - 1);
+  assign pick_leaf       = round_robin(eligible_i, last_pick_q);
+  assign pick_any        = (eligible_i != '0);
+  assign pick_valid      = pick_any && load_req && tag_ready && (32'(tag_count) < TagDepth - 1);
 
   assign pick_valid_o    = pick_valid;
   assign pick_leaf_o     = pick_leaf;
   assign pool_pop_o      = pick_valid && from_memory_i;
   assign pool_pop_leaf_o = pick_leaf;
 
-  assign pick_plan = plan_i[pick_leaf];
+  assign pick_plan       = plan_i[pick_leaf];
 
   always_comb begin
     tag_in            = '0;
@@ -182,8 +182,8 @@ module opw_merge_fetch_issue
   // Leaf runs
   // ===========================================================================
 
-  assign run_ready_o  = !nxt_valid_i[run_leaf_i] && !draining_q;
-  assign run_accept_o = run_valid_i && run_ready_o;
+  assign run_ready_o     = !nxt_valid_i[run_leaf_i] && !draining_q;
+  assign run_accept_o    = run_valid_i && run_ready_o;
 
   always_comb begin
     run_done_o      = null_done_i;
@@ -233,7 +233,7 @@ module opw_merge_fetch_issue
   assign draining_o = draining_q;
   assign busy_o = draining_q || req_valid_q || (tag_count != '0) || s1_valid_q || s2_valid_q;
 
-  assign store_we_o   = rsp_take && !draining_q;
+  assign store_we_o = rsp_take && !draining_q;
   assign store_leaf_o = tag_head.leaf;
   assign store_line_o = tag_head.line;
   assign store_data_o = spm_rsp_i.rdata;
@@ -244,10 +244,10 @@ module opw_merge_fetch_issue
 
   // Short-key codes are the first key bytes and go in with the line. Long-key
   // codes come from the leaf storage two cycles later, and the entry waits.
-  assign direct_push        = store_we_o && !long_keys_i;
+  assign direct_push = store_we_o && !long_keys_i;
   assign store_start_mask_o = tag_head.start_mask;
-  assign store_spill_o      = tag_head.spill;
-  assign store_run_first_o  = tag_head.run_first;
+  assign store_spill_o = tag_head.spill;
+  assign store_run_first_o = tag_head.run_first;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -308,13 +308,13 @@ module opw_merge_fetch_issue
   // Entries past the first few keep their codes in one RAM, read back one
   // line a cycle into the front of the leaf that needs it most
 
-  logic                                 code_write;
-  logic [LeafWidth+CodeSlotWidth-1:0]   code_waddr;
-  logic                                 fill_valid;
-  leaf_t                                fill_leaf;
-  logic [LeafWidth+CodeSlotWidth-1:0]   fill_addr;
-  logic [Leaves-1:0]                    fill_back_q;
-  leaf_t                                last_fill_q;
+  logic                                code_write;
+  logic  [LeafWidth+CodeSlotWidth-1:0] code_waddr;
+  logic                                fill_valid;
+  leaf_t                               fill_leaf;
+  logic  [LeafWidth+CodeSlotWidth-1:0] fill_addr;
+  logic  [                 Leaves-1:0] fill_back_q;
+  leaf_t                               last_fill_q;
 
   // Only the leaf of the returning line can write the RAM
   assign code_write = |code_to_ram_i;
@@ -375,8 +375,9 @@ module opw_merge_fetch_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(direct_push && s2_valid_q));
 
   ram_write_from_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      code_write |-> line_valid_o && $onehot(code_to_ram_i) && code_to_ram_i[line_leaf_o]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) code_write |-> line_valid_o && $onehot(
+      code_to_ram_i
+  ) && code_to_ram_i[line_leaf_o]);
 
   fill_back_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(fill_back_q));
