@@ -128,6 +128,7 @@ rtl/hjoin/opw_hjoin_probe.sv
 rtl/hjoin/opw_hjoin.sv
 rtl/filt/opw_filt_pkg.sv
 rtl/filt/opw_filt_load.sv
+rtl/filt/opw_filt_beats.sv
 rtl/filt/opw_filt_eval.sv
 rtl/filt/opw_filt_pack.sv
 rtl/filt/opw_filt_front.sv

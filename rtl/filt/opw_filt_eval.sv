@@ -9,10 +9,7 @@ module opw_filt_eval
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           flush_i,
-    // Column and table select the beats before they arrive
-    /* verilator lint_off UNUSEDSIGNAL */
     input  pred_t                          pred_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  eval_beat_t                     beat_i,
     input  logic                           beat_valid_i,
     output logic                           beat_ready_o,
@@ -30,6 +27,23 @@ module opw_filt_eval
 );
 
   typedef logic [FiltLanes-1:0][63:0] lanes_t;
+
+  // ===========================================================================
+  // Predicate
+  // ===========================================================================
+
+  // The predicate is set by the program load, well before the first beat of
+  // the pass, so a registered copy keeps the port off the issue control.
+  // Column and table select the beats before they arrive.
+  /* verilator lint_off UNUSEDSIGNAL */
+  pred_t pred_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pred_q <= '0;
+    else pred_q <= pred_i;
+  end
+
 
   // ===========================================================================
   // Constants
@@ -63,42 +77,20 @@ module opw_filt_eval
   // Beat queue
   // ===========================================================================
 
-  typedef struct packed {
-    beat_t       data;
-    logic [63:0] nulls;
-    logic [6:0]  count;
-    logic        tile_last;
-  } queued_t;
+  queued_beat_t head;
+  logic         head_valid;
+  logic         head_pop;
 
-  queued_t queued;
-  queued_t head;
-  logic    head_valid;
-  logic    head_pop;
-
-  assign queued = '{
-          data: beat_i.data,
-          nulls: beat_i.nulls,
-          count: beat_i.count,
-          tile_last: beat_i.tile_last || beat_i.scan_last
-      };
-
-  // Open outputs of the library FIFOs are not needed here
-  /* verilator lint_off PINCONNECTEMPTY */
-
-  opw_fifo #(
-      .T    (queued_t),
-      .Depth(BeatDepth)
-  ) u_beat_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .in_data_i  (queued),
-      .in_valid_i (beat_valid_i),
-      .in_ready_o (beat_ready_o),
-      .out_data_o (head),
-      .out_valid_o(head_valid),
-      .out_ready_i(head_pop),
-      .count_o    ()
+  opw_filt_beats u_beats (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .beat_i      (beat_i),
+      .beat_valid_i(beat_valid_i),
+      .beat_ready_o(beat_ready_o),
+      .head_o      (head),
+      .head_valid_o(head_valid),
+      .head_pop_i  (head_pop)
   );
 
   // ===========================================================================
@@ -114,7 +106,7 @@ module opw_filt_eval
   logic                           tile_reserve;
   logic                           mask_push;
 
-  assign head_long = (pred_i.chunks != 4'd1);
+  assign head_long = (pred_q.chunks != 4'd1);
   assign tile_rows = rows_q + head.count;
   assign credit_ok = 32'(mask_count) + 32'(tiles_open_q) < MaskDepth;
 
@@ -149,7 +141,7 @@ module opw_filt_eval
     for (int i = 0; i < FiltLanes; i++) begin
       window_lanes[i] = window[64*i+:64];
       for (int w = 1; w < 8; w++) begin
-        if (pred_i.width[3:0] == 4'(w)) window_lanes[i] = window[8*i*w+:64];
+        if (pred_q.width[3:0] == 4'(w)) window_lanes[i] = window[8*i*w+:64];
       end
     end
   end
@@ -188,7 +180,7 @@ module opw_filt_eval
       group_offset_q <= '0;
     end else if (short_issue) begin
       group_q        <= group_q + 4'd1;
-      group_offset_q <= group_offset_q + 6'(pred_i.width << 2);
+      group_offset_q <= group_offset_q + 6'(pred_q.width << 2);
     end
   end
 
@@ -218,7 +210,7 @@ module opw_filt_eval
   lanes_t s1_raw_q;
   logic   is_in;
 
-  assign is_in = (pred_i.op == OpIn);
+  assign is_in = (pred_q.op == OpIn);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) s1_valid_q <= 1'b0;
@@ -265,9 +257,9 @@ module opw_filt_eval
 
   always_comb begin
     for (int i = 0; i < FiltLanes; i++) begin
-      s1_value[i] = normalize(s1_raw_q[i], pred_i.kind, pred_i.width);
+      s1_value[i] = normalize(s1_raw_q[i], pred_q.kind, pred_q.width);
       s1_next[i] =
-          step('0, s1_value[i], row_q[FirstProbe], FirstProbe, 4'd8, pred_i.count, is_in, 1'b1);
+          step('0, s1_value[i], row_q[FirstProbe], FirstProbe, 4'd8, pred_q.count, is_in, 1'b1);
       s1_next[i].lt0 = s1_next[i].lt1;
       s1_next[i].eq0 = s1_next[i].eq1;
     end
@@ -304,7 +296,7 @@ module opw_filt_eval
         s2_state_q[i].pos[3] ? row_q[11] : row_q[3],
         probe2,
         4'd4,
-        pred_i.count,
+        pred_q.count,
         is_in,
         1'b1
       );
@@ -314,7 +306,7 @@ module opw_filt_eval
         row_q[4*s3_state_q[i].pos[3:2]+1],
         probe3,
         4'd2,
-        pred_i.count,
+        pred_q.count,
         is_in,
         1'b0
       );
@@ -324,13 +316,13 @@ module opw_filt_eval
         row_q[2*s4_state_q[i].pos[3:1]],
         probe4,
         4'd1,
-        pred_i.count,
+        pred_q.count,
         is_in,
         1'b0
       );
 
       // Slot 15 is never probed, so a full list compares it on its own
-      if (pred_i.count == 5'd16 && s4_value_q[i] == byte_swap(row_q[15])) begin
+      if (pred_q.count == 5'd16 && s4_value_q[i] == byte_swap(row_q[15])) begin
         s4_next[i].found = 1'b1;
       end
     end
@@ -367,10 +359,10 @@ module opw_filt_eval
       logic hit;
       if (is_in) hit = s4_next[i].found;
       else begin
-        hit = op_result(pred_i.op, s4_state_q[i].lt0, s4_state_q[i].eq0, s4_state_q[i].lt1,
+        hit = op_result(pred_q.op, s4_state_q[i].lt0, s4_state_q[i].eq0, s4_state_q[i].lt1,
                         s4_state_q[i].eq1);
       end
-      short_bits[i] = (hit ^ pred_i.negate) && !s4_tag_q.nulls[i];
+      short_bits[i] = (hit ^ pred_q.negate) && !s4_tag_q.nulls[i];
     end
   end
 
@@ -434,7 +426,7 @@ module opw_filt_eval
   always_comb begin
     chunk_lt   = byte_swap(chunk_value_q) < byte_swap(word_rdata_o);
     chunk_eq   = (chunk_value_q == word_rdata_o);
-    probe_done = outside_q || !chunk_eq || (4'(chunk_q) + 4'd1 == pred_i.chunks);
+    probe_done = outside_q || !chunk_eq || (4'(chunk_q) + 4'd1 == pred_q.chunks);
     probe_lt   = outside_q || chunk_lt;
     probe_eq   = !outside_q && chunk_eq;
     stride     = 4'd8 >> step_q;
@@ -457,11 +449,11 @@ module opw_filt_eval
       if (step_q < 3'd3) begin
         search_more = 1'b1;
         next_probe  = long_next.pos + (4'd4 >> step_q) - 4'd1;
-      end else if (step_q == 3'd3 && long_next.pos == 4'd15 && pred_i.count == 5'd16) begin
+      end else if (step_q == 3'd3 && long_next.pos == 4'd15 && pred_q.count == 5'd16) begin
         search_more = 1'b1;
         next_probe  = 4'd15;
       end
-    end else if (pred_i.op == OpRange && step_q == 3'd0) begin
+    end else if (pred_q.op == OpRange && step_q == 3'd0) begin
       search_more = 1'b1;
       next_probe  = 4'd1;
     end
@@ -489,9 +481,9 @@ module opw_filt_eval
         if (is_in) long_result = long_next.found;
         else
           long_result = op_result(
-            pred_i.op, long_next.lt0, long_next.eq0, long_next.lt1, long_next.eq1
+            pred_q.op, long_next.lt0, long_next.eq0, long_next.lt1, long_next.eq1
           );
-        long_result = long_result ^ pred_i.negate;
+        long_result = long_result ^ pred_q.negate;
       end
     end
   end
@@ -501,7 +493,7 @@ module opw_filt_eval
   assign long_emit      = long_done && (!starting || long_can_start);
   assign long_pop       = long_emit && long_last;
   assign word_re        = next_read && (!starting || long_can_start);
-  assign word_raddr     = 7'(next_probe) * 7'(pred_i.chunks) + 7'(next_chunk);
+  assign word_raddr     = 7'(next_probe) * 7'(pred_q.chunks) + 7'(next_chunk);
 
   always_comb begin
     window_offset = group_offset_q;
@@ -535,7 +527,7 @@ module opw_filt_eval
             long_state_q <= LCompare;
             probe_q      <= next_probe;
             chunk_q      <= '0;
-            outside_q    <= is_in && (5'(next_probe) >= pred_i.count);
+            outside_q    <= is_in && (5'(next_probe) >= pred_q.count);
           end
         end
 
@@ -543,7 +535,7 @@ module opw_filt_eval
           if (next_read) begin
             probe_q   <= next_probe;
             chunk_q   <= next_chunk;
-            outside_q <= is_in && (5'(next_probe) >= pred_i.count);
+            outside_q <= is_in && (5'(next_probe) >= pred_q.count);
             if (probe_done) begin
               step_q       <= step_q + 3'd1;
               long_state_s <= long_next;
@@ -556,7 +548,7 @@ module opw_filt_eval
       if (long_emit) begin
         if (!long_last) begin
           value_q        <= cur_value + 3'd1;
-          value_offset_q <= cur_offset + 6'(pred_i.width);
+          value_offset_q <= cur_offset + 6'(pred_q.width);
           long_state_q   <= LStart;
         end else begin
           long_state_q <= LIdle;
@@ -568,7 +560,7 @@ module opw_filt_eval
   always_ff @(posedge clk_i) begin
     if (next_read) begin
       logic [6:0] left;
-      left = pred_i.width - {1'b0, next_chunk, 3'b000};
+      left = pred_q.width - {1'b0, next_chunk, 3'b000};
       chunk_value_q <= window_lanes[0] & low_bytes((left >= 7'd8) ? 4'd8 : left[3:0]);
     end
   end
@@ -583,35 +575,28 @@ module opw_filt_eval
   logic                 res_tile_end_q;
   logic [          6:0] res_rows_q;
   logic [ TileRows-1:0] mask_q;
-  logic                 complete_q;
-  logic [          6:0] complete_rows_q;
+  logic [ TileRows-1:0] mask_next;
 
   assign tile_reserve = (short_issue && last_group && head.tile_last) ||
       (starting && long_can_start && long_last && head.tile_last);
 
+  // The last result of a tile goes to the mask queue with the bits before it
+  assign mask_next = mask_q | (TileRows'(res_bits_q) << res_base_q);
+  assign mask_push = res_valid_q && res_tile_end_q && !flush_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      res_valid_q     <= 1'b0;
-      res_tile_end_q  <= 1'b0;
-      complete_q      <= 1'b0;
-      complete_rows_q <= '0;
-      mask_q          <= '0;
+      res_valid_q    <= 1'b0;
+      res_tile_end_q <= 1'b0;
+      mask_q         <= '0;
     end else if (flush_i) begin
       res_valid_q    <= 1'b0;
       res_tile_end_q <= 1'b0;
-      complete_q     <= 1'b0;
       mask_q         <= '0;
     end else begin
       res_valid_q    <= s4_valid_q || long_emit;
       res_tile_end_q <= s4_valid_q ? s4_tag_q.tile_end : (long_emit && long_tile_end);
-      complete_q     <= res_valid_q && res_tile_end_q;
-      if (res_valid_q && res_tile_end_q) complete_rows_q <= res_rows_q;
-
-      if (complete_q) mask_q <= '0;
-      if (res_valid_q) begin
-        if (complete_q) mask_q <= TileRows'(res_bits_q) << res_base_q;
-        else mask_q <= mask_q | (TileRows'(res_bits_q) << res_base_q);
-      end
+      if (res_valid_q) mask_q <= res_tile_end_q ? '0 : mask_next;
     end
   end
 
@@ -627,8 +612,8 @@ module opw_filt_eval
     end
   end
 
-  assign mask_push = complete_q && !flush_i;
-
+  // The reserved slot makes the full flag of the mask queue redundant
+  /* verilator lint_off PINCONNECTEMPTY */
   opw_fifo #(
       .T    (tile_mask_t),
       .Depth(MaskDepth)
@@ -636,7 +621,7 @@ module opw_filt_eval
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
-      .in_data_i  ('{bits: mask_q, rows: complete_rows_q}),
+      .in_data_i  ('{bits: mask_next, rows: res_rows_q}),
       .in_valid_i (mask_push),
       .in_ready_o (),
       .out_data_o (mask_o),
@@ -665,6 +650,9 @@ module opw_filt_eval
 
   one_path_at_a_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(s4_valid_q && long_emit));
+
+  predicate_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> pred_q == pred_i);
 
   no_load_read_in_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_re_i && word_re));

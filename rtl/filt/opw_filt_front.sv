@@ -321,12 +321,17 @@ module opw_filt_front
   node_t      [              1:0] level2;
   node_t                          root;
   logic       [              6:0] tile_rows;
+  tile_mask_t                     tile;
+  logic                           tile_valid;
+  logic                           tile_ready;
+  logic                           tile_direct;
+  tile_mask_t                     queued_mask;
+  logic                           queued_mask_valid;
   tile_mask_t                     mask;
   logic                           mask_valid;
-  logic                           tile_ready;
 
   // Every present predicate has the mask of the same tile at its head
-  assign tile_fire = (present != '0) && ((present & ~pred_mask_valid_i) == '0) && tile_ready;
+  assign tile_valid = (present != '0) && ((present & ~pred_mask_valid_i) == '0);
 
   always_comb begin
     tile_rows = '0;
@@ -338,6 +343,15 @@ module opw_filt_front
     root = combine(level2[0], level2[1], cmd_q.tree[6]);
   end
 
+  assign tile = '{bits: root.rows, rows: tile_rows};
+
+  // A tile goes straight to the records when none is queued ahead of it,
+  // which saves the queue cycle on the first mask of every pass
+  assign tile_direct = tile_valid && !queued_mask_valid && mask_ready;
+  assign tile_fire   = tile_valid && (tile_direct || tile_ready);
+  assign mask        = queued_mask_valid ? queued_mask : tile;
+  assign mask_valid  = queued_mask_valid || tile_valid;
+
   /* verilator lint_off PINCONNECTEMPTY */
   opw_fifo #(
       .T    (tile_mask_t),
@@ -346,11 +360,11 @@ module opw_filt_front
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush),
-      .in_data_i  ('{bits: root.rows, rows: tile_rows}),
-      .in_valid_i (tile_fire),
+      .in_data_i  (tile),
+      .in_valid_i (tile_valid && !tile_direct),
       .in_ready_o (tile_ready),
-      .out_data_o (mask),
-      .out_valid_o(mask_valid),
+      .out_data_o (queued_mask),
+      .out_valid_o(queued_mask_valid),
       .out_ready_i(mask_ready),
       .count_o    ()
   );

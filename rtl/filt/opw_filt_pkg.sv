@@ -22,7 +22,8 @@ package opw_filt_pkg;
 
   // Beats queued at each evaluator. About five hold the part of a tile of
   // 8-byte values that arrives while the evaluator is still on the first
-  // half, and eight put the queue in RAM rather than flops.
+  // half, and eight put the queue in RAM rather than flops. The depth must
+  // be a power of two because the queue pointers wrap freely.
   localparam int unsigned BeatDepth = 8;
   localparam int unsigned RecordDepth = 32;
 
@@ -67,6 +68,14 @@ package opw_filt_pkg;
     logic        scan_last;
   } eval_beat_t;
 
+  // Beat at the head of an evaluator queue
+  typedef struct packed {
+    beat_t       data;
+    logic [63:0] nulls;
+    logic [6:0]  count;
+    logic        tile_last;
+  } queued_beat_t;
+
   typedef struct packed {
     logic [TileRows-1:0] bits;
     logic [6:0]          rows;
@@ -101,46 +110,34 @@ package opw_filt_pkg;
 
   // Normalized value of a column value of up to 8 bytes, first memcmp byte in
   // the top byte and zero below the width. The raw value is little-endian.
+  // Numbers are placed at the top first, so that integers and both float
+  // formats share one sign bit, one zero and one NaN check.
   function automatic word_t normalize(word_t raw, logic [2:0] kind, logic [6:0] width);
     word_t value;
-    word_t ordered;
+    word_t top;
+    logic  single;
+    logic  nan;
     value = raw & low_bytes(width[3:0]);
     if (kind == 3'd4) return byte_swap(value);
 
-    ordered = value;
-    unique case (kind)
-      3'd1: begin
-        unique case (width)
-          7'd1:    ordered[7] = ~ordered[7];
-          7'd2:    ordered[15] = ~ordered[15];
-          7'd4:    ordered[31] = ~ordered[31];
-          default: ordered[63] = ~ordered[63];
-        endcase
-      end
-      3'd2: begin
-        logic [31:0] single;
-        single = value[31:0];
-        if (single == 32'h8000_0000) single = '0;
-        if (single[30:23] == '1 && single[22:0] != '0) single = 32'h7FC0_0000;
-        single  = single[31] ? ~single : {1'b1, single[30:0]};
-        ordered = {32'd0, single};
-      end
-      3'd3: begin
-        word_t double;
-        double = value;
-        if (double == 64'h8000_0000_0000_0000) double = '0;
-        if (double[62:52] == '1 && double[51:0] != '0) double = 64'h7FF8_0000_0000_0000;
-        ordered = double[63] ? ~double : {1'b1, double[62:0]};
-      end
-      default: ;
-    endcase
-
     unique case (width)
-      7'd1:    return {ordered[7:0], 56'd0};
-      7'd2:    return {ordered[15:0], 48'd0};
-      7'd4:    return {ordered[31:0], 32'd0};
-      default: return ordered;
+      7'd1:    top = {value[7:0], 56'd0};
+      7'd2:    top = {value[15:0], 48'd0};
+      7'd4:    top = {value[31:0], 32'd0};
+      default: top = value;
     endcase
+    if (kind == 3'd0) return top;
+    if (kind == 3'd1) return {~top[63], top[62:0]};
+
+    // Floats: -0.0 as +0.0 and one NaN
+    single = (kind == 3'd2);
+    if (single) nan = (top[62:55] == '1) && (top[54:32] != '0);
+    else nan = (top[62:52] == '1) && (top[51:0] != '0);
+    if (top == 64'h8000_0000_0000_0000) top = '0;
+    if (nan) top = single ? 64'h7FC0_0000_0000_0000 : 64'h7FF8_0000_0000_0000;
+    top = top[63] ? ~top : {1'b1, top[62:0]};
+    if (single) top[31:0] = '0;
+    return top;
   endfunction
 
   // Predicate result from the comparison with c0 and, for RANGE, c1

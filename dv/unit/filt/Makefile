@@ -18,6 +18,7 @@ SOURCES := \
 	$(ROOT)/rtl/norm/opw_norm.sv \
 	$(ROOT)/rtl/filt/opw_filt_pkg.sv \
 	$(ROOT)/rtl/filt/opw_filt_load.sv \
+	$(ROOT)/rtl/filt/opw_filt_beats.sv \
 	$(ROOT)/rtl/filt/opw_filt_eval.sv \
 	$(ROOT)/rtl/filt/opw_filt_pack.sv \
 	$(ROOT)/rtl/filt/opw_filt_front.sv \
