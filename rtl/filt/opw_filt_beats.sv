@@ -26,7 +26,7 @@ module opw_filt_beats
   } meta_t;
 
   typedef struct packed {
-    beat_t       data;
+    lane_beat_t  lanes;
     logic [63:0] nulls;
   } payload_t;
 
@@ -99,7 +99,7 @@ module opw_filt_beats
   payload_t payload;
   payload_t head_payload;
 
-  assign payload = '{data: beat_i.data, nulls: beat_i.nulls};
+  assign payload = '{lanes: beat_i.lanes, nulls: beat_i.nulls};
 
   always_ff @(posedge clk_i) begin
     if (push) begin
@@ -125,7 +125,7 @@ module opw_filt_beats
   );
 
   assign head_o = '{
-          data: head_payload.data,
+          lanes: head_payload.lanes,
           nulls: head_payload.nulls,
           count: head_meta_q.count,
           tile_last: head_meta_q.tile_last

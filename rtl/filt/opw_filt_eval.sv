@@ -131,27 +131,28 @@ module opw_filt_eval
   // Value windows
   // ===========================================================================
 
-  logic   [  5:0] window_offset;
-  logic   [255:0] window;
-  lanes_t         window_lanes;
+  logic   [4:0] group_offset_q;
+  logic   [5:0] long_offset;
+  beat_t        long_beat;
+  word_t        long_window;
+  lanes_t       window_lanes;
 
-  assign window = 256'(head.data >> (8 * window_offset));
-
+  // Each lane holds its own values in order, so a group is one shift of
+  // under 16 bytes a lane
   always_comb begin
     for (int i = 0; i < FiltLanes; i++) begin
-      window_lanes[i] = window[64*i+:64];
-      for (int w = 1; w < 8; w++) begin
-        if (pred_q.width[3:0] == 4'(w)) window_lanes[i] = window[8*i*w+:64];
-      end
+      window_lanes[i] = 64'(head.lanes[i] >> (8 * group_offset_q[3:0]));
     end
   end
+
+  assign long_beat   = beat_t'(head.lanes);
+  assign long_window = 64'(long_beat >> (8 * long_offset));
 
   // ===========================================================================
   // Short issue: four values a cycle
   // ===========================================================================
 
   logic [          3:0] group_q;
-  logic [          5:0] group_offset_q;
   logic                 last_group;
   logic                 short_issue;
   logic                 empty_beat;
@@ -180,7 +181,7 @@ module opw_filt_eval
       group_offset_q <= '0;
     end else if (short_issue) begin
       group_q        <= group_q + 4'd1;
-      group_offset_q <= group_offset_q + 6'(pred_q.width << 2);
+      group_offset_q <= group_offset_q + 5'(pred_q.width);
     end
   end
 
@@ -495,10 +496,7 @@ module opw_filt_eval
   assign word_re        = next_read && (!starting || long_can_start);
   assign word_raddr     = 7'(next_probe) * 7'(pred_q.chunks) + 7'(next_chunk);
 
-  always_comb begin
-    window_offset = group_offset_q;
-    if (head_long) window_offset = cur_offset + {next_chunk, 3'b000};
-  end
+  assign long_offset = cur_offset + {next_chunk, 3'b000};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -561,7 +559,7 @@ module opw_filt_eval
     if (next_read) begin
       logic [6:0] left;
       left = pred_q.width - {1'b0, next_chunk, 3'b000};
-      chunk_value_q <= window_lanes[0] & low_bytes((left >= 7'd8) ? 4'd8 : left[3:0]);
+      chunk_value_q <= long_window & low_bytes((left >= 7'd8) ? 4'd8 : left[3:0]);
     end
   end
 
@@ -653,6 +651,9 @@ module opw_filt_eval
 
   predicate_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> pred_q == pred_i);
+
+  group_in_lane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) short_issue |-> group_offset_q < 5'd16);
 
   no_load_read_in_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_re_i && word_re));

@@ -85,6 +85,7 @@ module opw_filt_front
   pred_t     [MaxPredicates-1:0]                    pred;
   logic      [MaxPredicates-1:0]                    present;
   logic      [   MaxColumns-1:0][MaxPredicates-1:0] column_preds;
+  logic      [   MaxColumns-1:0][              3:0] column_layout;
 
   assign cmd_ready_o = ready_q && (state_q == SIdle);
   assign cmd_take    = cmd_valid_i && cmd_ready_o;
@@ -98,11 +99,17 @@ module opw_filt_front
   // the command copy off the column paths
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      present      <= '0;
-      column_preds <= '0;
+      present       <= '0;
+      column_preds  <= '0;
+      column_layout <= '0;
     end else begin
       present      <= '0;
       column_preds <= '0;
+      for (int c = 0; c < MaxColumns; c++) begin
+        logic [7:0] width;
+        width            = cmd_q.col[cmd_q.table_sel][c].width;
+        column_layout[c] <= (width <= 8'd8) ? width[3:0] : 4'd0;
+      end
       for (int p = 0; p < MaxPredicates; p++) begin
         if ((4'(p) < cmd_q.num_predicates) && (pred[p].table_sel == cmd_q.table_sel)) begin
           present[p]                      <= 1'b1;
@@ -264,8 +271,9 @@ module opw_filt_front
   logic       mask_ready;
   logic       pack_ready;
 
+  // Values are placed lane by lane once here rather than in every evaluator
   assign eval_beat = '{
-          data: col_i.data,
+          lanes: lane_major(col_i.data, column_layout[col_i.column[2:0]]),
           nulls: col_i.nulls,
           count: col_i.count,
           tile_last: col_i.tile_last,

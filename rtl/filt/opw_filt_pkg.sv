@@ -20,6 +20,10 @@ package opw_filt_pkg;
   localparam int unsigned PredIdWidth = 3;
   localparam int unsigned MaskDepth = 4;
 
+  // Bytes of one lane of a short-value beat, six 3-byte or three 7-byte
+  // values at most
+  localparam int unsigned LaneValueBytes = 21;
+
   // Beats queued at each evaluator. About five hold the part of a tile of
   // 8-byte values that arrives while the evaluator is still on the first
   // half, and eight put the queue in RAM rather than flops. The depth must
@@ -36,6 +40,7 @@ package opw_filt_pkg;
 
   typedef logic [63:0] word_t;
   typedef logic [InSlots-1:0][63:0] const_row_t;
+  typedef logic [FiltLanes-1:0][8*LaneValueBytes-1:0] lane_beat_t;
 
   typedef enum logic [2:0] {
     OpEq    = 3'd0,
@@ -61,7 +66,7 @@ package opw_filt_pkg;
 
   // Column beat as kept for evaluation
   typedef struct packed {
-    beat_t       data;
+    lane_beat_t  lanes;
     logic [63:0] nulls;
     logic [6:0]  count;
     logic        tile_last;
@@ -70,7 +75,7 @@ package opw_filt_pkg;
 
   // Beat at the head of an evaluator queue
   typedef struct packed {
-    beat_t       data;
+    lane_beat_t  lanes;
     logic [63:0] nulls;
     logic [6:0]  count;
     logic        tile_last;
@@ -89,6 +94,27 @@ package opw_filt_pkg;
     word_t swapped;
     for (int b = 0; b < 8; b++) swapped[8*b+:8] = value[8*(7-b)+:8];
     return swapped;
+  endfunction
+
+  // Short values (width 1 to 8) go lane by lane, so that value 4g+i of the
+  // beat is at byte g*width of lane i. A width code of 0 keeps a beat of
+  // long values as it came, in the low 64 bytes.
+  function automatic lane_beat_t lane_major(beat_t data, logic [3:0] width);
+    lane_beat_t lanes;
+    lanes = lane_beat_t'(data);
+    for (int w = 1; w <= 8; w++) begin
+      if (width == 4'(w)) begin
+        lanes = '0;
+        for (int i = 0; i < FiltLanes; i++) begin
+          for (int d = 0; d < LaneValueBytes; d++) begin
+            int source;
+            source = (4 * (d / w) + i) * w + d % w;
+            if (source < 64) lanes[i][8*d+:8] = data[8*source+:8];
+          end
+        end
+      end
+    end
+    return lanes;
   endfunction
 
   // Low bytes kept in a little-endian word
