@@ -133,20 +133,21 @@ module opw_filt_eval
 
   logic   [4:0] group_offset_q;
   logic   [5:0] long_offset;
-  beat_t        long_beat;
+  logic   [3:0] lane_shift;
   word_t        long_window;
   lanes_t       window_lanes;
 
-  // Each lane holds its own values in order, so a group is one shift of
-  // under 16 bytes a lane
+  // A group of short values and a chunk of a long value are each one shift
+  // of under 16 bytes a lane
+  assign lane_shift = head_long ? long_offset[3:0] : group_offset_q[3:0];
+
   always_comb begin
     for (int i = 0; i < FiltLanes; i++) begin
-      window_lanes[i] = 64'(head.lanes[i] >> (8 * group_offset_q[3:0]));
+      window_lanes[i] = 64'(head.lanes[i] >> (8 * lane_shift));
     end
   end
 
-  assign long_beat   = beat_t'(head.lanes);
-  assign long_window = 64'(long_beat >> (8 * long_offset));
+  assign long_window = window_lanes[long_offset[5:4]];
 
   // ===========================================================================
   // Short issue: four values a cycle

@@ -20,9 +20,9 @@ package opw_filt_pkg;
   localparam int unsigned PredIdWidth = 3;
   localparam int unsigned MaskDepth = 4;
 
-  // Bytes of one lane of a short-value beat, six 3-byte or three 7-byte
-  // values at most
-  localparam int unsigned LaneValueBytes = 21;
+  // Bytes of one lane: six 3-byte or three 7-byte values at most, or a
+  // 16-byte step of a long-value beat and the 7 bytes after it
+  localparam int unsigned LaneValueBytes = 23;
 
   // Beats queued at each evaluator. About five hold the part of a tile of
   // 8-byte values that arrives while the evaluator is still on the first
@@ -97,11 +97,17 @@ package opw_filt_pkg;
   endfunction
 
   // Short values (width 1 to 8) go lane by lane, so that value 4g+i of the
-  // beat is at byte g*width of lane i. A width code of 0 keeps a beat of
-  // long values as it came, in the low 64 bytes.
+  // beat is at byte g*width of lane i. A width code of 0 marks long values,
+  // and lane i then holds beat bytes 16i on, so that any 8-byte chunk is one
+  // lane at a shift under 16 bytes.
   function automatic lane_beat_t lane_major(beat_t data, logic [3:0] width);
     lane_beat_t lanes;
-    lanes = lane_beat_t'(data);
+    lanes = '0;
+    for (int i = 0; i < FiltLanes; i++) begin
+      for (int d = 0; d < LaneValueBytes; d++) begin
+        if (16 * i + d < 64) lanes[i][8*d+:8] = data[8*(16*i+d)+:8];
+      end
+    end
     for (int w = 1; w <= 8; w++) begin
       if (width == 4'(w)) begin
         lanes = '0;
