@@ -289,8 +289,14 @@ opw_part_dispatch         16,589    none                         +577.1 ps    sy
 opw_part_align            7,112     none                         +288.7 ps    synth-unit
 opw_part_port             10,224    none                         +355.8 ps    synth-unit
 opw_part_out              12,295    12                           +489.5 ps    synth-unit
-opw_filt_front            32,126    12                           +360.9 ps    synth-unit
-opw_filt_eval             33,681    14                           +53.0 ps     synth-unit (one of eight)
+opw_filt_front            35,905    12                           +283.3 ps    synth-unit, before the long-value
+                                                                              lane layout
+opw_filt_eval             26,726    17                           +242.0 ps    synth-unit (one of eight), before
+                                                                              the long-value chunks moved onto
+                                                                              the lane shifters
+opw_filt_beats            458       16                           +688.4 ps    synth-unit (inside every
+                                                                              evaluator), before the long-value
+                                                                              lane layout
 opw_norm_col              35,864    none                         +566.7 ps    synth-unit (one of four)
 opw_norm_pack             10,831    none                         +929.9 ps    synth-unit
 opw_norm_tile             15,985    40 (32 128x64, 8 64x64)      +319.4 ps    synth-unit
@@ -380,9 +386,10 @@ are gone in their layout units. Those of ``opw_norm_col`` (-55.8 ps) and
 7,288 ps before its leaf storage and leaf codes moved to their own units.
 
 Before placement, some inputs reach a RAM macro pin directly and fail hold by a
-few picoseconds until the hold repair after clock tree synthesis: the word RAM
-write address and the record queue data of ``opw_filt_eval`` and
-``opw_filt_front`` (4.9 ps at the slow corner and 12.8 ps at the fast corner),
+few picoseconds until the hold repair after clock tree synthesis: the beat
+queue data of ``opw_filt_beats`` (in every ``opw_filt_eval``) and the record
+queue data of ``opw_filt_front`` (4.9 ps at the slow corner and 12.8 ps at the
+fast corner),
 ``grant_last_i`` of ``opw_rd_readout`` (the same figures), ``init_state_i`` of
 ``opw_part_bank`` (2.8 ps at the fast corner) and ``fetch_ctx_queue_i`` of
 ``opw_cmdq_access`` (6.6 ps at the fast corner). The same holds for the
@@ -774,18 +781,75 @@ to 22,135 cells against 25,266 before.
 5.7 Filter
 ----------
 
-The filter comes to about 301,600 cells (the front end and eight evaluators of
-33,681 cells each), against the 20,000 cells that the architecture sets for
-it. Each evaluator holds its own beat queue, value window and constant row in
-flops. A rework that queues each beat once in a shared ring of two
-register-file copies and leaves only the working beat, the lanes, the search
-steps and the constants in each evaluator gave 27,360 cells an evaluator
-(+267.7 ps) and about 262,900 cells in all, with 40 macros instead of 124.
-Its front end came to 44,053 cells and failed setup by 555.7 ps on the second
-read grant of the ring, and 64-byte string predicates fell from 0.49 to 0.35
-rows a cycle, so the rework was not taken into the design. Eight predicates of
-four lanes with four search steps each make 128 compares of 64 bits a cycle,
-which at about 200 cells a compare already exceed the budget.
+The filter comes to about 249,700 cells, against the 20,000 cells that the
+architecture sets for it. The front end has 35,905 cells and each of the eight
+evaluators 26,726 (``make synth-unit UNIT=opw_filt_front`` and
+``UNIT=opw_filt_eval``). These runs were made before the long-value chunks
+moved onto the lane shifters, when each evaluator still had its own
+64-position chunk window (the long-value row of the table below). Before the
+changes below the filter came to about 301,600 cells, with 32,126 cells in the
+front end and 33,681 in each evaluator.
+
+The front end places the values of every evaluated beat lane by lane, once for
+all predicates, from the width held for the beat's column. Value 4g+i of a
+beat of values up to 8 bytes goes to byte g times the width of lane i, and a
+lane holds 23 bytes. A beat of longer values has beat bytes 16i to 16i+22 in
+lane i. An evaluator therefore takes a group of four values, or one 8-byte
+chunk of a long value, with one shift of less than 16 bytes a lane, where it
+had a 64-position window over the whole beat and a width select. The
+normalization is not shared by the predicates of a column, because the kind is
+set per predicate. It now places a number at the top of the word first, so
+that integers and both float formats share one sign, zero and NaN path.
+
+Each evaluator still queues its own beats, because up to eight columns are
+evaluated at once and every evaluator works through its beats at its own rate.
+A queue shared by all evaluators needs a read a cycle for each of them. An
+earlier rework with one ring and two reads came to about 262,900 cells, but
+its front end failed setup by 555.7 ps on the second read grant, so it was not
+taken. The head beat is now read in place from the queue RAM, which holds its
+output until the next read, and only the counts and tile ends are kept in
+flops. The two-entry flop stage of 1,168 flops behind the RAM is gone. A beat
+that arrives at an empty queue reaches the head one cycle later than before.
+The cycle is won back at the end of a tile, because the last result of a tile
+goes to the mask queue in the same cycle and the front end hands a tile mask
+straight to the record packer when none is queued ahead of it. The predicate
+is registered in the evaluator, which removed the setup failure from the
+predicate port through the issue control to the queue count.
+
+The cells of one evaluator are listed in the table below. They were counted in
+the netlist of ``make synth-unit UNIT=opw_filt_eval`` by the input cone of
+each group of flops, taken in the order of the table, so a cell shared by two
+groups is counted in the first.
+
+==========================================  =======  =====
+Group                                       Cells    Flops
+==========================================  =======  =====
+Search step 4, slot 15 and result           4,920    35
+Search step 3                               2,548    311
+Search step 2                               1,766    307
+Normalization and search step 1             3,675    291
+Lane shifts, group issue and tile count     4,521    279
+Long-value chunks and search                3,430    95
+Tile mask and mask queue                    1,796    359
+Constant row (16 slots of 64 bits)          3,300    1,024
+Beat queue control, counts and tile ends    467      88
+Other logic                                 303      25
+Total                                       26,726   2,814
+==========================================  =======  =====
+
+Eight predicates of four lanes with four search steps make 128 compares of 64
+bits a cycle. In one evaluator the normalization, the four search steps and
+the result take 12,909 cells and the constant row 3,300, so the compares and
+constants of eight predicates alone come to about 129,700 cells. The
+20,000-cell budget cannot be met at four rows a cycle for eight predicates,
+and 249,700 cells is the figure of the design.
+
+With these changes the unit testbench (``make -C dv/unit/filt test``) gives
+280 passing tests, as before, and the same or fewer cycles for every rate
+test. A 64-byte string predicate (rate_string64) rose from 0.35 to 0.49 rows a
+cycle. It stays below the port rate of one such row a cycle, because an
+evaluator compares one long value at a time and takes at least two cycles for
+each, one to read the first constant chunk and one to compare it.
 
 5.8 Merge refill
 ----------------

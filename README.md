@@ -179,13 +179,13 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | Join probe at 1.87 probes a cycle at the top level and 1.53 in the unit testbench, against 2.5, and 0.04 probes a cycle in the unit testbench when every long key shares one 8-byte prefix | A chain walk blocks the probe group behind it and the probe request buffers are two deep. Long keys have up to 16 full-key compares in flight, but a chain walk of long keys waits for one compare result at a time |
 | Chain matches leave at up to three pairs a beat, and right outer joins and long keys at one | Pairs of different chain lines are not packed into one beat |
 | The partitioner scatters 3.15 to 3.62 records a cycle against 4 (3.62 at p = 10, 3.31 at p = 4, 3.15 at p = 1, `make -C dv/unit/part test`) | The staging area of a partition is single-buffered, so a partition that has just flushed waits for the flush read before it stages its next line |
-| Long string predicates run at 0.49 rows a cycle for 64-byte strings | A string column over 8 bytes is compared 8 bytes a cycle for one value at a time |
+| Long string predicates run at 0.49 rows a cycle for 64-byte strings (`make -C dv/unit/filt test`, rate_string64) | A string column over 8 bytes is compared 8 bytes a cycle for one value at a time, and every value takes at least two cycles |
 | Run generation of the 1 Mi-record sort reaches 3.38 records a cycle against 3.4 (perf_sort_1m), and sorted input 3.39 (perf_merge_skewed), also on this tree after the layout splits | The stall count of the run shows the scan waiting on the normalizer and the normalizer waiting on the bitonic network. The normalizer alone gives 4.00 rows a cycle and the bitonic network alone 3.96 records a cycle in their unit testbenches, so the writer's wait for merge0 to free a half of the group area is the likely limit. merge0 frees a half once every leaf has read its run, and a leaf reads ahead only as far as its code ring of 8 lines, which is one set run of 16-byte records. A half is therefore freed only when merge0 has nearly drained the set before it. A ring of 16 lines passed all 44 tests of the merge unit testbench, but the sorted, reverse-sorted and all-equal 16-byte merges fell to 3.55, 3.57 and 3.56 records a cycle, so it was not taken. |
 | Merge of four key values at 0.81 records a cycle in the merge unit testbench | Few-key input changes leaf often |
 | Bitonic run generator below port rate for 32-byte slots (1.20 records a cycle) and all-equal 80-byte keys (0.11) | Keys over 8 bytes are sorted one group at a time through the tie-break rounds |
 | A JOIN resumes by building and probing again (a partitioned JOIN partitions again and goes to the saved partition), and a SORT suspended in run generation generates its run again | Only a merge pass saves the position of every run in its continuation |
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
-| Layout units over the 40,000-cell limit: opw_merge_fetch (279,445 cells), opw_hjoin_build (128,502), opw_hjoin_probe_emit (119,372 with its chain walker), opw_merge_refill (101,235) and opw_hjoin_probe_confirm (47,936), and the filter front end and evaluators as a unit (about 301,600 cells in all against the architecture's 20,000) | The merge fetch and refill keep the runs, codes and chunk lists of all 32 leaves in flops, and none of the five units has been split yet (Opuwo-DBA Implementation, sections 5.8 to 5.10). Each filter predicate has its own evaluator with its own beat queue, value window and constants. A pooled filter reached about 262,900 cells but failed setup in its front end and lowered the long-string rate, so it was not taken (section 5.7). After two attempts the filter budget is missed with 301,600 cells as the figure in the design |
+| Layout units over the 40,000-cell limit: opw_merge_fetch (279,445 cells), opw_hjoin_build (128,502), opw_hjoin_probe_emit (119,372 with its chain walker), opw_merge_refill (101,235) and opw_hjoin_probe_confirm (47,936), and the filter front end and evaluators as a unit (about 249,700 cells in all against the architecture's 20,000) | The merge fetch and refill keep the runs, codes and chunk lists of all 32 leaves in flops, and none of the five units has been split yet (Opuwo-DBA Implementation, sections 5.8 to 5.10). Each filter predicate keeps its own beat queue in RAM, search steps and constant row, and the compares and constants of eight predicates alone come to about 129,700 cells, so the filter budget is missed with 249,700 cells as the figure in the design, measured before the long-value chunks moved onto the lane shifters (section 5.7) |
 | Negative setup slack after synthesis in opw_hjoin_build (-1,042.7 ps, from the pending-insert queue to the line write queue) and opw_merge_fetch (-84.4 ps, from from_memory_i through the leaf pick to pool_pop_leaf_o). The wrappers opw_rd (-2,621.4 ps), opw_rd_scan (-921.6 ps) and opw_wr (-88.5 ps) failed in runs with the hierarchy kept, before their splits, and have not been run again as a whole. The wrapper opw_part_scatter, synthesized whole, fails by 436.7 ps on a path from page_base_i to flush_o that crosses its units | The paths are listed in Opuwo-DBA Implementation, section 4.1.2. Every other synthesized layout unit meets setup, among them opw_rd_gather (+169.6 ps), opw_merge_refill (+17.5 ps), opw_hjoin_probe_emit (+86.1 ps) and opw_sched_plan (+175.5 ps) after their fixes |
 | opw_sched_route and opw_hjoin as a whole have no synthesis figure | opw_sched_route holds no flop, so the port delays of the shared constraints, which refer to the clock pin of a flop, cannot be applied and its run stops. The whole join stopped in ABC after 25 minutes. The rows of the wrappers opw_rd, opw_rd_scan, opw_wr and opw_merge_root in the synthesis table predate their splits |
 | The full-size `make synth` has not finished | The hierarchical run with merged module copies reached technology mapping at 4.8 GB after 68 minutes and was stopped when the machine ran short of memory (doc/implementation.rst, section 4.1.1). A later run with one core was ended by the kernel's out-of-memory killer in technology mapping after 29 minutes, at 2.9 GB, while several simulator builds ran beside it |
