@@ -291,9 +291,7 @@ opw_part_port             10,224    none                         +355.8 ps    sy
 opw_part_out              12,295    12                           +489.5 ps    synth-unit
 opw_filt_front            35,905    12                           +283.3 ps    synth-unit, before the long-value
                                                                               lane layout
-opw_filt_eval             26,726    17                           +242.0 ps    synth-unit (one of eight), before
-                                                                              the long-value chunks moved onto
-                                                                              the lane shifters
+opw_filt_eval             24,455    19                           +368.8 ps    synth-unit (one of eight)
 opw_filt_beats            458       16                           +688.4 ps    synth-unit (inside every
                                                                               evaluator), before the long-value
                                                                               lane layout
@@ -781,14 +779,14 @@ to 22,135 cells against 25,266 before.
 5.7 Filter
 ----------
 
-The filter comes to about 249,700 cells, against the 20,000 cells that the
+The filter comes to about 231,500 cells, against the 20,000 cells that the
 architecture sets for it. The front end has 35,905 cells and each of the eight
-evaluators 26,726 (``make synth-unit UNIT=opw_filt_front`` and
-``UNIT=opw_filt_eval``). These runs were made before the long-value chunks
-moved onto the lane shifters, when each evaluator still had its own
-64-position chunk window (the long-value row of the table below). Before the
-changes below the filter came to about 301,600 cells, with 32,126 cells in the
-front end and 33,681 in each evaluator.
+evaluators 24,455 (``make synth-unit UNIT=opw_filt_front`` and
+``UNIT=opw_filt_eval``). Before the changes below the filter came to about
+301,600 cells, with 32,126 cells in the front end and 33,681 in each
+evaluator. The front end and the beat queue were synthesized before the
+long-value chunks moved onto the lane shifters, and the total takes the front
+end from that run.
 
 The front end places the values of every evaluated beat lane by lane, once for
 all predicates, from the width held for the beat's column. Value 4g+i of a
@@ -824,25 +822,25 @@ groups is counted in the first.
 ==========================================  =======  =====
 Group                                       Cells    Flops
 ==========================================  =======  =====
-Search step 4, slot 15 and result           4,920    35
-Search step 3                               2,548    311
-Search step 2                               1,766    307
-Normalization and search step 1             3,675    291
-Lane shifts, group issue and tile count     4,521    279
-Long-value chunks and search                3,430    95
-Tile mask and mask queue                    1,796    359
+Search step 4, slot 15 and result           4,945    35
+Search step 3                               2,563    311
+Search step 2                               1,765    307
+Normalization and search step 1             3,853    291
+Lane shifts, group issue and tile count     4,556    279
+Long-value chunks and search                956      95
+Tile mask and mask queue                    1,800    359
 Constant row (16 slots of 64 bits)          3,300    1,024
-Beat queue control, counts and tile ends    467      88
-Other logic                                 303      25
-Total                                       26,726   2,814
+Beat queue control, counts and tile ends    464      88
+Other logic                                 253      25
+Total                                       24,455   2,814
 ==========================================  =======  =====
 
 Eight predicates of four lanes with four search steps make 128 compares of 64
 bits a cycle. In one evaluator the normalization, the four search steps and
-the result take 12,909 cells and the constant row 3,300, so the compares and
-constants of eight predicates alone come to about 129,700 cells. The
+the result take 13,126 cells and the constant row 3,300, so the compares and
+constants of eight predicates alone come to about 131,400 cells. The
 20,000-cell budget cannot be met at four rows a cycle for eight predicates,
-and 249,700 cells is the figure of the design.
+and 231,500 cells is the figure of the design.
 
 With these changes the unit testbench (``make -C dv/unit/filt test``) gives
 280 passing tests, as before, and the same or fewer cycles for every rate

@@ -185,7 +185,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | Bitonic run generator below port rate for 32-byte slots (1.20 records a cycle) and all-equal 80-byte keys (0.11) | Keys over 8 bytes are sorted one group at a time through the tie-break rounds |
 | A JOIN resumes by building and probing again (a partitioned JOIN partitions again and goes to the saved partition), and a SORT suspended in run generation generates its run again | Only a merge pass saves the position of every run in its continuation |
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
-| Layout units over the 40,000-cell limit: opw_merge_fetch (279,445 cells), opw_hjoin_build (128,502), opw_hjoin_probe_emit (119,372 with its chain walker), opw_merge_refill (101,235) and opw_hjoin_probe_confirm (47,936), and the filter front end and evaluators as a unit (about 249,700 cells in all against the architecture's 20,000) | The merge fetch and refill keep the runs, codes and chunk lists of all 32 leaves in flops, and none of the five units has been split yet (Opuwo-DBA Implementation, sections 5.8 to 5.10). Each filter predicate keeps its own beat queue in RAM, search steps and constant row, and the compares and constants of eight predicates alone come to about 129,700 cells, so the filter budget is missed with 249,700 cells as the figure in the design, measured before the long-value chunks moved onto the lane shifters (section 5.7) |
+| Layout units over the 40,000-cell limit: opw_merge_fetch (279,445 cells), opw_hjoin_build (128,502), opw_hjoin_probe_emit (119,372 with its chain walker), opw_merge_refill (101,235) and opw_hjoin_probe_confirm (47,936), and the filter front end and evaluators as a unit (about 231,500 cells in all against the architecture's 20,000) | The merge fetch and refill keep the runs, codes and chunk lists of all 32 leaves in flops, and none of the five units has been split yet (Opuwo-DBA Implementation, sections 5.8 to 5.10). Each filter predicate keeps its own beat queue in RAM, search steps and constant row, and the compares and constants of eight predicates alone come to about 131,400 cells, so the filter budget is missed with 231,500 cells as the figure in the design, taking the front end from a run before the long-value lane layout (section 5.7) |
 | Negative setup slack after synthesis in opw_hjoin_build (-1,042.7 ps, from the pending-insert queue to the line write queue) and opw_merge_fetch (-84.4 ps, from from_memory_i through the leaf pick to pool_pop_leaf_o). The wrappers opw_rd (-2,621.4 ps), opw_rd_scan (-921.6 ps) and opw_wr (-88.5 ps) failed in runs with the hierarchy kept, before their splits, and have not been run again as a whole. The wrapper opw_part_scatter, synthesized whole, fails by 436.7 ps on a path from page_base_i to flush_o that crosses its units | The paths are listed in Opuwo-DBA Implementation, section 4.1.2. Every other synthesized layout unit meets setup, among them opw_rd_gather (+169.6 ps), opw_merge_refill (+17.5 ps), opw_hjoin_probe_emit (+86.1 ps) and opw_sched_plan (+175.5 ps) after their fixes |
 | opw_sched_route and opw_hjoin as a whole have no synthesis figure | opw_sched_route holds no flop, so the port delays of the shared constraints, which refer to the clock pin of a flop, cannot be applied and its run stops. The whole join stopped in ABC after 25 minutes. The rows of the wrappers opw_rd, opw_rd_scan, opw_wr and opw_merge_root in the synthesis table predate their splits |
 | The full-size `make synth` has not finished | The hierarchical run with merged module copies reached technology mapping at 4.8 GB after 68 minutes and was stopped when the machine ran short of memory (doc/implementation.rst, section 4.1.1). A later run with one core was ended by the kernel's out-of-memory killer in technology mapping after 29 minutes, at 2.9 GB, while several simulator builds ran beside it |
