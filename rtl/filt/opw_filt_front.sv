@@ -85,6 +85,7 @@ module opw_filt_front
   pred_t     [MaxPredicates-1:0]                    pred;
   logic      [MaxPredicates-1:0]                    present;
   logic      [   MaxColumns-1:0][MaxPredicates-1:0] column_preds;
+  logic      [   MaxColumns-1:0][              3:0] column_layout;
 
   assign cmd_ready_o = ready_q && (state_q == SIdle);
   assign cmd_take    = cmd_valid_i && cmd_ready_o;
@@ -98,11 +99,17 @@ module opw_filt_front
   // the command copy off the column paths
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      present      <= '0;
-      column_preds <= '0;
+      present       <= '0;
+      column_preds  <= '0;
+      column_layout <= '0;
     end else begin
       present      <= '0;
       column_preds <= '0;
+      for (int c = 0; c < MaxColumns; c++) begin
+        logic [7:0] width;
+        width            = cmd_q.col[cmd_q.table_sel][c].width;
+        column_layout[c] <= (width <= 8'd8) ? width[3:0] : 4'd0;
+      end
       for (int p = 0; p < MaxPredicates; p++) begin
         if ((4'(p) < cmd_q.num_predicates) && (pred[p].table_sel == cmd_q.table_sel)) begin
           present[p]                      <= 1'b1;
@@ -264,8 +271,9 @@ module opw_filt_front
   logic       mask_ready;
   logic       pack_ready;
 
+  // Values are placed lane by lane once here rather than in every evaluator
   assign eval_beat = '{
-          data: col_i.data,
+          lanes: lane_major(col_i.data, column_layout[col_i.column[2:0]]),
           nulls: col_i.nulls,
           count: col_i.count,
           tile_last: col_i.tile_last,
@@ -321,12 +329,17 @@ module opw_filt_front
   node_t      [              1:0] level2;
   node_t                          root;
   logic       [              6:0] tile_rows;
+  tile_mask_t                     tile;
+  logic                           tile_valid;
+  logic                           tile_ready;
+  logic                           tile_direct;
+  tile_mask_t                     queued_mask;
+  logic                           queued_mask_valid;
   tile_mask_t                     mask;
   logic                           mask_valid;
-  logic                           tile_ready;
 
   // Every present predicate has the mask of the same tile at its head
-  assign tile_fire = (present != '0) && ((present & ~pred_mask_valid_i) == '0) && tile_ready;
+  assign tile_valid = (present != '0) && ((present & ~pred_mask_valid_i) == '0);
 
   always_comb begin
     tile_rows = '0;
@@ -338,6 +351,15 @@ module opw_filt_front
     root = combine(level2[0], level2[1], cmd_q.tree[6]);
   end
 
+  assign tile = '{bits: root.rows, rows: tile_rows};
+
+  // A tile goes straight to the records when none is queued ahead of it,
+  // which saves the queue cycle on the first mask of every pass
+  assign tile_direct = tile_valid && !queued_mask_valid && mask_ready;
+  assign tile_fire   = tile_valid && (tile_direct || tile_ready);
+  assign mask        = queued_mask_valid ? queued_mask : tile;
+  assign mask_valid  = queued_mask_valid || tile_valid;
+
   /* verilator lint_off PINCONNECTEMPTY */
   opw_fifo #(
       .T    (tile_mask_t),
@@ -346,11 +368,11 @@ module opw_filt_front
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush),
-      .in_data_i  ('{bits: root.rows, rows: tile_rows}),
-      .in_valid_i (tile_fire),
+      .in_data_i  (tile),
+      .in_valid_i (tile_valid && !tile_direct),
       .in_ready_o (tile_ready),
-      .out_data_o (mask),
-      .out_valid_o(mask_valid),
+      .out_data_o (queued_mask),
+      .out_valid_o(queued_mask_valid),
       .out_ready_i(mask_ready),
       .count_o    ()
   );
