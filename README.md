@@ -94,6 +94,8 @@ of the targets says so.
 | The same while two other queues run sorts           | 16 cycles or less | 9 cycles                 | `make test` (test_dispatch_under_load)          |
 | Sort of 1 Mi 16-byte records, run generation        | 3.4 records a cycle | 3.38 records a cycle (310,215 cycles) | `make -f dv/test.mk perf` (perf_sort_1m) |
 | Same job, merge pass of 32 runs                     | 3.4 records a cycle | 3.67 records a cycle | `make -f dv/test.mk perf` (perf_sort_1m) |
+| Sort of 196,608 records with 64-byte string keys (32 runs of 6,144), merge pass | 75 % of the write port | 82.4 % of the write port (0.73 records a cycle, 268,460 cycles) | `make -f dv/test.mk perf` (perf_sort_long_keys) |
+| Same job, run generation                            | no target | 0.17 records a cycle (1,124,516 cycles) | `make -f dv/test.mk perf` (perf_sort_long_keys) |
 | Sort of sorted input, run generation and merge pass | 3.4 records a cycle | 3.39 and 3.64 records a cycle | `make -f dv/test.mk perf` (perf_merge_skewed) |
 | Merge of sorted, reverse-sorted and all-equal 16-byte records, 300 cycles of latency | 3.4 records a cycle | 3.64, 3.65 and 3.65 records a cycle | `make -C dv/unit/merge test` (perf_merge_sorted, perf_merge_reverse, perf_merge_equal) |
 | Merge of random 16-byte records, and of four key values | 3.4 records a cycle | 3.70 and 0.81 records a cycle | `make -C dv/unit/merge test` (perf_merge_16b, perf_merge_few_keys) |
@@ -112,7 +114,7 @@ of the targets says so.
 
 All top-level performance runs use 300 cycles of read and write-response
 latency and 5 percent random stalls on every channel. perf_sort_1m, perf_merge_skewed,
-perf_join_probe and perf_join_probe_zipf were run on this tree. perf_scan_rates
+perf_sort_long_keys, perf_join_probe and perf_join_probe_zipf were run on this tree. perf_scan_rates
 was run before the changes to opw_rd and opw_hjoin of this tree and has not
 been repeated. The unit testbench figures were measured on this tree, and
 the dispatch figures by `make test` on this tree. Synthesis and layout results
@@ -182,7 +184,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | Long string predicates run at 0.49 rows a cycle for 64-byte strings | A string column over 8 bytes is compared 8 bytes a cycle for one value at a time |
 | Run generation of the 1 Mi-record sort reaches 3.38 records a cycle against 3.4 (perf_sort_1m), and sorted input 3.39 (perf_merge_skewed), also on this tree after the layout splits | The stall count of the run shows the scan waiting on the normalizer and the normalizer waiting on the bitonic network. The normalizer alone gives 4.00 rows a cycle and the bitonic network alone 3.96 records a cycle in their unit testbenches, so the writer's wait for merge0 to free a half of the group area is the likely limit. merge0 frees a half once every leaf has read its run, and a leaf reads ahead only as far as its code ring of 8 lines, which is one set run of 16-byte records. A half is therefore freed only when merge0 has nearly drained the set before it. A ring of 16 lines passed all 44 tests of the merge unit testbench, but the sorted, reverse-sorted and all-equal 16-byte merges fell to 3.55, 3.57 and 3.56 records a cycle, so it was not taken. |
 | Merge of four key values at 0.81 records a cycle in the merge unit testbench | Few-key input changes leaf often |
-| Bitonic run generator below port rate for 32-byte slots (1.20 records a cycle) and all-equal 80-byte keys (0.11) | Keys over 8 bytes are sorted one group at a time through the tie-break rounds |
+| Bitonic run generator below port rate for 32-byte slots (1.20 records a cycle) and all-equal 80-byte keys (0.11), and run generation of 64-byte string keys at 0.17 records a cycle at the top level (perf_sort_long_keys), where the scan waits on the bitonic network in 866,122 of its cycles | Keys over 8 bytes are sorted one group at a time through the tie-break rounds |
 | A JOIN resumes by building and probing again (a partitioned JOIN partitions again and goes to the saved partition), and a SORT suspended in run generation generates its run again | Only a merge pass saves the position of every run in its continuation |
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
 | Layout units over the 40,000-cell limit: opw_merge_fetch (279,445 cells), opw_hjoin_build (128,502), opw_hjoin_probe_emit (119,372 with its chain walker), opw_merge_refill (101,235) and opw_hjoin_probe_confirm (47,936), and the filter front end and evaluators as a unit (about 301,600 cells in all against the architecture's 20,000) | The merge fetch and refill keep the runs, codes and chunk lists of all 32 leaves in flops, and none of the five units has been split yet (Opuwo-DBA Implementation, sections 5.8 to 5.10). Each filter predicate has its own evaluator with its own beat queue, value window and constants. A pooled filter reached about 262,900 cells but failed setup in its front end and lowered the long-string rate, so it was not taken (section 5.7). After two attempts the filter budget is missed with 301,600 cells as the figure in the design |
