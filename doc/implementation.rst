@@ -771,36 +771,6 @@ stored, so ``opw_merge_fetch`` is unchanged. The worst path now runs from
 ``line_codes_o`` (depth 17, +208.2 ps at the slow corner), and the unit comes
 to 22,135 cells against 25,266 before.
 
-Run generation places the sorted groups of ``opw_bsort`` in three group areas
-where its scratchpad allocation has room for a third, which is the case for
-16-byte slots in both scratchpad sizes (``rungen_third_area`` in
-``opw_sched_pkg``). merge0 frees an area only once every leaf has read its run
-of it, and a leaf reads ahead only as far as its code ring of 8 lines, which
-is the whole run of a 16-byte set. With two areas an area was therefore freed
-only when merge0 had nearly finished the set before it, and ``opw_bsort`` had
-to write each set while merge0 read the next one, so a delay in either unit
-was lost by both. The third area lets ``opw_bsort`` run one set ahead. merge0
-counts the finished runs of each leaf to find the area of its next run,
-because the half flag of ``opw_merge_fetch`` covers two areas, and an
-assertion checks the count against that flag when the pass has two areas.
-Wider slots keep two areas.
-
-The unit testbenches give the results below with three areas, and their
-rate tests give the same figures as with two areas. The 87 top-level tests
-of dv/tests/tests.list pass (``make test``). perf_sort_1m and
-perf_merge_skewed have not been run with three areas.
-
-=======================================  ==================================  ====================================
-Command                                  Result                              Rates
-=======================================  ==================================  ====================================
-``make -C dv/unit/bsort test``           27 passed, 0 failed                 3.96 records a cycle (16-byte),
-                                                                             1.20 (32-byte slots), 0.78 and 0.11
-                                                                             (80-byte slots, random and equal)
-``make -C dv/unit/merge test``           47 passed, 0 failed                 3.39 records a cycle for eight
-                                                                             three-area sets of 32 groups
-                                                                             (perf_rungen_blocks_three_areas)
-=======================================  ==================================  ====================================
-
 5.7 Filter
 ----------
 
