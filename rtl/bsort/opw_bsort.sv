@@ -41,7 +41,6 @@ module opw_bsort
   logic       [              3:0]                    key_words;
   spm_line_t                                         group_base;
   logic       [             15:0]                    group_lines;
-  logic                                              group_third;
 
   logic                                              stage_valid;
   logic                                              stage_high;
@@ -115,7 +114,6 @@ module opw_bsort
       .key_words_o      (key_words),
       .group_base_o     (group_base),
       .group_lines_o    (group_lines),
-      .group_third_o    (group_third),
       .stage_valid_o    (stage_valid),
       .stage_high_o     (stage_high),
       .stage_row_o      (stage_row),
@@ -243,7 +241,6 @@ module opw_bsort
       .lanes_per_record_i(lanes),
       .group_base_i      (group_base),
       .group_lines_i     (group_lines),
-      .group_third_i     (group_third),
       .job_i             (job),
       .group_i           (group),
       .group_valid_i     (group_valid),

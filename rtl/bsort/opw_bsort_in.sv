@@ -29,7 +29,6 @@ module opw_bsort_in
     output logic         [              3:0]                    key_words_o,
     output spm_line_t                                           group_base_o,
     output logic         [             15:0]                    group_lines_o,
-    output logic                                                group_third_o,
     // staged halves to the network
     output logic                                                stage_valid_o,
     output logic                                                stage_high_o,
@@ -74,7 +73,6 @@ module opw_bsort_in
   logic      [31:0] run_records_q;
   spm_line_t        group_base_q;
   logic      [15:0] group_lines_q;
-  logic             group_third_q;
   logic      [ 2:0] lanes_q;
   logic      [ 3:0] key_words_q;
   logic             long_q;
@@ -106,7 +104,6 @@ module opw_bsort_in
       run_records_q <= '0;
       group_base_q  <= '0;
       group_lines_q <= '0;
-      group_third_q <= 1'b0;
       lanes_q       <= 3'd1;
       key_words_q   <= 4'd1;
       long_q        <= 1'b0;
@@ -119,7 +116,6 @@ module opw_bsort_in
             run_records_q <= cmd_i.run_records;
             group_base_q  <= cmd_i.group_base;
             group_lines_q <= cmd_i.group_lines;
-            group_third_q <= cmd_i.group_third;
             lanes_q       <= cmd_i.shape.slot_bytes[6:4];
             key_words_q   <= 4'((cmd_i.shape.key_bytes + 8'd7) >> 3);
             long_q        <= (cmd_i.shape.key_bytes > 8'd8);
@@ -161,7 +157,6 @@ module opw_bsort_in
   assign key_words_o   = key_words_q;
   assign group_base_o  = group_base_q;
   assign group_lines_o = group_lines_q;
-  assign group_third_o = group_third_q;
 
   // ===========================================================================
   // Input assembly
@@ -431,7 +426,7 @@ module opw_bsort_in
 
   area_in_scratchpad :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      phase_q == PhaseRun |-> 32'(group_base_q) + (2 + 32'(group_third_q)) * 32'(group_lines_q) <=
+      phase_q == PhaseRun |-> 32'(group_base_q) + 2 * 32'(group_lines_q) <=
       SpmBanks * Cfg.SpmBankLines);
 
   input_stable :

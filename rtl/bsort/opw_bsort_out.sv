@@ -14,7 +14,6 @@ module opw_bsort_out
     input  logic       [            2:0]                    lanes_per_record_i,
     input  spm_line_t                                       group_base_i,
     input  logic       [           15:0]                    group_lines_i,
-    input  logic                                            group_third_i,
     input  job_id_t                                         job_i,
     // sorted groups
     input  group_t                                          group_i,
@@ -66,17 +65,17 @@ module opw_bsort_out
   lane_in_record_t [   Replicas-1:0]                    part_q;
   lane_in_record_t                                      lanes_q;
 
-  logic            [            1:0]                    area_q;
+  logic                                                 half_q;
   logic            [            5:0]                    half_groups_q;
   logic            [           15:0]                    half_records_q;
   logic                                                 half_run_last_q;
   logic            [           15:0]                    group_offset_q;
-  logic            [            2:0]                    held_q;
-  logic            [            1:0]                    free_ptr_q;
+  logic            [            1:0]                    held_q;
+  logic                                                 free_ptr_q;
 
   token_state_e                                         token_state_q;
   set_token_t                                           token_q;
-  logic            [            1:0]                    token_area_q;
+  logic                                                 token_half_q;
   line_count_t                                          token_mark_q;
   line_count_t                                          issued_q;
   line_count_t                                          accepted_q;
@@ -169,8 +168,6 @@ module opw_bsort_out
   logic                       marker_take;
   logic                       token_free;
   spm_line_t                  half_base;
-  logic      [           1:0] next_area;
-  logic      [           1:0] next_free;
 
   assign out_space = (32'(out_count) + 32'(read_valid_q) + 32'(data_valid_q)) < OutDepth;
   assign last_line = (line_q == group_i.rows - 1'b1);
@@ -182,7 +179,7 @@ module opw_bsort_out
   // follow without a gap. The half is checked before the first line only.
   assign marker = group_valid_i && (group_i.records == '0);
   assign group_ready   = group_valid_i && !marker && perm_valid_i &&
-      ((line_q != '0) || !held_q[area_q]);
+      ((line_q != '0) || !held_q[half_q]);
 
   // A half that completes needs the token register, so its last line waits
   assign issue = group_ready && out_space && !(last_line && half_complete && !token_free);
@@ -190,30 +187,18 @@ module opw_bsort_out
 
   // The pass end marker (no records) closes the current half on its own
   // unless a completed half is still looking for it
-  assign marker_take = marker && token_free && !held_q[area_q];
+  assign marker_take = marker && token_free && !held_q[half_q];
 
   assign group_ready_o = group_end || marker_take || (marker && token_state_q == TokenLookahead);
   assign perm_ready_o = group_end;
-
-  // Areas are used in turn, the third only when the pass has one
-  assign next_area = (area_q == 2'd2 || (area_q == 2'd1 && !group_third_i)) ? 2'd0 : area_q + 2'd1;
-  assign next_free = (free_ptr_q == 2'd2 || (free_ptr_q == 2'd1 && !group_third_i)) ? 2'd0 :
-      free_ptr_q + 2'd1;
-
-  always_comb begin
-    unique case (area_q)
-      2'd1:    half_base = group_base_i + spm_line_t'(group_lines_i);
-      2'd2:    half_base = group_base_i + spm_line_t'({group_lines_i, 1'b0});
-      default: half_base = group_base_i;
-    endcase
-  end
+  assign half_base = group_base_i + (half_q ? spm_line_t'(group_lines_i) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_q          <= '0;
       rank_q          <= '0;
       part_q          <= '0;
-      area_q          <= '0;
+      half_q          <= 1'b0;
       half_groups_q   <= '0;
       half_records_q  <= '0;
       half_run_last_q <= 1'b0;
@@ -223,7 +208,7 @@ module opw_bsort_out
       line_q          <= '0;
       rank_q          <= first_rank;
       part_q          <= first_part;
-      area_q          <= '0;
+      half_q          <= 1'b0;
       half_groups_q   <= '0;
       half_records_q  <= '0;
       half_run_last_q <= 1'b0;
@@ -247,7 +232,7 @@ module opw_bsort_out
 
       if (group_end || marker_take) begin
         if (half_complete || marker_take) begin
-          area_q          <= next_area;
+          half_q          <= !half_q;
           half_groups_q   <= '0;
           half_records_q  <= '0;
           half_run_last_q <= 1'b0;
@@ -378,7 +363,7 @@ module opw_bsort_out
     if (!rst_ni) begin
       token_state_q <= TokenNone;
       token_q       <= '0;
-      token_area_q  <= '0;
+      token_half_q  <= 1'b0;
       token_mark_q  <= '0;
     end else if (flush_i || start_i) begin
       token_state_q <= TokenNone;
@@ -388,14 +373,14 @@ module opw_bsort_out
         token_q.records   <= half_records_q + 16'(group_i.records);
         token_q.run_last  <= half_run_last_q || group_i.run_last;
         token_q.pass_last <= group_i.pass_last;
-        token_area_q      <= area_q;
+        token_half_q      <= half_q;
         token_mark_q      <= issued_q + 1'b1;
       end else if (marker_take) begin
         token_state_q     <= TokenReady;
         token_q.records   <= half_records_q;
         token_q.run_last  <= 1'b1;
         token_q.pass_last <= 1'b1;
-        token_area_q      <= area_q;
+        token_half_q      <= half_q;
         token_mark_q      <= issued_q;
       end else if (token_state_q == TokenLookahead && group_valid_i) begin
         token_state_q <= TokenReady;
@@ -412,15 +397,15 @@ module opw_bsort_out
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q     <= '0;
-      free_ptr_q <= '0;
+      free_ptr_q <= 1'b0;
     end else if (flush_i || start_i) begin
       held_q     <= '0;
-      free_ptr_q <= '0;
+      free_ptr_q <= 1'b0;
     end else begin
-      if (token_send) held_q[token_area_q] <= 1'b1;
+      if (token_send) held_q[token_half_q] <= 1'b1;
       if (half_free_i) begin
         held_q[free_ptr_q] <= 1'b0;
-        free_ptr_q         <= next_free;
+        free_ptr_q         <= !free_ptr_q;
       end
     end
   end
@@ -454,10 +439,6 @@ module opw_bsort_out
 
   half_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !group_lines_i[15]);
-
-  area_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      area_q != 2'd3 && free_ptr_q != 2'd3 && token_area_q != 2'd3);
 
   lanes_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) group_ready |-> lanes_q == lanes_per_record_i);

@@ -151,8 +151,7 @@ module opw_merge
   logic         [15:0] token_left_q;
   logic                run_last_q;
   logic                pass_last_q;
-  logic         [ 1:0] set_area_q;
-  spm_line_t           set_offset;
+  logic                set_half_q;
   logic         [15:0] set_count_q;
   merge_leaf_t         leaf_q;
   run_count_t          mem_lanes_q;
@@ -177,21 +176,6 @@ module opw_merge
   logic                running;
 
   assign running = (engine_q == EngineRun) && !killed;
-
-  // Input areas from the producer are used in turn, the third only when the
-  // command has one
-  function automatic logic [1:0] area_after(logic [1:0] area, logic third);
-    return (area == 2'd2 || (area == 2'd1 && !third)) ? 2'd0 : area + 2'd1;
-  endfunction
-
-  always_comb begin
-    unique case (set_area_q)
-      2'd1:    set_offset = spm_line_t'(cmd_q.in_lines);
-      2'd2:    set_offset = spm_line_t'({cmd_q.in_lines, 1'b0});
-      default: set_offset = '0;
-    endcase
-  end
-
   assign leaf_records = (token_left_q < cmd_q.set_records) ? token_left_q : cmd_q.set_records;
 
   // Tokens and leaves of a killed pass are taken and dropped
@@ -211,7 +195,8 @@ module opw_merge
     if (running) begin
       unique case (build_q)
         BuildLeaves: begin
-          fetch_run.line = cmd_q.in_base + set_offset + spm_line_t'(lane_base_q >> 2);
+          fetch_run.line = cmd_q.in_base + (set_half_q ? spm_line_t'(cmd_q.in_lines) : '0) +
+              spm_line_t'(lane_base_q >> 2);
           fetch_run.first_lane = lane_base_q[1:0];
           fetch_run.lanes = RunWidth'(times_lanes(64'(leaf_records), slot_lanes));
           fetch_run_valid = 1'b1;
@@ -245,14 +230,14 @@ module opw_merge
       token_left_q  <= '0;
       run_last_q    <= 1'b0;
       pass_last_q   <= 1'b0;
-      set_area_q    <= '0;
+      set_half_q    <= 1'b0;
       set_count_q   <= '0;
       fetch_sent_q  <= 1'b0;
       refill_sent_q <= 1'b0;
     end else if (cmd_valid_i && cmd_ready_o) begin
       build_leaf_q <= '0;
       lane_base_q <= '0;
-      set_area_q <= '0;
+      set_half_q <= 1'b0;
       set_count_q <= '0;
       fetch_sent_q <= 1'b0;
       refill_sent_q <= 1'b0;
@@ -321,7 +306,7 @@ module opw_merge
           end else if (set_info_ready) begin
             build_leaf_q <= '0;
             lane_base_q  <= '0;
-            set_area_q   <= area_after(set_area_q, cmd_q.in_third);
+            set_half_q   <= !set_half_q;
             set_count_q  <= set_count_q + 16'd1;
             build_q      <= pass_last_q ? BuildDone : BuildWait;
           end
@@ -336,47 +321,35 @@ module opw_merge
   assign unused_state = ^{mem_start_q[3:0], refill_busy};
 
   // ===========================================================================
-  // Input areas
+  // Input halves
   // ===========================================================================
 
-  // Every leaf takes one run of each set in set order, so the count of its
-  // finished runs gives the area of its next one. The half flag of the fetch
-  // covers two areas only, so it is just checked against the count.
-  logic [       2:0][Leaves-1:0] area_done_q;
-  logic [Leaves-1:0][       1:0] leaf_area_q;
+  logic [       1:0][Leaves-1:0] half_done_q;
   logic [Leaves-1:0]             run_done;
   logic [Leaves-1:0]             run_done_half;
-  logic                          unused_half;
-
-  assign unused_half = ^run_done_half;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      area_done_q <= '0;
-      leaf_area_q <= '0;
+      half_done_q <= '0;
       in_free_o   <= 1'b0;
     end else if (flush) begin
-      area_done_q <= '0;
-      leaf_area_q <= '0;
+      half_done_q <= '0;
       in_free_o   <= 1'b0;
     end else begin
-      logic [2:0][Leaves-1:0] done;
+      logic [1:0][Leaves-1:0] done;
       logic                   free;
-      done = area_done_q;
+      done = half_done_q;
       free = 1'b0;
-      for (int l = 0; l < Leaves; l++) begin
-        if (run_done[l]) begin
-          done[leaf_area_q[l]][l] = 1'b1;
-          leaf_area_q[l] <= area_after(leaf_area_q[l], cmd_q.in_third);
+      for (int h = 0; h < 2; h++) begin
+        for (int l = 0; l < Leaves; l++) begin
+          if (run_done[l] && run_done_half[l] == 1'(h)) done[h][l] = 1'b1;
         end
-      end
-      for (int a = 0; a < 3; a++) begin
-        if (done[a] == '1) begin
-          done[a] = '0;
+        if (done[h] == '1) begin
+          done[h] = '0;
           free    = !from_memory;
         end
       end
-      area_done_q <= done;
+      half_done_q <= done;
       in_free_o   <= free;
     end
   end
@@ -772,16 +745,6 @@ module opw_merge
   slot_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       engine_q == EngineRun |-> slot_lanes >= 3'd1 && slot_lanes <= 3'(SlotLanes));
-
-  area_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) set_area_q != 2'd3);
-
-  // With two areas the run count of a leaf follows the half flag of the fetch
-  for (genvar l = 0; l < Leaves; l++) begin : g_area_check
-    area_matches_half :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-        run_done[l] && !cmd_q.in_third |-> leaf_area_q[l] == {1'b0, run_done_half[l]});
-  end
 `endif
 
 endmodule

@@ -577,7 +577,6 @@ package opw_pkg;
     logic [31:0] run_records;  // records a run
     spm_line_t   group_base;   // two halves, each 32 groups of 32
     logic [15:0] group_lines;  // lines per group area
-    logic        group_third;  // a third group area follows the two halves
   } bsort_cmd_t;
 
   typedef enum logic [1:0] {
@@ -601,7 +600,6 @@ package opw_pkg;
     logic [15:0] set_records;  // records a leaf run holds, from spm
     spm_line_t   in_base;      // input area (two halves)
     logic [15:0] in_lines;     // lines per input half
-    logic        in_third;     // a third input area follows the two halves
     spm_line_t   out_base;     // output area (two halves)
     logic [15:0] out_lines;    // lines per output half
     spm_line_t   pool_base;    // staging pool for a merge pass

@@ -46,14 +46,6 @@ package opw_sched_pkg;
     return span;
   endfunction
 
-  // A third group area of u/4 segments is placed behind the two halves where
-  // the rounded allocation has room. merge0 frees a half only once every leaf
-  // has read ahead through it, so with two areas bsort and merge0 run in step.
-  function automatic logic rungen_third_area(int unsigned segments, int unsigned slot_units);
-    return slot_units * (2 * run_blocks(segments, slot_units) + 3) <=
-        4 * rungen_area_segments(segments, slot_units >= 4);
-  endfunction
-
   // Next pass of a job
   typedef enum logic [2:0] {
     PassCheck,      // filter program load and check
@@ -153,7 +145,6 @@ package opw_sched_pkg;
     rec_shape_t               shape;
     logic [7:0]               out_bytes;
     logic [5:0]               blocks;             // B, blocks a run
-    logic                     group_third;        // three group areas in run generation
     logic [63:0]              runs;               // runs after run generation
     addr_t                    scratch_base;       // area A
     logic [63:0]              area_bytes;         // N*S, area B follows area A
@@ -222,7 +213,6 @@ package opw_sched_pkg;
     rec_shape_t               shape;
     logic [7:0]               out_bytes;
     logic [5:0]               blocks;
-    logic                     group_third;
     logic [63:0]              runs;
     logic [63:0]              area_bytes;
     logic                     wide_rungen;  // run generation needs the larger allocation
@@ -559,7 +549,6 @@ package opw_sched_pkg;
     cmd.run_records = 32'(ctx.blocks) << 10;
     cmd.group_base  = base;
     cmd.group_lines = group_half_lines(ctx.shape);
-    cmd.group_third = ctx.group_third;
     return cmd;
   endfunction
 
@@ -568,8 +557,7 @@ package opw_sched_pkg;
                                                     spm_line_t base);
     merge_cmd_t cmd;
     spm_line_t  block_base;
-    block_base = base + spm_line_t'({group_half_lines(ctx.shape), 1'b0}) +
-        (ctx.group_third ? spm_line_t'(group_half_lines(ctx.shape)) : '0);
+    block_base = base + spm_line_t'({group_half_lines(ctx.shape), 1'b0});
     cmd        = '0;
     cmd.job    = job;
     cmd.pasid  = ctx.pasid;
@@ -582,7 +570,6 @@ package opw_sched_pkg;
       cmd.set_records = 16'd32;
       cmd.in_base     = base;
       cmd.in_lines    = group_half_lines(ctx.shape);
-      cmd.in_third    = ctx.group_third;
       cmd.out_base    = block_base;
       cmd.out_lines   = block_half_lines(ctx.shape, ctx.blocks);
     end else begin

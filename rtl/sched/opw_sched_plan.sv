@@ -171,7 +171,6 @@ module opw_sched_plan
   logic [8:0] key_padded;
   logic [2:0] slot_units;
   logic [5:0] blocks;
-  logic       group_third;
 
   always_comb begin
     key_padded = (key_bytes + 9'd7) & ~9'd7;
@@ -182,13 +181,6 @@ module opw_sched_plan
       3'd3:    blocks = 6'(run_blocks(TotalSegments, 3));
       3'd4:    blocks = 6'(run_blocks(TotalSegments, 4));
       default: blocks = 6'(run_blocks(TotalSegments, 5));
-    endcase
-    unique case (slot_units)
-      3'd1:    group_third = rungen_third_area(TotalSegments, 1);
-      3'd2:    group_third = rungen_third_area(TotalSegments, 2);
-      3'd3:    group_third = rungen_third_area(TotalSegments, 3);
-      3'd4:    group_third = rungen_third_area(TotalSegments, 4);
-      default: group_third = rungen_third_area(TotalSegments, 5);
     endcase
   end
 
@@ -245,7 +237,6 @@ module opw_sched_plan
             plan_o.shape.slot_bytes <= {1'b0, slot_units, 4'd0};
             plan_o.out_bytes        <= key_bytes[7:0] + 8'd8;
             plan_o.blocks           <= blocks;
-            plan_o.group_third      <= group_third;
             plan_o.wide_rungen      <= (slot_units >= 3'd4);
           end
           step_q  <= '0;

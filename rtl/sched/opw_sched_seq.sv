@@ -412,7 +412,6 @@ module opw_sched_seq
               ctx_q.shape         <= plan_i.shape;
               ctx_q.out_bytes     <= plan_i.out_bytes;
               ctx_q.blocks        <= plan_i.blocks;
-              ctx_q.group_third   <= plan_i.group_third;
               ctx_q.runs          <= plan_i.runs;
               ctx_q.area_bytes    <= plan_i.area_bytes;
               ctx_q.walk.split    <= plan_i.split;

@@ -74,9 +74,6 @@ module tb_opw_bsort;
   int     half_ready_chance = 100;
   int     free_delay_max = 0;
   int     rec_gap_chance = 0;
-  logic   group_third = 1'b0;
-  logic   check_areas = 1'b0;
-  int unsigned frees_seen = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -88,7 +85,6 @@ module tb_opw_bsort;
     if (rst_n && spm_req_valid && spm_req_ready) begin
       if (!spm_req.write) fail("read request on the write port");
       spm_image[spm_req.line] = spm_req.wdata;
-      if (check_areas) check_area_free(spm_req.line);
     end
     if (!rst_n && (rec_ready || spm_req_valid || half_valid || cmd_ready || done_valid)) begin
       if (cycle > 2) fail("port active in reset");
@@ -228,24 +224,8 @@ module tb_opw_bsort;
   int unsigned tokens_seen;
   int unsigned group_lines;
 
-  function automatic int unsigned areas();
-    return group_third ? 3 : 2;
-  endfunction
-
-  // Tokens from frees_seen on are held by merge0, and their areas must not be written
-  function automatic void check_area_free(int unsigned line);
-    int unsigned area = (line - GroupBase) / group_lines;
-    if (line < GroupBase || area >= areas()) begin
-      fail($sformatf("write to line %0d outside the group areas", line));
-      return;
-    end
-    for (int unsigned k = frees_seen; k < tokens_seen; k++) begin
-      if (k % areas() == area) fail($sformatf("write to line %0d of held area %0d", line, area));
-    end
-  endfunction
-
   task automatic check_half(set_token_t token, int unsigned number);
-    int unsigned base = GroupBase + (number % areas()) * group_lines;
+    int unsigned base = GroupBase + (number % 2) * group_lines;
     set_token_t  want;
     if (number >= tokens.size()) begin
       fail("token beyond the end of the pass");
@@ -310,10 +290,7 @@ module tb_opw_bsort;
       end
       @(negedge clk);
       half_free = (pending_frees != 0) && rst_n;
-      if (half_free) begin
-        pending_frees--;
-        frees_seen++;
-      end
+      if (half_free) pending_frees--;
     end
   endtask
 
@@ -338,7 +315,6 @@ module tb_opw_bsort;
     for (int i = 0; i < count; i++) records.push_back(make_record(i, mode));
     build_reference(run_records);
     tokens_seen = 0;
-    frees_seen  = 0;
 
     @(negedge clk);
     cmd                  = '0;
@@ -349,12 +325,10 @@ module tb_opw_bsort;
     cmd.run_records      = 32'(run_records);
     cmd.group_base       = spm_line_t'(GroupBase);
     cmd.group_lines      = 16'(group_lines);
-    cmd.group_third      = group_third;
     cmd_valid            = 1'b1;
     do @(posedge clk); while (!cmd_ready);
     @(negedge clk);
     cmd_valid   = 1'b0;
-    check_areas = 1'b1;
 
     start_cycle = cycle;
     fork
@@ -367,7 +341,6 @@ module tb_opw_bsort;
       end
     join
     idle(free_delay_max + 4);
-    check_areas = 1'b0;
     if (tokens_seen != tokens.size()) begin
       fail($sformatf("%0d tokens of %0d", tokens_seen, tokens.size()));
     end
@@ -391,8 +364,7 @@ module tb_opw_bsort;
   task automatic stress(int on);
     spm_ready_chance  = on ? 70 : 100;
     half_ready_chance = on ? 50 : 100;
-    // With three areas the writer reaches a held area only behind slow frees
-    free_delay_max    = on ? (group_third ? 1500 : 300) : 0;
+    free_delay_max    = on ? 300 : 0;
     rec_gap_chance    = on ? 30 : 0;
   endtask
 
@@ -548,10 +520,6 @@ module tb_opw_bsort;
     test_bsort_kill("test_bsort_kill_in_tie_rounds", 64, 1);
     test_case("test_bsort_after_kill", 600, 16, 2, 32768, 1, 1'b0);
     test_bsort_reset_mid();
-    group_third = 1'b1;
-    test_case("test_bsort_three_areas_k8", 6000, 8, 0, 2048, 1, 1'b0);
-    test_case("test_bsort_three_areas_k24", 1500, 24, 2, 32768, 1, 1'b1);
-    group_third = 1'b0;
     test_bsort_rate();
     test_bsort_wide_rate("test_bsort_rate_k20", 20, 0);
     test_bsort_wide_rate("test_bsort_rate_k64", 64, 0);

@@ -602,7 +602,6 @@ module tb_merge;
   int unsigned  done_count;
   engine_done_t last_done;
   int unsigned  in_credits;
-  bit           spm_third = 1'b0;
 
   always @(posedge clk) begin
     if (done_valid) begin
@@ -954,11 +953,10 @@ module tb_merge;
     c.set_records = 16'(set_records);
     c.in_base     = spm_line_t'(in_base);
     c.in_lines    = 16'(in_lines);
-    c.in_third    = spm_third;
     c.ways        = 6'((dst == MergeToSpm) ? Ways : blocks);
     start         = cycle;
     send_cmd(c);
-    in_credits = spm_third ? 3 : 2;
+    in_credits = 2;
     half = 0;
     for (int s = 0; s < int'(sets); s++) begin
       int unsigned used;
@@ -997,7 +995,7 @@ module tb_merge;
           send_token(t);
         end
       end
-      half = (half == (spm_third ? 2 : 1)) ? 0 : half + 1;
+      half = 1 - half;
     end
     wait_done(name, 200000 + 40 * total);
     finish_test(name, start, total);
@@ -1332,19 +1330,6 @@ module tb_merge;
                      tests[t].records, tests[t].dst, tests[t].ways);
       end
     end
-
-    // merge0 with the third group area of run generation
-    spm_third = 1'b1;
-    mem_latency = 40;
-    if (selected("spm_blocks_three_areas")) begin
-      stall_pct = 50;
-      run_spm_pass("spm_blocks_three_areas", KeysRandom, 8, 7, 32, MergeToSpm, 32);
-    end
-    if (selected("perf_rungen_blocks_three_areas")) begin
-      stall_pct = 5;
-      run_spm_pass("perf_rungen_blocks_three_areas", KeysRandom, 8, 8, 32, MergeToSpm, 32);
-    end
-    spm_third = 1'b0;
 
     if (selected("pool_choice")) run_pool_choice("pool_choice");
     if (selected("pool_lead")) run_pool_lead("pool_lead");
