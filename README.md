@@ -182,7 +182,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | Chain matches leave at up to three pairs a beat, and right outer joins and long keys at one | Pairs of different chain lines are not packed into one beat |
 | The partitioner scatters 3.15 to 3.62 records a cycle against 4 (3.62 at p = 10, 3.31 at p = 4, 3.15 at p = 1, `make -C dv/unit/part test`) | The staging area of a partition is single-buffered, so a partition that has just flushed waits for the flush read before it stages its next line |
 | Long string predicates run at 0.49 rows a cycle for 64-byte strings | A string column over 8 bytes is compared 8 bytes a cycle for one value at a time |
-| Run generation of the 1 Mi-record sort reaches 3.38 records a cycle against 3.4 (perf_sort_1m), and sorted input 3.39 (perf_merge_skewed), also on this tree after the layout splits | The stall count of the run shows the scan waiting on the normalizer and the normalizer waiting on the bitonic network. The normalizer alone gives 4.00 rows a cycle and the bitonic network alone 3.96 records a cycle in their unit testbenches, so the writer's wait for merge0 to free a half of the group area is the likely limit. merge0 frees a half once every leaf has read its run, and a leaf reads ahead only as far as its code ring of 8 lines, which is one set run of 16-byte records. A half is therefore freed only when merge0 has nearly drained the set before it. A ring of 16 lines passed all 44 tests of the merge unit testbench, but the sorted, reverse-sorted and all-equal 16-byte merges fell to 3.55, 3.57 and 3.56 records a cycle, so it was not taken. |
+| Run generation of the 1 Mi-record sort reaches 3.38 records a cycle against 3.4 (perf_sort_1m, 310,215 cycles), and sorted input 3.39 (perf_merge_skewed) | In the stall count of perf_sort_1m the bitonic network refused records in 38,623 cycles, and its scratchpad writes had no line ready in 31,295 cycles against 7,622 cycles of bank refusal. A trial with a third group area for 16-byte slots, so that the writer never waits for merge0 to free an area, passed every test of dv/tests/tests.list and both unit testbenches but gave 3.38 records a cycle in both runs (309,844 and 310,576 cycles), with the writes still idle in 31,256 cycles. The writer's wait for merge0 is therefore not the limit, and the trial was not kept. The refusals at the bitonic network input point at the network and its group queue under top-level traffic. A ring of 16 lines had lowered the sorted, reverse-sorted and all-equal 16-byte merges to 3.55, 3.57 and 3.56 records a cycle |
 | Merge of four key values at 0.81 records a cycle in the merge unit testbench | Few-key input changes leaf often |
 | Bitonic run generator below port rate for 32-byte slots (1.20 records a cycle) and all-equal 80-byte keys (0.11), and run generation of 64-byte string keys at 0.17 records a cycle at the top level (perf_sort_long_keys), where the scan waits on the bitonic network in 866,122 of its cycles | Keys over 8 bytes are sorted one group at a time through the tie-break rounds |
 | A JOIN resumes by building and probing again (a partitioned JOIN partitions again and goes to the saved partition), and a SORT suspended in run generation generates its run again | Only a merge pass saves the position of every run in its continuation |
