@@ -931,8 +931,8 @@ module tb_hjoin;
     eop_seen = 0;
     run_pass(make_cmd(HjoinProbe, JoinInner, builds, 1024, 64'h10_0000), status, probe_cycles);
     rate = real'(out_records.size()) / real'(probe_cycles);
-    $display("PERF %s %0d pairs in %0d cycles, %.2f pairs a cycle", name, out_records.size(),
-             probe_cycles, rate);
+    $display("PERF %s build %0d tuples in %0d cycles, %0d pairs in %0d cycles, %.2f pairs a cycle",
+             name, builds, build_cycles, out_records.size(), probe_cycles, rate);
     check(name, status == StatusOk && same_multiset(out_records, expected, why), why);
     check({name, "_rate"}, rate > 1.0, $sformatf("%.2f pairs a cycle", rate));
   endtask
