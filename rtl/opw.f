@@ -111,12 +111,15 @@ rtl/part/opw_part.sv
 rtl/hjoin/opw_hjoin_pkg.sv
 rtl/hjoin/opw_hjoin_unpack.sv
 rtl/hjoin/opw_hjoin_hash.sv
+rtl/hjoin/opw_hjoin_rdport.sv
+rtl/hjoin/opw_hjoin_build_read.sv
+rtl/hjoin/opw_hjoin_build_slot.sv
+rtl/hjoin/opw_hjoin_build_write.sv
 rtl/hjoin/opw_hjoin_build.sv
 rtl/hjoin/opw_hjoin_bloom.sv
 rtl/hjoin/opw_hjoin_walk.sv
 rtl/hjoin/opw_hjoin_mark.sv
 rtl/hjoin/opw_hjoin_unmatched.sv
-rtl/hjoin/opw_hjoin_rdport.sv
 rtl/hjoin/opw_hjoin_verify.sv
 rtl/hjoin/opw_hjoin_store.sv
 rtl/hjoin/opw_hjoin_rowfetch.sv

@@ -119,6 +119,33 @@ package opw_hjoin_pkg;
   } hj_layout_t;
 
   // ===========================================================================
+  // Build pipeline
+  // ===========================================================================
+
+  localparam int unsigned BuildWindow = 16;  // inserts between read issue and write
+  localparam int unsigned BuildWindowWidth = $clog2(BuildWindow);
+  localparam int unsigned BuildWriteDepth = 3;
+
+  // An insert with both bucket reads issued
+  typedef struct packed {
+    hj_rec_t                     rec;
+    spm_line_t                   line1;
+    spm_line_t                   line2;
+    logic [BuildWindowWidth-1:0] seq;
+    logic [BuildWindowWidth-1:0] window;  // inserts still unwritten at read issue
+  } hj_build_pend_t;
+
+  // Bucket line and chain line writes of one insert
+  typedef struct packed {
+    logic      has_bucket;
+    spm_line_t bucket_line;
+    line_t     bucket_data;
+    logic      has_chain;
+    link_t     chain_link;
+    line_t     chain_data;
+  } hj_build_write_t;
+
+  // ===========================================================================
   // Probe pipeline
   // ===========================================================================
 

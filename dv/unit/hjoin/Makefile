@@ -13,6 +13,9 @@ SOURCES := \
 	$(ROOT)/rtl/hjoin/opw_hjoin_pkg.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_unpack.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_hash.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_build_read.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_build_slot.sv \
+	$(ROOT)/rtl/hjoin/opw_hjoin_build_write.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_build.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_bloom.sv \
 	$(ROOT)/rtl/hjoin/opw_hjoin_walk.sv \
