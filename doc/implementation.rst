@@ -312,8 +312,12 @@ opw_hjoin_probe_emit      119,372   27 (24 32x46, 3 64x64)       +86.1 ps     sy
                                                                               over the limit (section 5.10)
 opw_hjoin_walk            21,050    3 (64x64 register file)      +358.3 ps    synth-unit, with the registered
                                                                               burst address
-opw_hjoin_build           128,502   24 (32x46 register file)     -1,042.7 ps  synth-unit, 51 minutes, over the
-                                                                              limit (section 5.10)
+opw_hjoin_build           128,502   24 (32x46 register file)     -1,042.7 ps  synth-unit, 51 minutes, before the
+                                                                              split into three units (section
+                                                                              5.10)
+opw_hjoin_build_read      not run   \-                           \-           \-
+opw_hjoin_build_slot      not run   \-                           \-           \-
+opw_hjoin_build_write     not run   \-                           \-           \-
 opw_hjoin_store           15,316    none                         +766.7 ps    synth-unit
 opw_hjoin_bloom           21,698    none                         +521.2 ps    synth-unit (one of two halves,
                                                                               section 5.10)
@@ -325,12 +329,13 @@ opw_hjoin_unmatched       18,563    22 (32x46 register file)     +213.6 ps    sy
 
 Before the split of the run generator, its network ``opw_bsort_net`` came to
 66,301 cells with +1,108.8 ps, over the limit. ``opw_cmdq_table``,
-``opw_sched``, ``opw_bsort``, ``opw_norm`` and ``opw_merge_root`` now only
-instantiate layout units. Under the 40,000-cell limit of a layout unit are
-every unit in the table above except ``opw_rd``, ``opw_rd_scan``,
-``opw_wr``, ``opw_merge_root`` and ``opw_part_scatter`` as synthesized, which
-are wrappers of layout units, and the units that the table marks as over the
-limit. The failing setup paths are listed below.
+``opw_sched``, ``opw_bsort``, ``opw_norm``, ``opw_merge_root`` and
+``opw_hjoin_build`` now only instantiate layout units. Under the 40,000-cell
+limit of a layout unit are every unit in the table above except ``opw_rd``,
+``opw_rd_scan``, ``opw_wr``, ``opw_merge_root``, ``opw_part_scatter`` and
+``opw_hjoin_build`` as synthesized, which are wrappers of layout units, the
+units that the table marks as over the limit and the three build units, which
+have not been run. The failing setup paths are listed below.
 
 * ``opw_rd`` and ``opw_rd_readout`` before the change of section 5.4.1: the
   worst path ran through the read-out pick into one unbuffered net with a
@@ -359,8 +364,9 @@ limit. The failing setup paths are listed below.
   multiple that the plan registers in its check step, an assertion checks
   that the two agree, and the scheduler unit testbench (``make -C
   dv/unit/sched run``) gives the same results as before.
-* ``opw_hjoin_build``: from the pending-insert queue through the slot choice
-  of a bucket line to the line write queue, 56 levels (section 5.10).
+* ``opw_hjoin_build`` before its split: from the pending-insert queue through
+  the slot choice of a bucket line to the line write queue, 56 levels (section
+  5.10).
 * ``opw_hjoin_probe_emit`` before the changes of section 5.10: from
   ``join_type_i`` to ``load_ecc_o`` (-353.1 ps), then from ``chain_base_i`` to
   ``chain_rd_req_o`` (-196.6 ps).
@@ -387,7 +393,7 @@ write address and the record queue data of ``opw_filt_eval`` and
 ``opw_part_bank`` (2.8 ps at the fast corner) and ``fetch_ctx_queue_i`` of
 ``opw_cmdq_access`` (6.6 ps at the fast corner). The same holds for the
 row-ID ring data ``list_data_i`` of ``opw_rd_gather`` and for the response
-data of every hash-join read port, in ``opw_hjoin_build``,
+data of every hash-join read port, in ``opw_hjoin_build`` before its split,
 ``opw_hjoin_probe_ports``, ``opw_hjoin_probe_emit``, ``opw_hjoin_rowfetch``
 and ``opw_hjoin_unmatched``, the window data of ``opw_hjoin_probe_read`` and
 the key ring data of ``opw_hjoin_probe_confirm`` (at most 4.9 ps at the slow
@@ -858,10 +864,64 @@ against the chain base while the request waits.
 The hash-join unit testbench (``make -C dv/unit/hjoin test``) gives the same
 101 results and cycle counts after each of these changes.
 
-Three units remain over the limit. ``opw_hjoin_probe_confirm`` (47,936 cells,
-+128.5 ps) holds the long-key ring, the confirm queue and two full-key compare
-ports. ``opw_hjoin_probe_emit`` holds the chain walker, the match-bit marker
-and the full-key compare of chain entries, with the walker alone at 21,050
-cells. ``opw_hjoin_build`` (128,502 cells) fails setup by 1,042.7 ps from the
-pending-insert queue through the slot choice of a bucket line to the line
-write queue, 56 levels deep. None of the three has been split.
+Two probe units remain over the limit. ``opw_hjoin_probe_confirm`` (47,936
+cells, +128.5 ps) holds the long-key ring, the confirm queue and two full-key
+compare ports. ``opw_hjoin_probe_emit`` holds the chain walker, the match-bit
+marker and the full-key compare of chain entries, with the walker alone at
+21,050 cells. Neither has been split.
+
+``opw_hjoin_build`` is a wrapper of three layout units along its pipeline,
+which are listed in the table below.
+
+========================  ==========================================================
+Unit                      Contents
+========================  ==========================================================
+opw_hjoin_build_read      Read issue, the two bucket read ports with their response
+                          queues, and the pending-insert queue
+opw_hjoin_build_slot      Table of bucket lines in flight, slot choice, chain
+                          placement and the cache of four chain lines
+opw_hjoin_build_write     Line write queue, scratchpad and memory line writes, table
+                          initialization and pass control
+========================  ==========================================================
+
+As one unit the build came to 128,502 cells and failed setup by 1,042.7 ps
+from the pending-insert queue through the slot choice of a bucket line to the
+line write queue, 56 levels deep. The slot choice now takes three stages. In
+the lookup stage the head of the pending-insert queue is compared with the
+line numbers of the table, and the entry found is read from one of two
+16-entry register-file copies of the table, one for each candidate bucket. In
+the choice stage the bucket is chosen by occupancy and the tuple is put in its
+lowest free data slot. In the placement stage a tuple for a full bucket is put
+in a chain line, the chain cache is updated and the writes are queued.
+
+An insert in the choice stage takes a line held in the placement stage, or the
+line that the last insert left, ahead of the table entry and the scratchpad
+data. A table entry clears every older entry of its line when it is written,
+so at most one entry matches and no priority pick is needed. Every line carries
+its slot use (which slots hold data and whether slot 3 holds a link), so a
+forwarded line is not decoded again. A full bucket forwarded from the placement
+stage takes its new link from the line that the last insert left, because the
+link is set only in the placement stage. Assertions check that the slot use
+matches the line and that at most one table entry matches.
+
+The hash-join unit testbench (``make -C dv/unit/hjoin test``) gives the same
+114 results after the split. Its build figures before and after the split are
+listed in the table below. The probe figures are unchanged.
+
+=======================================  ==============  ==============
+Case                                     Before split    After split
+=======================================  ==============  ==============
+rate_uniform_small, build of 8,192       11,893 cycles   12,970 cycles
+rate_zipf_small, build of 8,192          12,433 cycles   12,749 cycles
+chain_rate_equal_keys, build of 600      1,080 cycles    1,082 cycles
+memory_chain_bursts, whole join          4,755 cycles    4,688 cycles
+=======================================  ==============  ==============
+
+The equal-key build with its chain on chip takes the two cycles of the added
+stages, and the join with its chain in memory is 67 cycles shorter. The two
+random builds take 9.1 and 2.5 percent more cycles. Their keys come from the
+random stream of the testbench after the functional tests, whose memory model
+draws from the same stream every cycle, so a test that changes length changes
+the keys of every later case. The two runs therefore do not build the same
+keys, and no run on the same keys has been made, so a drop of the build rate
+is not ruled out.
