@@ -315,9 +315,9 @@ opw_hjoin_walk            21,050    3 (64x64 register file)      +358.3 ps    sy
 opw_hjoin_build           128,502   24 (32x46 register file)     -1,042.7 ps  synth-unit, 51 minutes, before the
                                                                               split into three units (section
                                                                               5.10)
-opw_hjoin_build_read      not run   \-                           \-           \-
-opw_hjoin_build_slot      not run   \-                           \-           \-
-opw_hjoin_build_write     not run   \-                           \-           \-
+opw_hjoin_build_read      20,922    24 (32x46 register file)     +412.9 ps    synth-unit
+opw_hjoin_build_slot      39,274    24 (32x46 register file)     +138.3 ps    synth-unit
+opw_hjoin_build_write     17,793    none                         +378.4 ps    synth-unit
 opw_hjoin_store           15,316    none                         +766.7 ps    synth-unit
 opw_hjoin_bloom           21,698    none                         +521.2 ps    synth-unit (one of two halves,
                                                                               section 5.10)
@@ -333,9 +333,9 @@ Before the split of the run generator, its network ``opw_bsort_net`` came to
 ``opw_hjoin_build`` now only instantiate layout units. Under the 40,000-cell
 limit of a layout unit are every unit in the table above except ``opw_rd``,
 ``opw_rd_scan``, ``opw_wr``, ``opw_merge_root``, ``opw_part_scatter`` and
-``opw_hjoin_build`` as synthesized, which are wrappers of layout units, the
-units that the table marks as over the limit and the three build units, which
-have not been run. The failing setup paths are listed below.
+``opw_hjoin_build`` as synthesized, which are wrappers of layout units, and
+the units that the table marks as over the limit. The failing setup paths are
+listed below.
 
 * ``opw_rd`` and ``opw_rd_readout`` before the change of section 5.4.1: the
   worst path ran through the read-out pick into one unbuffered net with a
@@ -393,11 +393,13 @@ write address and the record queue data of ``opw_filt_eval`` and
 ``opw_part_bank`` (2.8 ps at the fast corner) and ``fetch_ctx_queue_i`` of
 ``opw_cmdq_access`` (6.6 ps at the fast corner). The same holds for the
 row-ID ring data ``list_data_i`` of ``opw_rd_gather`` and for the response
-data of every hash-join read port, in ``opw_hjoin_build`` before its split,
+data of every hash-join read port, in ``opw_hjoin_build_read``,
 ``opw_hjoin_probe_ports``, ``opw_hjoin_probe_emit``, ``opw_hjoin_rowfetch``
 and ``opw_hjoin_unmatched``, the window data of ``opw_hjoin_probe_read`` and
 the key ring data of ``opw_hjoin_probe_confirm`` (at most 4.9 ps at the slow
-corner and 12.8 ps at the fast corner). In ``opw_wr_stream`` a strobe flop
+corner and 12.8 ps at the fast corner). In ``opw_hjoin_build_slot`` the slot
+use flops reach the data pins of the table register files and fail hold by
+8.3 ps at the fast corner before placement. In ``opw_wr_stream`` a strobe flop
 reaches the data pin of a beat register file and fails hold by 3.8 ps at the
 fast corner before placement.
 
@@ -893,6 +895,8 @@ line numbers of the table, and the entry found is read from one of two
 the choice stage the bucket is chosen by occupancy and the tuple is put in its
 lowest free data slot. In the placement stage a tuple for a full bucket is put
 in a chain line, the chain cache is updated and the writes are queued.
+``opw_hjoin_build_slot`` now meets setup by 138.3 ps with 19 levels, from the
+placement stage to the write push.
 
 An insert in the choice stage takes a line held in the placement stage, or the
 line that the last insert left, ahead of the table entry and the scratchpad

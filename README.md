@@ -187,7 +187,6 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
 | Layout units over the 40,000-cell limit: opw_merge_fetch (279,445 cells), opw_hjoin_probe_emit (119,372 with its chain walker), opw_merge_refill (101,235) and opw_hjoin_probe_confirm (47,936), and the filter front end and evaluators as a unit (about 301,600 cells in all against the architecture's 20,000) | The merge fetch and refill keep the runs, codes and chunk lists of all 32 leaves in flops, and none of the four units has been split yet (Opuwo-DBA Implementation, sections 5.8 to 5.10). Each filter predicate has its own evaluator with its own beat queue, value window and constants. A pooled filter reached about 262,900 cells but failed setup in its front end and lowered the long-string rate, so it was not taken (section 5.7). After two attempts the filter budget is missed with 301,600 cells as the figure in the design |
 | Negative setup slack after synthesis in opw_merge_fetch (-84.4 ps, from from_memory_i through the leaf pick to pool_pop_leaf_o). The wrappers opw_rd (-2,621.4 ps), opw_rd_scan (-921.6 ps) and opw_wr (-88.5 ps) failed in runs with the hierarchy kept, before their splits, and have not been run again as a whole. The wrapper opw_part_scatter, synthesized whole, fails by 436.7 ps on a path from page_base_i to flush_o that crosses its units | The paths are listed in Opuwo-DBA Implementation, section 4.1.2. Every other synthesized layout unit meets setup, among them opw_rd_gather (+169.6 ps), opw_merge_refill (+17.5 ps), opw_hjoin_probe_emit (+86.1 ps) and opw_sched_plan (+175.5 ps) after their fixes |
-| The build units opw_hjoin_build_read, opw_hjoin_build_slot and opw_hjoin_build_write have no synthesis figure | The build, 128,502 cells with -1,042.7 ps as one unit, was split into these layout units and its slot choice was pipelined over three stages. The new units have not been synthesized, so whether each is under the cell limit and meets setup is not known (Opuwo-DBA Implementation, section 5.10) |
 | The hash-join build of 8,192 random keys in the unit testbench takes 12,970 and 12,749 cycles against 11,893 and 12,433 before the build was split | The keys of these cases depend on the length of the earlier tests, so the runs before and after the split built different keys. No run on the same keys has been made, so a drop of the build rate is not ruled out (Opuwo-DBA Implementation, section 5.10) |
 | opw_sched_route and opw_hjoin as a whole have no synthesis figure | opw_sched_route holds no flop, so the port delays of the shared constraints, which refer to the clock pin of a flop, cannot be applied and its run stops. The whole join stopped in ABC after 25 minutes. The rows of the wrappers opw_rd, opw_rd_scan, opw_wr and opw_merge_root in the synthesis table predate their splits |
 | The full-size `make synth` has not finished | The hierarchical run with merged module copies reached technology mapping at 4.8 GB after 68 minutes and was stopped when the machine ran short of memory (doc/implementation.rst, section 4.1.1). A later run with one core was ended by the kernel's out-of-memory killer in technology mapping after 29 minutes, at 2.9 GB, while several simulator builds ran beside it |
