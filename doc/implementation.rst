@@ -331,8 +331,12 @@ opw_hjoin_probe_beat      14,478    none                         +1,118.3 ps  sy
 opw_hjoin_probe_chain     31,039    32 (24 32x46, 8 64x64)       +608.3 ps    synth-unit
 opw_hjoin_walk            21,050    3 (64x64 register file)      +358.3 ps    synth-unit, with the registered
                                                                               burst address
-opw_hjoin_build           128,502   24 (32x46 register file)     -1,042.7 ps  synth-unit, 51 minutes, over the
-                                                                              limit (section 5.10)
+opw_hjoin_build           128,502   24 (32x46 register file)     -1,042.7 ps  synth-unit, 51 minutes, before the
+                                                                              split into three units (section
+                                                                              5.10)
+opw_hjoin_build_read      20,922    24 (32x46 register file)     +412.9 ps    synth-unit
+opw_hjoin_build_slot      39,274    24 (32x46 register file)     +138.3 ps    synth-unit
+opw_hjoin_build_write     17,793    none                         +378.4 ps    synth-unit
 opw_hjoin_store           15,316    none                         +766.7 ps    synth-unit
 opw_hjoin_bloom           21,698    none                         +521.2 ps    synth-unit (one of two halves,
                                                                               section 5.10)
@@ -345,12 +349,12 @@ opw_hjoin_unmatched       18,563    22 (32x46 register file)     +213.6 ps    sy
 Before the split of the run generator, its network ``opw_bsort_net`` came to
 66,301 cells with +1,108.8 ps, over the limit. ``opw_cmdq_table``,
 ``opw_sched``, ``opw_bsort``, ``opw_norm``, ``opw_merge_root``,
-``opw_merge_refill`` and ``opw_merge_fetch`` now only instantiate layout
-units. Under the 40,000-cell limit of a layout unit are every unit in the table
-above except ``opw_rd``, ``opw_rd_scan``,
-``opw_wr``, ``opw_merge_root``, ``opw_part_scatter``,
-``opw_hjoin_probe_emit``, ``opw_hjoin_probe_confirm``, ``opw_merge_refill`` and
-``opw_merge_fetch`` as synthesized, which are wrappers of layout units, and the
+``opw_merge_refill``, ``opw_merge_fetch`` and ``opw_hjoin_build`` now only
+instantiate layout units. Under the 40,000-cell limit of a layout unit are
+every unit in the table above except ``opw_rd``, ``opw_rd_scan``, ``opw_wr``,
+``opw_merge_root``, ``opw_part_scatter``, ``opw_hjoin_probe_emit``,
+``opw_hjoin_probe_confirm``, ``opw_merge_refill``, ``opw_merge_fetch`` and
+``opw_hjoin_build`` as synthesized, which are wrappers of layout units, and the
 units that the table marks as over the limit. The failing setup paths are
 listed below.
 
@@ -385,8 +389,9 @@ listed below.
   multiple that the plan registers in its check step, an assertion checks
   that the two agree, and the scheduler unit testbench (``make -C
   dv/unit/sched run``) gives the same results as before.
-* ``opw_hjoin_build``: from the pending-insert queue through the slot choice
-  of a bucket line to the line write queue, 56 levels (section 5.10).
+* ``opw_hjoin_build`` before its split: from the pending-insert queue through
+  the slot choice of a bucket line to the line write queue, 56 levels (section
+  5.10).
 * ``opw_hjoin_probe_emit`` before the changes of section 5.10: from
   ``join_type_i`` to ``load_ecc_o`` (-353.1 ps), then from ``chain_base_i`` to
   ``chain_rd_req_o`` (-196.6 ps).
@@ -414,12 +419,14 @@ fast corner),
 ``opw_part_bank`` (2.8 ps at the fast corner) and ``fetch_ctx_queue_i`` of
 ``opw_cmdq_access`` (6.6 ps at the fast corner). The same holds for the
 row-ID ring data ``list_data_i`` of ``opw_rd_gather`` and for the response
-data of every hash-join read port, in ``opw_hjoin_build``,
+data of every hash-join read port, in ``opw_hjoin_build_read``,
 ``opw_hjoin_probe_ports``, ``opw_hjoin_probe_chain``,
 ``opw_hjoin_probe_compare``, ``opw_hjoin_rowfetch`` and
 ``opw_hjoin_unmatched``, the window data of ``opw_hjoin_probe_read`` and the
 key ring data of ``opw_hjoin_probe_issue`` (at most 4.9 ps at the slow
-corner and 12.8 ps at the fast corner). In ``opw_wr_stream`` a strobe flop
+corner and 12.8 ps at the fast corner). In ``opw_hjoin_build_slot`` the slot
+use flops reach the data pins of the table register files and fail hold by
+8.3 ps at the fast corner before placement. In ``opw_wr_stream`` a strobe flop
 reaches the data pin of a beat register file and fails hold by 3.8 ps at the
 fast corner before placement.
 
@@ -1128,9 +1135,63 @@ Run                          Cycles                                Rate
                              4,755 cycles
 ===========================  ====================================  ===================
 
-``opw_hjoin_build`` (128,502 cells) fails setup by 1,042.7 ps from the
-pending-insert queue through the slot choice of a bucket line to the line
-write queue, 56 levels deep, and has not been split.
+``opw_hjoin_build`` is a wrapper of three layout units along its pipeline,
+which are listed in the table below.
+
+========================  ==========================================================
+Unit                      Contents
+========================  ==========================================================
+opw_hjoin_build_read      Read issue, the two bucket read ports with their response
+                          queues, and the pending-insert queue
+opw_hjoin_build_slot      Table of bucket lines in flight, slot choice, chain
+                          placement and the cache of four chain lines
+opw_hjoin_build_write     Line write queue, scratchpad and memory line writes, table
+                          initialization and pass control
+========================  ==========================================================
+
+As one unit the build came to 128,502 cells and failed setup by 1,042.7 ps
+from the pending-insert queue through the slot choice of a bucket line to the
+line write queue, 56 levels deep. The slot choice now takes three stages. In
+the lookup stage the head of the pending-insert queue is compared with the
+line numbers of the table, and the entry found is read from one of two
+16-entry register-file copies of the table, one for each candidate bucket. In
+the choice stage the bucket is chosen by occupancy and the tuple is put in its
+lowest free data slot. In the placement stage a tuple for a full bucket is put
+in a chain line, the chain cache is updated and the writes are queued.
+``opw_hjoin_build_slot`` now meets setup by 138.3 ps with 19 levels, from the
+placement stage to the write push.
+
+An insert in the choice stage takes a line held in the placement stage, or the
+line that the last insert left, ahead of the table entry and the scratchpad
+data. A table entry clears every older entry of its line when it is written,
+so at most one entry matches and no priority pick is needed. Every line carries
+its slot use (which slots hold data and whether slot 3 holds a link), so a
+forwarded line is not decoded again. A full bucket forwarded from the placement
+stage takes its new link from the line that the last insert left, because the
+link is set only in the placement stage. Assertions check that the slot use
+matches the line and that at most one table entry matches.
+
+The hash-join unit testbench (``make -C dv/unit/hjoin test``) gives the same
+114 results after the split. Its build figures before and after the split are
+listed in the table below. The probe figures are unchanged.
+
+=======================================  ==============  ==============
+Case                                     Before split    After split
+=======================================  ==============  ==============
+rate_uniform_small, build of 8,192       11,893 cycles   12,970 cycles
+rate_zipf_small, build of 8,192          12,433 cycles   12,749 cycles
+chain_rate_equal_keys, build of 600      1,080 cycles    1,082 cycles
+memory_chain_bursts, whole join          4,755 cycles    4,688 cycles
+=======================================  ==============  ==============
+
+The equal-key build with its chain on chip takes the two cycles of the added
+stages, and the join with its chain in memory is 67 cycles shorter. The two
+random builds take 9.1 and 2.5 percent more cycles. Their keys come from the
+random stream of the testbench after the functional tests, whose memory model
+draws from the same stream every cycle, so a test that changes length changes
+the keys of every later case. The two runs therefore do not build the same
+keys, and no run on the same keys has been made, so a drop of the build rate
+is not ruled out.
 
 5.10.1 Chain walk in memory
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
