@@ -219,12 +219,12 @@ module opw_tb_top;
                u_dut.u_sched.u_res.front_owner_q, u_dut.u_sched.u_res.hjoin_busy_q,
                u_dut.u_sched.u_res.hjoin_owner_q, u_dut.u_hjoin.pass_q.name());
       $display("STATE [%0d] build %s in %0d/%0d writes %0d chain %0d/%0d owed %0d overflow %0d/%0d memory %0d/%0d",
-               cycle, u_dut.u_hjoin.u_build.phase_q.name(),
+               cycle, u_dut.u_hjoin.u_build.u_write.phase_q.name(),
                u_dut.u_hjoin.u_build.in_valid_i, u_dut.u_hjoin.u_build.in_ready_o,
                u_dut.u_hjoin.u_build.write_count, u_dut.u_hjoin.u_build.chain_wr_req_valid_o,
-               u_dut.u_hjoin.u_build.chain_wr_req_ready_i, u_dut.u_hjoin.u_build.owed_q,
-               u_dut.u_hjoin.u_build.overflow_used_q, u_dut.u_hjoin.u_build.layout_i.overflow_lines,
-               u_dut.u_hjoin.u_build.memory_used_q, u_dut.u_hjoin.u_build.layout_i.memory_lines);
+               u_dut.u_hjoin.u_build.chain_wr_req_ready_i, u_dut.u_hjoin.u_build.u_write.owed_q,
+               u_dut.u_hjoin.u_build.u_slot.overflow_used_q, u_dut.u_hjoin.u_build.layout_i.overflow_lines,
+               u_dut.u_hjoin.u_build.u_slot.memory_used_q, u_dut.u_hjoin.u_build.layout_i.memory_lines);
     end
   end
 
