@@ -1215,3 +1215,9 @@ aligned 1 KiB block and every later one is a whole block. An assertion checks
 that no request leaves its block. The error flag of a memory line is kept in
 its entry and raises ``mem_error_o`` only when the line is used. The walk then
 drains like any other walk that ends.
+
+The walker keeps the line number of that line, and the probe forms its address
+from the chain base, so the error log holds the address of the used line. The
+unmatched pass of a right outer join counts its memory lines as they arrive,
+which is their issue order on read ID 3, and logs the address of a bad line in
+the same way.

@@ -1239,6 +1239,7 @@ Error response on a packet fetch        MEMORY_ERROR        Not launched, no com
 Descriptor or filter check failed       INVALID_DESCRIPTOR  Job ends, address = descriptor_addr
 Scratch region too small                SCRATCH_OVERFLOW    Job ends, address = scratch_base
 Error response on a job read or write   MEMORY_ERROR        Job ends, address = AxADDR of the burst
+Error response on a used chain line     MEMORY_ERROR        Job ends, address = that line (section 12.4)
 Uncorrectable scratchpad error          ECC_ERROR           Job ends, address 0
 Error response on a signal read         MEMORY_ERROR        Barrier ends, address = signal address
 Negative signal                         BARRIER_FAILED      Barrier ends, address = signal address

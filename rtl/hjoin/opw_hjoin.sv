@@ -15,6 +15,7 @@ module opw_hjoin
     output logic               cmd_ready_o,
     output engine_done_t       done_o,
     output logic               done_valid_o,
+    output addr_t              done_addr_o,  // memory error address, with done_o
     input  slot_beat_t         rec_i,
     input  logic               rec_valid_i,
     output logic               rec_ready_o,
@@ -161,10 +162,12 @@ module opw_hjoin
   logic scan_chain_rsp_ready;
   logic unmatched_done;
   status_e unmatched_status;
+  addr_t   unmatched_error_addr;
   logic build_done;
   status_e build_status;
   logic probe_done;
   status_e probe_status;
+  addr_t   probe_error_addr;
   spm_req_t [1:0] fetch_rd_req;
   logic [1:0] fetch_rd_valid;
   slot_beat_t fetch_stream;
@@ -183,6 +186,7 @@ module opw_hjoin
       start_q                <= 1'b0;
       done_valid_o           <= 1'b0;
       done_o                 <= '0;
+      done_addr_o            <= '0;
       unmatched_end_q        <= 1'b0;
       unmatched_end_status_q <= StatusOk;
     end else begin
@@ -219,6 +223,7 @@ module opw_hjoin
             pass_q       <= PassIdle;
             done_valid_o <= 1'b1;
             done_o       <= '{job: cmd_q.job, status: build_status};
+            done_addr_o  <= '0;
           end
         end
         PassProbe: begin
@@ -226,6 +231,7 @@ module opw_hjoin
             pass_q       <= PassIdle;
             done_valid_o <= 1'b1;
             done_o       <= '{job: cmd_q.job, status: probe_status};
+            done_addr_o  <= probe_error_addr;
           end
         end
         default: begin
@@ -237,6 +243,7 @@ module opw_hjoin
             unmatched_end_q <= 1'b0;
             pass_q <= PassIdle;
             done_valid_o <= 1'b1;
+            done_addr_o <= unmatched_error_addr;
             done_o <= '{
                 job: cmd_q.job,
                 status:
@@ -502,6 +509,7 @@ module opw_hjoin
       .in_done_i           (input_done),
       .done_o              (probe_done),
       .status_o            (probe_status),
+      .error_addr_o        (probe_error_addr),
       .stream_o            (probe_stream),
       .stream_valid_o      (probe_stream_valid),
       .stream_ready_i      (stream_ready_i),
@@ -568,6 +576,7 @@ module opw_hjoin
       .kill_i              (kill && pass_q == PassUnmatched),
       .done_o              (unmatched_done),
       .status_o            (unmatched_status),
+      .error_addr_o        (unmatched_error_addr),
       .stream_o            (scan_stream),
       .stream_valid_o      (scan_stream_valid),
       .stream_ready_i      (pass_q == PassUnmatched && (long_keys ? fetch_ready : stream_ready_i)),

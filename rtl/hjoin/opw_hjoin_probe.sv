@@ -30,6 +30,7 @@ module opw_hjoin_probe
     input  logic                          in_done_i,
     output logic                          done_o,
     output status_e                       status_o,
+    output addr_t                         error_addr_o,  // of a used chain line
     output slot_beat_t                    stream_o,
     output logic                          stream_valid_o,
     input  logic                          stream_ready_i,
@@ -228,6 +229,7 @@ module opw_hjoin_probe
   logic mark_flush;
   logic emit_ecc;
   logic walk_mem;
+  ptr_t walk_error_line;
   logic walk_bad;
   logic walk_idle;
   logic out_free;
@@ -268,6 +270,7 @@ module opw_hjoin_probe
       .mark_idle_o         (mark_idle),
       .ecc_error_o         (emit_ecc),
       .mem_error_o         (walk_mem),
+      .mem_error_line_o    (walk_error_line),
       .bad_o               (walk_bad),
       .idle_o              (walk_idle),
       .out_free_o          (out_free),
@@ -377,6 +380,17 @@ module opw_hjoin_probe
   end
 
   assign status_o = status_q;
+
+  // Error address of the chain line whose error ends the probe
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_addr_o <= '0;
+    end else if (start_i) begin
+      error_addr_o <= '0;
+    end else if (running_q && !stop_q && walk_mem) begin
+      error_addr_o <= chain_base_i + addr_t'({walk_error_line, 6'd0});
+    end
+  end
 
 `ifndef SYNTHESIS
   // ===========================================================================

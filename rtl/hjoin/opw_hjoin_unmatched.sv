@@ -21,6 +21,7 @@ module opw_hjoin_unmatched
     input  logic                           kill_i,
     output logic                           done_o,
     output status_e                        status_o,
+    output addr_t                          error_addr_o,  // of a chain line in memory
     output slot_beat_t                     stream_o,
     output logic                           stream_valid_o,
     input  logic                           stream_ready_i,
@@ -240,6 +241,28 @@ module opw_hjoin_unmatched
 
   assign stream_o       = out_q;
   assign stream_valid_o = out_valid_q;
+
+  // ===========================================================================
+  // Error address
+  // ===========================================================================
+
+  // Memory lines are read in order on one read ID, so they arrive in order
+  ptr_t memory_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      memory_taken_q <= '0;
+      error_addr_o   <= '0;
+    end else if (start_i) begin
+      memory_taken_q <= '0;
+      error_addr_o   <= '0;
+    end else if (line_pop && !tag_chip) begin
+      memory_taken_q <= memory_taken_q + 1'b1;
+      if (line_bad && status_q == StatusOk && !rsp_head[1].uncorrectable) begin
+        error_addr_o <= chain_base_i + addr_t'({memory_taken_q, 6'd0});
+      end
+    end
+  end
 
   // ===========================================================================
   // Pass control

@@ -22,6 +22,7 @@ module opw_hjoin_walk
     output logic done_o,
     output logic ecc_error_o,
     output logic mem_error_o,
+    output ptr_t mem_error_line_o,  // valid with mem_error_o
     // matches of the current line
     output logic [63:0] row_o,
     output logic [PosWidth-1:0] pos_o,
@@ -273,6 +274,10 @@ module opw_hjoin_walk
           line: use_request.top.line - ptr_t'(use_beat_q)
       };
   assign head_filled = held_q != '0 && head_arrived;
+  always_ff @(posedge clk_i) begin
+    if (step_done && head.bad) mem_error_line_o <= head_where.line;
+  end
+
   assign head_used = head_filled && expect_valid_q && !draining_q && head_where == expect_q;
   assign head_drop = head_filled && !head_used;
   assign left = head.bad ? '0 : head.match & ~taken_q;

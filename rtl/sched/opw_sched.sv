@@ -83,6 +83,7 @@ module opw_sched
     input  logic                            hjoin_cmd_ready_i,
     input  engine_done_t                    hjoin_done_i,
     input  logic                            hjoin_done_valid_i,
+    input  addr_t                           hjoin_done_addr_i,
     // merge0 and merge1
     output merge_cmd_t     [           1:0] merge_cmd_o,
     output logic           [           1:0] merge_cmd_valid_o,
@@ -475,6 +476,7 @@ module opw_sched
       .part_done_valid_i (part_done_valid_i),
       .hjoin_done_i      (hjoin_done_i),
       .hjoin_done_valid_i(hjoin_done_valid_i),
+      .hjoin_done_addr_i (hjoin_done_addr_i),
       .wr_rsp_valid_i    (wr_rsp_valid_i),
       .wr_rsp_i          (wr_rsp_i),
       .cmpl_rsp_i        (cmpl_rsp_i),

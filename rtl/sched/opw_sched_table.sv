@@ -91,6 +91,7 @@ module opw_sched_table
     input  logic                             part_done_valid_i,
     input  engine_done_t                     hjoin_done_i,
     input  logic                             hjoin_done_valid_i,
+    input  addr_t                            hjoin_done_addr_i,
     input  logic                             wr_rsp_valid_i,
     input  wr_ctrl_rsp_t                     wr_rsp_i,
     input  cmpl_rsp_t                        cmpl_rsp_i,
@@ -351,7 +352,7 @@ module opw_sched_table
           hjoin_done_i.job == job_id_t'(j)) begin
         kill[j]        = 1'b1;
         kill_status[j] = hjoin_done_i.status;
-        kill_addr[j]   = '0;
+        kill_addr[j]   = hjoin_done_addr_i;
       end
     end
   end

@@ -310,6 +310,7 @@ module opw_top
   logic                             hjoin_cmd_ready;
   engine_done_t                     hjoin_done;
   logic                             hjoin_done_valid;
+  addr_t                            hjoin_done_addr;
   slot_beat_t                       join_stream;
   logic                             join_stream_valid;
   spm_req_t                         hjoin_wr_req;
@@ -519,6 +520,7 @@ module opw_top
       .hjoin_cmd_ready_i  (hjoin_cmd_ready),
       .hjoin_done_i       (hjoin_done),
       .hjoin_done_valid_i (hjoin_done_valid),
+      .hjoin_done_addr_i  (hjoin_done_addr),
       .merge_cmd_o        (merge_cmd),
       .merge_cmd_valid_o  (merge_cmd_valid),
       .merge_cmd_ready_i  (merge_cmd_ready),
@@ -996,6 +998,7 @@ module opw_top
       .cmd_ready_o         (hjoin_cmd_ready),
       .done_o              (hjoin_done),
       .done_valid_o        (hjoin_done_valid),
+      .done_addr_o         (hjoin_done_addr),
       .rec_i               (engine_rec),
       .rec_valid_i         (engine_rec_valid[RecToHjoin]),
       .rec_ready_o         (engine_rec_ready[RecToHjoin]),

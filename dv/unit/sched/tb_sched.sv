@@ -171,6 +171,7 @@ module tb_sched;
       .hjoin_cmd_ready_i  (hjoin_cmd_ready),
       .hjoin_done_i       (hjoin_done),
       .hjoin_done_valid_i (hjoin_done_valid),
+      .hjoin_done_addr_i  ('0),
       .merge_cmd_o        (merge_cmd),
       .merge_cmd_valid_o  (merge_cmd_valid),
       .merge_cmd_ready_i  (merge_cmd_ready),
