@@ -224,7 +224,7 @@ opw_sched_seq             18,081    38 (32x46 register file)     +471.4 ps    sy
 opw_sched_stage           18,133    none                         +68.8 ps     synth-unit
 opw_sched_join            26,324    none                         +436.9 ps    synth-unit
 opw_sched_plan            15,333    none                         +175.5 ps    synth-unit
-opw_sched_table           23,357    none                         +565.2 ps    synth-unit
+opw_sched_table           23,942    none                         +566.2 ps    synth-unit
 opw_sched_cmd             36,295    none                         +572.2 ps    synth-unit
 opw_sched_res             11,643    none                         +548.0 ps    synth-unit
 opw_sched_fetch           2,933     8                            +954.5 ps    synth-unit
@@ -239,18 +239,19 @@ opw_rd                    211,378   90                           -2,621.4 ps  sy
 opw_rd_scan               132,021   16                           -921.6 ps    synth-unit with the hierarchy kept,
                                                                               before the scan split and the
                                                                               segment register
-opw_rd_readout            24,379    74                           +189.7 ps    synth-unit
-opw_rd_track              4,874     none                         +574.4 ps    synth-unit
+opw_rd_readout            24,423    74                           +159.6 ps    synth-unit
+opw_rd_track              12,667    none                         +568.1 ps    synth-unit
 opw_rd_scan_seq           11,157    none                         +292.6 ps    synth-unit
 opw_rd_scan_issue         11,820    none                         +55.8 ps     synth-unit
 opw_rd_stripe_issue       16,353    none                         +92.5 ps     synth-unit
 opw_rd_stripe_plan        29,531    none                         +163.4 ps    synth-unit
-opw_rd_deliver_bulk       39,350    none                         +856.4 ps    synth-unit
-opw_rd_deliver            24,389    none                         +724.2 ps    synth-unit
+opw_rd_deliver_bulk       26,807    none                         +860.1 ps    synth-unit
+opw_rd_deliver            24,763    none                         +760.9 ps    synth-unit
 opw_rd_scan_walk          13,326    none                         +185.1 ps    synth-unit
 opw_rd_gather             11,575    8                            +169.6 ps    synth-unit
 opw_rd_extract            36,610    8                            +259.4 ps    synth-unit
-opw_rd_ar                 2,069     none                         +451.8 ps    synth-unit
+opw_rd_ar                 1,627     none                         +403.9 ps    synth-unit
+opw_rd_chain              7,055     12 (32x46 register file)     +700.5 ps    synth-unit
 opw_rd_client             5,126     none                         +640.0 ps    synth-unit
 opw_rd_mul                5,628     none                         +507.4 ps    synth-unit
 opw_wr                    191,770   54                           -88.5 ps     synth-unit with the hierarchy kept,
@@ -329,8 +330,8 @@ opw_hjoin_probe_pick      13,170    none                         +136.3 ps    sy
 opw_hjoin_probe_beat      14,478    none                         +1,118.3 ps  synth-unit (lanes 0 and 1, one of
                                                                               two)
 opw_hjoin_probe_chain     31,039    32 (24 32x46, 8 64x64)       +608.3 ps    synth-unit
-opw_hjoin_walk            21,050    3 (64x64 register file)      +358.3 ps    synth-unit, with the registered
-                                                                              burst address
+opw_hjoin_walk            13,439    16 (128x64 register file)    +289.9 ps    synth-unit, with the ring of 336
+                                                                              lines (section 5.10.1)
 opw_hjoin_build           128,502   24 (32x46 register file)     -1,042.7 ps  synth-unit, 51 minutes, before the
                                                                               split into three units (section
                                                                               5.10)
@@ -343,7 +344,7 @@ opw_hjoin_bloom           21,698    none                         +521.2 ps    sy
 opw_hjoin_hash            16,238    none                         +208.7 ps    synth-unit
 opw_hjoin_unpack          21,490    none                         +279.2 ps    synth-unit
 opw_hjoin_rowfetch        15,213    20 (32x46 register file)     +478.2 ps    synth-unit
-opw_hjoin_unmatched       18,563    22 (32x46 register file)     +213.6 ps    synth-unit
+opw_hjoin_unmatched       19,290    22 (32x46 register file)     +243.6 ps    synth-unit
 ========================  ========  ===========================  ===========  ==================================
 
 Before the split of the run generator, its network ``opw_bsort_net`` came to
@@ -1112,9 +1113,10 @@ result collection of the confirm head.
 Every unit of the two wrappers meets setup at the slow corner as synthesized
 (section 4.1.2). The tightest is ``opw_hjoin_probe_pick`` (+136.3 ps), on the
 port path from ``join_type_i`` through the picks to ``pick_count_o``. The emit
-units come to 94,215 cells in all (the pick unit, two beat units, the walker
-at 21,050 cells from its earlier run and the chain compare), against 119,372
-before. The confirm units come to 47,923 cells, about as before, because the
+units came to 94,215 cells in all at the split (the pick unit, two beat
+units, the walker at 21,050 cells from its earlier run and the chain compare),
+against 119,372 before. With the walker's ring in RAM (section 5.10.1) the
+walker comes to 13,439 cells, so the emit units now come to 86,604. The confirm units come to 47,923 cells, about as before, because the
 split divides the unit without removing logic. The chain compare holds eight
 more 64x64 register files for its key queue.
 
