@@ -187,6 +187,27 @@ other builds. The run therefore gives no cell count, area, macro count or
 slack, and the netlist has not been timed. The per-unit cell counts will come
 from the hierarchical statistics in ``synth_stat.txt`` of the run folder.
 
+A later run, ``make synth NUM_CORES=2`` on the tree before the splits of the
+merge fetch, merge refill and hash-join units, got further. Its steps are
+listed in the table below.
+
+=============================================  ===========  ===========================================
+Step                                           Wall time    Result
+=============================================  ===========  ===========================================
+Elaboration and copy merge (canonicalize)      1.5 min      Peak 0.9 GB
+Coarse and fine passes, flop mapping           48 min       Finished
+ABC of every module (283 runs)                 80 min       Finished
+Netlist clean-up and statistics                not finished Ended by the out-of-memory killer at 6.3 GB
+Netlist timing at WC and BC (OpenROAD)         not run      \-
+=============================================  ===========  ===========================================
+
+The run was ended by the kernel's out-of-memory killer after 2 hours 8
+minutes, in the clean-up pass after ABC, while a CI run and four top-level
+performance runs shared the machine. Two other runs with one and two cores
+were ended the same way in technology mapping. The full-size design therefore
+still has no cell count or slack. A run on an otherwise idle machine needs
+about 6.5 GB at its peak and a little over two hours.
+
 Two earlier attempts were stopped. The first had no copy merge, so all 1,589
 modules would have been mapped. The second, with the merge and
 ``SYNTH_HIERARCHICAL``, reached technology mapping after 30 minutes and was
