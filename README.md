@@ -205,5 +205,5 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | The opw_cmdq pipeline model took 1,339 s, over the 5-minute limit of `make model` | The context read stage added for the RAM-based queue contexts grew the model by 16 percent. The run was made on a loaded machine and was not repeated after the split of opw_cmdq |
 | Mutant M34 of opw_hjoin is waived as equivalent on an argument, not proved, and M31 and M35 are killed only by testbench checks of internal flags during reset | A dsec proof of M34 needs opw_hjoin_probe, and the RAM cut of dv/mutants/prove leaves read data of its walk row buffer undriven there, so the proof could not be run. The faults of M31 and M35 cannot be seen at the ports of their units, and their proofs were not decided (dv/mutants/README.rst, section 4) |
 | The merge mutant rows can run past their 1,900 s limit on a machine loaded with other work | Their quick testbench is built without C++ optimization. In one full run beside other simulations the seven merge rows that start first did not finish their builds within the limit, while on an idle machine at `JOBS=7` the nine rows took 158 s to 263 s each |
-| The CI command would take well over an hour on 2 cores | On 8 cores, with no other work on the machine, `.ci/run` took 35 minutes: lint, the tests and elaboration side by side for 30 minutes (the top-level tests 5,206 s of simulation in an earlier run), then the 32 mutant rows outside the merge unit for 437 s. The nine merge rows took 380 s in a run of their own at the same `JOBS`. The wall limits of dv/tests/tests.list are set at two to three times the times of a run on a loaded machine |
+| The CI command would take well over an hour on 2 cores | On 8 cores `.ci/run` took 41 minutes from a clean clone, while a layout run and, for part of the time, four top-level performance runs shared the machine: lint, the tests and elaboration side by side for about 17 minutes, then all 41 mutant rows in 1,422 s. The wall limits of dv/tests/tests.list are set at two to three times the times of a run on a loaded machine |
 | Coverage and formal targets are not provided | They join CI once every unit runs at the top level |
