@@ -536,6 +536,30 @@ The run gives no route, DRC count or extracted slack yet. The best figure of
 the bank slice is therefore -11.35 ps of setup slack after clock tree
 synthesis, from the second run.
 
+A sixth run, ``make pnr UNIT=opw_spm_bank NUM_CORES=2`` from an empty work
+folder on the same settings, gave the same figures as the fifth up to clock
+tree synthesis (-16.95 ps of setup slack, total -33.4 ps, hold met by
+0.02 ps). Its stages are listed in the table below.
+
+=====================  ===========  ==========================================================
+Stage                  Wall time    Figures
+=====================  ===========  ==========================================================
+Synthesis              1.0 min      15,775 cells and 32 macros
+Floorplan              3.9 min      WC setup +336.9 ps
+Global placement       9.7 min      WC setup -139.0 ps
+Resizing               21.5 min     \-
+Detailed placement     14.6 min     WC setup -69.4 ps
+Clock tree synthesis   29.5 min     WC setup -16.95 ps, total negative slack -33.4 ps
+Global routing         46.5 min     Finished with congestion: 36,805 nets, 1,285,907 um,
+                                    28.8 percent of the resources, 10 overflowed edges
+Repair after routing   not finished Still running when the session ended
+=====================  ===========  ==========================================================
+
+Global routing left 10 overflowed edges to the detailed router, against 14 in
+the second run. The run had not reached detailed routing when the session
+ended, so it gives no DRC count or extracted slack, and the bank slice is
+still not routed.
+
 =====================
 5. Findings
 =====================
