@@ -197,7 +197,7 @@ Step                                           Wall time    Result
 Elaboration and copy merge (canonicalize)      1.5 min      Peak 0.9 GB
 Coarse and fine passes, flop mapping           48 min       Finished
 ABC of every module (283 runs)                 80 min       Finished
-Netlist clean-up and statistics                not finished Ended by the out-of-memory killer at 6.3 GB
+Netlist clean-up and statistics                \-           Not finished, ended by the out-of-memory killer at 6.3 GB
 Netlist timing at WC and BC (OpenROAD)         not run      \-
 =============================================  ===========  ===========================================
 
@@ -546,13 +546,13 @@ Stage                  Wall time    Figures
 =====================  ===========  ==========================================================
 Synthesis              1.0 min      15,775 cells and 32 macros
 Floorplan              3.9 min      WC setup +336.9 ps
-Global placement       9.7 min      WC setup -139.0 ps
+Global placement       10.4 min     WC setup -139.0 ps
 Resizing               21.5 min     \-
 Detailed placement     14.6 min     WC setup -69.4 ps
 Clock tree synthesis   29.5 min     WC setup -16.95 ps, total negative slack -33.4 ps
 Global routing         46.5 min     Finished with congestion: 36,805 nets, 1,285,907 um,
                                     28.8 percent of the resources, 10 overflowed edges
-Repair after routing   not finished Still running when the session ended
+Repair after routing   \-           Not finished, still running when the session ended
 =====================  ===========  ==========================================================
 
 Global routing left 10 overflowed edges to the detailed router, against 14 in
