@@ -7,6 +7,16 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 BUILD     := build
 
+# Every Verilator build goes through ccache where it is installed. The unit
+# testbenches are built without output groups, so a mutant copy compiles only
+# the generated files that its change touches.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE        ?= ccache
+export CCACHE_DIR      ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_BASEDIR  ?= $(CURDIR)
+export CCACHE_MAXSIZE  ?= 4G
+endif
+
 RTL_LIST  := rtl/opw.f
 LIB_LIST  := rtl/opw_lib.f
 WAIVERS   := rtl/lint_waivers.vlt

@@ -2,7 +2,7 @@
 # Makefile : Build and run the run generator unit testbench
 # =============================================================================
 
-ROOT  ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+ROOT  ?= $(dir $(lastword $(MAKEFILE_LIST)))../../..
 BUILD ?= $(ROOT)/build/unit/bsort
 SEED  ?= 1
 
@@ -22,7 +22,7 @@ SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/opw_lib.f)) \
 # Tasks drive the same ports from several processes, hence MULTIDRIVEN.
 # Testbench arithmetic is done on int and narrowed into port fields, hence
 # the width waivers. Remaining testbench warnings are printed but not fatal.
-VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-MULTIDRIVEN -Wno-WIDTHTRUNC \
+VFLAGS := --binary --timing --assert -j 2 --output-groups 0 -Wno-fatal -Wno-MULTIDRIVEN -Wno-WIDTHTRUNC \
           -Wno-WIDTHEXPAND --x-assign unique --x-initial unique --top-module tb_opw_bsort
 
 .PHONY: test build clean

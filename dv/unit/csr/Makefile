@@ -9,8 +9,8 @@ SEED      ?= 1
 
 # File lists are relative to the repository root, where Verilator runs
 SOURCES := rtl/lint_waivers.vlt -f rtl/opw_lib.f \
-           rtl/csr/opw_csr.sv $(ROOT)/dv/unit/csr/opw_csr_tb.sv
-VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+           rtl/csr/opw_csr.sv dv/unit/csr/opw_csr_tb.sv
+VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 --output-groups 0 \
            --top-module opw_csr_tb -o sim
 
 .PHONY: run clean

@@ -47,5 +47,5 @@ build: $(BUILD)/Vtb_hjoin
 
 $(BUILD)/Vtb_hjoin: $(SOURCES) Makefile
 	@mkdir -p $(BUILD)
-	verilator --binary --timing --assert -j 2 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 \
+	verilator --binary --timing --assert -j 2 --output-groups 0 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 \
 		--top-module tb_hjoin -Mdir $(BUILD) -o Vtb_hjoin $(SOURCES)

@@ -9,9 +9,9 @@ SEED      ?= 1
 
 # File lists are relative to the repository root, where Verilator runs
 SOURCES := rtl/lint_waivers.vlt -f rtl/opw_lib.f \
-           $(wildcard $(ROOT)/dv/unit/lib/lib_*.sv) $(ROOT)/dv/unit/lib/opw_lib_tb.sv
-MACROS  := -DOPW_ASAP7_MACROS $(wildcard $(ROOT)/rtl/lib/macros/*.sv)
-VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+           $(patsubst $(ROOT)/%,%,$(wildcard $(ROOT)/dv/unit/lib/lib_*.sv)) dv/unit/lib/opw_lib_tb.sv
+MACROS  := -DOPW_ASAP7_MACROS $(patsubst $(ROOT)/%,%,$(wildcard $(ROOT)/rtl/lib/macros/*.sv))
+VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 --output-groups 0 \
            --top-module opw_lib_tb -o sim
 
 .PHONY: run clean

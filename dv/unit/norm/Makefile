@@ -11,7 +11,7 @@ SEEDS     ?= 1 2
 SOURCES := rtl/lint_waivers.vlt -f rtl/opw_lib.f \
            rtl/norm/opw_norm_pkg.sv rtl/norm/opw_norm_tile.sv rtl/norm/opw_norm_col.sv \
            rtl/norm/opw_norm_key.sv rtl/norm/opw_norm_pack.sv rtl/norm/opw_norm.sv dv/unit/norm/tb_norm.sv
-VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 --output-groups 0 \
            --top-module tb_norm -o sim
 
 .PHONY: run clean

@@ -32,5 +32,5 @@ build: $(BUILD)/Vtb_part
 
 $(BUILD)/Vtb_part: $(SOURCES) Makefile
 	@mkdir -p $(BUILD)
-	verilator --binary --timing --assert -j 2 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 \
+	verilator --binary --timing --assert -j 2 --output-groups 0 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 \
 		--top-module tb_part -Mdir $(BUILD) -o Vtb_part $(SOURCES)

@@ -2,7 +2,7 @@
 # Makefile : Build and run the opw_rd unit testbench
 # =============================================================================
 
-ROOT  ?= $(abspath ../../..)
+ROOT  ?= ../../..
 BUILD ?= $(ROOT)/build/unit_rd
 
 RTL := $(ROOT)/rtl/pkg/opw_pkg.sv \
@@ -32,7 +32,7 @@ RTL := $(ROOT)/rtl/pkg/opw_pkg.sv \
 
 # The testbench drives each client from its own process, so the packed
 # request arrays are written from several blocks
-VFLAGS := --binary -Wno-MULTIDRIVEN --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+VFLAGS := --binary -Wno-MULTIDRIVEN --timing --assert -j 2 --output-groups 0 -Wno-fatal -Wno-lint -Wno-style \
           --x-assign unique --x-initial unique --timescale 1ns/1ps
 
 run: $(BUILD)/Vtb_opw_rd

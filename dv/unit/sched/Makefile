@@ -16,7 +16,7 @@ SOURCES := rtl/lint_waivers.vlt -f rtl/opw_lib.f \
            rtl/sched/opw_sched.sv dv/unit/sched/tb_sched.sv
 PLAN_SOURCES := rtl/lint_waivers.vlt -f rtl/opw_lib.f rtl/sched/opw_sched_pkg.sv \
                 rtl/sched/opw_sched_plan.sv dv/unit/sched/tb_sched_plan.sv
-VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 --output-groups 0 \
            +incdir+dv/unit/sched -o sim
 
 .PHONY: run clean

@@ -2,7 +2,7 @@
 # Makefile : Build and run the opw_wr unit testbench
 # =============================================================================
 
-ROOT  ?= $(abspath ../../..)
+ROOT  ?= ../../..
 BUILD ?= $(ROOT)/build/unit_wr
 
 RTL := $(ROOT)/rtl/pkg/opw_pkg.sv \
@@ -19,7 +19,7 @@ RTL := $(ROOT)/rtl/pkg/opw_pkg.sv \
 
 # The testbench drives each client from its own process, so the packed
 # request arrays are written from several blocks
-VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+VFLAGS := --binary --timing --assert -j 2 --output-groups 0 -Wno-fatal -Wno-lint -Wno-style \
           -Wno-MULTIDRIVEN --x-assign unique --x-initial unique --timescale 1ns/1ps
 
 run: $(BUILD)/Vtb_opw_wr
