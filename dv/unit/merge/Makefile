@@ -40,20 +40,13 @@ SOURCES := \
 test: build
 	$(BUILD)/Vtb_merge +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-# Short set for mutant runs, built without C++ optimization because the build
-# takes most of its time
-quick: $(BUILD)/quick/Vtb_merge
-	$(BUILD)/quick/Vtb_merge +quick +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+# Short set for mutant runs, on the build of the full set
+quick: build
+	$(BUILD)/Vtb_merge +quick +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 build: $(BUILD)/Vtb_merge
 
 $(BUILD)/Vtb_merge: $(SOURCES) Makefile
 	@mkdir -p $(BUILD)
-	verilator --binary --timing --assert -j 2 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 \
+	verilator --binary --timing --assert -j 2 --output-groups 0 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 \
 		--top-module tb_merge -Mdir $(BUILD) -o Vtb_merge $(SOURCES)
-
-$(BUILD)/quick/Vtb_merge: $(SOURCES) Makefile
-	@mkdir -p $(BUILD)/quick
-	verilator --binary --timing --assert -j 2 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O0 \
-		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-		--top-module tb_merge -Mdir $(BUILD)/quick -o Vtb_merge $(SOURCES)
