@@ -22,8 +22,10 @@ C_FILES   := dv/model/opw_model.c dv/tb/opw_tb.c
 C_HEADERS := dv/model/opw_model.h dv/tb/opw_tb.h
 UNIT_DIRS := $(sort $(wildcard dv/unit/*))
 
-# Random initial state at run time needs X values to be randomized at build time
+# Random initial state at run time needs X values to be randomized at build time.
+# The generated model is compiled at -O1, which takes less time than the default -Os.
 VFLAGS := --binary --timing --assert -j $(BUILD_JOBS) --top-module opw_tb_top \
+          -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" \
           --x-assign unique --x-initial unique --timescale 1ns/100ps \
           -Wno-fatal -Wno-lint -Wno-style \
           +incdir+dv/tests -Mdir $(OBJ) -o Vopw_tb_top \
