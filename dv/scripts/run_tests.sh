@@ -56,33 +56,24 @@ run_one() {
   fi
 }
 
-# Top-level tests, JOBS at a time
+# Top-level tests, JOBS at a time and the longest time limits first, so that
+# no long test is left running alone at the end. Reports keep the list order.
 names=()
-while read -r name seconds plusargs; do
-  [ -z "$name" ] && continue
-  case "$name" in \#*) continue ;; esac
+while read -r name _; do
   names+=("$name")
   rm -f "$log_dir/$name.verdict"
-  [ -x "$sim" ] || continue
+done < <(grep -vE '^[[:space:]]*(#|$)' "$list")
+
+while read -r name seconds plusargs; do
+  [ -x "$sim" ] || break
   while [ "$(jobs -rp | wc -l)" -ge "${JOBS:-2}" ]; do
     wait -n
   done
   run_one "$name" "${seconds:-300}" "$plusargs" &
-done <"$list"
-wait
+done < <(grep -vE '^[[:space:]]*(#|$)' "$list" | sort -s -k2,2nr)
 
-for name in "${names[@]}"; do
-  if [ ! -x "$sim" ]; then
-    report "$name" FAIL "simulator not built"
-  elif [ -f "$log_dir/$name.verdict" ]; then
-    read -r status detail <"$log_dir/$name.verdict"
-    report "$name" "$status" "$detail"
-  else
-    report "$name" FAIL "no verdict"
-  fi
-done
-
-# Unit testbenches, each through its own Makefile or run script, JOBS at a time
+# Unit testbenches, each through its own Makefile or run script, in the same
+# pool as the top-level tests
 run_unit() {
   local dir=$1 log=$2 rc
   if [ -x "$dir/run" ]; then
@@ -110,6 +101,17 @@ for dir in "${unit_dirs[@]}"; do
   run_unit "$dir" "$log" &
 done
 wait
+
+for name in "${names[@]}"; do
+  if [ ! -x "$sim" ]; then
+    report "$name" FAIL "simulator not built"
+  elif [ -f "$log_dir/$name.verdict" ]; then
+    read -r status detail <"$log_dir/$name.verdict"
+    report "$name" "$status" "$detail"
+  else
+    report "$name" FAIL "no verdict"
+  fi
+done
 
 for dir in "${unit_dirs[@]}"; do
   name="unit_$(basename "$dir")"
