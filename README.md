@@ -137,11 +137,17 @@ machine ran out of memory.
     make -j3 -O lint test elab && make mutants
 
 `make test` builds the top-level Verilator model once, generates the test tables
-with NumPy, runs every test of dv/tests/tests.list and then every unit testbench
-under dv/unit/. It prints one line per test and closes with a line of the form
+with NumPy, and runs every test of dv/tests/tests.list and every unit testbench
+under dv/unit/ in one pool, the tests with the longest time limits first. It
+prints one line per test in list order and closes with a line of the form
 `N passed, N failed`. Tests listed in dv/tests/known_issues.list are run and
 reported as KNOWN, and they do not fail the target. A missing tool or file, a
 crash or a time-out counts as a failure.
+
+Every Verilator build of the make targets goes through ccache when it is
+installed, with its cache in build/ccache. The unit testbenches are built
+without Verilator's output groups, so a mutant copy recompiles only the
+generated files that its fault changes.
 
 The other test targets are listed below.
 
