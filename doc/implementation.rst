@@ -204,9 +204,52 @@ Netlist timing at WC and BC (OpenROAD)         not run      \-
 The run was ended by the kernel's out-of-memory killer after 2 hours 8
 minutes, in the clean-up pass after ABC, while a CI run and four top-level
 performance runs shared the machine. Two other runs with one and two cores
-were ended the same way in technology mapping. The full-size design therefore
-still has no cell count or slack. A run on an otherwise idle machine needs
-about 6.5 GB at its peak and a little over two hours.
+were ended the same way in technology mapping.
+
+The sixth run, ``make synth`` on the tree with every split of section 4.1.2,
+finished. Its steps are listed in the table below.
+
+=============================================  ===========  ===========================================
+Step                                           Wall time    Result
+=============================================  ===========  ===========================================
+Elaboration and copy merge (canonicalize)      0.7 min      Peak 0.9 GB
+Synthesis up to the netlist, ABC included      72.5 min     Peak 5.9 GB, ABC 2,745 s of it
+Netlist database (OpenROAD)                    3.9 min      Peak 18.9 GB
+Netlist timing at WC and BC (OpenROAD)         about 12 min Peak about 15 GB
+=============================================  ===========  ===========================================
+
+The full-size design maps to the figures in the table below, which come from
+``synth_summary.txt`` of the run folder.
+
+=====================  ================================================================
+Item                   Figure
+=====================  ================================================================
+Standard cells         4,692,318 (612,529 um2)
+Macros                 1,684 (1,163,037 um2): 256 of 2048x39, 794 of 128x64, 572 of
+                       32x46 and 62 of 64x64
+WC setup               -113,266.2 ps, from the reset synchronizer through one inverter
+                       with a fanout of 59,333 to a flop of ``opw_merge_out``
+WC hold                +37.7 ps
+BC setup               -46,314.3 ps, the same reset net
+BC hold                -12.0 ps, a read response of the scratchpad into a register file
+                       of the probe ports, which the hold repair after clock tree
+                       synthesis handles
+=====================  ================================================================
+
+The synthesized netlist is not buffered across the module boundaries that the
+hierarchical run keeps, so a net that leaves a module and reaches many flops
+in others is driven by one small cell. The reset net of ``opw_rst_sync``
+reaches every flop of the design and sets the worst slack. A second timing run
+of the same netlist, made for diagnosis only with the paths from the
+synchronizer left out, gives -3,922.2 ps. Its worst path runs from the kill
+mask of ``opw_sched_table`` through the flush of the ``opw_merge`` wrapper,
+which one cell drives into 680 loads in the merge layout units, and the 400
+worst endpoints all fail. Both are nets that cross the hierarchy with a high
+fanout. The layout flow buffers them after placement, but before that the
+design does not meet setup at full size. The design change that would time at
+synthesis is a registered copy of the reset and of each wrapper's flush inside
+every layout unit, which moves each such net into one unit's own netlist. It
+has not been made.
 
 Two earlier attempts were stopped. The first had no copy merge, so all 1,589
 modules would have been mapped. The second, with the merge and
