@@ -623,9 +623,21 @@ context one cycle later than before. The plan registers the slot multiple
 before it forms the row products.
 
 The write DMA ``opw_wr`` is split the same way into four record streams
-(``opw_wr_stream``), three control client queues (``opw_wr_ctrl``), the burst
-client (``opw_wr_burst``) and the port unit (``opw_wr_port``) that holds the
-AW and W issue, the B routing and the release fence.
+(``opw_wr_stream``), two control client queues (``opw_wr_ctrl``), the chain
+writer queue (``opw_wr_chain``), the burst client (``opw_wr_burst``) and the
+port unit (``opw_wr_port``) that holds the AW and W issue, the B routing and
+the release fence.
+
+The chain writer queue takes one chain line a cycle from the hash-join build
+and gathers lines at consecutive addresses of one job into a burst of up to 16
+beats that never starts a line on a new 4 KiB page. The line data wait in a
+16-entry FIFO in RAM and leave as W beats once their burst is granted. The
+burst being formed is offered to the port only when it holds 16 lines or when
+no line has arrived for 8 cycles. A burst offered at once would leave with a
+single line whenever a B response frees a slot, so under a steady stream of
+lines the bursts would stay short. At most 16 chain bursts are on the port.
+The B response of a burst answers each of its lines in turn with the burst's
+error, and the release fence takes back all of its lines at once.
 
 5.4 Read DMA units
 ------------------

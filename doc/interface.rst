@@ -1390,7 +1390,9 @@ are dropped, and the chain bursts already issued drain on ID 3 and are
 dropped. AWID values are chosen by the block, and the memory may return B
 responses of different IDs in any order. Writes with the same AWID must be
 performed by the memory in issue order. The chain writer of a hash join uses one AWID
-and writes each chain line once (section 12.4).
+and writes each chain line once (section 12.4). Chain lines at consecutive
+addresses can leave in one burst of up to 16 beats, and at most 16 chain
+bursts are outstanding.
 
 =====================
 17. Performance

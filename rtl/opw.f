@@ -56,6 +56,7 @@ rtl/rd/opw_rd_stripe_plan.sv
 rtl/rd/opw_rd_track.sv
 rtl/wr/opw_wr.sv
 rtl/wr/opw_wr_burst.sv
+rtl/wr/opw_wr_chain.sv
 rtl/wr/opw_wr_ctrl.sv
 rtl/wr/opw_wr_port.sv
 rtl/wr/opw_wr_port_err.sv

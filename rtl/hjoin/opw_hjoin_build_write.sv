@@ -48,7 +48,7 @@ module opw_hjoin_build_write
     output logic                              chain_wr_rsp_ready_o
 );
 
-  localparam int unsigned OwedWidth = 6;
+  localparam int unsigned OwedWidth = $clog2(WrChainLines + 1);
 
   /* verilator lint_off PINCONNECTEMPTY */
 

@@ -471,7 +471,8 @@ package opw_pkg;
   // cmdq, sched and chain writer, with the writes each may have unanswered
   localparam int unsigned WrCtrlClients = 3;
   localparam int unsigned WrCtrlOwed    = 4;
-  localparam int unsigned WrChainOwed   = 16;
+  localparam int unsigned WrChainOwed   = 16;  // bursts of up to 16 lines
+  localparam int unsigned WrChainLines  = (WrChainOwed + 1) * MaxBurstBeats;  // lines unanswered
 
   // Issued control write awaiting its B response
   typedef struct packed {

@@ -155,11 +155,9 @@ module opw_wr
   assign ctrl_rsp_ready[1] = sched_rsp_ready_i;
   assign ctrl_rsp_ready[2] = chain_rsp_ready_i;
 
-  // The chain writer is the last client. It gets more writes in flight,
-  // because a build that spills writes one chain line after another.
-  for (genvar c = 0; c < WrCtrlClients; c++) begin : g_ctrl
+  for (genvar c = 0; c < WrCtrlClients - 1; c++) begin : g_ctrl
     opw_wr_ctrl #(
-        .Owed((c == WrCtrlClients - 1) ? WrChainOwed : WrCtrlOwed)
+        .Owed(WrCtrlOwed)
     ) u_ctrl (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
@@ -180,6 +178,43 @@ module opw_wr
         .b_error_i       (b_error)
     );
   end
+
+  // The chain writer is the last client. A build that spills writes one chain
+  // line after another, so its lines leave as bursts.
+  logic [4:0] chain_beats;
+  logic [4:0] chain_b_beats;
+  beat_t      chain_beat;
+  strb_t      chain_beat_strb;
+  logic       chain_beat_valid;
+  logic       chain_beat_pop;
+
+  opw_wr_chain #(
+      .Owed(WrChainOwed)
+  ) u_chain (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_i           (ctrl_req[WrCtrlClients-1]),
+      .req_valid_i     (ctrl_req_valid[WrCtrlClients-1]),
+      .req_ready_o     (ctrl_req_ready[WrCtrlClients-1]),
+      .rsp_o           (ctrl_rsp[WrCtrlClients-1]),
+      .rsp_valid_o     (ctrl_rsp_valid[WrCtrlClients-1]),
+      .rsp_ready_i     (ctrl_rsp_ready[WrCtrlClients-1]),
+      .accept_job_o    (ctrl_accept_job[WrCtrlClients-1]),
+      .accept_counted_o(ctrl_counted[WrCtrlClients-1]),
+      .head_o          (ctrl_head[WrCtrlClients-1]),
+      .head_beats_o    (chain_beats),
+      .head_valid_o    (ctrl_head_valid[WrCtrlClients-1]),
+      .pop_i           (ctrl_pop[WrCtrlClients-1]),
+      .meta_ready_o    (ctrl_meta_ready[WrCtrlClients-1]),
+      .beat_o          (chain_beat),
+      .beat_strb_o     (chain_beat_strb),
+      .beat_valid_o    (chain_beat_valid),
+      .beat_pop_i      (chain_beat_pop),
+      .meta_o          (ctrl_meta[WrCtrlClients-1]),
+      .meta_beats_o    (chain_b_beats),
+      .b_pop_i         (ctrl_b_pop[WrCtrlClients-1]),
+      .b_error_i       (b_error)
+  );
 
   // ===========================================================================
   // Burst client
@@ -254,6 +289,12 @@ module opw_wr
       .ctrl_b_pop_o        (ctrl_b_pop),
       .ctrl_counted_i      (ctrl_counted),
       .ctrl_accept_job_i   (ctrl_accept_job),
+      .chain_beats_i       (chain_beats),
+      .chain_b_beats_i     (chain_b_beats),
+      .chain_beat_i        (chain_beat),
+      .chain_beat_strb_i   (chain_beat_strb),
+      .chain_beat_valid_i  (chain_beat_valid),
+      .chain_beat_pop_o    (chain_beat_pop),
       .burst_head_i        (burst_head),
       .burst_head_valid_i  (burst_head_valid),
       .burst_pop_o         (burst_pop),

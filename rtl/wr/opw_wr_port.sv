@@ -44,6 +44,13 @@ module opw_wr_port
     output logic          [WrCtrlClients-1:0]      ctrl_b_pop_o,
     input  logic          [WrCtrlClients-1:0]      ctrl_counted_i,
     input  job_id_t       [WrCtrlClients-1:0]      ctrl_accept_job_i,
+    // bursts and beats of the chain writer, the last control client
+    input  logic          [              4:0]      chain_beats_i,
+    input  logic          [              4:0]      chain_b_beats_i,
+    input  beat_t                                  chain_beat_i,
+    input  strb_t                                  chain_beat_strb_i,
+    input  logic                                   chain_beat_valid_i,
+    output logic                                   chain_beat_pop_o,
     // burst client queues
     input  wr_burst_t                              burst_head_i,
     input  logic                                   burst_head_valid_i,
@@ -76,11 +83,12 @@ module opw_wr_port
   // One AXI ID a source: streams 0 to 3, cmdq, sched, chain, completion, burst
   localparam int unsigned NumCtrl = WrCtrlClients;
   localparam int unsigned SrcCtrl0 = NumStreams;
+  localparam int unsigned SrcChain = NumStreams + NumCtrl - 1;
   localparam int unsigned SrcCmpl = NumStreams + NumCtrl;
   localparam int unsigned SrcBurst = SrcCmpl + 1;
   localparam int unsigned NumSrc = SrcBurst + 1;
   localparam int unsigned SrcWidth = 4;
-  localparam int unsigned CtrlOwed = (NumCtrl - 1) * WrCtrlOwed + WrChainOwed;
+  localparam int unsigned CtrlOwed = (NumCtrl - 1) * WrCtrlOwed + WrChainLines;
   localparam int unsigned BurstQueue = 2;
   localparam int unsigned OutWidth = $clog2(Cfg.WrOutstanding + 1);
   localparam int unsigned PendWidth = $clog2(CtrlOwed + Cfg.WrOutstanding + BurstQueue + 2);
@@ -270,6 +278,7 @@ module opw_wr_port
   logic                   grant_is_stream;
   logic                   grant_is_burst;
   logic                   grant_is_single;
+  logic                   grant_is_chain;
   logic    [         4:0] grant_beats;
 
   assign space = (32'(out_q) < Cfg.WrOutstanding) && worder_ready;
@@ -279,6 +288,7 @@ module opw_wr_port
     for (int c = 0; c < NumCtrl; c++) begin
       src_ok[SrcCtrl0+c] = ctrl_head_valid[c] && space && single_ready && cm_ready[c];
     end
+    src_ok[SrcChain] = ctrl_head_valid[NumCtrl-1] && space && cm_ready[NumCtrl-1];
     src_ok[SrcCmpl]  = cmpl_ok && space && single_ready && cmeta_ready;
     src_ok[SrcBurst] = burst_head_valid && space && bmeta_ready;
   end
@@ -288,7 +298,8 @@ module opw_wr_port
   assign grant           = aw_load && (src_ok != '0);
   assign grant_is_stream = (32'(src_pick) < NumStreams);
   assign grant_is_burst  = (src_pick == src_t'(SrcBurst));
-  assign grant_is_single = !grant_is_stream && !grant_is_burst;
+  assign grant_is_chain  = (src_pick == src_t'(SrcChain));
+  assign grant_is_single = !grant_is_stream && !grant_is_burst && !grant_is_chain;
   assign cmpl_issue      = grant && (src_pick == src_t'(SrcCmpl));
   assign burst_pop       = grant && grant_is_burst;
 
@@ -313,6 +324,11 @@ module opw_wr_port
       grant_ax.addr = cmpl_q.addr;
       grant_ax.user = cmpl_q.pasid;
       grant_single  = '{data: beat_t'(cmpl_q.record), strb: '1};
+    end else if (grant_is_chain) begin
+      grant_ax.addr = ctrl_head[NumCtrl-1].addr;
+      grant_ax.len  = 8'(chain_beats_i - 5'd1);
+      grant_ax.user = ctrl_head[NumCtrl-1].pasid;
+      grant_beats   = chain_beats_i;
     end else begin
       grant_ax.addr = ctrl_head[src_pick-src_t'(SrcCtrl0)].addr;
       grant_ax.user = ctrl_head[src_pick-src_t'(SrcCtrl0)].pasid;
@@ -376,6 +392,10 @@ module opw_wr_port
       .burst_beat_i      (burst_w_head),
       .burst_beat_valid_i(burst_w_valid),
       .burst_beat_pop_o  (burst_w_pop),
+      .chain_beat_i      (chain_beat_i),
+      .chain_beat_strb_i (chain_beat_strb_i),
+      .chain_beat_valid_i(chain_beat_valid_i),
+      .chain_beat_pop_o  (chain_beat_pop_o),
       .w_o               (w_o),
       .w_valid_o         (w_valid_o),
       .w_ready_i         (w_ready_i),
@@ -458,15 +478,19 @@ module opw_wr_port
     end
   end
 
-  // Outstanding bursts and per-job control writes
-  logic [MaxJobs-1:0] job_dec;
+  // Outstanding bursts and per-job control writes. Control writes are
+  // counted a line each, so a chain burst returns all of its lines at once.
+  logic [MaxJobs-1:0][4:0] job_dec;
 
   always_comb begin
     job_dec = '0;
-    for (int c = 0; c < NumCtrl; c++) begin
-      if (cm_pop[c] && cm_head[c].job_write) job_dec[cm_head[c].job] = 1'b1;
+    for (int c = 0; c < NumCtrl - 1; c++) begin
+      if (cm_pop[c] && cm_head[c].job_write) job_dec[cm_head[c].job] = 5'd1;
     end
-    if (bmeta_pop) job_dec[bmeta_head] = 1'b1;
+    if (cm_pop[NumCtrl-1] && cm_head[NumCtrl-1].job_write) begin
+      job_dec[cm_head[NumCtrl-1].job] = chain_b_beats_i;
+    end
+    if (bmeta_pop) job_dec[bmeta_head] = 5'd1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -533,6 +557,10 @@ module opw_wr_port
 
   b_known_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_take |-> 32'(b_i.id) < NumSrc);
+
+  chain_burst_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant && grant_is_chain |-> chain_beats_i != '0 && 32'(chain_beats_i) <= MaxBurstBeats);
 
   cmpl_fenced :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

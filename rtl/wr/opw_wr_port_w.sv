@@ -27,6 +27,10 @@ module opw_wr_port_w
     input  wr_beat_t                  burst_beat_i,
     input  logic                      burst_beat_valid_i,
     output logic                      burst_beat_pop_o,
+    input  beat_t                     chain_beat_i,
+    input  strb_t                     chain_beat_strb_i,
+    input  logic                      chain_beat_valid_i,
+    output logic                      chain_beat_pop_o,
     // AXI4 W channel
     output axi_w_t                    w_o,
     output logic                      w_valid_o,
@@ -34,6 +38,7 @@ module opw_wr_port_w
     output logic                      beat_o
 );
 
+  localparam int unsigned SrcChain = NumStreams + WrCtrlClients - 1;
   localparam int unsigned SrcBurst = NumStreams + WrCtrlClients + 1;
 
   typedef logic [SrcWidth-1:0] src_t;
@@ -58,6 +63,7 @@ module opw_wr_port_w
   logic          w_last;
   logic          w_from_stream;
   logic          w_from_burst;
+  logic          w_from_chain;
   axi_w_t        w_q;
   logic          w_valid_q;
   logic    [1:0] w_stream;
@@ -98,6 +104,7 @@ module opw_wr_port_w
   assign w_stream      = worder_head.source[1:0];
   assign w_from_stream = (32'(worder_head.source) < NumStreams);
   assign w_from_burst  = (worder_head.source == src_t'(SrcBurst));
+  assign w_from_chain  = (worder_head.source == src_t'(SrcChain));
   assign w_load        = !w_valid_q || w_ready_i;
   assign w_last        = (w_index_q == worder_head.beats - 5'd1);
 
@@ -105,12 +112,14 @@ module opw_wr_port_w
     w_have = single_valid;
     if (w_from_stream) w_have = stream_wvalid_i[w_stream];
     else if (w_from_burst) w_have = burst_beat_valid_i;
+    else if (w_from_chain) w_have = chain_beat_valid_i;
     w_have = w_have && worder_valid;
   end
 
   assign worder_pop       = w_load && w_have && w_last;
-  assign single_pop       = w_load && w_have && !w_from_stream && !w_from_burst;
+  assign single_pop       = w_load && w_have && !w_from_stream && !w_from_burst && !w_from_chain;
   assign burst_beat_pop_o = w_load && w_have && w_from_burst;
+  assign chain_beat_pop_o = w_load && w_have && w_from_chain;
 
   always_comb begin
     stream_wtake_o = '0;
@@ -133,6 +142,8 @@ module opw_wr_port_w
         w_q <= '{data: stream_wdata_i[w_stream], strb: stream_wstrb_i[w_stream], last: w_last};
       end else if (w_from_burst) begin
         w_q <= '{data: burst_beat_i.data, strb: burst_beat_i.strb, last: w_last};
+      end else if (w_from_chain) begin
+        w_q <= '{data: chain_beat_i, strb: chain_beat_strb_i, last: w_last};
       end else begin
         w_q <= '{data: single_head.data, strb: single_head.strb, last: 1'b1};
       end

@@ -11,6 +11,7 @@ RTL := $(ROOT)/rtl/pkg/opw_pkg.sv \
        $(ROOT)/rtl/lib/opw_err_pick.sv \
        $(ROOT)/rtl/wr/opw_wr_stream.sv \
        $(ROOT)/rtl/wr/opw_wr_ctrl.sv \
+       $(ROOT)/rtl/wr/opw_wr_chain.sv \
        $(ROOT)/rtl/wr/opw_wr_burst.sv \
        $(ROOT)/rtl/wr/opw_wr_port_w.sv \
        $(ROOT)/rtl/wr/opw_wr_port_err.sv \

@@ -231,6 +231,14 @@ module tb_opw_wr;
           open_by_job[n.job]++;
         end else if (aw.id < 7) begin
           n.job = ctrl_job_q[aw.id-4].pop_front();
+          if (aw.id != 6 && aw.len != 0) fail("control write of more than one beat");
+          for (int x = 0; x < int'(aw.len); x++) begin
+            if (ctrl_job_q[aw.id-4].pop_front() != n.job) fail("chain burst of two jobs");
+          end
+          if (aw.id == 6) begin
+            chain_aws++;
+            chain_aw_addr.push_back(aw.addr);
+          end
         end else if (aw.id == 8) begin
           n.job = burst_job_q.pop_front();
           if (aw.addr != burst_addr_q.pop_front()) fail("burst client AW out of order");
@@ -238,6 +246,8 @@ module tb_opw_wr;
           fail($sformatf("unknown AWID %0d", aw.id));
         end
         b_job_by_id[aw.id].push_back(n.job);
+        // Control writes are counted a line each, every other write a burst each
+        b_lines_by_id[aw.id].push_back((aw.id >= NumStreams && aw.id < 7) ? int'(aw.len) + 1 : 1);
         if (aw.id == 7) begin
           if (open_by_job[cmpl_job_now] > late_by_job[cmpl_job_now]) begin
             fail($sformatf(
@@ -277,6 +287,9 @@ module tb_opw_wr;
         if (d.last != (aw_queue[k].got == int'(aw_queue[k].ax.len))) fail("WLAST misplaced");
         aw_queue[k].got++;
         if (aw_queue[k].got > int'(aw_queue[k].ax.len)) begin
+          if (aw_queue[k].ax.id == 6) begin
+            repeat (int'(aw_queue[k].ax.len) + 1) chain_bad_q.push_back(aw_queue[k].bad);
+          end
           b_pending.push_back('{aw_queue[k].ax.id, aw_queue[k].bad,
                               cycle + latency + $urandom_range(jitter), aw_queue[k].ax.addr});
         end
@@ -313,6 +326,12 @@ module tb_opw_wr;
 
   // B responses return per ID in order; the job of each is kept the same way
   int b_job_by_id[16][$];
+  int b_lines_by_id[16][$];
+
+  // Chain writer bursts, and the error of each line's burst in line order
+  int chain_aws = 0;
+  addr_t chain_aw_addr[$];
+  bit chain_bad_q[$];
   int cmpl_job_now = 0;
   bit cmpl_pending = 0;
 
@@ -326,8 +345,10 @@ module tb_opw_wr;
   function automatic void b_job_out(axi_id_t id, bit bad, addr_t a);
     if (b_job_by_id[id].size() != 0) begin
       int j;
+      int lines;
       j = b_job_by_id[id].pop_front();
-      if (j >= 0) open_by_job[j]--;
+      lines = b_lines_by_id[id].pop_front();
+      if (j >= 0) open_by_job[j] -= lines;
       if (j >= 0 && bad && !first_bad_seen[j]) begin
         first_bad_seen[j] = 1'b1;
         first_bad_addr[j] = a;
@@ -543,9 +564,18 @@ module tb_opw_wr;
           creq_valid[c] <= 1'b0;
         end
         if (crsp_valid[c] && crsp_ready[c]) begin
-          if (ctrl_rsp_exp[c].size() == 0) fail("control response without request");
-          else if (crsp[c] != ctrl_rsp_exp[c].pop_front())
-            fail($sformatf("control %0d response", c));
+          if (ctrl_rsp_exp[c].size() == 0) begin
+            fail("control response without request");
+          end else begin
+            wr_ctrl_rsp_t e;
+            e = ctrl_rsp_exp[c].pop_front();
+            // A chain line answers with the error of the burst that carried it
+            if (c == 2) begin
+              if (chain_bad_q.size() == 0) fail("chain response before its burst's B");
+              else e.error = chain_bad_q.pop_front();
+            end
+            if (crsp[c] != e) fail($sformatf("control %0d response", c));
+          end
           ctrl_done[c]++;
         end
         crsp_ready[c] <= chance(80);
@@ -772,6 +802,10 @@ module tb_opw_wr;
       ctrl_done[c] = 0;
     end
     foreach (b_job_by_id[i]) b_job_by_id[i].delete();
+    foreach (b_lines_by_id[i]) b_lines_by_id[i].delete();
+    chain_aw_addr.delete();
+    chain_bad_q.delete();
+    chain_aws = 0;
     ctrl_exp.delete();
     foreach (first_bad_seen[j]) first_bad_seen[j] = 1'b0;
     burst_todo.delete();
@@ -981,6 +1015,79 @@ module tb_opw_wr;
     check_busy = 1'b0;
     latency = 20;
     jitter = 30;
+    finish_test();
+  endtask
+
+  // Chain lines at consecutive addresses leave as bursts that stop at each
+  // 4 KiB page, and an error response answers every line of its burst
+  function automatic wr_ctrl_req_t chain_line(addr_t a, int job);
+    wr_ctrl_req_t q;
+    q = '0;
+    q.addr = a;
+    for (int x = 0; x < 16; x++) q.data[32*x+:32] = $urandom;
+    q.strb = '1;
+    q.pasid = a[59:40];
+    q.job = job_id_t'(job);
+    q.job_write = 1'b1;
+    for (int x = 0; x < 64; x++) ctrl_exp[q.addr+longint'(x)] = q.data[8*x+:8];
+    return q;
+  endfunction
+
+  task automatic test_chain_bursts();
+    addr_t base;
+    addr_t bad;
+    addr_t bad_burst;
+    int lines;
+    int seen;
+    longint unsigned start;
+    current = "test_wr_chain_bursts";
+    latency = 300;
+    jitter = 0;
+    stall_pct = 5;
+    do_reset();
+    lines = 1000;
+    base = 64'h0070_0000_0000 + 40 * 64;
+    for (int i = 0; i < lines; i++) ctrl_todo[2].push_back(chain_line(base + longint'(i) * 64, 3));
+    start = cycle;
+    while (ctrl_todo[2].size() + ctrl_rsp_exp[2].size() != 0) @(posedge clk);
+    $display("chain write rate: %0.3f lines/cycle (%0d lines in %0d bursts, %0d cycles, B latency %0d)",
+             real'(lines) / real'(cycle - start), lines, chain_aws, cycle - start, latency);
+    if (chain_aws * 4 > lines) fail($sformatf("%0d bursts for %0d consecutive lines", chain_aws, lines));
+    foreach (chain_aw_addr[i]) begin
+      if (chain_aw_addr[i] < base || chain_aw_addr[i] >= base + longint'(lines) * 64) begin
+        fail($sformatf("chain burst at %h outside the lines written", chain_aw_addr[i]));
+      end
+    end
+    complete(3, 64'h30_0000_0000);
+    latency = 20;
+    jitter = 30;
+    stall_pct = 10;
+
+    // One failed line in the middle of a run
+    chain_aw_addr.delete();
+    bad = base + 64'd70 * 64;
+    err_lo = bad;
+    err_hi = bad + 64;
+    for (int i = 0; i < 140; i++) ctrl_todo[2].push_back(chain_line(base + longint'(i) * 64, 4));
+    while (ctrl_todo[2].size() + ctrl_rsp_exp[2].size() != 0) @(posedge clk);
+    wait_cycles(30);
+    bad_burst = '0;
+    foreach (chain_aw_addr[i]) if (chain_aw_addr[i] <= bad) bad_burst = chain_aw_addr[i];
+    seen = 0;
+    foreach (err_seen[i]) begin
+      if (err_seen[i].job == 4'd4 && err_seen[i].code == StatusMemoryError &&
+          err_seen[i].addr == bad_burst) begin
+        seen++;
+      end else begin
+        fail($sformatf("unexpected error report for job %0d at %h", err_seen[i].job, err_seen[i].addr));
+      end
+    end
+    if (seen != 1) fail($sformatf("%0d error reports for the failed chain burst", seen));
+    err_lo = 0;
+    err_hi = 0;
+    foreach (ctrl_exp[a]) if (mem_byte(a) != ctrl_exp[a]) fail($sformatf("chain byte at %h", a));
+    ctrl_exp.delete();
+    if (job_busy != '0) fail("jobs still busy after every chain line returned");
     finish_test();
   endtask
 
@@ -1202,6 +1309,7 @@ module tb_opw_wr;
     test_reset_mid_traffic();
     test_rate();
     test_burst_rate();
+    test_chain_bursts();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "opw_wr unit tests failed");
