@@ -278,10 +278,11 @@ opw_rd_mul                5,628     none                         +507.4 ps    sy
 opw_wr                    191,770   54                           -88.5 ps     synth-unit with the hierarchy kept,
                                                                               before the split into streams,
                                                                               client queues and port
-opw_wr_port               31,399    2                            +354.0 ps    synth-unit
+opw_wr_port               29,959    2                            +313.1 ps    synth-unit
 opw_wr_stream             34,494    13 (32x46 register file)     +511.7 ps    synth-unit
 opw_wr_burst              5,865     none                         +1,027.3 ps  synth-unit
-opw_wr_ctrl               6,258     none                         +960.2 ps    synth-unit (one of three)
+opw_wr_ctrl               6,258     none                         +960.2 ps    synth-unit (one of two)
+opw_wr_chain              11,936    13 (32x46 register file)     +548.6 ps    synth-unit
 opw_merge_subtree         35,527    none                         +559.7 ps    synth-unit (four leaves, one of
                                                                               eight)
 opw_merge_wide            28,831    none                         +569.5 ps    synth-unit (four-wide node, one of
@@ -358,7 +359,7 @@ opw_hjoin_build           128,502   24 (32x46 register file)     -1,042.7 ps  sy
                                                                               5.10)
 opw_hjoin_build_read      20,922    24 (32x46 register file)     +412.9 ps    synth-unit
 opw_hjoin_build_slot      39,274    24 (32x46 register file)     +138.3 ps    synth-unit
-opw_hjoin_build_write     17,793    none                         +378.4 ps    synth-unit
+opw_hjoin_build_write     17,797    none                         +315.9 ps    synth-unit
 opw_hjoin_store           15,316    none                         +766.7 ps    synth-unit
 opw_hjoin_bloom           21,698    none                         +521.2 ps    synth-unit (one of two halves,
                                                                               section 5.10)
