@@ -640,6 +640,15 @@ lines the bursts would stay short. At most 16 chain bursts are on the port.
 The B response of a burst answers each of its lines in turn with the burst's
 error, and the release fence takes back all of its lines at once.
 
+With these bursts the build of test_join_dup_key_chain_area writes its 21,043
+memory chain lines at about 0.21 lines a cycle, which is the rate at which the
+build fills them, and the test ends after about 315,000 cycles instead of about
+600,000 (``make -f dv/test.mk perf``). Its 136 s of wall time on one machine
+grew past 410 s when that machine was fully loaded, so it stays in the perf
+list. The opw_wr unit testbench (``make -C dv/unit/wr run``) writes
+1,000 chain lines at consecutive addresses at 0.595 lines a cycle in 63 bursts
+with 300 cycles of write-response latency.
+
 5.4 Read DMA units
 ------------------
 
@@ -787,9 +796,9 @@ All 87 tests of the top-level list pass with these changes. They were run with
 ``dv/scripts/run_tests.sh`` on the simulator of ``make -f dv/test.mk sim``,
 without the other unit testbenches of ``make test``, and the unit testbenches
 of opw_rd, opw_sched and opw_hjoin pass as well. The dispatch figures stay at 9
-cycles. The perf-list case test_join_dup_key_chain_area (``make -f dv/test.mk
-perf``) ends OK after about 0.6 million cycles, against about 1.0 million with
-one chain burst in flight.
+cycles. test_join_dup_key_chain_area then ended OK after about 0.6 million
+cycles, against about 1.0 million with one chain burst in flight, and the
+chain writes of section 5.3 have since halved that again.
 
 5.5 Synthesis front end
 -----------------------

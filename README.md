@@ -112,14 +112,16 @@ of the targets says so.
 | Row-ID gather, 8-byte column, random and increasing row IDs | port-limited | 0.063 and 0.588 rows a cycle | `make -C dv/unit/rd`                     |
 | Row-ID gather SORT and narrow 8-column scan at the top level | port-limited | 0.050 and 1.745 rows a cycle | `make -f dv/test.mk perf` (perf_scan_rates) |
 | Chain line writes, 1,000 lines at consecutive addresses, 300 cycles of write-response latency | none stated | 0.595 lines a cycle (63 bursts) | `make -C dv/unit/wr run` (test_wr_chain_bursts) |
-| Memory chain walk of one key, six probes of 996 memory lines, 300 cycles of latency | none stated | 0.705 lines a cycle | `make -C dv/unit/hjoin test` (memory_chain_rate) |
+| Partitioned JOIN of 100,000 equal 8-byte build keys, 21,043 memory chain lines | none stated | ends after about 315,000 cycles (3 ms at the testbench's 10 ns clock, against about 600,000 with single-line chain writes) | `make -f dv/test.mk perf` (test_join_dup_key_chain_area) |
+| Memory chain walk of one key, six probes of 996 memory lines, 300 cycles of latency | none stated | 0.703 lines a cycle | `make -C dv/unit/hjoin test` (memory_chain_rate) |
 | Queue protocol model                                | no error         | no error, 2,402,267 states | `make model`                                   |
 | opw_cmdq fetch pipeline model                       | no error within 5 minutes | no error, 7,826,279 states in 1,339 s on a loaded machine | `make model` |
 
 All top-level performance runs use 300 cycles of read and write-response
 latency and 5 percent random stalls on every channel. perf_sort_1m,
-perf_merge_skewed, perf_join_probe, perf_join_probe_zipf and
-test_join_dup_key_chain_area were run on this tree. perf_sort_long_keys was
+perf_merge_skewed, perf_join_probe and perf_join_probe_zipf were run on the
+tree before the chain writer queue of the write DMA, which leaves every rate
+of the write DMA unit testbench unchanged. perf_sort_long_keys was
 run on the tree before the splits of the merge fetch and refill, which leave
 every cycle count of the merge unit testbench unchanged. perf_scan_rates was
 run before the changes to opw_rd and opw_hjoin of this tree and has not been
@@ -183,8 +185,8 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 
 | Issue | Reason |
 |-------|--------|
-| test_join_dup_key_chain_area (100,000 copies of one key) stays in the perf list. It ends OK after about 0.6 million cycles (6 ms of simulated time at the testbench's 10 ns clock, against about 1.0 million cycles with one chain burst in flight) and 460 s of wall time on a loaded machine, too long for `make test` | Its 21,043 memory chain lines are written once each, about one every 21 cycles with 16 writes unanswered, and that is now most of the run |
-| A memory chain walk of one key reaches 0.705 lines a cycle in the hash-join unit testbench, not the port rate | Each probe of the key reads the whole memory chain again and waits one read latency for its first line |
+| test_join_dup_key_chain_area (100,000 copies of one key) stays in the perf list. It ends OK after about 315,000 cycles, which took 136 s of wall time on a quiet slot of a loaded machine but more than 410 s under the full load of that machine | Its simulation takes about 135 s of processor time, and a wall limit in `make test` would fail it whenever the machine is busy |
+| A memory chain walk of one key reaches 0.703 lines a cycle in the hash-join unit testbench, not the port rate | Each probe of the key reads the whole memory chain again and waits one read latency for its first line |
 | Join probe at 1.87 probes a cycle at the top level and 1.54 in the unit testbench, against 2.5, and 0.04 probes a cycle in the unit testbench when every long key shares one 8-byte prefix | A chain walk blocks the probe group behind it and the probe request buffers are two deep. Long keys have up to 16 full-key compares in flight, but a chain walk of long keys waits for one compare result at a time |
 | Chain matches leave at up to three pairs a beat, and right outer joins and long keys at one | Pairs of different chain lines are not packed into one beat |
 | The partitioner scatters 3.15 to 3.62 records a cycle against 4 (3.62 at p = 10, 3.31 at p = 4, 3.15 at p = 1, `make -C dv/unit/part test`) | The staging area of a partition is single-buffered, so a partition that has just flushed waits for the flush read before it stages its next line |
