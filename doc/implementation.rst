@@ -321,10 +321,11 @@ opw_rd_mul                5,628     none                         +507.4 ps    sy
 opw_wr                    191,770   54                           -88.5 ps     synth-unit with the hierarchy kept,
                                                                               before the split into streams,
                                                                               client queues and port
-opw_wr_port               31,399    2                            +354.0 ps    synth-unit
+opw_wr_port               29,959    2                            +313.1 ps    synth-unit
 opw_wr_stream             34,494    13 (32x46 register file)     +511.7 ps    synth-unit
 opw_wr_burst              5,865     none                         +1,027.3 ps  synth-unit
-opw_wr_ctrl               6,258     none                         +960.2 ps    synth-unit (one of three)
+opw_wr_ctrl               6,258     none                         +960.2 ps    synth-unit (one of two)
+opw_wr_chain              11,936    13 (32x46 register file)     +548.6 ps    synth-unit
 opw_merge_subtree         35,527    none                         +559.7 ps    synth-unit (four leaves, one of
                                                                               eight)
 opw_merge_wide            28,831    none                         +569.5 ps    synth-unit (four-wide node, one of
@@ -401,7 +402,7 @@ opw_hjoin_build           128,502   24 (32x46 register file)     -1,042.7 ps  sy
                                                                               5.10)
 opw_hjoin_build_read      20,922    24 (32x46 register file)     +412.9 ps    synth-unit
 opw_hjoin_build_slot      39,274    24 (32x46 register file)     +138.3 ps    synth-unit
-opw_hjoin_build_write     17,793    none                         +378.4 ps    synth-unit
+opw_hjoin_build_write     17,797    none                         +315.9 ps    synth-unit
 opw_hjoin_store           15,316    none                         +766.7 ps    synth-unit
 opw_hjoin_bloom           21,698    none                         +521.2 ps    synth-unit (one of two halves,
                                                                               section 5.10)
@@ -666,9 +667,30 @@ context one cycle later than before. The plan registers the slot multiple
 before it forms the row products.
 
 The write DMA ``opw_wr`` is split the same way into four record streams
-(``opw_wr_stream``), three control client queues (``opw_wr_ctrl``), the burst
-client (``opw_wr_burst``) and the port unit (``opw_wr_port``) that holds the
-AW and W issue, the B routing and the release fence.
+(``opw_wr_stream``), two control client queues (``opw_wr_ctrl``), the chain
+writer queue (``opw_wr_chain``), the burst client (``opw_wr_burst``) and the
+port unit (``opw_wr_port``) that holds the AW and W issue, the B routing and
+the release fence.
+
+The chain writer queue takes one chain line a cycle from the hash-join build
+and gathers lines at consecutive addresses of one job into a burst of up to 16
+beats that never starts a line on a new 4 KiB page. The line data wait in a
+16-entry FIFO in RAM and leave as W beats once their burst is granted. The
+burst being formed is offered to the port only when it holds 16 lines or when
+no line has arrived for 8 cycles. A burst offered at once would leave with a
+single line whenever a B response frees a slot, so under a steady stream of
+lines the bursts would stay short. At most 16 chain bursts are on the port.
+The B response of a burst answers each of its lines in turn with the burst's
+error, and the release fence takes back all of its lines at once.
+
+With these bursts the build of test_join_dup_key_chain_area writes its 21,043
+memory chain lines at about 0.21 lines a cycle, which is the rate at which the
+build fills them, and the test ends after about 315,000 cycles instead of about
+600,000 (``make -f dv/test.mk perf``). Its 136 s of wall time on one machine
+grew past 410 s when that machine was fully loaded, so it stays in the perf
+list. The opw_wr unit testbench (``make -C dv/unit/wr run``) writes
+1,000 chain lines at consecutive addresses at 0.595 lines a cycle in 63 bursts
+with 300 cycles of write-response latency.
 
 5.4 Read DMA units
 ------------------
@@ -817,9 +839,9 @@ All 87 tests of the top-level list pass with these changes. They were run with
 ``dv/scripts/run_tests.sh`` on the simulator of ``make -f dv/test.mk sim``,
 without the other unit testbenches of ``make test``, and the unit testbenches
 of opw_rd, opw_sched and opw_hjoin pass as well. The dispatch figures stay at 9
-cycles. The perf-list case test_join_dup_key_chain_area (``make -f dv/test.mk
-perf``) ends OK after about 0.6 million cycles, against about 1.0 million with
-one chain burst in flight.
+cycles. test_join_dup_key_chain_area then ended OK after about 0.6 million
+cycles, against about 1.0 million with one chain burst in flight, and the
+chain writes of section 5.3 have since halved that again.
 
 5.5 Synthesis front end
 -----------------------
