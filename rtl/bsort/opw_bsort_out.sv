@@ -50,6 +50,13 @@ module opw_bsort_out
   typedef logic [2:0] lane_in_record_t;
   typedef logic [LineCountWidth-1:0] line_count_t;
 
+  // Each queued line keeps the area half it writes, so that a line of a half
+  // still held by merge0 waits at the head of the queue
+  typedef struct packed {
+    logic     half;
+    spm_req_t req;
+  } out_entry_t;
+
   typedef enum logic [1:0] {
     TokenNone,
     TokenLookahead,
@@ -88,10 +95,12 @@ module opw_bsort_out
   logic                                                 rows_free_valid_q;
   logic            [StoreRowWidth:0]                    rows_free_q;
 
+  logic                                                 read_half_q;
   logic                                                 data_valid_q;
   logic            [   Replicas-1:0][ LaneSelWidth-1:0] data_sel_q;
   logic            [   Replicas-1:0]                    data_lane_valid_q;
   spm_line_t                                            data_line_q;
+  logic                                                 data_half_q;
 
   // ===========================================================================
   // Lane sources of the next line
@@ -176,10 +185,10 @@ module opw_bsort_out
   assign token_free = (token_state_q == TokenNone);
 
   // The writer works on the head of the group queue, so consecutive groups
-  // follow without a gap. The half is checked before the first line only.
+  // follow without a gap. Lines of a held half are read ahead and wait in the
+  // line queue, so the first write follows the free of the half at once.
   assign marker = group_valid_i && (group_i.records == '0);
-  assign group_ready   = group_valid_i && !marker && perm_valid_i &&
-      ((line_q != '0) || !held_q[half_q]);
+  assign group_ready = group_valid_i && !marker && perm_valid_i;
 
   // A half that completes needs the token register, so its last line waits
   assign issue = group_ready && out_space && !(last_line && half_complete && !token_free);
@@ -261,6 +270,7 @@ module opw_bsort_out
       read_sel_q        <= '0;
       read_lane_valid_q <= '0;
       read_line_q       <= '0;
+      read_half_q       <= 1'b0;
       rows_free_valid_q <= 1'b0;
       rows_free_q       <= '0;
     end else begin
@@ -274,6 +284,7 @@ module opw_bsort_out
         read_row_q        <= source_row;
         read_lane_valid_q <= lane_valid;
         read_line_q       <= half_base + spm_line_t'(group_offset_q) + spm_line_t'(line_q);
+        read_half_q       <= half_q;
       end
     end
   end
@@ -289,26 +300,32 @@ module opw_bsort_out
       data_sel_q        <= '0;
       data_lane_valid_q <= '0;
       data_line_q       <= '0;
+      data_half_q       <= 1'b0;
     end else begin
       data_valid_q <= read_valid_q && !flush_i;
       if (read_valid_q) begin
         data_sel_q        <= read_sel_q;
         data_lane_valid_q <= read_lane_valid_q;
         data_line_q       <= read_line_q;
+        data_half_q       <= read_half_q;
       end
     end
   end
 
-  spm_req_t line_req;
+  out_entry_t line_entry;
+  out_entry_t out_head;
+  logic       out_valid;
+  logic       out_open;
 
   always_comb begin
-    line_req       = '0;
-    line_req.write = 1'b1;
-    line_req.line  = data_line_q;
-    line_req.job   = job_i;
+    line_entry           = '0;
+    line_entry.half      = data_half_q;
+    line_entry.req.write = 1'b1;
+    line_entry.req.line  = data_line_q;
+    line_entry.req.job   = job_i;
     for (int j = 0; j < Replicas; j++) begin
       if (data_lane_valid_q[j]) begin
-        line_req.wdata[j*LaneWidth+:LaneWidth] =
+        line_entry.req.wdata[j*LaneWidth+:LaneWidth] =
             store_data_i[j][data_sel_q[j]*LaneWidth+:LaneWidth];
       end
     end
@@ -317,20 +334,25 @@ module opw_bsort_out
   logic out_in_ready;
 
   opw_fifo #(
-      .T    (spm_req_t),
+      .T    (out_entry_t),
       .Depth(OutDepth)
   ) u_out_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
-      .in_data_i  (line_req),
+      .in_data_i  (line_entry),
       .in_valid_i (data_valid_q),
       .in_ready_o (out_in_ready),
-      .out_data_o (spm_req_o),
-      .out_valid_o(spm_req_valid_o),
-      .out_ready_i(spm_req_ready_i),
+      .out_data_o (out_head),
+      .out_valid_o(out_valid),
+      .out_ready_i(spm_req_ready_i && out_open),
       .count_o    (out_count)
   );
+
+  // Area gate at the queue head
+  assign out_open        = !held_q[out_head.half];
+  assign spm_req_o       = out_head.req;
+  assign spm_req_valid_o = out_valid && out_open;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -439,6 +461,11 @@ module opw_bsort_out
 
   half_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !group_lines_i[15]);
+
+  // A half goes to merge0 only when none of its lines is still queued
+  token_after_lines :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      token_send |-> !(out_valid && out_head.half == token_half_q));
 
   lanes_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) group_ready |-> lanes_q == lanes_per_record_i);
