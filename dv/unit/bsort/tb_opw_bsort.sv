@@ -10,6 +10,7 @@ module tb_opw_bsort;
   localparam int unsigned GroupBase = 4096;
   localparam int unsigned HalfRecords = 1024;
   localparam int unsigned GroupSize = 32;
+  localparam int unsigned StoreRows = 128;
   localparam longint WatchdogCycles = 200000;
 
   typedef logic [MaxSlot*8-1:0] slot_t;
@@ -80,11 +81,34 @@ module tb_opw_bsort;
     if (errors <= 20) $display("  error at cycle %0d: %s", cycle, text);
   endfunction
 
+  // An area half belongs to merge0 from its token to its free
+  bit          area_held  [2];
+  int unsigned token_area;
+  int unsigned free_area;
+  int unsigned area_lines;
+
+  function automatic void area_reset();
+    area_held  = '{0, 0};
+    token_area = 0;
+    free_area  = 0;
+  endfunction
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n && spm_req_valid && spm_req_ready) begin
       if (!spm_req.write) fail("read request on the write port");
+      if (area_held[int'(spm_req.line>=GroupBase+area_lines)]) begin
+        fail($sformatf("line %0d written while merge0 holds its half", spm_req.line));
+      end
       spm_image[spm_req.line] = spm_req.wdata;
+    end
+    if (rst_n && half_free) begin
+      area_held[free_area] = 1'b0;
+      free_area            = 1 - free_area;
+    end
+    if (rst_n && half_valid && half_ready) begin
+      area_held[token_area] = 1'b1;
+      token_area            = 1 - token_area;
     end
     if (!rst_n && (rec_ready || spm_req_valid || half_valid || cmd_ready || done_valid)) begin
       if (cycle > 2) fail("port active in reset");
@@ -272,6 +296,15 @@ module tb_opw_bsort;
   int unsigned pending_frees = 0;
   int unsigned free_epoch = 0;
 
+  // With merge_cycles set, merge0 merges its halves one at a time, each in
+  // merge_cycles, starting merge_latency cycles after its token. A half is
+  // freed merge_slack cycles before its merge ends, when its last line has
+  // been read into the leaf queues.
+  int          merge_cycles = 0;
+  int          merge_latency = 0;
+  int          merge_slack = 0;
+  longint      merge_busy_until = 0;
+
   task automatic merge0_model();
     while (1) begin
       @(posedge clk);
@@ -279,11 +312,17 @@ module tb_opw_bsort;
         set_token_t  token = half;
         int unsigned number = tokens_seen;
         int unsigned epoch = free_epoch;
+        int unsigned delay = $urandom_range(free_delay_max);
         tokens_seen++;
         check_half(token, number);
+        if (merge_cycles != 0) begin
+          if (merge_busy_until < cycle + merge_latency) merge_busy_until = cycle + merge_latency;
+          merge_busy_until += merge_cycles;
+          delay = int'(merge_busy_until - cycle) - merge_slack;
+        end
         fork
           begin
-            repeat ($urandom_range(free_delay_max)) @(posedge clk);
+            repeat (delay) @(posedge clk);
             if (epoch == free_epoch) pending_frees++;
           end
         join_none
@@ -315,6 +354,8 @@ module tb_opw_bsort;
     for (int i = 0; i < count; i++) records.push_back(make_record(i, mode));
     build_reference(run_records);
     tokens_seen = 0;
+    area_lines  = group_lines;
+    area_reset();
 
     @(negedge clk);
     cmd                  = '0;
@@ -369,6 +410,82 @@ module tb_opw_bsort;
   endtask
 
   // ===========================================================================
+  // Stage counts
+  // ===========================================================================
+
+  // Cycles in which a stage holds work and cannot pass it on, by cause
+  typedef enum int {
+    HoldInStore,
+    HoldInGroups,
+    HoldInStage,
+    HoldInRunEnd,
+    HoldIssueCredit,
+    HoldIssueReentry,
+    HoldOutPerm,
+    HoldOutSpace,
+    HoldOutToken,
+    HoldWriteArea,
+    HoldWriteRefused,
+    HoldWriteEmpty,
+    HoldCauses
+  } hold_e;
+
+  localparam string HoldName[HoldCauses] = '{
+      "input, lane store full",
+      "input, group queue full",
+      "input, staging half busy",
+      "input, run end wait",
+      "issue, no group credit",
+      "issue, re-entry slot",
+      "writer, no order",
+      "writer, no line space",
+      "writer, token busy",
+      "writes, area held",
+      "writes, bank refused",
+      "writes, no line"
+  };
+
+  longint hold_count      [HoldCauses];
+  longint count_cycles;
+  bit     count_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (count_on && rst_n) begin
+      count_cycles++;
+      if (rec_valid && !rec_ready) begin
+        if (!(dut.u_in.store_used_q < StoreRows)) hold_count[HoldInStore]++;
+        else if (!dut.u_in.group_in_ready) hold_count[HoldInGroups]++;
+        else if (dut.u_in.stage_busy_q[dut.u_in.stage_half]) hold_count[HoldInStage]++;
+        else hold_count[HoldInRunEnd]++;
+      end
+      if (dut.u_issue.stage_valid_i && !dut.u_issue.stage_issue_o) begin
+        if (dut.u_issue.even_issue || dut.u_issue.odd_issue_q) hold_count[HoldIssueReentry]++;
+        else hold_count[HoldIssueCredit]++;
+      end
+      if (dut.u_out.group_valid_i && !dut.u_out.marker && !dut.u_out.issue) begin
+        if (!dut.u_out.perm_valid_i) hold_count[HoldOutPerm]++;
+        else if (!dut.u_out.out_space) hold_count[HoldOutSpace]++;
+        else hold_count[HoldOutToken]++;
+      end
+      if (dut.u_out.out_valid && !dut.u_out.out_open) hold_count[HoldWriteArea]++;
+      else if (spm_req_valid && !spm_req_ready) hold_count[HoldWriteRefused]++;
+      else if (!spm_req_valid) hold_count[HoldWriteEmpty]++;
+    end
+  end
+
+  task automatic count_start();
+    foreach (hold_count[i]) hold_count[i] = 0;
+    count_cycles = 0;
+    count_on     = 1'b1;
+  endtask
+
+  task automatic count_report();
+    count_on = 1'b0;
+    $display("  stage holds in %0d cycles:", count_cycles);
+    foreach (hold_count[i]) $display("    %-26s %8d", HoldName[i], hold_count[i]);
+  endtask
+
+  // ===========================================================================
   // Tests
   // ===========================================================================
 
@@ -391,6 +508,29 @@ module tb_opw_bsort;
     report("test_bsort_rate", errors_at_start);
   endtask
 
+  // Top-level traffic: four records a cycle in, the scratchpad bank refusing
+  // a write in 3 percent of cycles, and merge0 holding each area until it has
+  // merged it
+  task automatic test_bsort_traffic_rate(string name, int merge_rate_x100);
+    int errors_at_start = errors;
+    stress(0);
+    spm_ready_chance = 97;
+    drive_empty_eop  = 1'b0;
+    if (merge_rate_x100 != 0) begin
+      merge_cycles     = 1024 * 100 / merge_rate_x100;
+      merge_latency    = 40;
+      merge_slack      = 24;
+      merge_busy_until = 0;
+    end
+    count_start();
+    run_pass(32768, 8, 0, 32768, 4'd3);
+    count_report();
+    merge_cycles = 0;
+    $display("  %s: %0.2f records a cycle (16-byte records)", name, last_rate);
+    if (last_rate < 3.4) fail("below 3.4 records a cycle");
+    report(name, errors_at_start);
+  endtask
+
   // Wide slots have no rate target of their own, so the figure is printed only
   task automatic test_bsort_wide_rate(string name, int unsigned key, int unsigned mode);
     int errors_at_start = errors;
@@ -409,6 +549,8 @@ module tb_opw_bsort;
     slot_bytes  = round_up(round_up(key, 8) + 8, 16);
     lanes       = slot_bytes / 16;
     group_lines = HalfRecords * slot_bytes / 64;
+    area_lines  = group_lines;
+    area_reset();
     records.delete();
     for (int i = 0; i < 3000; i++) records.push_back(make_record(i, mode));
     @(negedge clk);
@@ -435,6 +577,7 @@ module tb_opw_bsort;
         job_kill[9] = 1'b1;
         free_epoch++;
         pending_frees = 0;
+        area_reset();
         do @(posedge clk); while (!done_valid);
         if (done.status != StatusAborted) fail("kill not reported");
         tokens_at_kill = tokens_seen;
@@ -473,6 +616,7 @@ module tb_opw_bsort;
     @(negedge clk);
     free_epoch++;
     pending_frees = 0;
+    area_reset();
     rst_n = 1'b1;
     fork
       merge0_model();
@@ -521,6 +665,8 @@ module tb_opw_bsort;
     test_case("test_bsort_after_kill", 600, 16, 2, 32768, 1, 1'b0);
     test_bsort_reset_mid();
     test_bsort_rate();
+    test_bsort_traffic_rate("test_bsort_rate_refusals", 0);
+    test_bsort_traffic_rate("test_bsort_rate_merge0_paced", 390);
     test_bsort_wide_rate("test_bsort_rate_k20", 20, 0);
     test_bsort_wide_rate("test_bsort_rate_k64", 64, 0);
     test_bsort_wide_rate("test_bsort_rate_k64_equal", 64, 1);
