@@ -826,6 +826,45 @@ at the slow corner, so two compare-exchange stages would fit between
 registers and the network could drop about half of its flops. This has not
 been done.
 
+The group writer in ``opw_bsort_out`` fills the two area halves of the pass in
+turn, and merge0 holds a half from its token until it frees it. The writer
+reads the lines of a held half from the lane store ahead of the free. Each line
+carries its half through the store read, the data stage and the five-entry line
+queue, and the head of the queue waits while its half is held. The first write
+of a half therefore leaves in the cycle after the free, three cycles earlier
+than when the writer stopped before the store read. A token is sent only when
+every line of its half has been accepted, so no line of a half handed to
+merge0 is still queued (assertion ``token_after_lines``).
+
+The unit testbench measures the run generator under the traffic of the top
+level in two tests. Both drive four records a cycle and refuse 3 percent of the
+scratchpad writes at random. In ``test_bsort_rate_merge0_paced`` a merge0 model
+also merges one half at a time in 262 cycles, starting 40 cycles after its
+token, and frees the half 24 cycles before that merge ends. The cycles in which
+each stage held work it could not pass on are given in the table below for 32
+halves of 16-byte records (``make -C dv/unit/bsort test``).
+
+==========================  ========================  ==============================
+Stage and cause             test_bsort_rate_refusals  test_bsort_rate_merge0_paced
+==========================  ========================  ==============================
+Input, staging half busy    224                       497
+Issue, no group credit      2,232                     2,580
+Issue, re-entry slot        820                       853
+Writer, no order            25                        25
+Writer, line queue full     257                       533
+Writes, area half held      0                         249
+Writes, bank refused        258                       285
+Writes, no line queued      44                        44
+Rate (records a cycle)      3.86                      3.74
+==========================  ========================  ==============================
+
+The network, the group queue and the lane store are never the limit. The input
+waits only on the staging half, because the issue waits for a group credit,
+which returns when the writer has issued the last line of a group. The writer
+in turn waits only on bank refusals and on merge0. Every write cycle lost to
+either is lost to the whole pipeline, because the writer has one port and
+never writes faster than one line a cycle.
+
 The units of ``opw_norm`` are listed in the table below.
 
 ======================  ==============================================================
@@ -868,9 +907,11 @@ build did not finish in the session.
 =======================================  ==================================  ====================================
 Command                                  Result                              Rates
 =======================================  ==================================  ====================================
-``make -C dv/unit/bsort test``           25 passed, 0 failed                 3.96 records a cycle (16-byte),
-                                                                             1.21 (32-byte slots), 0.78 and 0.11
-                                                                             (80-byte slots, random and equal)
+``make -C dv/unit/bsort test``           27 passed, 0 failed                 3.96 records a cycle (16-byte), 3.86
+                                                                             with bank refusals, 3.74 paced by
+                                                                             merge0, 1.20 (32-byte slots), 0.78
+                                                                             and 0.11 (80-byte slots, random and
+                                                                             equal)
 ``make -C dv/unit/norm``                 57 passed, 0 failed, seeds 1 and 2  4.00, 4.00 and 2.00 rows a cycle
 ``make -C dv/unit/merge test``           44 passed, 0 failed                 3.64, 3.65 and 3.65 (sorted, reverse,
                                                                              equal), 3.70 and 0.81 (random, four

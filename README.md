@@ -102,7 +102,8 @@ of the targets says so.
 | Merge of sorted, reverse-sorted and all-equal 16-byte records, 300 cycles of latency | 3.4 records a cycle | 3.64, 3.65 and 3.65 records a cycle | `make -C dv/unit/merge test` (perf_merge_sorted, perf_merge_reverse, perf_merge_equal) |
 | Merge of random 16-byte records, and of four key values | 3.4 records a cycle | 3.70 and 0.81 records a cycle | `make -C dv/unit/merge test` (perf_merge_16b, perf_merge_few_keys) |
 | Merge of 64-byte keys with tied 8-byte prefixes, sorted 64-byte keys and all-equal 64-byte keys | 75 % of the write port (0.67 records a cycle) | 0.74, 0.67 and 0.67 records a cycle | `make -C dv/unit/merge test` (perf_merge_64b_prefix8, perf_merge_64b_sorted, perf_merge_64b_equal) |
-| Bitonic run generator alone, 16-byte records        | 3.4 records a cycle | 3.96 records a cycle   | `make -C dv/unit/bsort test`                    |
+| Bitonic run generator alone, 16-byte records        | 3.4 records a cycle | 3.96 records a cycle   | `make -C dv/unit/bsort test` (test_bsort_rate)  |
+| The same with 3 % of scratchpad writes refused, alone and paced by a merge0 model | 3.4 records a cycle | 3.86 and 3.74 records a cycle | `make -C dv/unit/bsort test` (test_bsort_rate_refusals, test_bsort_rate_merge0_paced) |
 | Join probe phase, 262,144 probes, 8-byte uniform keys | 2.5 probes a cycle | 1.87 probes a cycle (140,337 cycles; the unit testbench gives 1.54) | `make -f dv/test.mk perf` (perf_join_probe), `make -C dv/unit/hjoin test` |
 | The same with Zipf-like probe keys                  | 1.5 probes a cycle | 2.22 probes a cycle (118,049 cycles; 1.96 in the unit testbench) | `make -f dv/test.mk perf` (perf_join_probe_zipf) |
 | Filter, 16-byte records, one to eight predicates on one column | 4 rows a cycle | 3.90 rows a cycle for each count | `make -C dv/unit/filt test` |
