@@ -120,8 +120,8 @@ All top-level performance runs use 300 cycles of read and write-response
 latency and 5 percent random stalls on every channel. perf_sort_1m,
 perf_merge_skewed, perf_join_probe, perf_join_probe_zipf and
 test_join_dup_key_chain_area were run on this tree. perf_sort_long_keys was
-run on the tree before the splits of the merge fetch and refill, which leave
-every cycle count of the merge unit testbench unchanged. perf_scan_rates was
+run on this tree and gives the same cycle counts as before the area gate of
+the run generator's writer (doc/implementation.rst, section 5.6). perf_scan_rates was
 run before the changes to opw_rd and opw_hjoin of this tree and has not been
 repeated. The unit testbench figures were measured on this tree, and the
 dispatch figures by `make test` on this tree. Synthesis and layout results are
