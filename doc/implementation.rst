@@ -331,7 +331,7 @@ opw_norm_tile             15,985    40 (32 128x64, 8 64x64)      +319.4 ps    sy
 opw_norm_key              23,315    none                         +1,066.7 ps  synth-unit
 opw_bsort_net_lo          32,480    none                         +1,129.8 ps  synth-unit, five stages
 opw_bsort_refine          19,447    none                         +307.6 ps    synth-unit
-opw_bsort_out             20,247    none                         +418.2 ps    synth-unit
+opw_bsort_out             21,440    none                         +444.7 ps    synth-unit
 opw_bsort_net_hi          32,653    none                         +853.6 ps    synth-unit, five stages
 opw_bsort_in              27,066    32 (128x64 register file)    +128.8 ps    synth-unit
 opw_bsort_issue           33,516    none                         +460.7 ps    synth-unit
@@ -834,7 +834,10 @@ queue, and the head of the queue waits while its half is held. The first write
 of a half therefore leaves in the cycle after the free, three cycles earlier
 than when the writer stopped before the store read. A token is sent only when
 every line of its half has been accepted, so no line of a half handed to
-merge0 is still queued (assertion ``token_after_lines``).
+merge0 is still queued (assertion ``token_after_lines``). With the half bits
+and the gate the unit comes to 21,440 cells against 20,247 before, and its
+worst path runs from ``group_i`` to ``group_ready_o`` (depth 16, +444.7 ps at
+the slow corner, ``make synth-unit UNIT=opw_bsort_out``).
 
 The unit testbench measures the run generator under the traffic of the top
 level in two tests. Both drive four records a cycle and refuse 3 percent of the
