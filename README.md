@@ -98,7 +98,7 @@ of the targets says so.
 | Same job, merge pass of 32 runs                     | 3.4 records a cycle | 3.67 records a cycle | `make -f dv/test.mk perf` (perf_sort_1m) |
 | Sort of 196,608 records with 64-byte string keys (32 runs of 6,144), merge pass | 75 % of the write port | 82.4 % of the write port (0.73 records a cycle, 268,460 cycles) | `make -f dv/test.mk perf` (perf_sort_long_keys) |
 | Same job, run generation                            | no target | 0.17 records a cycle (1,124,516 cycles) | `make -f dv/test.mk perf` (perf_sort_long_keys) |
-| Sort of sorted input, run generation and merge pass | 3.4 records a cycle | 3.39 and 3.64 records a cycle | `make -f dv/test.mk perf` (perf_merge_skewed) |
+| Sort of sorted input, run generation and merge pass | 3.4 records a cycle | 3.39 and 3.65 records a cycle (309,119 and 287,422 cycles) | `make -f dv/test.mk perf` (perf_merge_skewed) |
 | Merge of sorted, reverse-sorted and all-equal 16-byte records, 300 cycles of latency | 3.4 records a cycle | 3.64, 3.65 and 3.65 records a cycle | `make -C dv/unit/merge test` (perf_merge_sorted, perf_merge_reverse, perf_merge_equal) |
 | Merge of random 16-byte records, and of four key values | 3.4 records a cycle | 3.70 and 0.81 records a cycle | `make -C dv/unit/merge test` (perf_merge_16b, perf_merge_few_keys) |
 | Merge of 64-byte keys with tied 8-byte prefixes, sorted 64-byte keys and all-equal 64-byte keys | 75 % of the write port (0.67 records a cycle) | 0.74, 0.67 and 0.67 records a cycle | `make -C dv/unit/merge test` (perf_merge_64b_prefix8, perf_merge_64b_sorted, perf_merge_64b_equal) |
@@ -117,11 +117,12 @@ of the targets says so.
 | opw_cmdq fetch pipeline model                       | no error within 5 minutes | no error, 7,826,279 states in 1,339 s on a loaded machine | `make model` |
 
 All top-level performance runs use 300 cycles of read and write-response
-latency and 5 percent random stalls on every channel. perf_sort_1m,
-perf_merge_skewed, perf_join_probe, perf_join_probe_zipf and
-test_join_dup_key_chain_area were run on this tree. perf_sort_long_keys was
-run on this tree and gives the same cycle counts as before the area gate of
-the run generator's writer (doc/implementation.rst, section 5.6). perf_scan_rates was
+latency and 5 percent random stalls on every channel. perf_merge_skewed and
+perf_sort_long_keys were run on this tree, and perf_sort_long_keys gives the
+same cycle counts as before the area gate of the run generator's writer
+(doc/implementation.rst, section 5.6). perf_sort_1m, perf_join_probe,
+perf_join_probe_zipf and test_join_dup_key_chain_area were run on the tree
+before that gate. perf_scan_rates was
 run before the changes to opw_rd and opw_hjoin of this tree and has not been
 repeated. The unit testbench figures were measured on this tree, and the
 dispatch figures by `make test` on this tree. Synthesis and layout results are
@@ -189,7 +190,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | Chain matches leave at up to three pairs a beat, and right outer joins and long keys at one | Pairs of different chain lines are not packed into one beat |
 | The partitioner scatters 3.15 to 3.62 records a cycle against 4 (3.62 at p = 10, 3.31 at p = 4, 3.15 at p = 1, `make -C dv/unit/part test`) | The staging area of a partition is single-buffered, so a partition that has just flushed waits for the flush read before it stages its next line |
 | Long string predicates run at 0.49 rows a cycle for 64-byte strings (`make -C dv/unit/filt test`, rate_string64) | A string column over 8 bytes is compared 8 bytes a cycle for one value at a time, and every value takes at least two cycles |
-| Run generation of the 1 Mi-record sort reaches 3.38 records a cycle against 3.4 (perf_sort_1m, 310,215 cycles), and sorted input 3.39 (perf_merge_skewed) | In the stall count of perf_sort_1m the bitonic network refused records in 38,623 cycles, and its scratchpad writes had no line ready in 31,295 cycles against 7,622 cycles of bank refusal. A trial with a third group area for 16-byte slots, so that the writer never waits for merge0 to free an area, passed every test of dv/tests/tests.list and both unit testbenches but gave 3.38 records a cycle in both runs (309,844 and 310,576 cycles), with the writes still idle in 31,256 cycles. The writer's wait for merge0 is therefore not the limit, and the trial was not kept. The refusals at the bitonic network input point at the network and its group queue under top-level traffic. A ring of 16 lines had lowered the sorted, reverse-sorted and all-equal 16-byte merges to 3.55, 3.57 and 3.56 records a cycle |
+| Run generation of the 1 Mi-record sort reaches 3.38 records a cycle against 3.4 (perf_sort_1m, 310,215 cycles, measured before the area gate of the writer), and sorted input 3.39 (perf_merge_skewed, 309,119 cycles with the gate, 308,949 before it) | A count of the run generator's own stages during perf_merge_skewed, taken with a monitor bound to opw_bsort that is not kept in the testbench, shows the head of the writer's line queue waiting for merge0 to free an area half in 33,111 cycles (about 32 cycles a half), with each half freed on average 47 cycles after the token of the half that follows it. The 37,427 cycles of input refusal are all waits for a staging half behind the group credits, which return only as the writer drains, and the lane store and the group queue never fill. The writer now reads a held half ahead into its line queue, so its first write follows the free by one cycle instead of four, but the run-generation cycles did not fall, so the pace is set by merge0 taking about 300 cycles to consume each 1,024-record half, not by the bitonic network. A trial with a third group area for 16-byte slots, so that the writer never waits for merge0 to free an area, passed every test of dv/tests/tests.list and both unit testbenches but gave 3.38 records a cycle in both runs (309,844 and 310,576 cycles), with the writes still idle in 31,256 cycles. The writer's wait for merge0 is therefore not the limit, and the trial was not kept. The refusals at the bitonic network input point at the network and its group queue under top-level traffic. A ring of 16 lines had lowered the sorted, reverse-sorted and all-equal 16-byte merges to 3.55, 3.57 and 3.56 records a cycle |
 | Merge of four key values at 0.81 records a cycle in the merge unit testbench | Few-key input changes leaf often |
 | Bitonic run generator below port rate for 32-byte slots (1.20 records a cycle) and all-equal 80-byte keys (0.11), and run generation of 64-byte string keys at 0.17 records a cycle at the top level (perf_sort_long_keys), where the scan waits on the bitonic network in 866,122 of its cycles | Keys over 8 bytes are sorted one group at a time through the tie-break rounds |
 | A JOIN resumes by building and probing again (a partitioned JOIN partitions again and goes to the saved partition), and a SORT suspended in run generation generates its run again | Only a merge pass saves the position of every run in its continuation |
