@@ -375,7 +375,7 @@ opw_norm_tile             15,985    40 (32 128x64, 8 64x64)      +319.4 ps    sy
 opw_norm_key              23,315    none                         +1,066.7 ps  synth-unit
 opw_bsort_net_lo          32,480    none                         +1,129.8 ps  synth-unit, five stages
 opw_bsort_refine          19,447    none                         +307.6 ps    synth-unit
-opw_bsort_out             20,247    none                         +418.2 ps    synth-unit
+opw_bsort_out             21,440    none                         +444.7 ps    synth-unit
 opw_bsort_net_hi          32,653    none                         +853.6 ps    synth-unit, five stages
 opw_bsort_in              27,066    32 (128x64 register file)    +128.8 ps    synth-unit
 opw_bsort_issue           33,516    none                         +460.7 ps    synth-unit
@@ -891,6 +891,48 @@ at the slow corner, so two compare-exchange stages would fit between
 registers and the network could drop about half of its flops. This has not
 been done.
 
+The group writer in ``opw_bsort_out`` fills the two area halves of the pass in
+turn, and merge0 holds a half from its token until it frees it. The writer
+reads the lines of a held half from the lane store ahead of the free. Each line
+carries its half through the store read, the data stage and the five-entry line
+queue, and the head of the queue waits while its half is held. The first write
+of a half therefore leaves in the cycle after the free, three cycles earlier
+than when the writer stopped before the store read. A token is sent only when
+every line of its half has been accepted, so no line of a half handed to
+merge0 is still queued (assertion ``token_after_lines``). With the half bits
+and the gate the unit comes to 21,440 cells against 20,247 before, and its
+worst path runs from ``group_i`` to ``group_ready_o`` (depth 16, +444.7 ps at
+the slow corner, ``make synth-unit UNIT=opw_bsort_out``).
+
+The unit testbench measures the run generator under the traffic of the top
+level in two tests. Both drive four records a cycle and refuse 3 percent of the
+scratchpad writes at random. In ``test_bsort_rate_merge0_paced`` a merge0 model
+also merges one half at a time in 262 cycles, starting 40 cycles after its
+token, and frees the half 24 cycles before that merge ends. The cycles in which
+each stage held work it could not pass on are given in the table below for 32
+halves of 16-byte records (``make -C dv/unit/bsort test``).
+
+==========================  ========================  ==============================
+Stage and cause             test_bsort_rate_refusals  test_bsort_rate_merge0_paced
+==========================  ========================  ==============================
+Input, staging half busy    224                       497
+Issue, no group credit      2,232                     2,580
+Issue, re-entry slot        820                       853
+Writer, no order            25                        25
+Writer, line queue full     257                       533
+Writes, area half held      0                         249
+Writes, bank refused        258                       285
+Writes, no line queued      44                        44
+Rate (records a cycle)      3.86                      3.74
+==========================  ========================  ==============================
+
+The network, the group queue and the lane store are never the limit. The input
+waits only on the staging half, because the issue waits for a group credit,
+which returns when the writer has issued the last line of a group. The writer
+in turn waits only on bank refusals and on merge0. Every write cycle lost to
+either is lost to the whole pipeline, because the writer has one port and
+never writes faster than one line a cycle.
+
 The units of ``opw_norm`` are listed in the table below.
 
 ======================  ==============================================================
@@ -927,15 +969,19 @@ The unit testbenches of ``opw_bsort``, ``opw_norm`` and ``opw_merge`` pass
 after the split and after the changes to the network, the key column and the
 leaf codes, with the rates given in the table below. Their mutant rows
 (``make mutants``) are killed on these changes, except M18, which is proved
-equivalent. No top-level test has been run on them, because the simulator
-build did not finish in the session.
+equivalent. With the area gate of the writer, the 23 ``test_sort_*`` rows of
+dv/tests/tests.list pass at the top level, and perf_sort_long_keys gives the
+same cycle counts as before it (1,124,516 for run generation and 268,460 for
+the merge pass).
 
 =======================================  ==================================  ====================================
 Command                                  Result                              Rates
 =======================================  ==================================  ====================================
-``make -C dv/unit/bsort test``           25 passed, 0 failed                 3.96 records a cycle (16-byte),
-                                                                             1.21 (32-byte slots), 0.78 and 0.11
-                                                                             (80-byte slots, random and equal)
+``make -C dv/unit/bsort test``           27 passed, 0 failed                 3.96 records a cycle (16-byte), 3.86
+                                                                             with bank refusals, 3.74 paced by
+                                                                             merge0, 1.20 (32-byte slots), 0.78
+                                                                             and 0.11 (80-byte slots, random and
+                                                                             equal)
 ``make -C dv/unit/norm``                 57 passed, 0 failed, seeds 1 and 2  4.00, 4.00 and 2.00 rows a cycle
 ``make -C dv/unit/merge test``           44 passed, 0 failed                 3.64, 3.65 and 3.65 (sorted, reverse,
                                                                              equal), 3.70 and 0.81 (random, four
