@@ -39,6 +39,22 @@ module opw_part_bank
   localparam int unsigned PtrWidth = $clog2(BankQueueDepth);
 
   // ===========================================================================
+  // Pass settings
+  // ===========================================================================
+
+  // The settings are fixed for a pass and are copied here, so that the flush
+  // decision starts from flops of the bank and not from its ports
+  logic      [2:0] stage_shift_q;
+  spm_line_t       area_base_q;
+  logic      [5:0] page_next_q;
+
+  always_ff @(posedge clk_i) begin
+    stage_shift_q <= stage_shift_i;
+    area_base_q   <= area_base_i;
+    page_next_q   <= page_base_i + 6'd1;
+  end
+
+  // ===========================================================================
   // Entry queue
   // ===========================================================================
 
@@ -249,9 +265,7 @@ module opw_part_bank
   logic                          split;
   logic                          line_out;
   staged_t                       staged;
-  logic        [            6:0] page_room;
-  logic        [            6:0] cap;
-  logic        [            5:0] page_pos;
+  logic                          slots_full;
   logic                          flush;
   logic                          blocked;
   logic                          wants_port;
@@ -300,11 +314,13 @@ module opw_part_bank
   // Staging slots of a flush never cross a 4 KiB page of the output
   assign line_out  = b_drain_q ? (state.fill != 2'd0) : (total >= 4'd4);
   assign staged    = state.staged + staged_t'(line_out);
-  assign page_pos  = page_base_i + state.line[5:0];
-  assign page_room = 7'(PageLines) - 7'(page_pos);
-  assign cap       = ((7'd1 << stage_shift_i) < page_room) ? (7'd1 << stage_shift_i) : page_room;
-  assign flush     = b_drain_q ? (staged != '0) : (line_out && 7'(staged) == cap);
-  assign slot_base = area_base_i + spm_line_t'(spm_line_t'(b_part_q) << stage_shift_i);
+  // The staged count is always below the slot cap, so the next line fills the
+  // slots when it reaches either the slot count or the page end. Both follow
+  // from the state alone, without forming the cap on the flush path.
+  assign slots_full = (staged_t'(state.staged + staged_t'(1)) == (staged_t'(1) << stage_shift_q)) ||
+      (6'(page_next_q + state.line[5:0] + 6'(state.staged)) == 6'd0);
+  assign flush = b_drain_q ? (staged != '0) : (line_out && slots_full);
+  assign slot_base = area_base_q + spm_line_t'(spm_line_t'(b_part_q) << stage_shift_q);
 
   always_comb begin
     next_state        = state;
@@ -380,6 +396,22 @@ module opw_part_bank
   assign busy_o        = (count_q != '0) || b_valid_q;
 
 `ifndef SYNTHESIS
+  settings_fixed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_valid_q |-> stage_shift_q == stage_shift_i && area_base_q == area_base_i &&
+      page_next_q == page_base_i + 6'd1);
+
+  // Slot cap of the partition at its current line
+  logic [6:0] page_room;
+  logic [6:0] cap;
+
+  assign page_room = 7'(PageLines) - 7'(6'(page_base_i + state.line[5:0]));
+  assign cap = ((7'd1 << stage_shift_i) < page_room) ? (7'd1 << stage_shift_i) : page_room;
+
+  flush_at_cap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_valid_q && !b_drain_q |-> flush == (line_out && 7'(staged) == cap));
+
   split_only_on_three_lanes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       b_valid_q && split |-> state.fill == 2'd3 && b_lanes_q == 3'd5);
