@@ -33,24 +33,32 @@ module opw_part_port
   // Grant
   // ===========================================================================
 
-  // Banks are served round-robin from the one after the last grant
-  bank_t last_q;
-  bank_t winner;
-  logic  any;
+  // Banks are served round-robin from the one after the last grant. The
+  // grant is the lowest request above the last one, or else the lowest of
+  // all, found by a prefix OR and kept one-hot for the selects below.
+  bank_t                   last_q;
+  bank_t                   winner;
+  logic                    any;
+  logic [ScatterBanks-1:0] above;
+  logic [ScatterBanks-1:0] masked;
+  logic [ScatterBanks-1:0] below_masked;
+  logic [ScatterBanks-1:0] below_all;
 
   always_comb begin
-    winner = '0;
-    any    = 1'b0;
-    for (int i = 1; i <= ScatterBanks; i++) begin
-      bank_t candidate;
-      candidate = last_q + bank_t'(i);
-      if (!any && req_i[candidate]) begin
-        winner = candidate;
-        any    = 1'b1;
-      end
+    for (int b = 0; b < ScatterBanks; b++) above[b] = (bank_t'(b) > last_q);
+    masked       = req_i & above;
+    below_masked = masked;
+    below_all    = req_i;
+    for (int step = 1; step < ScatterBanks; step = step * 2) begin
+      below_masked = below_masked | (below_masked << step);
+      below_all    = below_all | (below_all << step);
     end
-    grant_o = '0;
-    if (any) grant_o[winner] = 1'b1;
+    any     = (req_i != '0);
+    grant_o = (masked != '0) ? (masked & ~(below_masked << 1)) : (req_i & ~(below_all << 1));
+    winner  = '0;
+    for (int b = 0; b < ScatterBanks; b++) begin
+      if (grant_o[b]) winner = winner | bank_t'(b);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -70,7 +78,30 @@ module opw_part_port
   logic wr_valid_q;
   logic line_write;
 
-  assign line_write = any && line_out_i[winner];
+  spm_line_t granted_addr;
+  beat_t     granted_data;
+  flush_t    granted_stage;
+  logic      granted_line;
+  logic      granted_flush;
+
+  always_comb begin
+    granted_addr  = '0;
+    granted_data  = '0;
+    granted_stage = '0;
+    granted_line  = 1'b0;
+    granted_flush = 1'b0;
+    for (int b = 0; b < ScatterBanks; b++) begin
+      if (grant_o[b]) begin
+        granted_addr  = granted_addr | line_addr_i[b];
+        granted_data  = granted_data | line_data_i[b];
+        granted_stage = granted_stage | stage_i[b];
+        granted_line  = granted_line | line_out_i[b];
+        granted_flush = granted_flush | stage_valid_i[b];
+      end
+    end
+  end
+
+  assign line_write = granted_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -86,8 +117,8 @@ module opw_part_port
   always_ff @(posedge clk_i) begin
     if (line_write) begin
       spm_wr_req_o.write <= 1'b1;
-      spm_wr_req_o.line  <= line_addr_i[winner];
-      spm_wr_req_o.wdata <= line_data_i[winner];
+      spm_wr_req_o.line  <= granted_addr;
+      spm_wr_req_o.wdata <= granted_data;
       spm_wr_req_o.job   <= job_i;
     end
   end
@@ -95,8 +126,8 @@ module opw_part_port
   assign spm_wr_req_valid_o = wr_valid_q;
   assign wr_busy_o          = wr_valid_q && !spm_wr_req_ready_i;
   assign wr_accept_o        = wr_valid_q && spm_wr_req_ready_i;
-  assign flush_o            = stage_i[winner];
-  assign flush_valid_o      = any && stage_valid_i[winner];
+  assign flush_o            = granted_stage;
+  assign flush_valid_o      = granted_flush;
   assign busy_o             = wr_valid_q;
 
 `ifndef SYNTHESIS
