@@ -274,9 +274,26 @@ module opw_part_bank
   assign b_accept = !b_valid_q || b_done;
 
   // The RAM returns old data when written in the cycle of the read, so the
-  // last update is forwarded to a run of the same partition
-  assign state = (forward_valid_q && forward_part_q == b_part_q) ? forward_state_q : state_rdata;
-  assign wcb = (forward_valid_q && forward_part_q == b_part_q) ? forward_wcb_q : wcb_rdata;
+  // last update is forwarded to a run of the same partition. The match is
+  // registered when the run moves in, so that the select does not wait for a
+  // partition compare behind the RAM read.
+  logic forward_hit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_hit_q <= 1'b0;
+    end else if (flush_i || init_valid_i) begin
+      forward_hit_q <= 1'b0;
+    end else if (move) begin
+      forward_hit_q <= b_write ? (b_part_q == run_part) :
+          (forward_valid_q && forward_part_q == run_part);
+    end else if (b_write) begin
+      forward_hit_q <= 1'b1;
+    end
+  end
+
+  assign state = forward_hit_q ? forward_state_q : state_rdata;
+  assign wcb = forward_hit_q ? forward_wcb_q : wcb_rdata;
 
   // A record of five lanes on a buffer holding three fills two lines. The
   // first lane is taken alone, and the other four follow in the next cycle.
@@ -407,6 +424,10 @@ module opw_part_bank
 
   assign page_room = 7'(PageLines) - 7'(6'(page_base_i + state.line[5:0]));
   assign cap = ((7'd1 << stage_shift_i) < page_room) ? (7'd1 << stage_shift_i) : page_room;
+
+  forward_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      forward_hit_q == (forward_valid_q && forward_part_q == b_part_q));
 
   flush_at_cap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
