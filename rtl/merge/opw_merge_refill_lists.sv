@@ -48,9 +48,14 @@ module opw_merge_refill_lists
   chunk_t [Leaves-1:0]                tail_q;
   logic   [Leaves-1:0][HeldWidth-1:0] listed_q;
   logic   [Leaves-1:0][          3:0] head_offset_q;
+  logic   [Leaves-1:0][          4:0] head_lines_q;
+  logic   [Leaves-1:0]                head_end_q;
 
+  // Each chunk keeps the line count of the chunk that follows it, so that a
+  // pop that frees a head chunk loads the new head's count without a second
+  // chunk read behind the first
   chunk_t                             chunk_next_q   [Chunks];
-  logic   [          4:0]             chunk_lines_q  [Chunks];
+  logic   [          4:0]             next_lines_q   [Chunks];
   logic   [   Chunks-1:0]             chunk_landed_q;
 
   logic                               init_q;
@@ -112,10 +117,13 @@ module opw_merge_refill_lists
 
   chunk_t next_head;
 
-  assign pop_chunk = head_q[pool_pop_leaf_i];
-  assign pop_frees = pool_pop_i &&
-      (5'(head_offset_q[pool_pop_leaf_i]) == chunk_lines_q[pop_chunk] - 5'd1);
-  assign next_head = chunk_next_q[pop_chunk];
+  logic [4:0] next_lines;
+
+  // The last line of every head chunk is flagged ahead of the pop
+  assign pop_chunk  = head_q[pool_pop_leaf_i];
+  assign pop_frees  = pool_pop_i && head_end_q[pool_pop_leaf_i];
+  assign next_head  = chunk_next_q[pop_chunk];
+  assign next_lines = next_lines_q[pop_chunk];
 
   for (genvar l = 0; l < Leaves; l++) begin : g_avail
     assign pool_avail_o[l] = (listed_q[l] != '0) && chunk_landed_q[head_q[l]];
@@ -126,12 +134,15 @@ module opw_merge_refill_lists
     if (!rst_ni) begin
       listed_q       <= '0;
       head_offset_q  <= '0;
+      head_lines_q   <= '0;
+      head_end_q     <= '0;
       head_q         <= '0;
       tail_q         <= '0;
       chunk_landed_q <= '0;
     end else if (flush_i) begin
       listed_q       <= '0;
       head_offset_q  <= '0;
+      head_end_q     <= '0;
       chunk_landed_q <= '0;
     end else begin
       for (int l = 0; l < Leaves; l++) begin
@@ -139,23 +150,36 @@ module opw_merge_refill_lists
         logic popped;
         logic freed;
         logic [HeldWidth-1:0] listed;
+        logic [3:0] offset;
+        logic [4:0] lines;
+        logic       last;
         took   = issue_i && issue_leaf_i == leaf_t'(l);
         popped = pool_pop_i && pool_pop_leaf_i == leaf_t'(l);
-        freed  = popped && pop_frees;
+        freed  = popped && head_end_q[l];
         listed = listed_q[l];
+        offset = head_offset_q[l];
+        lines  = head_lines_q[l];
+        last   = head_end_q[l];
         if (freed) listed = listed - 1'b1;
 
         // List head and tail
         if (popped) begin
-          head_offset_q[l] <= freed ? 4'd0 : head_offset_q[l] + 4'd1;
+          offset = freed ? 4'd0 : offset + 4'd1;
+          last   = freed ? (next_lines == 5'd1) : (5'(head_offset_q[l]) + 5'd2 == head_lines_q[l]);
           if (freed) head_q[l] <= next_head;
+          if (freed) lines = next_lines;
         end
         if (took) begin
           tail_q[l] <= free_head;
           if (listed == '0) head_q[l] <= free_head;
+          if (listed == '0) lines = issue_beats_i;
+          if (listed == '0) last = (issue_beats_i == 5'd1);
           listed = listed + 1'b1;
         end
-        listed_q[l] <= listed;
+        listed_q[l]      <= listed;
+        head_offset_q[l] <= offset;
+        head_lines_q[l]  <= lines;
+        head_end_q[l]    <= last;
       end
 
       // Landing
@@ -166,11 +190,11 @@ module opw_merge_refill_lists
 
   always_ff @(posedge clk_i) begin
     if (issue_i) begin
-      chunk_lines_q[free_head] <= issue_beats_i;
       if (listed_q[issue_leaf_i] != '0 &&
           !(pool_pop_i && pop_frees && pool_pop_leaf_i == issue_leaf_i &&
             listed_q[issue_leaf_i] == HeldWidth'(1))) begin
         chunk_next_q[tail_q[issue_leaf_i]] <= free_head;
+        next_lines_q[tail_q[issue_leaf_i]] <= issue_beats_i;
       end
     end
   end
@@ -182,6 +206,20 @@ module opw_merge_refill_lists
 `ifndef SYNTHESIS
   issue_has_chunk :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> free_valid && !init_q);
+
+  // Line counts of the head chunks against those given at issue
+  logic [4:0] chunk_lines_q[Chunks];
+
+  always_ff @(posedge clk_i) begin
+    if (issue_i) chunk_lines_q[free_head] <= issue_beats_i;
+  end
+
+  for (genvar l = 0; l < Leaves; l++) begin : g_check
+    head_lines :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        listed_q[l] != '0 |-> head_lines_q[l] == chunk_lines_q[head_q[l]] &&
+        head_end_q[l] == (5'(head_offset_q[l]) == head_lines_q[l] - 5'd1));
+  end
 
   pop_is_staged :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
