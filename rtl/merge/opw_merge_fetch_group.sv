@@ -134,25 +134,32 @@ module opw_merge_fetch_group
     // Line plan
     // =========================================================================
 
+    // The lane offsets within a line are at most three and a record takes one
+    // to five lanes, so the remainders below are formed for that range alone,
+    // which keeps the chained subtractions of small_mod off the plan outputs
     always_comb begin
       logic [2:0] first;
       logic [2:0] room;
       logic [2:0] count;
       logic [3:0] offset;
+      logic [3:0] step;
+      logic [2:0] ahead;
       logic [2:0] rest;
       rest = '0;
       first = cur_first_q ? {1'b0, cur_run_q.first_lane} : 3'd0;
       room = 3'd4 - first;
       count = (cur_run_q.lanes < RunWidth'(room)) ? cur_run_q.lanes[2:0] : room;
+      ahead = count - cur_phase_q;
       plan = '0;
       plan.count = count;
       for (int j = 0; j < LanesPerBeat; j++) begin
         offset = 4'(j) - {1'b0, first};
+        step   = offset - {1'b0, cur_phase_q};
         if (4'(j) >= {1'b0, first} && 4'(j) < {1'b0, first} + {1'b0, count} &&
             offset >= {1'b0, cur_phase_q}) begin
-          if (small_mod(offset - {1'b0, cur_phase_q}, slot_lanes_q) == 3'd0) begin
+          if (step == 4'd0 || slot_lanes_q == slot_lanes_t'(1) || step == {1'b0, slot_lanes_q}) begin
             plan.start_mask[j] = 1'b1;
-            plan.last_mask[j]  = (cur_run_q.lanes - RunWidth'(offset)) == RunWidth'(slot_lanes_q);
+            plan.last_mask[j]  = cur_run_q.lanes == RunWidth'(offset) + RunWidth'(slot_lanes_q);
           end
         end
       end
@@ -163,7 +170,10 @@ module opw_merge_fetch_group
       if (cur_phase_q >= count) begin
         plan.phase = cur_phase_q - count;
       end else begin
-        rest = small_mod({1'b0, count - cur_phase_q}, slot_lanes_q);
+        if (slot_lanes_q == slot_lanes_t'(1)) rest = 3'd0;
+        else if (slot_lanes_q == slot_lanes_t'(2)) rest = {2'b00, ahead[0]};
+        else if (ahead >= slot_lanes_q) rest = ahead - slot_lanes_q;
+        else rest = ahead;
         plan.phase = (rest == 3'd0) ? 3'd0 : slot_lanes_q - rest;
       end
     end
@@ -447,6 +457,42 @@ module opw_merge_fetch_group
 
     storage_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni) used_lines_q <= UsedWidth'(StoreLines));
+
+    // Line plan against the general remainder
+    logic [LanesPerBeat-1:0] check_start;
+    logic [LanesPerBeat-1:0] check_last;
+    logic [             2:0] check_phase;
+
+    always_comb begin
+      logic [2:0] first;
+      logic [3:0] offset;
+      first       = cur_first_q ? {1'b0, cur_run_q.first_lane} : 3'd0;
+      check_start = '0;
+      check_last  = '0;
+      for (int j = 0; j < LanesPerBeat; j++) begin
+        offset = 4'(j) - {1'b0, first};
+        if (4'(j) >= {1'b0, first} && 4'(j) < {1'b0, first} + {1'b0, plan.count} &&
+            offset >= {1'b0, cur_phase_q} &&
+            small_mod(offset - {1'b0, cur_phase_q}, slot_lanes_q) == 3'd0) begin
+          check_start[j] = 1'b1;
+          check_last[j]  = (cur_run_q.lanes - RunWidth'(offset)) == RunWidth'(slot_lanes_q);
+        end
+      end
+      check_phase = cur_phase_q - plan.count;
+      if (cur_phase_q < plan.count) begin
+        check_phase = small_mod({1'b0, plan.count - cur_phase_q}, slot_lanes_q);
+        check_phase = (check_phase == 3'd0) ? 3'd0 : slot_lanes_q - check_phase;
+      end
+    end
+
+    phase_below_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cur_valid_q |-> cur_phase_q < 3'(slot_lanes_q));
+
+    plan_remainders :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cur_valid_q |-> plan.start_mask == check_start && plan.last_mask == check_last &&
+        plan.phase == check_phase);
 `endif
   end
 

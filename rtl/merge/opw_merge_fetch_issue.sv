@@ -111,27 +111,38 @@ module opw_merge_fetch_issue
   assign load_req = !req_valid_q || spm_req_ready_i;
 
   // Round robin from the leaf after the last pick, as a masked and an open
-  // lowest-first search
-  function automatic leaf_t lowest_leaf(logic [Leaves-1:0] bits);
-    logic  [Leaves-1:0] rest;
-    logic  [Leaves-1:0] low;
-    leaf_t              index;
-    rest = bits;
-    for (int b = LeafWidth - 1; b >= 0; b--) begin
-      low = (Leaves'(1) << (1 << b)) - Leaves'(1);
-      index[b] = ((rest & low) == '0);
-      if (index[b]) rest = rest >> (1 << b);
+  // lowest-first search. The lowest set bit comes from a prefix OR of log
+  // depth and selects as a one-hot mask.
+  function automatic logic [Leaves-1:0] lowest_mask(logic [Leaves-1:0] bits);
+    logic [Leaves-1:0] below;
+    below = bits;
+    for (int step = 1; step < Leaves; step = step * 2) below = below | (below << step);
+    return bits & ~(below << 1);
+  endfunction
+
+  function automatic leaf_t mask_leaf(logic [Leaves-1:0] mask);
+    leaf_t index;
+    index = '0;
+    for (int l = 0; l < Leaves; l++) begin
+      if (mask[l]) index = index | leaf_t'(l);
     end
     return index;
   endfunction
 
-  function automatic leaf_t round_robin(logic [Leaves-1:0] bits, leaf_t last);
+  function automatic logic [Leaves-1:0] round_robin_mask(logic [Leaves-1:0] bits, leaf_t last);
     logic [Leaves-1:0] above;
     for (int l = 0; l < Leaves; l++) above[l] = (l > 32'(last));
-    return ((bits & above) != '0) ? lowest_leaf(bits & above) : lowest_leaf(bits);
+    return ((bits & above) != '0) ? lowest_mask(bits & above) : lowest_mask(bits);
   endfunction
 
-  assign pick_leaf       = round_robin(eligible_i, last_pick_q);
+  function automatic leaf_t round_robin(logic [Leaves-1:0] bits, leaf_t last);
+    return mask_leaf(round_robin_mask(bits, last));
+  endfunction
+
+  logic [Leaves-1:0] pick_mask;
+
+  assign pick_mask       = round_robin_mask(eligible_i, last_pick_q);
+  assign pick_leaf       = mask_leaf(pick_mask);
   assign pick_any        = (eligible_i != '0);
   assign pick_valid      = pick_any && load_req && tag_ready && (32'(tag_count) < TagDepth - 1);
 
@@ -140,7 +151,18 @@ module opw_merge_fetch_issue
   assign pool_pop_o      = pick_valid && from_memory_i;
   assign pool_pop_leaf_o = pick_leaf;
 
-  assign pick_plan       = plan_i[pick_leaf];
+  spm_line_t pick_pool_line;
+
+  always_comb begin
+    pick_plan      = '0;
+    pick_pool_line = '0;
+    for (int l = 0; l < Leaves; l++) begin
+      if (pick_mask[l]) begin
+        pick_plan      = pick_plan | plan_i[l];
+        pick_pool_line = pick_pool_line | pool_line_i[l];
+      end
+    end
+  end
 
   always_comb begin
     tag_in            = '0;
@@ -169,7 +191,7 @@ module opw_merge_fetch_issue
   always_ff @(posedge clk_i) begin
     if (load_req && pick_valid) begin
       req_q.write <= 1'b0;
-      req_q.line  <= from_memory_i ? pool_line_i[pick_leaf] : pick_plan.line;
+      req_q.line  <= from_memory_i ? pick_pool_line : pick_plan.line;
       req_q.wdata <= '0;
       req_q.job   <= job_i;
     end
@@ -367,6 +389,9 @@ module opw_merge_fetch_issue
       spm_req_valid_o && !spm_req_ready_i |=> spm_req_valid_o && $stable(
       spm_req_o
   ));
+
+  pick_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) eligible_i != '0 |-> $onehot(pick_mask));
 
   pick_eligible :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid |-> eligible_i[pick_leaf]);
