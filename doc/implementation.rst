@@ -297,27 +297,28 @@ opw_merge_tie             14,933    none                         +786.7 ps    sy
 opw_merge_pack            19,970    none                         +825.1 ps    synth-unit
 opw_merge_refill          101,235   none                         +17.5 ps     synth-unit, before the split of
                                                                               section 5.8
-opw_merge_refill_issue    33,819    none                         -175.7 ps    synth-unit
+opw_merge_refill_issue    31,187    none                         +431.3 ps    synth-unit
 opw_merge_refill_next     17,429    none                         +722.9 ps    synth-unit
-opw_merge_refill_lists    29,272    none                         +21.5 ps     synth-unit
+opw_merge_refill_lists    30,570    none                         +391.5 ps    synth-unit
 opw_merge_refill_land     31,764    none                         +276.0 ps    synth-unit
 opw_merge_fetch           279,445   8 (128x64 register file)     -84.4 ps     synth-unit, before the split of
                                                                               section 5.9
-opw_merge_fetch_issue     7,940     8 (128x64 register file)     +294.3 ps    synth-unit
-opw_merge_fetch_group     32,073    none                         +51.4 ps     synth-unit (four leaves, one of
+opw_merge_fetch_issue     6,883     8 (128x64 register file)     +311.0 ps    synth-unit
+opw_merge_fetch_group     29,355    none                         +588.4 ps    synth-unit (four leaves, one of
                                                                               eight)
 opw_part_ctrl             11,570    14                           +312.4 ps    synth-unit
 opw_part_hash             18,633    none                         +649.2 ps    synth-unit
 opw_part_hist             8,988     32                           +171.9 ps    synth-unit
-opw_part_scatter          274,869   56 (128x64 register file)    -436.7 ps    synth-unit of the wrapper, which
+opw_part_scatter          268,197   56 (128x64 register file)    -139.3 ps    synth-unit of the wrapper, which
                                                                               now only holds opw_part_dispatch,
                                                                               eight opw_part_bank and
                                                                               opw_part_port, so its paths cross
                                                                               units
-opw_part_bank             31,873    7 (128x64 register file)     +203.7 ps    synth-unit (one of eight)
+opw_part_bank             30,553    7 (128x64 register file)     +493.9 ps    synth-unit (one of eight)
 opw_part_dispatch         16,589    none                         +577.1 ps    synth-unit
 opw_part_align            7,112     none                         +288.7 ps    synth-unit
-opw_part_port             10,224    none                         +355.8 ps    synth-unit
+opw_part_port             10,224    none                         +355.8 ps    synth-unit, before the one-hot
+                                                                              grant of section 5.11
 opw_part_out              12,295    12                           +489.5 ps    synth-unit
 opw_filt_front            35,905    12                           +283.3 ps    synth-unit, before the long-value
                                                                               lane layout
@@ -402,9 +403,14 @@ listed below.
   ``pool_pop_leaf_o``, from port to port, where the pick drove a chain of
   seven buffers.
 * ``opw_merge_refill`` before the change of section 5.8 (-1,740.4 ps).
-* ``opw_merge_refill_issue``: from the current run of a leaf through the burst
-  choice and the end of the issuing run to ``key_clear_o``, 33 levels
-  (section 5.8).
+* ``opw_merge_refill_issue`` before the change of section 5.8 (-175.7 ps):
+  from the current run of a leaf through the burst choice and the end of the
+  issuing run to ``key_clear_o``, 33 levels.
+* ``opw_part_scatter`` synthesized whole (-139.3 ps, -436.7 ps before the
+  changes of section 5.11): from the state read of a bank through the flush
+  decision, the grant of the shared port and the flush select to ``flush_o``,
+  30 levels, so the path crosses the boundary between ``opw_part_bank`` and
+  ``opw_part_port`` and runs on into the flush queue of ``opw_part_out``.
 * ``opw_sched_plan`` after the chain term of the scratch region changed
   (-310.8 ps): from ``job_i`` through the slot multiple of the key columns and
   the chain term to the scratch total. The chain term now takes the slot
@@ -1024,19 +1030,51 @@ are given in the table below.
 ==========================  ========  ======  ===========
 Unit                        Cells     Flops   WC slack
 ==========================  ========  ======  ===========
-``opw_merge_refill_issue``  33,819    3,658   -175.7 ps
+``opw_merge_refill_issue``  31,187    3,744   +431.3 ps
 ``opw_merge_refill_next``   17,429    3,200   +722.9 ps
-``opw_merge_refill_lists``  29,272    3,431   +21.5 ps
+``opw_merge_refill_lists``  30,570    3,623   +391.5 ps
 ``opw_merge_refill_land``   31,764    5,589   +276.0 ps
 ==========================  ========  ======  ===========
 
 With the next runs inside, the issue unit came to 44,697 cells and failed
-setup by 268.3 ps. Every unit is now under the 40,000-cell limit, but the
-issue unit still fails setup by 175.7 ps from the current run of a leaf
-through the burst choice and the run end of the issuing leaf to
-``key_clear_o``, 33 levels deep. Forming the key clear of an ending run in
-the landing unit instead moved the worst path to ``issue_first_o`` (32,211
-cells, -233.1 ps), so that change was not kept.
+setup by 268.3 ps. After the split it still failed by 175.7 ps (33,819
+cells) from the current run of a leaf through the burst choice and the run
+end of the issuing leaf to ``key_clear_o``, 33 levels deep. Forming the key
+clear of an ending run in the landing unit instead moved the worst path to
+``issue_first_o`` (32,211 cells, -233.1 ps), so that change was not kept.
+
+The burst choice now starts from flags that are registered together with the
+state they stand for. They are listed in the table below.
+
+==================  ========================================================
+Flag                Meaning
+==================  ========================================================
+``held_low_q``      The leaf holds fewer than ``OwnChunks`` (2) chunks
+``shared_room_q``   The shared count is below its 64 chunks
+``favored_mask_q``  The favored leaf, one-hot
+``above_q``         The leaves above the last issuing leaf
+==================  ========================================================
+
+A valid current run always has lines left, because every accepted run has
+lines and the last burst ends the run, so the valid bit stands for the want of
+the leaf and no line count is compared in the choice. The round-robin search
+takes the lowest set bit of the masked and of the open request through a
+prefix OR of five levels, and the one-hot pick selects the run fields of the
+issuing leaf. Assertions check every flag against the state it stands for and
+the current run against its line count. The choice and every burst fall in
+the same cycle as before, and the merge unit testbench gives the same 45
+results and cycle counts. The unit now meets setup by 431.3 ps (31,187 cells),
+and its worst path runs from ``run_leaf_i`` to ``key_clear_o``, from port to
+port, 15 levels deep.
+
+``opw_merge_refill_lists`` had 21.5 ps of margin on the pop of a pool line,
+which chained the head chunk of the popping leaf, the line count of that chunk
+and a compare into the chunk counts. Every leaf now keeps the line count of
+its head chunk and a flag for the last line of that chunk, and every chunk
+keeps the line count of the chunk linked behind it, written with the link. A
+pop frees the head chunk when the flag of its leaf is set, and the new head
+takes the count stored with the link. An assertion checks the count and the
+flag of every listed leaf against the line count given at issue.
 
 5.9 Merge fetch
 ---------------
@@ -1066,10 +1104,9 @@ The results of the split are listed in the table below.
 =========================  ========  =====  ======  ==========  ===================================================
 Unit                       Cells     Flops  Macros  WC slack    Worst path
 =========================  ========  =====  ======  ==========  ===================================================
-``opw_merge_fetch_issue``  7,940     477    8       +294.3 ps   ``eligible_i`` through the pick to
-                                                                ``pool_pop_leaf_o``
-``opw_merge_fetch_group``  32,073    4,171  none    +51.4 ps    Phase of a leaf run through its line plan to
-                                                                ``plan_o``
+``opw_merge_fetch_issue``  6,883     477    8       +311.0 ps   ``fill_want_i`` through the fill pick to the
+                                                                code RAM read address
+``opw_merge_fetch_group``  29,355    4,171  none    +588.4 ps   ``line_valid_i`` to ``code_to_ram_o``
 =========================  ========  =====  ======  ==========  ===================================================
 
 Both figures come from ``make synth-unit UNIT=<module>`` at the layout
@@ -1084,6 +1121,43 @@ while a leaf holds a run.
 The merge unit testbench gives the same 45 results and cycle counts as before
 the split (``make -C dv/unit/merge test``), among them 3.72 records a cycle
 for the merge of random 16-byte records and 0.74 for 64-byte keys.
+
+The line plan of a leaf took the general remainder ``small_mod``, a chain of
+eight compare and subtract steps, both for the start lanes and for the phase
+of the next line. The lane offsets within a line are at most three and a
+record holds one to five lanes, so the group now forms both for that range
+alone, and compares the lane count with the offset plus the record size
+instead of subtracting first. An assertion checks the plan against
+``small_mod``. The issue unit finds the lowest eligible leaf through a prefix
+OR and selects the plan and the pool line of the picked leaf as a one-hot
+mask, in the same order as before. Before these changes the group met setup by 51.4 ps (32,073
+cells) from the phase of a leaf run through its line plan to ``plan_o``, and
+the issue unit by 294.3 ps (7,940 cells) from ``eligible_i`` through the pick
+to ``pool_pop_leaf_o``. The merge unit testbench gives the same 45 results
+and cycle counts after the changes of sections 5.8 and 5.9.
+
+The wrappers ``opw_merge_fetch`` and ``opw_merge_refill`` were not
+synthesized whole. The paths between their units were summed from the unit
+netlists instead, with the arrival at the output of one unit and the delay
+from the input to the flop of the next, as listed in the table below.
+
+=========================================================  ==========  ===========
+Path                                                       Sum         Cycle left
+=========================================================  ==========  ===========
+Issue pick of the refill to the chunk links of the lists   1,704.3 ps  +113.2 ps
+Pool line pick of the fetch issue into the plan select     not summed  \-
+Pool pop: ``pool_avail_o`` of the lists, the fetch pick    1,991.5 ps  -201.2 ps
+and ``pool_pop_leaf_o``, the pop of the lists              and more
+=========================================================  ==========  ===========
+
+The pool pop does not close in one cycle at the top level. The lists give
+``pool_avail_o`` at 529.1 ps, the fetch issue takes 670.8 ps from
+``eligible_i`` to ``pool_pop_leaf_o`` and the lists take 791.6 ps from
+``pool_pop_leaf_i`` to the head of a leaf list, before the eligibility
+gate of the fetch group is counted. The pop also reaches the held counts of
+the refill issue unit (656.0 ps from ``pool_pop_leaf_i``). It is not
+registered yet, because a pop applied one cycle late leaves the pool line of
+the popped leaf stale for a pick in the next cycle.
 
 5.10 Hash-join units
 --------------------
@@ -1268,3 +1342,56 @@ from the chain base, so the error log holds the address of the used line. The
 unmatched pass of a right outer join counts its memory lines as they arrive,
 which is their issue order on read ID 3, and logs the address of a bad line in
 the same way.
+
+5.11 Partitioner scatter
+------------------------
+
+Synthesized whole, ``opw_part_scatter`` failed setup by 436.7 ps from
+``page_base_i`` through the staging flush of a bank, the grant of the shared
+port and the flush select to ``flush_o``. That path crosses two unit
+boundaries, so at the top level it runs from the command register through
+``opw_part_bank`` and ``opw_part_port`` into the flush queue of
+``opw_part_out`` in one cycle. The changes below shorten it without moving
+any flush, write or grant to another cycle.
+
+* Every bank copies the stage shift, the area base and the page base of the
+  pass into flops, and an assertion checks that they do not change while the
+  bank holds a run.
+* The staged count of a partition is always below its slot cap, so the next
+  line fills the slots when it reaches either the slot count or the end of
+  the output page. The bank decides this from the staged count and the sum of
+  the page base, the line and the staged count, without forming the cap, and
+  an assertion checks the decision against the cap.
+* The forward match of the state and buffer RAMs is registered when a run
+  moves into the append stage, so the select no longer waits for a partition
+  compare behind the RAM read. An assertion checks the flag against the
+  compare.
+* The port finds the grant through a prefix OR over the requests above the
+  last grant and selects the line, data and flush of the granted bank as a
+  one-hot mask. The service order is unchanged.
+
+The partitioner unit testbench (``make -C dv/unit/part test``) gives the same
+37 results and the same histogram and scatter rates after each change. The
+synthesis results are listed in the table below.
+
+==========================  ========  ===========  ====================================================
+Run                         Cells     WC slack     Worst path
+==========================  ========  ===========  ====================================================
+Wrapper before the changes  274,869   -436.7 ps    ``page_base_i`` to ``flush_o``, across the units
+Wrapper after the changes   268,197   -139.3 ps    State RAM read of a bank through the flush decision,
+                                                   the grant and the flush select to ``flush_o``, 30
+                                                   levels
+``opw_part_bank``           30,553    +493.9 ps    ``b_part_q`` through the slot base to
+                                                   ``line_addr_o``
+==========================  ========  ===========  ====================================================
+
+Every run is ``make synth-unit UNIT=<module>`` at the layout configuration.
+The wrapper still fails by 139.3 ps, because the path from the state read
+of a bank to ``flush_o`` takes 1,590 ps, of which 218 ps is the read of the
+register file. A flush register in ``opw_part_port`` cuts the path at the
+unit boundary, and a flush that reaches an empty queue of ``opw_part_out``
+without a staging write to wait for can then be read in the cycle of its
+push. With both, five of the six scatter rates of the unit testbench rose,
+but the rate of two partitions on uniform keys fell from 3.15 to 3.09
+records a cycle (3.11 without the early read), so that change was not
+kept.

@@ -194,7 +194,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | A JOIN resumes by building and probing again (a partitioned JOIN partitions again and goes to the saved partition), and a SORT suspended in run generation generates its run again | Only a merge pass saves the position of every run in its continuation |
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
 | The filter front end and evaluators as a unit come to about 231,500 cells against the architecture's 20,000 | Each filter predicate keeps its own beat queue in RAM, search steps and constant row, and the compares and constants of eight predicates alone come to about 131,400 cells. After three attempts the filter budget is missed with 231,500 cells as the figure in the design, taking the front end from a run before the long-value lane layout (Opuwo-DBA Implementation, section 5.7) |
-| Negative setup slack after synthesis in opw_merge_refill_issue (-175.7 ps, from the current run of a leaf through the burst choice to key_clear_o). The wrappers opw_rd (-2,621.4 ps), opw_rd_scan (-921.6 ps) and opw_wr (-88.5 ps) failed in runs with the hierarchy kept, before their splits, and have not been run again as a whole. The wrapper opw_part_scatter, synthesized whole, fails by 436.7 ps on a path from page_base_i to flush_o that crosses its units | The paths are listed in Opuwo-DBA Implementation, section 4.1.2. Every other synthesized layout unit meets setup, among them opw_rd_gather (+169.6 ps), opw_merge_refill_lists (+21.5 ps), opw_merge_fetch_group (+51.4 ps), opw_hjoin_probe_pick (+136.3 ps), opw_hjoin_build_slot (+138.3 ps) and opw_sched_plan (+175.5 ps) after their fixes |
+| Negative setup slack after synthesis in the wrapper opw_part_scatter, synthesized whole (-139.3 ps, from the state read of a bank through the flush decision and the grant of the shared port to flush_o, across its units). The pool pop from the fetch pick into the refill lists does not close in one cycle across the merge units (-201.2 ps or worse, summed from the unit netlists). The wrappers opw_rd (-2,621.4 ps), opw_rd_scan (-921.6 ps) and opw_wr (-88.5 ps) failed in runs with the hierarchy kept, before their splits, and have not been run again as a whole | The paths are listed in Opuwo-DBA Implementation, section 4.1.2. Every synthesized layout unit meets setup, among them opw_rd_gather (+169.6 ps), opw_merge_refill_issue (+431.3 ps), opw_merge_refill_lists (+391.5 ps), opw_merge_fetch_group (+588.4 ps), opw_hjoin_probe_pick (+136.3 ps), opw_hjoin_build_slot (+138.3 ps) and opw_sched_plan (+175.5 ps) after their fixes |
 | The hash-join build is slower since its split into three layout units: 103,735 cycles for the 64 Ki build tuples of perf_join_probe against 98,455 before (the probe phase is unchanged at 140,337 cycles), and 12,970 and 12,749 cycles for the 8,192-key builds of the unit testbench against 11,893 and 12,433 | The slot choice now takes three pipeline stages, and a bucket line that is still in the stages is forwarded to the choice. Where the added cycles go has not been counted. The unit testbench figures alone did not show it, because the keys of those cases depend on the length of the earlier tests, but the top-level run builds the same keys before and after |
 | opw_sched_route and opw_hjoin as a whole have no synthesis figure | opw_sched_route holds no flop, so the port delays of the shared constraints, which refer to the clock pin of a flop, cannot be applied and its run stops. The whole join stopped in ABC after 25 minutes. The rows of the wrappers opw_rd, opw_rd_scan, opw_wr, opw_merge_root, opw_hjoin_probe_emit and opw_hjoin_probe_confirm in the synthesis table predate their splits |
 | The full-size `make synth` has not finished | The latest run mapped every module through ABC (80 minutes) and was ended by the kernel's out-of-memory killer at 6.3 GB in the netlist clean-up after 2 hours 8 minutes, while a CI run and performance runs shared the machine. Earlier runs were ended in technology mapping or stopped there (doc/implementation.rst, section 4.1.1). The run needs about 6.5 GB and two hours on an otherwise idle machine |
