@@ -568,8 +568,13 @@ Offset  Size  Field             Content
 12      4     merge_level       Private
 16      8     emitted           Records already written to earlier output regions
 24      8     cursor            Private
+32      4     build_end1        JOIN, end of the level 1 build-side partitions, in lines
+36      4     probe_end1        JOIN, end of the level 1 probe-side partitions, in lines
+40      4     build_end2        JOIN, end of the level 2 build-side partitions, in lines
+44      4     probe_end2        JOIN, end of the level 2 probe-side partitions, in lines
 48      4     leaf_count        Runs merged by the suspended merge pass, else 0
 52      4     reserved          Written as 0
+56      4     join_walk         JOIN, partition of the suspended pass (see below)
 64+8i   8     leaf_position[i]  Records of run i already emitted, i from 0 to 31
 ======  ====  ================  =============================================================
 
@@ -582,9 +587,33 @@ first emitted records of the sorted output. The positions therefore add up to
 emitted. Positions at and above leaf_count are written as 0. Every other
 suspended pass writes leaf_count 0 and all positions 0.
 
+A JOIN with a partitioned build side (section 12.3) writes where its partitions
+lie in the scratch region. The four region ends count 64-byte lines from
+scratch_base. Each region of the walk starts where the one before it ends, the
+level 1 build side at scratch_base, and the level 2 build side at probe_end1.
+The fields of join_walk are listed below. A JOIN whose build side fits on chip
+writes all five fields as 0.
+
+=======  ============  =============================================================
+Bits     Field         Content
+=======  ============  =============================================================
+9:0      index1        Partition of level 1
+19:10    index2        Partition of level 2, 0 at level 1
+20       sub           1 inside a partition of level 2
+24:21    bits2         Partition bits of level 2, 0 at level 1
+25       saved         1 when the region ends are written
+31:26    reserved      Written as 0
+=======  ============  =============================================================
+
+The region ends are written only when each of them is below 2^32 lines
+(256 GiB from scratch_base). Otherwise saved is 0, the region ends are 0, and a
+RESUME partitions both sides again before it goes to the saved partition. At
+level 1, build_end2 and probe_end2 are 0.
+
 A testbench compares magic, origin_queue, emitted, and, for a SORT suspended in
 a merge pass, pass_kind, leaf_count and the 32 positions. The private fields
-must not be compared.
+and the JOIN fields must not be compared, because the partition counts are
+chosen by the block.
 
 =====================
 7. Job descriptor
@@ -1151,7 +1180,8 @@ Software must leave the descriptor, the input tables and the filter program
 unchanged from the submission of a packet until its completion record, and, for
 a job that suspends, until its last RESUME completes. A PARTITION reads its
 input twice and a JOIN may read its build side again on a RESUME, so a table
-changed in between gives an undefined result.
+changed in between gives an undefined result. For a JOIN, the same rule holds
+for the scratch region, which keeps the partitions that a RESUME reads.
 
 13.2 Resume
 -----------
@@ -1169,6 +1199,35 @@ and one partial line at the start of each run. Equal keys still leave in run
 order, which keeps the output of section 10.1 unchanged. A continuation of any
 other pass_kind resumes its pass from the start and drops the first emitted
 records, and its leaf fields are ignored.
+
+A JOIN resumes in the partition where it stopped. With saved set to 1, no
+partition pass runs again. The RESUME reads the histogram and offset table of
+the saved partition from the scratch region, builds its hash table again and
+probes it from its first probe record, dropping the records that the partition
+had already emitted. The partitions after it follow as in the suspended job.
+An unpartitioned JOIN builds and probes again in the same way. A right outer
+JOIN suspended in its unmatched pass probes the partition again without
+emitting and then emits the unmatched build rows that were not yet emitted.
+
+The continuation of a JOIN is checked after the checks of section 7.5 and the
+scratch size check, with p1 the level 1 partition bits that the block chooses
+for the build side. It must meet every rule below, or the RESUME ends with
+INVALID_DESCRIPTOR and writes nothing to its output or scratch region:
+
+1. pass_kind is 2 (probe), or 3 (unmatched) for a right outer join.
+2. merge_level is 0, and the private count of records already emitted by the
+   suspended pass is at most emitted.
+3. For a JOIN whose build side fits on chip, the region ends and join_walk are
+   all 0.
+4. For a partitioned JOIN, index1 < 2^p1. With sub set, bits2 is 1 to 10 and
+   index2 < 2^bits2, and with sub clear, bits2 and index2 are 0.
+5. With saved set, 0 < build_end1 < probe_end1 <= scratch_size / 64 at level 1,
+   with build_end2 and probe_end2 at 0, and 0 < build_end1 < probe_end1 <
+   build_end2 < probe_end2 <= scratch_size / 64 at level 2. With saved clear,
+   the four region ends are 0.
+
+A continuation that meets these rules but was changed by software gives an
+undefined result.
 
 The continuation of a SORT with pass_kind 1 is checked once the surviving rows
 are known, after the checks of section 7.5 and the scratch size check. It must

@@ -1500,6 +1500,9 @@ int opw_model_fail_job(int queue, uint32_t index, int status) {
     if (job->e.kind >= OPW_PKT_BARRIER_AND) return 0;
     if (job->e.status == OPW_ST_ABORTED || job->e.status == OPW_ST_QUEUE_ERROR) return 1;
     set_error(job, status);
+    /* A continuation refused on its private fields changes no HELD count */
+    if (job->e.kind == OPW_PKT_RESUME && status == OPW_ST_INVALID_DESCRIPTOR)
+      job->e.origin_queue = -1;
     return 1;
   }
   return 0;

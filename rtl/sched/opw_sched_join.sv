@@ -113,6 +113,78 @@ module opw_sched_join
   end
 
   // ===========================================================================
+  // Saved partition walk
+  // ===========================================================================
+
+  // A RESUME adds scratch_base to the saved region offsets, and a suspend
+  // turns the region ends back into offsets
+  logic                             resume;
+  addr_t                [3:0]       region_field;
+  addr_t                [3:0]       region_q;
+  logic                 [3:0]       bits1_q;
+  logic                             walk_ok;
+  logic                             walk_ok_q;
+  logic                             fits_q;
+  logic [ContOffsetWidth-1:0] offset_line[4];
+  logic                 [57:0]      size_lines;
+
+  assign resume = walk.seeking && (event_q == JoinBegin);
+  assign region_field = {walk.end2, walk.probe_head2, walk.end1, walk.probe_head1};
+  assign size_lines = size_q[63:6];
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) offset_line[k] = region_field[k][ContOffsetWidth+5:6];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StepSum) begin
+      bits1_q <= split_bits(table_rows_q, walk.capacity, MaxBits);
+      for (int k = 0; k < 4; k++) begin
+        region_q[k] <= (event_q == JoinBegin) ? ctx_q.scratch_base + region_field[k] :
+            region_field[k] - ctx_q.scratch_base;
+      end
+    end
+
+    // Offsets of a suspend fit the continuation only below 2^32 lines
+    if (state_q == StepTable) begin
+      fits_q <= 1'b1;
+      for (int k = 0; k < 4; k++) begin
+        if ((k < 2 || walk.sub) && region_q[k][63:ContOffsetWidth+6] != '0) fits_q <= 1'b0;
+      end
+      walk_ok_q <= walk_ok;
+    end
+  end
+
+  // Private fields of a JOIN continuation. The regions of a saved walk rise
+  // strictly, because every region starts with its header, and end inside
+  // the scratch region.
+  always_comb begin
+    logic kind_ok;
+    logic index_ok;
+    logic order_ok;
+    logic unused_zero;
+    kind_ok = (ctx_q.cont_pass == ContPassProbe[2:0]) ||
+        (ctx_q.cont_pass == ContPassUnmatched[2:0]) && (type_q == JoinRight);
+    kind_ok = kind_ok && (ctx_q.level == '0) && (ctx_q.cursor <= ctx_q.skip);
+    index_ok = (11'(walk.target1) < (11'd1 << bits1_q)) && (walk.target_sub ?
+        (walk.bits2 != '0) && (walk.bits2 <= MaxBits) &&
+        (11'(walk.target2) < (11'd1 << walk.bits2)) :
+        (walk.bits2 == '0) && (walk.target2 == '0));
+    order_ok = (offset_line[0] != '0) && (offset_line[0] < offset_line[1]) && (walk.target_sub ?
+        (offset_line[1] < offset_line[2]) && (offset_line[2] < offset_line[3]) &&
+        (58'(offset_line[3]) <= size_lines) :
+        (offset_line[2] == '0) && (offset_line[3] == '0) && (58'(offset_line[1]) <= size_lines));
+    unused_zero = (offset_line[0] == '0) && (offset_line[1] == '0) && (offset_line[2] == '0) &&
+        (offset_line[3] == '0);
+    if (!walk.split) begin
+      walk_ok = kind_ok && unused_zero && !walk.jump && !walk.target_sub &&
+          (walk.target1 == '0) && (walk.target2 == '0) && (walk.bits2 == '0);
+    end else begin
+      walk_ok = kind_ok && index_ok && (walk.jump ? order_ok : unused_zero);
+    end
+  end
+
+  // ===========================================================================
   // Hash table of a partition above C
   // ===========================================================================
 
@@ -222,7 +294,27 @@ module opw_sched_join
       // First pass: the on-chip build, or level 1 of the build side
       JoinBegin: begin
         step.pass_we = 1'b1;
-        if (!walk.split) begin
+        if (resume && !walk_ok_q) begin
+          step.status  = StatusInvalidDescriptor;
+          step.phase   = PhComplete;
+          step.pass_we = 1'b0;
+          step.refused = 1'b1;
+        end else if (resume && walk.split && walk.jump) begin
+          next.bits1       = bits1_q;
+          next.sub         = walk.target_sub;
+          next.side        = 1'b0;
+          next.index1      = walk.target1;
+          next.index2      = walk.target_sub ? walk.target2 : '0;
+          next.head_step   = 2'd0;
+          next.seeking     = 1'b0;
+          next.jump        = 1'b0;
+          next.probe_head1 = region_q[0];
+          next.end1        = region_q[1];
+          next.probe_head2 = region_q[2];
+          next.end2        = region_q[3];
+          step.pass        = PassScatter;
+          head_read        = 1'b1;
+        end else if (!walk.split) begin
           next.build_rows  = table_rows_q;
           next.chain_base  = ctx_q.scratch_base;
           next.chain_bytes = size_q;
@@ -329,6 +421,17 @@ module opw_sched_join
               step.ctx.skip   = ctx_q.skip + rows_sum_q;
               step.ctx.cursor = cursor_sum_q;
               step.phase      = PhSuspend;
+              if (walk.split) begin
+                next.jump        = fits_q;
+                next.probe_head1 = fits_q ? region_q[0] : '0;
+                next.end1        = fits_q ? region_q[1] : '0;
+                next.probe_head2 = fits_q && walk.sub ? region_q[2] : '0;
+                next.end2        = fits_q && walk.sub ? region_q[3] : '0;
+                if (!walk.sub) begin
+                  next.bits2  = '0;
+                  next.index2 = '0;
+                end
+              end
             end else if (pass_q == PassProbe && type_q == JoinRight) begin
               step.pass_we    = 1'b1;
               step.pass       = PassUnmatched;
@@ -408,6 +511,14 @@ module opw_sched_join
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       done_o && step_o.ctx.walk.table_lines != '0 |->
       step_o.ctx.walk.build_rows > 64'(step_o.ctx.walk.capacity));
+
+  jump_only_when_split :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StepDecide && resume && walk.jump && walk_ok_q |-> walk.split);
+
+  refused_only_on_resume :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_o && step_o.refused |-> step_o.status == StatusInvalidDescriptor);
 
   head_of_split_join :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -126,6 +126,7 @@ package opw_sched_pkg;
     logic [63:0] chain_bytes;
     spm_line_t   table_lines;  // hash table of a partition above C, 0 for the allocation
     logic        seeking;      // RESUME on its way to the saved partition
+    logic        jump;         // the regions were saved, so no partition pass runs again
     logic        target_sub;
     part_index_t target1;
     part_index_t target2;
@@ -174,6 +175,7 @@ package opw_sched_pkg;
     pass_e    pass;
     logic     pass_we;
     logic     job_end;  // the hash table is given up
+    logic     refused;  // the continuation failed its check
     job_ctx_t ctx;
   } join_step_t;
 
@@ -196,6 +198,13 @@ package opw_sched_pkg;
     logic    error;
     addr_t   error_addr;  // burst of the first error response
   } fetch_done_t;
+
+  // Partition walk of a suspended JOIN in continuation beat 0. The four region
+  // ends are line offsets from scratch_base, written only when all of them fit.
+  localparam int unsigned ContOffsetWidth = 32;
+  localparam int unsigned ContRegionLsb = 256;
+  localparam int unsigned ContWalkLsb = 448;
+  localparam int unsigned ContWalkWidth = 2 * PartIndexWidth + 6;
 
   // Descriptor RAM holds beats 0 to 6 of a descriptor and, in place of the
   // reserved beat 7, beat 0 of a continuation
@@ -592,7 +601,15 @@ package opw_sched_pkg;
     beat[127:96]                  = 32'(ctx.level);
     beat[191:128]                 = ctx.skip;
     beat[255:192]                 = ctx.cursor;
-    beat[256+:2*PartIndexWidth+1] = {ctx.walk.sub, ctx.walk.index2, ctx.walk.index1};
+    beat[ContRegionLsb+:4*ContOffsetWidth] = {
+      ctx.walk.end2[ContOffsetWidth+5:6],
+      ctx.walk.probe_head2[ContOffsetWidth+5:6],
+      ctx.walk.end1[ContOffsetWidth+5:6],
+      ctx.walk.probe_head1[ContOffsetWidth+5:6]
+    };
+    beat[ContWalkLsb+:ContWalkWidth] = {
+      ctx.walk.jump, ctx.walk.bits2, ctx.walk.sub, ctx.walk.index2, ctx.walk.index1
+    };
     return beat;
   endfunction
 

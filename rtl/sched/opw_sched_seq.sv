@@ -214,7 +214,8 @@ module opw_sched_seq
   logic merge_refused;
   assign merge_refused = (cont_kind_o == ContPassMerge) && leaves_refused_i[tree_sel_q];
   assign cont_refused_o = (seq_q == SeqPassDone) && !killed_i[sel_q] && out_pass_i[sel_q] &&
-      (stage_job.op == PktSort) && merge_refused;
+      (stage_job.op == PktSort) && merge_refused ||
+      (seq_q == SeqJoinWait) && join_done_i && join_step_i.refused;
 
   // Run positions of a merge pass that suspends
   assign leaf_hold_o = (seq_q == SeqPassDone) && !killed_i[sel_q] && (stage_job.op == PktSort) &&
@@ -249,6 +250,12 @@ module opw_sched_seq
       .fetch_cmd_o  (fetch_cmd),
       .fetch_valid_o(fetch_cmd_valid)
   );
+
+  // Region ends of a saved partition walk, as byte offsets until the
+  // descriptor gives scratch_base
+  function automatic addr_t region_offset(beat_t beat, int unsigned k);
+    return addr_t'({beat[ContRegionLsb+k*ContOffsetWidth+:ContOffsetWidth], 6'd0});
+  endfunction
 
   // Context and descriptor reads
 
@@ -386,8 +393,12 @@ module opw_sched_seq
             ctx_q.probe_muted <= (job_beat_i[95:64] == ContPassUnmatched);
             ctx_q.cont_pass <= job_beat_i[66:64];
             ctx_q.walk.seeking <= 1'b1;
-            {ctx_q.walk.target_sub, ctx_q.walk.target2, ctx_q.walk.target1} <=
-                job_beat_i[256+:2*PartIndexWidth+1];
+            {ctx_q.walk.jump, ctx_q.walk.bits2, ctx_q.walk.target_sub, ctx_q.walk.target2,
+             ctx_q.walk.target1} <= job_beat_i[ContWalkLsb+:ContWalkWidth];
+            ctx_q.walk.probe_head1 <= region_offset(job_beat_i, 0);
+            ctx_q.walk.end1 <= region_offset(job_beat_i, 1);
+            ctx_q.walk.probe_head2 <= region_offset(job_beat_i, 2);
+            ctx_q.walk.end2 <= region_offset(job_beat_i, 3);
             seq_phase <= PhFetch;
             seq_phase_we <= 1'b1;
             seq_q <= SeqWrite;

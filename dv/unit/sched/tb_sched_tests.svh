@@ -1100,8 +1100,9 @@ task automatic test_join_split();
   finish_test("test_join_split", start_errors);
 endtask
 
-// A probe of the third partition fills the region. The RESUME partitions the
-// tables again, goes straight to that partition and skips what it wrote.
+// A probe of the third partition fills the region. The RESUME runs no
+// partition pass, reads the header of that partition from the saved regions
+// and skips what it wrote.
 task automatic test_join_split_resume();
   int     start_errors;
   sort_t  s;
@@ -1121,7 +1122,7 @@ task automatic test_join_split_resume();
   clear_logs();
   send_launch(PktResume, 6'd22, 2, 64'hD7000, 64'hEE00_0000, 64'h100000, 64'hCD00, 64'hC780);
   wait_retires(1);
-  check(part_log.size() == 4, $sformatf("level 1 again and no level 2, saw %0d", part_log.size()));
+  check(part_log.size() == 0, $sformatf("no partition pass again, saw %0d", part_log.size()));
   check(hjoin_log.size() == 2 && hjoin_log[0].build_rows == 3000, "partition 3 only");
   check(join_log.size() == 1 && join_log[0].skip_records == 400 &&
         join_log[0].base == 64'hEE00_0000, "records of the pass already written are skipped");
