@@ -1108,6 +1108,7 @@ task automatic test_join_split_resume();
   sort_t  s;
   longint region;
   beat_t  cont;
+  beat_t  bad;
   start_errors = errors;
   clear_logs();
   setup_split_join(64'hD7000, s, region);
@@ -1119,23 +1120,36 @@ task automatic test_join_split_resume();
   cont = mem_read(64'hCD00);
   check(cont[191:128] == 1800, "continuation counts every record emitted");
 
+  // Probe region end at level 1 below its build region end
   clear_logs();
+  bad = cont;
+  bad[opw_sched_pkg::ContRegionLsb+32+:32] = cont[opw_sched_pkg::ContRegionLsb+:32];
+  memory[64'hCD00>>6] = bad;
   send_launch(PktResume, 6'd22, 2, 64'hD7000, 64'hEE00_0000, 64'h100000, 64'hCD00, 64'hC780);
+  wait_retires(1);
+  check(scan_log.size() == 0 && part_log.size() == 0 && hjoin_log.size() == 0,
+        "no pass for a refused continuation");
+  check_completion(StatusInvalidDescriptor, 0, 0, 6'd22, 2, 64'hC780);
+  check(retire_log.size() == 1 && !retire_log[0].resume, "refused resume leaves HELD");
+  memory[64'hCD00>>6] = cont;
+
+  clear_logs();
+  send_launch(PktResume, 6'd22, 3, 64'hD7000, 64'hEE00_0000, 64'h100000, 64'hCD00, 64'hC780);
   wait_retires(1);
   check(part_log.size() == 0, $sformatf("no partition pass again, saw %0d", part_log.size()));
   check(hjoin_log.size() == 2 && hjoin_log[0].build_rows == 3000, "partition 3 only");
   check(join_log.size() == 1 && join_log[0].skip_records == 400 &&
         join_log[0].base == 64'hEE00_0000, "records of the pass already written are skipped");
-  check_completion(StatusOk, 300, 300 * 16, 6'd22, 2, 64'hC780);
+  check_completion(StatusOk, 300, 300 * 16, 6'd22, 3, 64'hC780);
 
   // Scratch region one byte short
   clear_logs();
   s.scratch_size -= 1;
   put_join_descriptor(64'hD7400, s, 9000, 1'b0, JoinInner);
-  send_launch(PktJoin, 6'd22, 3, 64'hD7400, 64'hED00_0000, 64'h100000, 0, 64'hC740);
+  send_launch(PktJoin, 6'd22, 4, 64'hD7400, 64'hED00_0000, 64'h100000, 0, 64'hC740);
   wait_retires(1);
   check(scan_log.size() == 0, "no pass before a scratch overflow");
-  check_completion(StatusScratchOverflow, 0, 0, 6'd22, 3, 64'hC740);
+  check_completion(StatusScratchOverflow, 0, 0, 6'd22, 4, 64'hC740);
   finish_test("test_join_split_resume", start_errors);
 endtask
 
