@@ -243,7 +243,7 @@ opw_cmdq_index            21,228    none                         +662.2 ps    sy
                                                                               writes)
 opw_sched_seq             18,081    38 (32x46 register file)     +471.4 ps    synth-unit, with opw_sched_ctx
 opw_sched_stage           18,133    none                         +68.8 ps     synth-unit
-opw_sched_join            26,324    none                         +436.9 ps    synth-unit
+opw_sched_join            30,690    none                         +191.0 ps    synth-unit
 opw_sched_plan            15,333    none                         +175.5 ps    synth-unit
 opw_sched_table           23,942    none                         +566.2 ps    synth-unit
 opw_sched_cmd             36,295    none                         +572.2 ps    synth-unit
@@ -621,6 +621,37 @@ requests from flops, so the service pick and the launch handshake no longer
 drive the enable and address pins of its 38 macros, and a service reads the
 context one cycle later than before. The plan registers the slot multiple
 before it forms the row products.
+
+A partitioned JOIN that suspends has ``opw_sched_join`` turn the four region
+ends of its walk into line offsets from scratch_base, and the continuation
+carries them with the partition indices (Opuwo-DBA Interface, section 6.5). On
+a RESUME the sequencer loads them with the continuation beat, and
+``opw_sched_join`` adds scratch_base back, checks the fields against the level
+1 partition bits and the scratch size, and goes straight to the header reads
+of the saved partition. The adds, subtracts and checks are registered in the
+first two of the four stages that a JOIN step already takes, so a step takes
+no more cycles than before. A refused continuation clears the resume flag of
+the job table as a refused SORT continuation does, so no HELD count changes.
+The added logic takes ``opw_sched_join`` from 26,324 to 30,690 cells, and its
+worst path now runs from the context into the region add (+191.0 ps).
+
+The cycles of the JOIN packets of test_join_resume_partitions (``make -f
+dv/test.mk test``) are listed in the table below. The JOIN has four
+partitions of about 3,300 build rows of 64-byte keys and 6,551 pairs in all.
+
+=================================================  ============  ==================
+Packet                                             Cycles        Stops in
+=================================================  ============  ==================
+JOIN, output region for all pairs                  117,467       \-
+JOIN, region of 2,500 pairs                        81,501        partition 1
+RESUME, region of 2,500 pairs                      55,886        partition 3
+RESUME, region for the rest                        19,410        \-
+=================================================  ============  ==================
+
+The last RESUME builds and probes partition 3 alone. A JOIN on chip gains
+nothing from the saved walk, and every RESUME of test_join_resume_chain takes
+7,237 to 7,861 cycles against 6,926 for the whole JOIN, because it builds and
+probes again and drops the pairs already emitted.
 
 The write DMA ``opw_wr`` is split the same way into four record streams
 (``opw_wr_stream``), three control client queues (``opw_wr_ctrl``), the burst

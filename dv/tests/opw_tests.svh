@@ -918,6 +918,10 @@
       "test_resume_bad_continuation":          test_resume_bad_continuation();
       "test_sort_resume_leaf_traffic":         test_sort_resume_leaf_traffic();
       "test_resume_leaf_past_end":             test_resume_leaf_past_end();
+      "test_join_resume_chain":                test_join_resume_chain();
+      "test_join_resume_partitions":           test_join_resume_partitions();
+      "test_join_resume_after_abort":          test_join_resume_after_abort();
+      "test_join_resume_bad_continuation":     test_join_resume_bad_continuation();
       "test_random_mix_1",
       "test_random_mix_2",
       "test_random_mix_3",

@@ -170,3 +170,169 @@
     expect_log_entry(1, CodeInvalidDescriptor, 0, suspended.descriptor);
     if (log_entries.size() != 0) fail($sformatf("%0d unexpected error log entries", log_entries.size()));
   endtask
+
+  // =============================================================================
+  // JOIN resume
+  // =============================================================================
+
+  // Saved partition of a JOIN continuation, for the log only
+  function string saved_partition(input int pasid, input job_t job);
+    longint walk;
+    walk = tb_host_read(pasid, job.continuation + 56, 4);
+    return $sformatf("level %0d, partition %0d.%0d", (walk >> 20) & 1 ? 2 : 1, walk & 'h3FF,
+                     (walk >> 10) & 'h3FF);
+  endfunction
+
+  task timed_resume(input int q, input int origin, input job_t suspended, input longint out_bytes,
+                    input longint expected, input string label, output job_t job);
+    longint start;
+    int     index;
+    start = vif.cycle;
+    resume_job(q, origin, suspended, out_bytes, job, index);
+    expect_signal(q, job, expected);
+    $display("%s: %0d cycles", label, vif.cycle - start);
+  endtask
+
+  // Watch slots 0 and 1 cover the key columns of the build and probe sides
+  task watch_join_tables(input int pasid, input job_t job);
+    tb_watch(0, pasid, tb_host_read(pasid, job.descriptor + 128, 8),
+             tb_host_read(pasid, job.descriptor + 64, 8) * 64);
+    tb_watch(1, pasid, tb_host_read(pasid, job.descriptor + 320, 8),
+             tb_host_read(pasid, job.descriptor + 256, 8) * 64);
+  endtask
+
+  // 1,000 build rows on chip and 3,699 pairs, suspended five times in its
+  // probe pass, once with a region that holds no record
+  task test_join_resume_chain();
+    job_t   fresh;
+    job_t   job;
+    job_t   next_job;
+    longint regions[5] = '{16 * 800, 16 * 800, 8, 16 * 800, 1 << 20};
+    longint signals[5] = '{2, 2, 2, 2, 0};
+    longint start;
+    int     index;
+    setup_queues(1, 4);
+    prepare_join(0, "join_resume_small_build", "join_resume_small_probe", JoinInner, 1 << 20,
+                 fresh);
+    start = vif.cycle;
+    submit(0, job_packet(PktJoin, 0, fresh), 1, index);
+    expect_signal(0, fresh, 0);
+    $display("fresh join: %0d cycles", vif.cycle - start);
+
+    prepare_join(0, "join_resume_small_build", "join_resume_small_probe", JoinInner, 16 * 800,
+                 job);
+    start = vif.cycle;
+    submit(0, job_packet(PktJoin, 0, job), 1, index);
+    expect_signal(0, job, 2);
+    $display("suspended join: %0d cycles", vif.cycle - start);
+    foreach (regions[i]) begin
+      timed_resume(0, 0, job, regions[i], signals[i], $sformatf("resume %0d", i), next_job);
+      job = next_job;
+    end
+    drain();
+  endtask
+
+  // 13,200 build rows of 64-byte keys in four partitions, with 1,681, 1,615,
+  // 1,578 and 1,677 pairs. The regions end in partitions 1 and 3, and no
+  // resumed packet reads the tables again.
+  task test_join_resume_partitions();
+    job_t   fresh;
+    job_t   job;
+    job_t   next_job;
+    longint regions[2] = '{16 * 2500, 1 << 20};
+    longint signals[2] = '{2, 0};
+    longint start;
+    int     index;
+    int     pasid;
+    setup_queues(1, 4);
+    pasid = ring_pasid[0];
+    prepare_join(0, "join_resume_build", "join_resume_probe", JoinInner, 1 << 20, fresh);
+    start = vif.cycle;
+    submit(0, job_packet(PktJoin, 0, fresh), 1, index);
+    expect_signal(0, fresh, 0);
+    $display("fresh join: %0d cycles", vif.cycle - start);
+
+    prepare_join(0, "join_resume_build", "join_resume_probe", JoinInner, 16 * 2500, job);
+    start = vif.cycle;
+    submit(0, job_packet(PktJoin, 0, job), 1, index);
+    expect_signal(0, job, 2);
+    $display("suspended join: %0d cycles, saved at %s", vif.cycle - start,
+             saved_partition(pasid, job));
+    foreach (regions[i]) begin
+      watch_join_tables(pasid, job);
+      timed_resume(0, 0, job, regions[i], signals[i], $sformatf("resume %0d", i), next_job);
+      if (tb_watch_beats(0, 0) != 0 || tb_watch_beats(1, 0) != 0) begin
+        fail($sformatf("resume %0d read %0d build and %0d probe table beats", i,
+                       tb_watch_beats(0, 0), tb_watch_beats(1, 0)));
+      end
+      if (signals[i] == 2) $display("resume %0d saved at %s", i, saved_partition(pasid, next_job));
+      job = next_job;
+    end
+    drain();
+  endtask
+
+  // The partitioned JOIN of queue 0 is resumed through queue 2 while queue 1
+  // is aborted with a sort in flight, then again through queue 0
+  task test_join_resume_after_abort();
+    job_t suspended;
+    job_t victim;
+    job_t middle;
+    job_t last;
+    int   index;
+    setup_queues(3, 4, 1);
+    prepare_join(0, "join_resume_build", "join_resume_probe", JoinInner, 16 * 2500, suspended);
+    submit(0, job_packet(PktJoin, 0, suspended), 1, index);
+    expect_signal(0, suspended, 2);
+    sort_case("sort_multirun_fence", 1, -1, 0, victim, index);
+    wait_cycles(4000);
+    expect_equal("sort still running at the abort", tb_host_read(1, victim.completion, 8), 1);
+    tb_abort(1);
+    reg_write(queue_reg(1, QwCtrl), 2);
+    resume_job(2, 0, suspended, 16 * 2500, middle, index);
+    expect_signal(1, victim, -CodeAborted);
+    expect_signal(2, middle, 2);
+    resume_job(0, 0, middle, 1 << 20, last, index);
+    expect_signal(0, last, 0);
+    drain();
+  endtask
+
+  // A partitioned JOIN suspended in partition 0. One RESUME finds the end of
+  // the level 1 build region at 0 and another a partition index past the
+  // four partitions. Both end with INVALID_DESCRIPTOR and leave HELD of
+  // queue 0 at 1, and the repaired record then resumes.
+  task test_join_resume_bad_continuation();
+    job_t        suspended;
+    job_t        bad       [2];
+    job_t        good;
+    logic [31:0] value;
+    longint      region_end;
+    longint      walk;
+    int          index;
+    setup_queues(4, 4, 1);
+    prepare_join(0, "join_resume_build", "join_resume_probe", JoinInner, 16 * 100, suspended);
+    submit(0, job_packet(PktJoin, 0, suspended), 1, index);
+    expect_signal(0, suspended, 2);
+    region_end = tb_host_read(1, suspended.continuation + 36, 4);
+    walk       = tb_host_read(1, suspended.continuation + 56, 4);
+
+    tb_host_write(1, suspended.continuation + 36, 0, 4);
+    resume_job(1, 0, suspended, 1 << 20, bad[0], index);
+    void'(tb_fail_job(1, index, CodeInvalidDescriptor));
+    expect_signal(1, bad[0], -CodeInvalidDescriptor);
+    tb_host_write(1, suspended.continuation + 36, region_end, 4);
+    tb_host_write(1, suspended.continuation + 56, (walk & ~'h3FF) | 4, 4);
+    resume_job(2, 0, suspended, 1 << 20, bad[1], index);
+    void'(tb_fail_job(2, index, CodeInvalidDescriptor));
+    expect_signal(2, bad[1], -CodeInvalidDescriptor);
+    reg_read(queue_reg(0, QwHeld), value);
+    expect_equal("HELD of queue 0 after two refused resumes", value, 1);
+
+    tb_host_write(1, suspended.continuation + 56, walk, 4);
+    resume_job(3, 0, suspended, 1 << 20, good, index);
+    expect_signal(3, good, 0);
+    drain();
+    collect_log();
+    expect_log_entry(1, CodeInvalidDescriptor, 0, suspended.descriptor);
+    expect_log_entry(2, CodeInvalidDescriptor, 0, suspended.descriptor);
+    if (log_entries.size() != 0) fail($sformatf("%0d unexpected error log entries", log_entries.size()));
+  endtask

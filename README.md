@@ -78,6 +78,7 @@ The features below run end to end in the top-level tests (`make test`).
 | Every join type on a partition of one 64-byte key whose chain continues in the scratch region, chains of two keys whose lines alternate in memory, and an error response on a chain read | test_join_chain_inner, test_join_chain_left, test_join_chain_right, test_join_chain_semi, test_join_chain_anti, test_join_chain_interleave, test_join_chain_interleave_right, test_join_chain_read_error |
 | Partitioned JOIN of 100,000 equal 8-byte build keys, with 21,043 chain lines in the scratch region | test_join_dup_key_chain_area of `make -f dv/test.mk perf` |
 | RESUME of a SORT many times, after an abort of another queue, and with a corrupted continuation. A merge pass resumes every run at the position saved in the continuation, and saved positions past the end of a run are refused | test_sort_resume_chain, test_sort_resume_after_abort, test_resume_bad_continuation, test_sort_resume_leaf_traffic, test_resume_leaf_past_end |
+| RESUME of a JOIN five times, of a partitioned JOIN in its second and last partition without reading its tables again, after an abort of another queue, and with corrupted partition fields in the continuation | test_join_resume_chain, test_join_resume_partitions, test_join_resume_after_abort, test_join_resume_bad_continuation |
 | SORT, JOIN and PARTITION of 64-byte string keys that share prefixes of 8, 9, 32 and 63 bytes or are all equal, also with a merge pass suspended four times while another queue is aborted | test_sort_long_prefix, test_sort_long_equal, test_sort_long_merge_resume, test_join_long_prefix, test_partition_long_prefix, test_random_mix_7 |
 | Random mix of SORT, PARTITION, JOIN, barriers, RESUME, errors and aborts over many queues | test_random_mix_1 to test_random_mix_7, test_random_mix_suspend_abort |
 | Performance counters, interrupt and error-log addresses of job errors, a job error followed by an error on its completion record write, and the address of a failing filter program burst | test_counters_irq, test_errlog_addresses, test_errlog_job_and_record, test_errlog_program_burst |
@@ -191,7 +192,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | Run generation of the 1 Mi-record sort reaches 3.38 records a cycle against 3.4 (perf_sort_1m, 310,215 cycles), and sorted input 3.39 (perf_merge_skewed) | In the stall count of perf_sort_1m the bitonic network refused records in 38,623 cycles, and its scratchpad writes had no line ready in 31,295 cycles against 7,622 cycles of bank refusal. A trial with a third group area for 16-byte slots, so that the writer never waits for merge0 to free an area, passed every test of dv/tests/tests.list and both unit testbenches but gave 3.38 records a cycle in both runs (309,844 and 310,576 cycles), with the writes still idle in 31,256 cycles. The writer's wait for merge0 is therefore not the limit, and the trial was not kept. The refusals at the bitonic network input point at the network and its group queue under top-level traffic. A ring of 16 lines had lowered the sorted, reverse-sorted and all-equal 16-byte merges to 3.55, 3.57 and 3.56 records a cycle |
 | Merge of four key values at 0.81 records a cycle in the merge unit testbench | Few-key input changes leaf often |
 | Bitonic run generator below port rate for 32-byte slots (1.20 records a cycle) and all-equal 80-byte keys (0.11), and run generation of 64-byte string keys at 0.17 records a cycle at the top level (perf_sort_long_keys), where the scan waits on the bitonic network in 866,122 of its cycles | Keys over 8 bytes are sorted one group at a time through the tie-break rounds |
-| A JOIN resumes by building and probing again (a partitioned JOIN partitions again and goes to the saved partition), and a SORT suspended in run generation generates its run again | Only a merge pass saves the position of every run in its continuation |
+| A JOIN resumes by building the hash table of its partition again and probing that partition (or the whole probe side of an on-chip JOIN) from its first record, dropping the records it had already emitted, and a SORT suspended in run generation generates its run again | The join output stream counts records but carries no probe position, so the probe cannot start at the probe row of the first record not written. Only a merge pass saves the position of every run in its continuation |
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
 | The filter front end and evaluators as a unit come to about 231,500 cells against the architecture's 20,000 | Each filter predicate keeps its own beat queue in RAM, search steps and constant row, and the compares and constants of eight predicates alone come to about 131,400 cells. After three attempts the filter budget is missed with 231,500 cells as the figure in the design, taking the front end from a run before the long-value lane layout (Opuwo-DBA Implementation, section 5.7) |
 | Negative setup slack after synthesis in opw_merge_refill_issue (-175.7 ps, from the current run of a leaf through the burst choice to key_clear_o). The wrappers opw_rd (-2,621.4 ps), opw_rd_scan (-921.6 ps) and opw_wr (-88.5 ps) failed in runs with the hierarchy kept, before their splits, and have not been run again as a whole. The wrapper opw_part_scatter, synthesized whole, fails by 436.7 ps on a path from page_base_i to flush_o that crosses its units | The paths are listed in Opuwo-DBA Implementation, section 4.1.2. Every other synthesized layout unit meets setup, among them opw_rd_gather (+169.6 ps), opw_merge_refill_lists (+21.5 ps), opw_merge_fetch_group (+51.4 ps), opw_hjoin_probe_pick (+136.3 ps), opw_hjoin_build_slot (+138.3 ps) and opw_sched_plan (+175.5 ps) after their fixes |
