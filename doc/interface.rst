@@ -564,7 +564,8 @@ Offset  Size  Field             Content
 ======  ====  ================  =============================================================
 0       4     magic             0x4F50574E
 4       4     origin_queue      Queue of the packet that first suspended, [5:0]
-8       4     pass_kind         1 for a SORT merge pass, other values private
+8       4     pass_kind         1 for a SORT merge pass, 2 for a JOIN probe pass, 3 for an
+                                unmatched pass, other values private
 12      4     merge_level       Private
 16      8     emitted           Records already written to earlier output regions
 24      8     cursor            Private
