@@ -241,12 +241,14 @@ opw_cmdq_access           5,987     5                            +384.8 ps    sy
 opw_cmdq_state            19,633    none                         +285.0 ps    synth-unit
 opw_cmdq_index            21,228    none                         +662.2 ps    synth-unit (three reads, two
                                                                               writes)
-opw_sched_seq             18,081    38 (32x46 register file)     +471.4 ps    synth-unit, with opw_sched_ctx
+opw_sched_seq             18,081    38 (32x46 register file)     +471.4 ps    synth-unit, with opw_sched_ctx,
+                                                                              before the saved JOIN walk
 opw_sched_stage           18,133    none                         +68.8 ps     synth-unit
 opw_sched_join            30,690    none                         +191.0 ps    synth-unit
 opw_sched_plan            15,333    none                         +175.5 ps    synth-unit
 opw_sched_table           23,942    none                         +566.2 ps    synth-unit
-opw_sched_cmd             36,295    none                         +572.2 ps    synth-unit
+opw_sched_cmd             36,295    none                         +572.2 ps    synth-unit, before the saved
+                                                                              JOIN walk
 opw_sched_res             11,643    none                         +548.0 ps    synth-unit
 opw_sched_fetch           2,933     8                            +954.5 ps    synth-unit
 opw_sched_positions       5,060     5 (64x64 register file)      +853.7 ps    synth-unit
