@@ -266,6 +266,95 @@ module tb_hjoin;
   end
 
   // ===========================================================================
+  // Probe cycle accounting
+  // ===========================================================================
+
+  // Each cycle of a short-key probe pass is put in one class, seen from the
+  // emit side first and from the dispatch side when the window is empty
+  typedef enum int {
+    CycleLoad,
+    CycleWalk,
+    CycleOutput,
+    CycleBeat,
+    CycleBucketWait,
+    CycleNoInput,
+    CycleWindowFull,
+    CycleRequestFull,
+    CycleNoCredit,
+    CycleOther,
+    CycleClasses
+  } probe_cycle_e;
+
+  longint unsigned probe_class[CycleClasses];
+  longint unsigned probe_refusals;
+  longint unsigned probe_walks;
+  longint unsigned probe_walk_cycles;
+
+  function automatic void clear_probe_counts();
+    foreach (probe_class[c]) probe_class[c] = 0;
+    probe_refusals = 0;
+    probe_walks = 0;
+    probe_walk_cycles = 0;
+  endfunction
+
+  logic [7:0] port_request_room;
+  logic [7:0] port_credit;
+
+  for (genvar h = 0; h < 2; h++) begin : g_port_state
+    for (genvar p = 0; p < 4; p++) begin : g_port
+      assign port_request_room[4*h+p] = dut.u_probe.g_ports[h].u_ports.g_port[p].u_port.req_ready;
+      assign port_credit[4*h+p] = dut.u_probe.g_ports[h].u_ports.g_port[p].u_port.credit_q != 0;
+    end
+  end
+
+  function automatic probe_cycle_e dispatch_class();
+    logic [7:0] push;
+    logic [7:0] request_room;
+    logic [7:0] credit;
+    push = dut.u_probe.u_read.group_new.push;
+    request_room = port_request_room;
+    credit = port_credit;
+    if (!dut.u_probe.u_read.in_valid_i[0]) return CycleNoInput;
+    if (!dut.u_probe.u_read.group_ready) return CycleWindowFull;
+    if ((push & ~request_room) != 0) return CycleRequestFull;
+    if ((push & ~credit) != 0) return CycleNoCredit;
+    return CycleOther;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (dut.u_probe.running_q && !dut.u_probe.long_i) begin
+      probe_cycle_e c;
+      if (dut.u_probe.u_emit.u_pick.load) c = CycleLoad;
+      else if (dut.u_probe.u_emit.u_pick.walk_active_q || dut.u_probe.u_emit.u_pick.walk_busy_i)
+        c = CycleWalk;
+      else if (dut.u_probe.u_emit.u_pick.items_q != 0 && !dut.u_probe.u_emit.u_pick.emit_free)
+        c = CycleOutput;
+      else if (dut.u_probe.u_emit.u_pick.items_q != 0 && !dut.u_probe.u_emit.u_pick.items_done)
+        c = CycleBeat;
+      else if (dut.u_probe.head_valid) c = CycleBucketWait;
+      else c = dispatch_class();
+      probe_class[c]++;
+      probe_refusals += $countones(spm_rd_valid & ~spm_rd_ready);
+      if (dut.u_probe.u_emit.u_pick.walk_start) probe_walks++;
+      if (dut.u_probe.u_emit.u_pick.walk_active_q) probe_walk_cycles++;
+    end
+  end
+
+  function automatic void show_probe_counts(string name);
+    $display("PERF %s probe cycles: %0d load, %0d walk, %0d output back-pressure, %0d beat full",
+             name, probe_class[CycleLoad], probe_class[CycleWalk], probe_class[CycleOutput],
+             probe_class[CycleBeat]);
+    $display("PERF %s probe cycles: %0d bucket wait, %0d no input, %0d window full",
+             name, probe_class[CycleBucketWait], probe_class[CycleNoInput],
+             probe_class[CycleWindowFull]);
+    $display("PERF %s probe cycles: %0d request buffer full, %0d no credit, %0d other",
+             name, probe_class[CycleRequestFull], probe_class[CycleNoCredit],
+             probe_class[CycleOther]);
+    $display("PERF %s %0d walks in %0d walk cycles, %0d bank refusals", name, probe_walks,
+             probe_walk_cycles, probe_refusals);
+  endfunction
+
+  // ===========================================================================
   // Output collection
   // ===========================================================================
 
@@ -882,7 +971,9 @@ module tb_hjoin;
     run_pass(make_cmd(HjoinBuild, JoinInner, builds, area, 64'h100_0000), status, build_cycles);
     out_records.delete();
     eop_seen = 0;
+    clear_probe_counts();
     run_pass(make_cmd(HjoinProbe, JoinInner, builds, area, 64'h100_0000), status, probe_cycles);
+    show_probe_counts(name);
     area_base = 4096;
     rate = real'(probes) / real'(probe_cycles);
     $display(
