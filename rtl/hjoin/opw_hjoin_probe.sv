@@ -252,6 +252,7 @@ module opw_hjoin_probe
       .stop_i              (stop_q),
       .eop_i               (eop_q),
       .mark_flush_i        (mark_flush),
+      .probes_done_i       (in_done_i && !head_valid),
       .head_i              (head),
       .rsp_head_i          (rsp_head),
       .lane_match_i        (lane_match),

@@ -32,6 +32,8 @@ module opw_hjoin_probe_beat
     // chain matches
     input  logic                                                                  walk_emit_i,
     input  logic                                                                  walk_emit_all_i,
+    input  logic                                                                  walk_fallback_i,
+    input  logic           [              63:0]                                   walk_probe_i,
     input  logic           [               1:0]                                   walk_lane_i,
     input  logic           [              63:0]                                   walk_row_i,
     input  logic           [              63:0]                                   chain_row_i,
@@ -114,6 +116,12 @@ module opw_hjoin_probe_beat
     end
   end
 
+  // A short-key walk leaves after its group, so its probe row comes with its
+  // results
+  logic [63:0] walk_probe;
+
+  assign walk_probe = long_i ? probe_q[walk_lane_i] : walk_probe_i;
+
   always_ff @(posedge clk_i) begin
     if (out_free_i) begin
       data_q  <= '0;
@@ -123,7 +131,7 @@ module opw_hjoin_probe_beat
         lanes_q <= pick_count_i;
         data_q  <= pick_record;
       end else if (walk_emit_i) begin
-        if (FirstLane == 0) data_q[0] <= {long_i ? chain_row_i : walk_row_i, probe_q[walk_lane_i]};
+        if (FirstLane == 0) data_q[0] <= {long_i ? chain_row_i : walk_row_i, walk_probe};
         lanes_q <= 3'd1;
       end else if (walk_emit_all_i) begin
         logic [2:0] lanes;
@@ -131,12 +139,15 @@ module opw_hjoin_probe_beat
         for (int s = 0; s < ChainSlots; s++) begin
           if (walk_matches_i[s]) begin
             for (int b = 0; b < BeatLanes; b++) begin
-              if (32'(lanes) == FirstLane + b) data_q[b] <= {walk_rows_i[s], probe_q[walk_lane_i]};
+              if (32'(lanes) == FirstLane + b) data_q[b] <= {walk_rows_i[s], walk_probe};
             end
             lanes = lanes + 3'd1;
           end
         end
         lanes_q <= lanes;
+      end else if (walk_fallback_i) begin
+        if (FirstLane == 0) data_q[0] <= semi_like ? {walk_probe, 64'd0} : {NoRow, walk_probe};
+        lanes_q <= 3'd1;
       end else if (eop_i) begin
         eop_q <= 1'b1;
       end

@@ -23,6 +23,7 @@ module opw_hjoin_probe_emit
     input  logic                                                    stop_i,
     input  logic                                                    eop_i,
     input  logic                                                    mark_flush_i,
+    input  logic                                                    probes_done_i,
     // window head of short keys
     input  probe_group_t                                            head_i,
     input  spm_rsp_t       [    ProbePorts-1:0]                     rsp_head_i,
@@ -117,7 +118,12 @@ module opw_hjoin_probe_emit
   logic [2:0] pick_count;
   logic walk_emit;
   logic walk_emit_all;
+  logic walk_fallback;
   logic [1:0] walk_lane;
+  logic [63:0] walk_probe;
+  logic [63:0] result_row;
+  logic [ChainSlots-1:0] result_matches;
+  logic [ChainSlots-1:0][63:0] result_rows;
   logic [1:0][127:0] beat_low;
   logic [1:0][127:0] beat_high;
   logic [2:0] beat_lanes;
@@ -139,6 +145,7 @@ module opw_hjoin_probe_emit
       .stop_i            (stop_i),
       .eop_i             (eop_i),
       .mark_flush_i      (mark_flush_i),
+      .probes_done_i     (probes_done_i),
       .head_i            (head_i),
       .lane_match_i      (lane_match_i),
       .port_link_i       (port_link_i),
@@ -162,7 +169,12 @@ module opw_hjoin_probe_emit
       .pick_count_o      (pick_count),
       .walk_emit_o       (walk_emit),
       .walk_emit_all_o   (walk_emit_all),
+      .walk_fallback_o   (walk_fallback),
       .walk_lane_o       (walk_lane),
+      .walk_probe_o      (walk_probe),
+      .walk_row_o        (result_row),
+      .walk_matches_o    (result_matches),
+      .walk_rows_o       (result_rows),
       .walk_start_o      (walk_start),
       .walk_key_o        (walk_key),
       .walk_links_o      (walk_links),
@@ -174,6 +186,9 @@ module opw_hjoin_probe_emit
       .walk_ecc_i        (walk_ecc),
       .walk_pos_i        (walk_pos),
       .walk_match_valid_i(walk_match_valid),
+      .walk_row_i        (walk_row),
+      .walk_matches_i    (walk_matches),
+      .walk_rows_i       (walk_rows),
       .walk_take_o       (walk_take),
       .walk_take_all_o   (walk_take_all),
       .chain_take_i      (chain_take),
@@ -215,11 +230,13 @@ module opw_hjoin_probe_emit
       .out_free_i     (out_free_o),
       .walk_emit_i    (walk_emit),
       .walk_emit_all_i(walk_emit_all),
+      .walk_fallback_i(walk_fallback),
+      .walk_probe_i   (walk_probe),
       .walk_lane_i    (walk_lane),
-      .walk_row_i     (walk_row),
+      .walk_row_i     (result_row),
       .chain_row_i    (chain_row),
-      .walk_matches_i (walk_matches),
-      .walk_rows_i    (walk_rows),
+      .walk_matches_i (result_matches),
+      .walk_rows_i    (result_rows),
       .data_o         (beat_low),
       .lanes_o        (beat_lanes),
       .eop_o          (beat_eop)
@@ -245,11 +262,13 @@ module opw_hjoin_probe_emit
       .out_free_i     (out_free_o),
       .walk_emit_i    (walk_emit),
       .walk_emit_all_i(walk_emit_all),
+      .walk_fallback_i(walk_fallback),
+      .walk_probe_i   (walk_probe),
       .walk_lane_i    (walk_lane),
-      .walk_row_i     (walk_row),
+      .walk_row_i     (result_row),
       .chain_row_i    (chain_row),
-      .walk_matches_i (walk_matches),
-      .walk_rows_i    (walk_rows),
+      .walk_matches_i (result_matches),
+      .walk_rows_i    (result_rows),
       .data_o         (beat_high),
       .lanes_o        (),
       .eop_o          ()

@@ -48,8 +48,11 @@ module opw_hjoin_probe_ports
   localparam int unsigned VerifyFirst = (First < VerifyPort) ? WalkVerifyPort : VerifyPort;
   localparam bit HasWalk = (WalkPort >= First) && (WalkPort < First + Ports);
   localparam int unsigned WalkLocal = WalkPort - First;
-  localparam int unsigned RspDepth = 8;
-  localparam int unsigned TagDepth = RspDepth + 4;
+  // Sixteen responses a port cover the window of 16 groups, and they fit the
+  // same 32-entry register files as eight
+  localparam int unsigned RspDepth = 16;
+  localparam int unsigned ReqDepth = 4;
+  localparam int unsigned TagDepth = RspDepth + ReqDepth + 2;
 
   /* verilator lint_off PINCONNECTEMPTY */
 
@@ -63,7 +66,8 @@ module opw_hjoin_probe_ports
   // and 5 serve the full-key compare and ports 2 and 3 the chain compare
   for (genvar p = 0; p < Ports; p++) begin : g_port
     opw_hjoin_rdport #(
-        .RspDepth(RspDepth)
+        .RspDepth(RspDepth),
+        .ReqDepth(ReqDepth)
     ) u_port (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),

@@ -5,7 +5,8 @@
 module opw_hjoin_rdport
   import opw_pkg::*;
 #(
-    parameter int unsigned RspDepth = 8
+    parameter int unsigned RspDepth = 8,
+    parameter int unsigned ReqDepth = 2
 ) (
     input  logic      clk_i,
     input  logic      rst_ni,
@@ -26,9 +27,17 @@ module opw_hjoin_rdport
 
   localparam int unsigned CreditWidth = $clog2(RspDepth + 1);
 
+  // A queued read holds only its line and job, so a deep request queue stays
+  // small
+  typedef struct packed {
+    spm_line_t line;
+    job_id_t   job;
+  } read_t;
+
   /* verilator lint_off PINCONNECTEMPTY */
 
   logic                   req_ready;
+  read_t                  req_head;
   logic [CreditWidth-1:0] credit_q;
   logic                   pushed;
   logic                   popped;
@@ -39,20 +48,22 @@ module opw_hjoin_rdport
   assign popped  = head_pop_i && head_valid_o;
 
   opw_fifo #(
-      .T    (spm_req_t),
-      .Depth(2)
+      .T    (read_t),
+      .Depth(ReqDepth)
   ) u_req (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_data_i  ('{write: 1'b0, line: line_i, wdata: '0, job: job_i}),
+      .in_data_i  ('{line: line_i, job: job_i}),
       .in_valid_i (pushed),
       .in_ready_o (req_ready),
-      .out_data_o (req_o),
+      .out_data_o (req_head),
       .out_valid_o(req_valid_o),
       .out_ready_i(req_pop_i),
       .count_o    ()
   );
+
+  assign req_o = '{write: 1'b0, line: req_head.line, wdata: '0, job: req_head.job};
 
   opw_fifo #(
       .T    (spm_rsp_t),

@@ -1361,6 +1361,20 @@ module tb_hjoin;
     join_case("order_stalled", JoinLeft, 0, 64'h10_0000, order_b);
     check("order_deterministic", order_a == order_b, "record order changed with stalls");
 
+    // Walks of chains in memory leave their results later than the probes
+    // behind them, yet in the same place for every stall pattern
+    foreach (kinds[k]) begin
+      set_stalls(0);
+      fill(150, 300, 8);
+      join_case($sformatf("chain_order_fast_%s", kinds[k].name()), kinds[k], 80, 64'h10_0000,
+                order_a);
+      set_stalls(40);
+      join_case($sformatf("chain_order_stalled_%s", kinds[k].name()), kinds[k], 80, 64'h10_0000,
+                order_b);
+      check($sformatf("chain_order_deterministic_%s", kinds[k].name()), order_a == order_b,
+            "record order changed with stalls");
+    end
+
     // Chain area in memory too small
     set_stalls(0);
     fill(150, 10, 1);
