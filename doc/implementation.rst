@@ -338,7 +338,7 @@ opw_bsort_issue           33,516    none                         +460.7 ps    sy
 opw_hjoin                 not run   \-                           \-           stopped in ABC after 25 minutes
 opw_hjoin_probe_read      18,058    15 (32x46 register file)     +473.0 ps    synth-unit, after the read ports
                                                                               moved out
-opw_hjoin_probe_ports     24,284    48 (32x46 register file)     +677.4 ps    synth-unit (upper half with the
+opw_hjoin_probe_ports     27,401    48 (32x46 register file)     +705.4 ps    synth-unit (upper half with the
                                                                               walk port, one of two)
 opw_hjoin_probe_confirm   47,936    47 (31 32x46, 16 64x64)      +128.5 ps    synth-unit, before the split into
                                                                               opw_hjoin_probe_issue and
@@ -347,8 +347,9 @@ opw_hjoin_probe_issue     12,997    15 (7 32x46, 8 64x64)        +549.2 ps    sy
 opw_hjoin_probe_compare   34,926    32 (24 32x46, 8 64x64)       +491.3 ps    synth-unit
 opw_hjoin_probe_emit      119,372   27 (24 32x46, 3 64x64)       +86.1 ps     synth-unit with opw_hjoin_walk,
                                                                               before the split (section 5.10)
-opw_hjoin_probe_pick      13,170    none                         +136.3 ps    synth-unit
-opw_hjoin_probe_beat      14,478    none                         +1,118.3 ps  synth-unit (lanes 0 and 1, one of
+opw_hjoin_probe_pick      33,349    none                         +242.2 ps    synth-unit, with four walk requests
+                                                                              in flops (section 5.10.2)
+opw_hjoin_probe_beat      14,382    none                         +1,083.7 ps  synth-unit (lanes 0 and 1, one of
                                                                               two)
 opw_hjoin_probe_chain     31,039    32 (24 32x46, 8 64x64)       +608.3 ps    synth-unit
 opw_hjoin_walk            13,439    16 (128x64 register file)    +289.9 ps    synth-unit, with the ring of 336
@@ -1095,8 +1096,9 @@ each half now comes to 21,698 cells (+521.2 ps).
 
 The eight bucket read ports of the probe moved from ``opw_hjoin_probe_read``
 into two instances of ``opw_hjoin_probe_ports``, four ports each. Every port
-keeps its response queue of eight beats on register files behind a two-beat
-output stage, so one port comes to 5,932 cells. The upper half also holds the
+keeps its response queue on register files behind a two-beat output stage
+(16 beats since section 5.10.2, eight at the split, when one port came to
+5,932 cells). The upper half also holds the
 port that the chain walker and the match-bit reads share, and the lower half
 drives its side outputs low. ``opw_hjoin_probe_read`` keeps the dispatch, the
 window of 16 probe groups and the 80 key compares of 64 bits. It came to
@@ -1156,8 +1158,9 @@ split between the key ring with the confirm queue and the compare with the
 result collection of the confirm head.
 
 Every unit of the two wrappers meets setup at the slow corner as synthesized
-(section 4.1.2). The tightest is ``opw_hjoin_probe_pick`` (+136.3 ps), on the
-port path from ``join_type_i`` through the picks to ``pick_count_o``. The emit
+(section 4.1.2). At the split the tightest was ``opw_hjoin_probe_pick``
+(+136.3 ps), on the port path from ``join_type_i`` through the picks to
+``pick_count_o``, and section 5.10.2 gives its current figure. The emit
 units came to 94,215 cells in all at the split (the pick unit, two beat
 units, the walker at 21,050 cells from its earlier run and the chain compare),
 against 119,372 before. With the walker's ring in RAM (section 5.10.1) the
@@ -1268,3 +1271,107 @@ from the chain base, so the error log holds the address of the used line. The
 unmatched pass of a right outer join counts its memory lines as they arrive,
 which is their issue order on read ID 3, and logs the address of a bad line in
 the same way.
+
+5.10.2 Probe order and deferred chain walks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A probe of an 8-byte key whose bucket links to a chain hands the walk to a
+queue in ``opw_hjoin_probe_pick`` and no longer holds up the probes behind it.
+The queue holds a request (key, the two links, probe row ID and whether a
+bucket matched) for every walk that has not left, 56 on register files, so a
+group never waits for the walker to take a request. A group that waited for
+the walker could keep the probes from reaching the limit of the oldest walk
+while the walker waited for that walk to leave. The walker takes the requests
+in order, and the matches of each chain line and the end of each walk go into
+a result queue of eight entries. A walk starts only while the result queue has an entry free for its
+end, and a chain line is taken only while one more is free.
+
+The results of a walk leave in a fixed place of the output, just ahead of the
+first record of the probe 48 places later in input order, or at the end of the
+pass when fewer probes follow. The order of the records therefore depends only
+on the input, as a resumed pass needs when it drops the records already
+written (Opuwo-DBA Interface Specification, section 13.2). Each probe still
+emits its bucket matches first and its chain matches after them. A walk
+leaves its fallback record of a left outer, semi or anti join with its
+results. Long keys keep the walk in place, because their chain matches need
+the full-key compare of ``opw_hjoin_probe_chain``.
+
+Every walk in the queue keeps the sequence number of the first probe that may
+not pass it, its limit. A group whose lanes reach past the limit of the oldest
+walk is not followed by the next group until those results have left, so at
+most 52 walks are waiting and every sequence distance fits in 8 bits. The two
+oldest limits are held in registers and the rest in a queue of 54 entries, so
+the late lanes of the loaded group are registered and known in the cycle they
+apply, whichever limit is current. Assertions check the room of the queues,
+that a late lane always has a walk waiting, and that the results of a walk
+never leave in a cycle with picks. The pick takes registered copies of the
+join type and the key length, which settle before a pass starts, so the input
+delay of those ports does not run through the picks.
+
+The bucket read ports of the probe now keep up to four reads queued, where
+they kept two, and 16 responses, where they kept eight. A queued read holds
+only its line and job. With eight responses a port could hold only eight
+groups in flight, against a round trip of about eight cycles without bank
+conflicts, so the credit rather than the window of 16 groups set the rate.
+The 16 responses of a port fit the same 12 register files of 32 entries as
+eight did.
+
+The synthesis figures of the changed units are listed in the table below
+(``make synth-unit``). The pick unit was synthesized with a request queue of
+four entries in flops, before the queue grew to 56 entries on register files,
+and has not been run again.
+
+=========================  ========  ==========  ===============  ============
+Unit                       Cells     Macros      WC setup slack   Before
+=========================  ========  ==========  ===============  ============
+``opw_hjoin_probe_pick``   33,349    none        +242.2 ps        13,170 cells
+``opw_hjoin_probe_beat``   14,382    none        +1,083.7 ps      14,478 cells
+``opw_hjoin_probe_ports``  27,401    48          +705.4 ps        24,284 cells
+=========================  ========  ==========  ===============  ============
+
+A first run of the pick unit failed setup by 62.9 ps from ``join_type_i``
+through the picks to ``pick_count_o``, before the command fields were
+registered in it.
+
+The hash-join unit testbench (``make -C dv/unit/hjoin test``) gives 137
+passed and 0 failed, the 122 checks from before and 15 new ones that the
+record order of every join type with chain walks in memory is the same with
+and without stalls. The rate runs count where the cycles of a short-key
+probe pass go. Their counts before and after the change are listed in the
+table below, for the default run, whose keys depend on the length of the
+earlier tests (section 5.10).
+
+===========================  ===========  ===========  ===========  ===========
+Cycles of the probe pass     Uniform,     Uniform,     Zipf,        Zipf,
+                             before       after        before       after
+===========================  ===========  ===========  ===========  ===========
+Group loaded                 2,048        2,048        2,048        2,048
+Chain walk                   2,339        1,098        296          164
+Beat full                    363          228          52           77
+Bucket data                  564          43           1,149        470
+No input and other           15           15           15           15
+Whole pass                   5,333        3,436        3,564        2,778
+Probes a cycle               1.54         2.38         2.30         2.95
+===========================  ===========  ===========  ===========  ===========
+
+Output back-pressure, a full window, a full request queue and a port without
+a response credit took no cycle. The walker remains the limit of the uniform
+run. It was busy for 2,453 of the 3,436 cycles with 232 walks of about 10.6
+cycles each, and the 1,098 cycles counted as chain walk are groups that wait
+at the limit of a walk that has not ended. The rate runs on the same keys
+(``+perf_only``) are listed in the table below.
+
+=======================  ================  ================
+Run (+perf_only)         Before            After
+=======================  ================  ================
+rate_uniform_small       5,510 cycles      3,528 cycles
+rate_zipf_small          3,909 cycles      2,762 cycles
+rate_long_9_nullable     110,004 cycles    110,015 cycles
+=======================  ================  ================
+
+The long-key run is 11 cycles slower, although its walks are unchanged. Its
+cause has not been found. The other runs of the default testbench are
+shorter than before: chain_rate_equal_keys 11,138 cycles (11,186),
+memory_chain_bursts 3,723 cycles (3,782) and memory_chain_rate 8,407 cycles,
+0.711 lines a cycle (8,498 cycles). The top-level runs perf_join_probe and
+perf_join_probe_zipf have not been made on this change.

@@ -103,8 +103,9 @@ of the targets says so.
 | Merge of random 16-byte records, and of four key values | 3.4 records a cycle | 3.70 and 0.81 records a cycle | `make -C dv/unit/merge test` (perf_merge_16b, perf_merge_few_keys) |
 | Merge of 64-byte keys with tied 8-byte prefixes, sorted 64-byte keys and all-equal 64-byte keys | 75 % of the write port (0.67 records a cycle) | 0.74, 0.67 and 0.67 records a cycle | `make -C dv/unit/merge test` (perf_merge_64b_prefix8, perf_merge_64b_sorted, perf_merge_64b_equal) |
 | Bitonic run generator alone, 16-byte records        | 3.4 records a cycle | 3.96 records a cycle   | `make -C dv/unit/bsort test`                    |
-| Join probe phase, 262,144 probes, 8-byte uniform keys | 2.5 probes a cycle | 1.87 probes a cycle (140,337 cycles; the unit testbench gives 1.54) | `make -f dv/test.mk perf` (perf_join_probe), `make -C dv/unit/hjoin test` |
-| The same with Zipf-like probe keys                  | 1.5 probes a cycle | 2.22 probes a cycle (118,049 cycles; 1.96 in the unit testbench) | `make -f dv/test.mk perf` (perf_join_probe_zipf) |
+| Join probe phase, 262,144 probes, 8-byte uniform keys | 2.5 probes a cycle | 1.87 probes a cycle (140,337 cycles) before chain walks were deferred, not run since | `make -f dv/test.mk perf` (perf_join_probe) |
+| The same with Zipf-like probe keys                  | 1.5 probes a cycle | 2.22 probes a cycle (118,049 cycles) before chain walks were deferred, not run since | `make -f dv/test.mk perf` (perf_join_probe_zipf) |
+| Join probe, 8,192 probes of 8-byte keys, uniform and Zipf-like | 2.5 and 1.5 probes a cycle | 2.38 and 2.95 probes a cycle (3,436 and 2,778 cycles) | `make -C dv/unit/hjoin test` (rate_uniform_small, rate_zipf_small) |
 | Filter, 16-byte records, one to eight predicates on one column | 4 rows a cycle | 3.90 rows a cycle for each count | `make -C dv/unit/filt test` |
 | Filter, two predicates on the key and another column, and eight predicates on the key and seven 1-byte columns | 4 rows a cycle | 3.87 and 3.85 rows a cycle | `make -C dv/unit/filt test` |
 | Partitioner, 16-byte records, histogram and scatter passes, p = 10 | 4 records a cycle | 4.00 and 3.62 records a cycle (scatter 3.48 with Zipf keys, 3.31 at p = 4, 3.15 at p = 1) | `make -C dv/unit/part test`        |
@@ -184,7 +185,8 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 |-------|--------|
 | test_join_dup_key_chain_area (100,000 copies of one key) stays in the perf list. It ends OK after about 0.6 million cycles (6 ms of simulated time at the testbench's 10 ns clock, against about 1.0 million cycles with one chain burst in flight) and 460 s of wall time on a loaded machine, too long for `make test` | Its 21,043 memory chain lines are written once each, about one every 21 cycles with 16 writes unanswered, and that is now most of the run |
 | A memory chain walk of one key reaches 0.705 lines a cycle in the hash-join unit testbench, not the port rate | Each probe of the key reads the whole memory chain again and waits one read latency for its first line |
-| Join probe at 1.87 probes a cycle at the top level and 1.54 in the unit testbench, against 2.5, and 0.04 probes a cycle in the unit testbench when every long key shares one 8-byte prefix | A chain walk blocks the probe group behind it and the probe request buffers are two deep. Long keys have up to 16 full-key compares in flight, but a chain walk of long keys waits for one compare result at a time |
+| Join probe at 2.38 probes a cycle in the hash-join unit testbench against 2.5 (1.87 at the top level before chain walks were deferred, not measured since), and 0.04 probes a cycle in the unit testbench when every long key shares one 8-byte prefix | One walker takes one chain walk at a time, about 10.6 cycles each, and it is busy for 2,453 of the 3,436 cycles of the uniform run. Groups wait for 1,098 cycles at the limit of 48 probes behind a walk that has not ended (Opuwo-DBA Implementation, section 5.10.2). Long keys keep the walk in place and have up to 16 full-key compares in flight, but a chain walk of long keys waits for one compare result at a time |
+| rate_long_9_nullable takes 110,015 cycles on the keys of `+perf_only`, 11 more than before the chain walks of short keys were deferred | The cause has not been found. The long-key walks are unchanged, and the read ports of the probe now keep more reads and responses in flight |
 | Chain matches leave at up to three pairs a beat, and right outer joins and long keys at one | Pairs of different chain lines are not packed into one beat |
 | The partitioner scatters 3.15 to 3.62 records a cycle against 4 (3.62 at p = 10, 3.31 at p = 4, 3.15 at p = 1, `make -C dv/unit/part test`) | The staging area of a partition is single-buffered, so a partition that has just flushed waits for the flush read before it stages its next line |
 | Long string predicates run at 0.49 rows a cycle for 64-byte strings (`make -C dv/unit/filt test`, rate_string64) | A string column over 8 bytes is compared 8 bytes a cycle for one value at a time, and every value takes at least two cycles |
@@ -194,7 +196,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | A JOIN resumes by building and probing again (a partitioned JOIN partitions again and goes to the saved partition), and a SORT suspended in run generation generates its run again | Only a merge pass saves the position of every run in its continuation |
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
 | The filter front end and evaluators as a unit come to about 231,500 cells against the architecture's 20,000 | Each filter predicate keeps its own beat queue in RAM, search steps and constant row, and the compares and constants of eight predicates alone come to about 131,400 cells. After three attempts the filter budget is missed with 231,500 cells as the figure in the design, taking the front end from a run before the long-value lane layout (Opuwo-DBA Implementation, section 5.7) |
-| Negative setup slack after synthesis in opw_merge_refill_issue (-175.7 ps, from the current run of a leaf through the burst choice to key_clear_o). The wrappers opw_rd (-2,621.4 ps), opw_rd_scan (-921.6 ps) and opw_wr (-88.5 ps) failed in runs with the hierarchy kept, before their splits, and have not been run again as a whole. The wrapper opw_part_scatter, synthesized whole, fails by 436.7 ps on a path from page_base_i to flush_o that crosses its units | The paths are listed in Opuwo-DBA Implementation, section 4.1.2. Every other synthesized layout unit meets setup, among them opw_rd_gather (+169.6 ps), opw_merge_refill_lists (+21.5 ps), opw_merge_fetch_group (+51.4 ps), opw_hjoin_probe_pick (+136.3 ps), opw_hjoin_build_slot (+138.3 ps) and opw_sched_plan (+175.5 ps) after their fixes |
+| Negative setup slack after synthesis in opw_merge_refill_issue (-175.7 ps, from the current run of a leaf through the burst choice to key_clear_o). The wrappers opw_rd (-2,621.4 ps), opw_rd_scan (-921.6 ps) and opw_wr (-88.5 ps) failed in runs with the hierarchy kept, before their splits, and have not been run again as a whole. The wrapper opw_part_scatter, synthesized whole, fails by 436.7 ps on a path from page_base_i to flush_o that crosses its units | The paths are listed in Opuwo-DBA Implementation, section 4.1.2. Every other synthesized layout unit meets setup, among them opw_rd_gather (+169.6 ps), opw_merge_refill_lists (+21.5 ps), opw_merge_fetch_group (+51.4 ps), opw_hjoin_probe_pick (+242.2 ps, before its walk requests moved to register files), opw_hjoin_build_slot (+138.3 ps) and opw_sched_plan (+175.5 ps) after their fixes |
 | The hash-join build is slower since its split into three layout units: 103,735 cycles for the 64 Ki build tuples of perf_join_probe against 98,455 before (the probe phase is unchanged at 140,337 cycles), and 12,970 and 12,749 cycles for the 8,192-key builds of the unit testbench against 11,893 and 12,433 | The slot choice now takes three pipeline stages, and a bucket line that is still in the stages is forwarded to the choice. Where the added cycles go has not been counted. The unit testbench figures alone did not show it, because the keys of those cases depend on the length of the earlier tests, but the top-level run builds the same keys before and after |
 | opw_sched_route and opw_hjoin as a whole have no synthesis figure | opw_sched_route holds no flop, so the port delays of the shared constraints, which refer to the clock pin of a flop, cannot be applied and its run stops. The whole join stopped in ABC after 25 minutes. The rows of the wrappers opw_rd, opw_rd_scan, opw_wr, opw_merge_root, opw_hjoin_probe_emit and opw_hjoin_probe_confirm in the synthesis table predate their splits |
 | The full-size `make synth` has not finished | The latest run mapped every module through ABC (80 minutes) and was ended by the kernel's out-of-memory killer at 6.3 GB in the netlist clean-up after 2 hours 8 minutes, while a CI run and performance runs shared the machine. Earlier runs were ended in technology mapping or stopped there (doc/implementation.rst, section 4.1.1). The run needs about 6.5 GB and two hours on an otherwise idle machine |
