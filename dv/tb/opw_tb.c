@@ -85,6 +85,9 @@ static uint64_t      ar_count[64];
 static uint64_t      ar_first[64];
 static uint64_t      ar_low[64];
 static uint64_t      ar_high[64];
+static int           reads_in_flight[64];
+static int           reads_peak[64];
+static int           strict_reads;
 static uint64_t      error_addr[256];
 static int           error_bursts;
 static uint64_t      beats_written;
@@ -207,6 +210,8 @@ void tb_init(int seed, int rd_latency, int wr_latency, int stall, int interleave
   memset(ar_first, 0, sizeof(ar_first));
   memset(ar_low, 0, sizeof(ar_low));
   memset(ar_high, 0, sizeof(ar_high));
+  memset(reads_peak, 0, sizeof(reads_peak));
+  strict_reads = 0;
   error_bursts = 0;
   memset(watch, 0, sizeof(watch));
   tb_axi_reset();
@@ -643,6 +648,18 @@ static void check_completion(int job, uint64_t pa, const burst_t *own, int faile
                  e.queue, e.index, status, (unsigned long long)b->addr);
   }
 
+  /* Reads of the job's scratch region still in flight, chain bursts included */
+  if (strict_reads && ranges[1].bytes) {
+    for (w = 0; w < reads.count; w++) {
+      const burst_t *b = &reads.item[w];
+      uint64_t read_pa = va_to_pa(b->pasid, b->addr);
+      if (read_pa != ~0ull && overlaps(read_pa, 64ull * (b->len + 1), ranges[1].pa, ranges[1].bytes))
+        SB_ERROR("queue %d packet %u: completion record (status %d) written while the read of %llx "
+                 "(ID %d, beat %d of %d) is in flight",
+                 e.queue, e.index, status, (unsigned long long)b->addr, b->id, b->beat, b->len + 1);
+    }
+  }
+
   /* Fetch ownership and single execution */
   ring = &rings[e.queue];
   if (e.index < ring->tracked) {
@@ -844,6 +861,7 @@ int tb_final(void) {
  * ============================================================================= */
 
 void tb_axi_reset(void) {
+  memset(reads_in_flight, 0, sizeof(reads_in_flight));
   reads.count = 0;
   writes.count = 0;
   responses.count = 0;
@@ -869,6 +887,13 @@ int64_t tb_error_burst_addr(int i) {
 
 int64_t tb_ar_count(int id) { return (int64_t)ar_count[id & 63]; }
 
+/* Read bursts of one ID between AR and last beat, now and at most so far */
+int tb_reads_in_flight(int id) { return reads_in_flight[id & 63]; }
+int tb_reads_peak(int id) { return reads_peak[id & 63]; }
+
+/* Completion records wait for the job's scratch reads, and chain reads stay in scratch */
+void tb_strict_reads(int on) { strict_reads = on; }
+
 /* Bursts of one read ID: 0 the first address, 1 the lowest, 2 the end of the highest */
 int64_t tb_ar_span(int id, int which) {
   if (which == 0) return (int64_t)ar_first[id & 63];
@@ -890,6 +915,22 @@ static int beat_error(uint32_t pasid, uint64_t va, uint64_t *pa) {
   return opw_pa_in_error(*pa, 64);
 }
 
+/* A chain burst reads only the scratch region of a job in flight */
+static void check_chain_burst(int pasid, int64_t addr, int len) {
+  uint64_t pa = va_to_pa((uint32_t)pasid, (uint64_t)addr);
+  uint64_t bytes = 64ull * (uint64_t)(len + 1);
+  int j;
+  for (j = 0; j < 256; j++) {
+    opw_expect_t e;
+    range_t ranges[3];
+    if (!opw_model_expect(j, &e) || e.pasid != (uint32_t)pasid) continue;
+    job_ranges(&e, ranges);
+    if (ranges[1].bytes && pa >= ranges[1].pa && pa + bytes <= ranges[1].pa + ranges[1].bytes) return;
+  }
+  SB_ERROR("chain burst at %llx (%d beats) is outside the scratch region of every job in flight",
+           (unsigned long long)addr, len + 1);
+}
+
 void tb_ar(int id, int64_t addr, int len, int size, int burst, int user, int64_t cycle) {
   burst_t b;
   burst_legal(addr, len, size, burst, "AR");
@@ -904,6 +945,8 @@ void tb_ar(int id, int64_t addr, int len, int size, int burst, int user, int64_t
   if ((uint64_t)addr + 64ull * (uint64_t)(len + 1) > ar_high[id & 63])
     ar_high[id & 63] = (uint64_t)addr + 64ull * (uint64_t)(len + 1);
   ar_count[id & 63]++;
+  if (++reads_in_flight[id & 63] > reads_peak[id & 63]) reads_peak[id & 63] = reads_in_flight[id & 63];
+  if (strict_reads && id == 3) check_chain_burst(user, addr, len);
   memset(&b, 0, sizeof(b));
   b.id = id;
   b.pasid = (uint32_t)user;
@@ -969,6 +1012,7 @@ int tb_r_next(int64_t cycle, int *id, uint32_t *data, int *resp, int *last) {
   }
 
   if (b->beat++ == b->len) {
+    reads_in_flight[b->id & 63]--;
     list_remove(&reads, (size_t)read_current);
     read_current = -1;
   }

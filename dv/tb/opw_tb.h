@@ -67,6 +67,9 @@ int     tb_error_burst_count(void);
 int64_t tb_error_burst_addr(int i);
 int64_t tb_ar_count(int id);
 int64_t tb_ar_span(int id, int which);
+int     tb_reads_in_flight(int id);
+int     tb_reads_peak(int id);
+void    tb_strict_reads(int on);
 
 /* Filter constants */
 void    tb_filter_constants(int pasid, int64_t dst, int64_t src, int stride, int count, int kind,

@@ -154,6 +154,9 @@ package opw_tb_pkg;
     input int id,
     input int which
   );
+  import "DPI-C" function int tb_reads_in_flight(input int id);
+  import "DPI-C" function int tb_reads_peak(input int id);
+  import "DPI-C" function void tb_strict_reads(input int on);
   import "DPI-C" function void tb_filter_constants(
     input int pasid,
     input longint dst,
