@@ -848,6 +848,7 @@
   `include "opw_tests_long_keys.svh"
   `include "opw_tests_filter.svh"
   `include "opw_tests_chain.svh"
+  `include "opw_tests_chain_corner.svh"
 
   // =============================================================================
   // Dispatch by name
@@ -954,6 +955,21 @@
       "test_join_chain_interleave":            test_join_chain_interleave(0);
       "test_join_chain_interleave_right":      test_join_chain_interleave(2);
       "test_join_chain_read_error":            test_join_chain_read_error();
+      "test_join_equal_chain_u64":             test_join_equal_chain("equal_chain_build",
+                                                                     "equal_chain_probe", 1);
+      "test_join_equal_chain_long":            test_join_equal_chain("equal_chain_long_build",
+                                                                     "equal_chain_long_probe", 0);
+      "test_join_partition_one_key":           test_join_partition_one_key();
+      // 4,096 build rows times 4 matching probes, and 60 unmatched probes of the left join
+      "test_join_chain_suspend_inner":         test_join_chain_suspend("equal_chain_build",
+                                                                       "equal_chain_probe",
+                                                                       JoinInner, 16384);
+      "test_join_chain_suspend_left":          test_join_chain_suspend("equal_chain_build",
+                                                                       "equal_chain_probe",
+                                                                       JoinLeft, 16444);
+      "test_join_abort_at_build":              test_join_abort_point(0);
+      "test_join_abort_at_chain_write":        test_join_abort_point(1);
+      "test_join_abort_at_chain_walk":         test_join_abort_point(2);
       "perf_scan_rates":                       perf_scan_rates();
       "perf_sort_1m":                          perf_sort("perf_sort_1m", "sort 1 Mi records", 0);
       "perf_sort_long_keys":                   perf_sort("perf_sort_long_keys", "sort 64-byte keys", 1);

@@ -76,6 +76,10 @@ The features below run end to end in the top-level tests (`make test`).
 | Partitioned JOIN of a build side above the on-chip limit, with a memory error on a partition read | test_join_chain_error, and test_join_large_build of `make -f dv/test.mk perf` |
 | Partitioned JOIN of 13,108 equal 64-byte build keys, whose partition spills its chain into the scratch region | test_join_chain_spill |
 | Every join type on a partition of one 64-byte key whose chain continues in the scratch region, chains of two keys whose lines alternate in memory, and an error response on a chain read | test_join_chain_inner, test_join_chain_left, test_join_chain_right, test_join_chain_semi, test_join_chain_anti, test_join_chain_interleave, test_join_chain_interleave_right, test_join_chain_read_error |
+| Every join type on 4,096 equal build keys with matching and unmatched probe rows, where the chain of an 8-byte key continues in the scratch region and that of a 64-byte key stays on chip | test_join_equal_chain_u64, test_join_equal_chain_long |
+| Partitioned right outer JOIN in which one partition holds 13,140 copies of a 60-byte key and chains the excess in the scratch region | test_join_partition_one_key |
+| Inner and left outer JOIN with its chain in the scratch region, suspended four times and resumed, each completion checked against the model | test_join_chain_suspend_inner, test_join_chain_suspend_left |
+| Abort of a JOIN during its build, its chain writes and its chain walk (21 chain bursts in flight), while a barrier of another queue waits on it and a third queue completes a JOIN and a SORT | test_join_abort_at_build, test_join_abort_at_chain_write, test_join_abort_at_chain_walk |
 | Partitioned JOIN of 100,000 equal 8-byte build keys, with 21,043 chain lines in the scratch region | test_join_dup_key_chain_area of `make -f dv/test.mk perf` |
 | RESUME of a SORT many times, after an abort of another queue, and with a corrupted continuation. A merge pass resumes every run at the position saved in the continuation, and saved positions past the end of a run are refused | test_sort_resume_chain, test_sort_resume_after_abort, test_resume_bad_continuation, test_sort_resume_leaf_traffic, test_resume_leaf_past_end |
 | SORT, JOIN and PARTITION of 64-byte string keys that share prefixes of 8, 9, 32 and 63 bytes or are all equal, also with a merge pass suspended four times while another queue is aborted | test_sort_long_prefix, test_sort_long_equal, test_sort_long_merge_resume, test_join_long_prefix, test_partition_long_prefix, test_random_mix_7 |
