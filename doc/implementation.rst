@@ -1490,27 +1490,6 @@ unmatched pass of a right outer join counts its memory lines as they arrive,
 which is their issue order on read ID 3, and logs the address of a bad line in
 the same way.
 
-Run                         Cells     WC slack     Worst path
-==========================  ========  ===========  ====================================================
-Wrapper before the changes  274,869   -436.7 ps    ``page_base_i`` to ``flush_o``, across the units
-Wrapper after the changes   268,197   -139.3 ps    State RAM read of a bank through the flush decision,
-                                                   the grant and the flush select to ``flush_o``, 30
-                                                   levels
-``opw_part_bank``           30,553    +493.9 ps    ``b_part_q`` through the slot base to
-                                                   ``line_addr_o``
-==========================  ========  ===========  ====================================================
-
-Every run is ``make synth-unit UNIT=<module>`` at the layout configuration.
-The wrapper still fails by 139.3 ps, because the path from the state read
-of a bank to ``flush_o`` takes 1,590 ps, of which 218 ps is the read of the
-register file. A flush register in ``opw_part_port`` cuts the path at the
-unit boundary, and a flush that reaches an empty queue of ``opw_part_out``
-without a staging write to wait for can then be read in the cycle of its
-push. With both, five of the six scatter rates of the unit testbench rose,
-but the rate of two partitions on uniform keys fell from 3.15 to 3.09
-records a cycle (3.11 without the early read), so that change was not
-kept.
-=======
 5.10.2 Probe order and deferred chain walks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1646,4 +1625,24 @@ The partitioner unit testbench (``make -C dv/unit/part test``) gives the same
 37 results and the same histogram and scatter rates after each change. The
 synthesis results are listed in the table below.
 
-==========================  ========  ===========  =============================================
+==========================  ========  ===========  ====================================================
+Run                         Cells     WC slack     Worst path
+==========================  ========  ===========  ====================================================
+Wrapper before the changes  274,869   -436.7 ps    ``page_base_i`` to ``flush_o``, across the units
+Wrapper after the changes   268,197   -139.3 ps    State RAM read of a bank through the flush decision,
+                                                   the grant and the flush select to ``flush_o``, 30
+                                                   levels
+``opw_part_bank``           30,553    +493.9 ps    ``b_part_q`` through the slot base to
+                                                   ``line_addr_o``
+==========================  ========  ===========  ====================================================
+
+Every run is ``make synth-unit UNIT=<module>`` at the layout configuration.
+The wrapper still fails by 139.3 ps, because the path from the state read
+of a bank to ``flush_o`` takes 1,590 ps, of which 218 ps is the read of the
+register file. A flush register in ``opw_part_port`` cuts the path at the
+unit boundary, and a flush that reaches an empty queue of ``opw_part_out``
+without a staging write to wait for can then be read in the cycle of its
+push. With both, five of the six scatter rates of the unit testbench rose,
+but the rate of two partitions on uniform keys fell from 3.15 to 3.09
+records a cycle (3.11 without the early read), so that change was not
+kept.
