@@ -222,5 +222,5 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | `duplicates` still lists 31 pairs in rtl/hjoin, mostly port lists, stability assertions and instance blocks | The remaining pairs were not reworked |
 | The opw_cmdq pipeline model took 1,339 s, over the 5-minute limit of `make model` | The context read stage added for the RAM-based queue contexts grew the model by 16 percent. The run was made on a loaded machine and was not repeated after the split of opw_cmdq |
 | Mutant M34 of opw_hjoin is waived as equivalent on an argument, not proved, and M31 and M35 are killed only by testbench checks of internal flags during reset | A dsec proof of M34 needs opw_hjoin_probe, and the RAM cut of dv/mutants/prove leaves read data of its walk row buffer undriven there, so the proof could not be run. The faults of M31 and M35 cannot be seen at the ports of their units, and their proofs were not decided (dv/mutants/README.rst, section 4) |
-| `.ci/run` took 64 minutes on 2 cores, over the aim of 60 minutes | Measured on a clean clone pinned to 2 cores (`taskset -c 0,1`, so `BUILD_JOBS=2` and `JOBS=2`) while other simulations and a synthesis run shared those cores. The run took 3,829 s of wall time and 5,796 s of CPU time, so it needs at least 48 minutes on 2 idle cores. `make -j3 -O lint test elab` took 3,159 s, in which the top-level build took about 11 minutes, the 102 top-level tests 26.5 minutes and the unit testbenches 13.5 minutes, and `make mutants` took 669 s for its 41 rows (25 s to 48 s for each merge row). The top-level tests take most of the time |
+| `.ci/run` took 64 minutes on 2 cores, over the aim of 60 minutes | Measured on a clean clone pinned to 2 cores (`taskset -c 0,1`, so `BUILD_JOBS=2` and `JOBS=2`) while other simulations and a synthesis run shared those cores. The run took 3,829 s of wall time and 5,796 s of CPU time, so it needs at least 48 minutes on 2 idle cores. `make -j3 -O lint test elab` took 3,159 s, in which the top-level build took about 11 minutes, the 102 top-level tests 26.5 minutes and the unit testbenches 13.5 minutes, and `make mutants` took 669 s for its 41 rows (25 s to 48 s for each merge row). The top-level tests take most of the time. On the tree with 114 top-level tests, `.ci/run` on a clean clone took 17 minutes on 8 cores with the machine otherwise idle: 825 s for `make -j3 -O lint test elab` and 201 s for `make mutants`, with 5,725 s of user and 276 s of system time in all, so 2 idle cores would need at least 50 minutes |
 | Coverage and formal targets are not provided | They join CI once every unit runs at the top level |
