@@ -284,14 +284,12 @@ opw_cmdq_access           5,987     5                            +384.8 ps    sy
 opw_cmdq_state            19,633    none                         +285.0 ps    synth-unit
 opw_cmdq_index            21,228    none                         +662.2 ps    synth-unit (three reads, two
                                                                               writes)
-opw_sched_seq             18,081    38 (32x46 register file)     +471.4 ps    synth-unit, with opw_sched_ctx,
-                                                                              before the saved JOIN walk
+opw_sched_seq             17,626    38 (32x46 register file)     +471.4 ps    synth-unit, with opw_sched_ctx
 opw_sched_stage           18,133    none                         +68.8 ps     synth-unit
 opw_sched_join            30,690    none                         +191.0 ps    synth-unit
 opw_sched_plan            15,333    none                         +175.5 ps    synth-unit
 opw_sched_table           23,942    none                         +566.2 ps    synth-unit
-opw_sched_cmd             36,295    none                         +572.2 ps    synth-unit, before the saved
-                                                                              JOIN walk
+opw_sched_cmd             36,656    none                         +537.1 ps    synth-unit
 opw_sched_res             11,643    none                         +548.0 ps    synth-unit
 opw_sched_fetch           2,933     8                            +954.5 ps    synth-unit
 opw_sched_positions       5,060     5 (64x64 register file)      +853.7 ps    synth-unit
@@ -363,8 +361,7 @@ opw_part_scatter          268,197   56 (128x64 register file)    -139.3 ps    sy
 opw_part_bank             30,553    7 (128x64 register file)     +493.9 ps    synth-unit (one of eight)
 opw_part_dispatch         16,589    none                         +577.1 ps    synth-unit
 opw_part_align            7,112     none                         +288.7 ps    synth-unit
-opw_part_port             10,224    none                         +355.8 ps    synth-unit, before the one-hot
-                                                                              grant of section 5.11
+opw_part_port             9,604     none                         +604.2 ps    synth-unit
 opw_part_out              12,295    12                           +489.5 ps    synth-unit
 opw_filt_front            35,905    12                           +283.3 ps    synth-unit, before the long-value
                                                                               lane layout
@@ -394,8 +391,8 @@ opw_hjoin_probe_issue     12,997    15 (7 32x46, 8 64x64)        +549.2 ps    sy
 opw_hjoin_probe_compare   34,926    32 (24 32x46, 8 64x64)       +491.3 ps    synth-unit
 opw_hjoin_probe_emit      119,372   27 (24 32x46, 3 64x64)       +86.1 ps     synth-unit with opw_hjoin_walk,
                                                                               before the split (section 5.10)
-opw_hjoin_probe_pick      33,349    none                         +242.2 ps    synth-unit, with four walk requests
-                                                                              in flops (section 5.10.2)
+opw_hjoin_probe_pick      31,932    5 (32x46 register file)      +249.4 ps    synth-unit, with 56 walk requests
+                                                                              on register files (section 5.10.2)
 opw_hjoin_probe_beat      14,382    none                         +1,083.7 ps  synth-unit (lanes 0 and 1, one of
                                                                               two)
 opw_hjoin_probe_chain     31,039    32 (24 32x46, 8 64x64)       +608.3 ps    synth-unit
@@ -1535,14 +1532,14 @@ The 16 responses of a port fit the same 12 register files of 32 entries as
 eight did.
 
 The synthesis figures of the changed units are listed in the table below
-(``make synth-unit``). The pick unit was synthesized with a request queue of
-four entries in flops, before the queue grew to 56 entries on register files,
-and has not been run again.
+(``make synth-unit``). The pick unit gave 33,349 cells and +242.2 ps with a
+request queue of four entries in flops, before the queue grew to 56 entries on
+register files.
 
 =========================  ========  ==========  ===============  ============
 Unit                       Cells     Macros      WC setup slack   Before
 =========================  ========  ==========  ===============  ============
-``opw_hjoin_probe_pick``   33,349    none        +242.2 ps        13,170 cells
+``opw_hjoin_probe_pick``   31,932    5           +249.4 ps        13,170 cells
 ``opw_hjoin_probe_beat``   14,382    none        +1,083.7 ps      14,478 cells
 ``opw_hjoin_probe_ports``  27,401    48          +705.4 ps        24,284 cells
 =========================  ========  ==========  ===============  ============
@@ -1591,8 +1588,10 @@ The long-key run is 11 cycles slower, although its walks are unchanged. Its
 cause has not been found. The other runs of the default testbench are
 shorter than before: chain_rate_equal_keys 11,138 cycles (11,186),
 memory_chain_bursts 3,723 cycles (3,782) and memory_chain_rate 8,407 cycles,
-0.711 lines a cycle (8,498 cycles). The top-level runs perf_join_probe and
-perf_join_probe_zipf have not been made on this change.
+0.711 lines a cycle (8,498 cycles). At the top level the probe phase of
+perf_join_probe takes 91,405 cycles for 262,144 probes (2.87 probes a cycle,
+against 1.87 before) and that of perf_join_probe_zipf 86,926 cycles (3.02,
+against 2.22), both from ``make -f dv/test.mk perf``.
 
 5.11 Partitioner scatter
 ------------------------

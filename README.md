@@ -99,7 +99,7 @@ of the targets says so.
 |-----------------------------------------------------|------------------|---------------------------|-------------------------------------------------|
 | Doorbell handshake to fetch ARVALID, idle queue     | 16 cycles or less | 9 cycles                 | `make test` (test_dispatch_idle)                |
 | The same while two other queues run sorts           | 16 cycles or less | 9 cycles                 | `make test` (test_dispatch_under_load)          |
-| Sort of 1 Mi 16-byte records, run generation        | 3.4 records a cycle | 3.38 records a cycle (310,215 cycles) | `make -f dv/test.mk perf` (perf_sort_1m) |
+| Sort of 1 Mi 16-byte records, run generation        | 3.4 records a cycle | 3.38 records a cycle (310,443 cycles) | `make -f dv/test.mk perf` (perf_sort_1m) |
 | Same job, merge pass of 32 runs                     | 3.4 records a cycle | 3.67 records a cycle | `make -f dv/test.mk perf` (perf_sort_1m) |
 | Sort of 196,608 records with 64-byte string keys (32 runs of 6,144), merge pass | 75 % of the write port | 82.4 % of the write port (0.73 records a cycle, 268,460 cycles) | `make -f dv/test.mk perf` (perf_sort_long_keys) |
 | Same job, run generation                            | no target | 0.17 records a cycle (1,124,516 cycles) | `make -f dv/test.mk perf` (perf_sort_long_keys) |
@@ -109,8 +109,8 @@ of the targets says so.
 | Merge of 64-byte keys with tied 8-byte prefixes, sorted 64-byte keys and all-equal 64-byte keys | 75 % of the write port (0.67 records a cycle) | 0.74, 0.67 and 0.67 records a cycle | `make -C dv/unit/merge test` (perf_merge_64b_prefix8, perf_merge_64b_sorted, perf_merge_64b_equal) |
 | Bitonic run generator alone, 16-byte records        | 3.4 records a cycle | 3.96 records a cycle   | `make -C dv/unit/bsort test` (test_bsort_rate)  |
 | The same with 3 % of scratchpad writes refused, alone and paced by a merge0 model | 3.4 records a cycle | 3.86 and 3.74 records a cycle | `make -C dv/unit/bsort test` (test_bsort_rate_refusals, test_bsort_rate_merge0_paced) |
-| Join probe phase, 262,144 probes, 8-byte uniform keys | 2.5 probes a cycle | 1.87 probes a cycle (140,337 cycles) before chain walks were deferred, not run since | `make -f dv/test.mk perf` (perf_join_probe) |
-| The same with Zipf-like probe keys                  | 1.5 probes a cycle | 2.22 probes a cycle (118,049 cycles) before chain walks were deferred, not run since | `make -f dv/test.mk perf` (perf_join_probe_zipf) |
+| Join probe phase, 262,144 probes, 8-byte uniform keys | 2.5 probes a cycle | 2.87 probes a cycle (91,405 cycles) | `make -f dv/test.mk perf` (perf_join_probe) |
+| The same with Zipf-like probe keys                  | 1.5 probes a cycle | 3.02 probes a cycle (86,926 cycles) | `make -f dv/test.mk perf` (perf_join_probe_zipf) |
 | Join probe, 8,192 probes of 8-byte keys, uniform and Zipf-like | 2.5 and 1.5 probes a cycle | 2.38 and 2.95 probes a cycle (3,436 and 2,778 cycles) | `make -C dv/unit/hjoin test` (rate_uniform_small, rate_zipf_small) |
 | Filter, 16-byte records, one to eight predicates on one column | 4 rows a cycle | 3.90 rows a cycle for each count | `make -C dv/unit/filt test` |
 | Filter, two predicates on the key and another column, and eight predicates on the key and seven 1-byte columns | 4 rows a cycle | 3.87 and 3.85 rows a cycle | `make -C dv/unit/filt test` |
@@ -125,13 +125,13 @@ of the targets says so.
 | opw_cmdq fetch pipeline model                       | no error within 5 minutes | no error, 7,826,279 states in 1,339 s on a loaded machine | `make model` |
 
 All top-level performance runs use 300 cycles of read and write-response
-latency and 5 percent random stalls on every channel. perf_merge_skewed and
-perf_sort_long_keys were run with the area gate of the run generator's writer
-(doc/implementation.rst, section 5.6) but before the chain writer queue of the
-write DMA, and perf_sort_long_keys gives the same cycle counts as before the
-gate. test_join_dup_key_chain_area was run with the chain writer queue but
-before the gate. perf_sort_1m, perf_join_probe and perf_join_probe_zipf were
-run before both changes. perf_scan_rates was
+latency and 5 percent random stalls on every channel. perf_sort_1m,
+perf_merge_skewed, perf_join_probe and perf_join_probe_zipf were run on this
+tree. perf_sort_long_keys was run with the area gate of the run generator's
+writer (doc/implementation.rst, section 5.6) but before the chain writer queue
+of the write DMA and the deferred chain walks of the probe, and gives the same
+cycle counts as before the gate. test_join_dup_key_chain_area was run with the
+chain writer queue but before the gate and the deferred walks. perf_scan_rates was
 run before the changes to opw_rd and opw_hjoin of this tree and has not been
 repeated. The unit testbench figures were measured on this tree, and the
 dispatch figures by `make test` on this tree. Synthesis and layout results are
@@ -201,19 +201,19 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 |-------|--------|
 | test_join_dup_key_chain_area (100,000 copies of one key) stays in the perf list. It ends OK after about 315,000 cycles, which took 136 s of wall time on a quiet slot of a loaded machine but more than 410 s under the full load of that machine | Its simulation takes about 135 s of processor time, and a wall limit in `make test` would fail it whenever the machine is busy |
 | A memory chain walk of one key reaches 0.711 lines a cycle in the hash-join unit testbench, not the port rate (0.703 before chain walks of short keys were deferred) | Each probe of the key reads the whole memory chain again and waits one read latency for its first line |
-| Join probe at 2.38 probes a cycle in the hash-join unit testbench against 2.5 (1.87 at the top level before chain walks were deferred, not measured since), and 0.04 probes a cycle in the unit testbench when every long key shares one 8-byte prefix | One walker takes one chain walk at a time, about 10.6 cycles each, and it is busy for 2,453 of the 3,436 cycles of the uniform run. Groups wait for 1,098 cycles at the limit of 48 probes behind a walk that has not ended (Opuwo-DBA Implementation, section 5.10.2). Long keys keep the walk in place and have up to 16 full-key compares in flight, but a chain walk of long keys waits for one compare result at a time |
+| Join probe at 2.38 probes a cycle in the 8,192-probe run of the hash-join unit testbench against 2.5 (the top level gives 2.87 with perf_join_probe), and 0.04 probes a cycle in the unit testbench when every long key shares one 8-byte prefix | One walker takes one chain walk at a time, about 10.6 cycles each, and it is busy for 2,453 of the 3,436 cycles of the uniform run. Groups wait for 1,098 cycles at the limit of 48 probes behind a walk that has not ended (Opuwo-DBA Implementation, section 5.10.2). Long keys keep the walk in place and have up to 16 full-key compares in flight, but a chain walk of long keys waits for one compare result at a time |
 | rate_long_9_nullable takes 110,015 cycles on the keys of `+perf_only`, 11 more than before the chain walks of short keys were deferred | The cause has not been found. The long-key walks are unchanged, and the read ports of the probe now keep more reads and responses in flight |
 | Chain matches leave at up to three pairs a beat, and right outer joins and long keys at one | Pairs of different chain lines are not packed into one beat |
 | The partitioner scatters 3.15 to 3.62 records a cycle against 4 (3.62 at p = 10, 3.31 at p = 4, 3.15 at p = 1, `make -C dv/unit/part test`) | The staging area of a partition is single-buffered, so a partition that has just flushed waits for the flush read before it stages its next line |
 | Long string predicates run at 0.49 rows a cycle for 64-byte strings (`make -C dv/unit/filt test`, rate_string64) | A string column over 8 bytes is compared 8 bytes a cycle for one value at a time, and every value takes at least two cycles |
-| Run generation of the 1 Mi-record sort reaches 3.38 records a cycle against 3.4 (perf_sort_1m, 310,215 cycles, measured before the area gate of the writer), and sorted input 3.39 (perf_merge_skewed, 309,119 cycles with the gate, 308,949 before it) | A count of the run generator's own stages during perf_merge_skewed, taken with a monitor bound to opw_bsort that is not kept in the testbench, shows the head of the writer's line queue waiting for merge0 to free an area half in 33,111 cycles (about 32 cycles a half), with each half freed on average 47 cycles after the token of the half that follows it. The 37,427 cycles of input refusal are all waits for a staging half behind the group credits, which return only as the writer drains, and the lane store and the group queue never fill. The writer now reads a held half ahead into its line queue, so its first write follows the free by one cycle instead of four, but the run-generation cycles did not fall, so the pace is set by merge0 taking about 300 cycles to consume each 1,024-record half, not by the bitonic network. A trial with a third group area for 16-byte slots, so that the writer never waits for merge0 to free an area, passed every test of dv/tests/tests.list and both unit testbenches but gave 3.38 records a cycle in both runs (309,844 and 310,576 cycles), with the writes still idle in 31,256 cycles. The writer's wait for merge0 is therefore not the limit, and the trial was not kept. The refusals at the bitonic network input point at the network and its group queue under top-level traffic. A ring of 16 lines had lowered the sorted, reverse-sorted and all-equal 16-byte merges to 3.55, 3.57 and 3.56 records a cycle |
+| Run generation of the 1 Mi-record sort reaches 3.38 records a cycle against 3.4 (perf_sort_1m, 310,443 cycles), and sorted input 3.39 (perf_merge_skewed, 309,119 cycles with the gate, 308,949 before it) | A count of the run generator's own stages during perf_merge_skewed, taken with a monitor bound to opw_bsort that is not kept in the testbench, shows the head of the writer's line queue waiting for merge0 to free an area half in 33,111 cycles (about 32 cycles a half), with each half freed on average 47 cycles after the token of the half that follows it. The 37,427 cycles of input refusal are all waits for a staging half behind the group credits, which return only as the writer drains, and the lane store and the group queue never fill. The writer now reads a held half ahead into its line queue, so its first write follows the free by one cycle instead of four, but the run-generation cycles did not fall, so the pace is set by merge0 taking about 300 cycles to consume each 1,024-record half, not by the bitonic network. A trial with a third group area for 16-byte slots, so that the writer never waits for merge0 to free an area, passed every test of dv/tests/tests.list and both unit testbenches but gave 3.38 records a cycle in both runs (309,844 and 310,576 cycles), with the writes still idle in 31,256 cycles. The writer's wait for merge0 is therefore not the limit, and the trial was not kept. The refusals at the bitonic network input point at the network and its group queue under top-level traffic. A ring of 16 lines had lowered the sorted, reverse-sorted and all-equal 16-byte merges to 3.55, 3.57 and 3.56 records a cycle |
 | Merge of four key values at 0.81 records a cycle in the merge unit testbench | Few-key input changes leaf often |
 | Bitonic run generator below port rate for 32-byte slots (1.20 records a cycle) and all-equal 80-byte keys (0.11), and run generation of 64-byte string keys at 0.17 records a cycle at the top level (perf_sort_long_keys), where the scan waits on the bitonic network in 866,122 of its cycles | Keys over 8 bytes are sorted one group at a time through the tie-break rounds |
 | A JOIN resumes by building the hash table of its partition again and probing that partition (or the whole probe side of an on-chip JOIN) from its first record, dropping the records it had already emitted, and a SORT suspended in run generation generates its run again | The join output stream counts records but carries no probe position, so the probe cannot start at the probe row of the first record not written. Only a merge pass saves the position of every run in its continuation |
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
 | The filter front end and evaluators as a unit come to about 231,500 cells against the architecture's 20,000 | Each filter predicate keeps its own beat queue in RAM, search steps and constant row, and the compares and constants of eight predicates alone come to about 131,400 cells. After three attempts the filter budget is missed with 231,500 cells as the figure in the design, taking the front end from a run before the long-value lane layout (Opuwo-DBA Implementation, section 5.7) |
-| Negative setup slack after synthesis in the wrapper opw_part_scatter, synthesized whole (-139.3 ps, from the state read of a bank through the flush decision and the grant of the shared port to flush_o, across its units). The pool pop from the fetch pick into the refill lists does not close in one cycle across the merge units (-201.2 ps or worse, summed from the unit netlists). The wrappers opw_rd (-2,621.4 ps), opw_rd_scan (-921.6 ps) and opw_wr (-88.5 ps) failed in runs with the hierarchy kept, before their splits, and have not been run again as a whole | The paths are listed in Opuwo-DBA Implementation, section 4.1.2. Every synthesized layout unit meets setup, among them opw_rd_gather (+169.6 ps), opw_merge_refill_issue (+431.3 ps), opw_merge_refill_lists (+391.5 ps), opw_merge_fetch_group (+588.4 ps), opw_hjoin_probe_pick (+242.2 ps, before its walk requests moved to register files), opw_hjoin_build_slot (+138.3 ps) and opw_sched_plan (+175.5 ps) after their fixes |
-| The hash-join build is slower since its split into three layout units: 103,735 cycles for the 64 Ki build tuples of perf_join_probe against 98,455 before (the probe phase is unchanged at 140,337 cycles), and 12,970 and 12,749 cycles for the 8,192-key builds of the unit testbench against 11,893 and 12,433 | The slot choice now takes three pipeline stages, and a bucket line that is still in the stages is forwarded to the choice. Where the added cycles go has not been counted. The unit testbench figures alone did not show it, because the keys of those cases depend on the length of the earlier tests, but the top-level run builds the same keys before and after |
+| Negative setup slack after synthesis in the wrapper opw_part_scatter, synthesized whole (-139.3 ps, from the state read of a bank through the flush decision and the grant of the shared port to flush_o, across its units). The pool pop from the fetch pick into the refill lists does not close in one cycle across the merge units (-201.2 ps or worse, summed from the unit netlists). The wrappers opw_rd (-2,621.4 ps), opw_rd_scan (-921.6 ps) and opw_wr (-88.5 ps) failed in runs with the hierarchy kept, before their splits, and have not been run again as a whole | The paths are listed in Opuwo-DBA Implementation, section 4.1.2. Every synthesized layout unit meets setup, among them opw_rd_gather (+169.6 ps), opw_merge_refill_issue (+431.3 ps), opw_merge_refill_lists (+391.5 ps), opw_merge_fetch_group (+588.4 ps), opw_hjoin_probe_pick (+249.4 ps), opw_hjoin_build_slot (+138.3 ps) and opw_sched_plan (+175.5 ps) after their fixes |
+| The hash-join build is slower since its split into three layout units: 103,735 cycles for the 64 Ki build tuples of perf_join_probe against 98,455 before (the probe phase was 140,337 cycles then, and the build is 103,730 cycles of the 195,135 of the job with the deferred chain walks), and 12,970 and 12,749 cycles for the 8,192-key builds of the unit testbench against 11,893 and 12,433 | The slot choice now takes three pipeline stages, and a bucket line that is still in the stages is forwarded to the choice. Where the added cycles go has not been counted. The unit testbench figures alone did not show it, because the keys of those cases depend on the length of the earlier tests, but the top-level run builds the same keys before and after |
 | opw_sched_route and opw_hjoin as a whole have no synthesis figure | opw_sched_route holds no flop, so the port delays of the shared constraints, which refer to the clock pin of a flop, cannot be applied and its run stops. The whole join stopped in ABC after 25 minutes. The rows of the wrappers opw_rd, opw_rd_scan, opw_wr, opw_merge_root, opw_hjoin_probe_emit and opw_hjoin_probe_confirm in the synthesis table predate their splits |
 | The full-size design does not meet setup after `make synth`: -113,266.2 ps at the slow corner | The run finished with 4,692,318 cells and 1,684 macros (doc/implementation.rst, section 4.1.1). Its netlist is not buffered across module boundaries before placement, and the reset net of the synchronizer (fanout 59,333) sets the worst slack. With the paths from the synchronizer left out for diagnosis, the kill mask of the scheduler through the flush of the merge wrapper (680 loads on one cell) gives -3,922.2 ps. A registered copy of reset and flush inside each layout unit has not been made |
 | The bank slice opw_spm_bank is not routed | After two layout attempts, global routing ended with 14 overflowed edges. The best figure is -11.35 ps of setup slack after clock tree synthesis. In the sixth run global routing finished with 10 overflowed edges left to the detailed router (-16.95 ps after clock tree synthesis), and the repair after routing was still running when the session ended (doc/implementation.rst, section 4.2) |
