@@ -610,6 +610,31 @@ the second run. The run had not reached detailed routing when the session
 ended, so it gives no DRC count or extracted slack, and the bank slice is
 still not routed.
 
+A seventh run, ``make pnr UNIT=opw_spm_bank NUM_CORES=2`` from an empty work
+folder, skipped the repair after global routing
+(``SKIP_INCREMENTAL_REPAIR``), which had not finished in the sixth run. Its
+stages are listed in the table below.
+
+=====================  ===========  ==========================================================
+Stage                  Wall time    Figures
+=====================  ===========  ==========================================================
+Synthesis              1.3 min      15,775 cells and 32 macros
+Floorplan              5.3 min      \-
+Global placement       11.4 min     \-
+Resizing               24.7 min     \-
+Detailed placement     22.2 min     \-
+Clock tree synthesis   13.7 min     WC setup -16.95 ps, total negative slack -33.4 ps
+Global routing         63.7 min     Finished with congestion: 1,285,907 um, 28.8 percent of the
+                                    resources, 10 overflowed edges
+=====================  ===========  ==========================================================
+
+The first global route of the seventh run finished with the same 10
+overflowed edges as the sixth. The incremental route that the flow runs after
+power recovery is not given ``-allow_congestion``, so it stopped the stage with
+GRT-0116 and the detailed router was not started. The bank slice is still not
+routed after seven runs. The overflow has to be removed, by a lower placement
+density of the slice or a larger core, before the detailed router can run.
+
 =====================
 5. Findings
 =====================

@@ -216,7 +216,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | The hash-join build is slower since its split into three layout units: 103,735 cycles for the 64 Ki build tuples of perf_join_probe against 98,455 before (the probe phase was 140,337 cycles then, and the build is 103,730 cycles of the 195,135 of the job with the deferred chain walks), and 12,970 and 12,749 cycles for the 8,192-key builds of the unit testbench against 11,893 and 12,433 | The slot choice now takes three pipeline stages, and a bucket line that is still in the stages is forwarded to the choice. Where the added cycles go has not been counted. The unit testbench figures alone did not show it, because the keys of those cases depend on the length of the earlier tests, but the top-level run builds the same keys before and after |
 | opw_sched_route and opw_hjoin as a whole have no synthesis figure | opw_sched_route holds no flop, so the port delays of the shared constraints, which refer to the clock pin of a flop, cannot be applied and its run stops. The whole join stopped in ABC after 25 minutes. The rows of the wrappers opw_rd, opw_rd_scan, opw_wr, opw_merge_root, opw_hjoin_probe_emit and opw_hjoin_probe_confirm in the synthesis table predate their splits |
 | The full-size design does not meet setup after `make synth`: -113,266.2 ps at the slow corner | The run finished with 4,692,318 cells and 1,684 macros (doc/implementation.rst, section 4.1.1). Its netlist is not buffered across module boundaries before placement, and the reset net of the synchronizer (fanout 59,333) sets the worst slack. With the paths from the synchronizer left out for diagnosis, the kill mask of the scheduler through the flush of the merge wrapper (680 loads on one cell) gives -3,922.2 ps. A registered copy of reset and flush inside each layout unit has not been made |
-| The bank slice opw_spm_bank is not routed | After two layout attempts, global routing ended with 14 overflowed edges. The best figure is -11.35 ps of setup slack after clock tree synthesis. In the sixth run global routing finished with 10 overflowed edges left to the detailed router (-16.95 ps after clock tree synthesis), and the repair after routing was still running when the session ended (doc/implementation.rst, section 4.2) |
+| The bank slice opw_spm_bank is not routed | After two layout attempts, global routing ended with 14 overflowed edges. The best figure is -11.35 ps of setup slack after clock tree synthesis. In the sixth run global routing finished with 10 overflowed edges left to the detailed router (-16.95 ps after clock tree synthesis), and the repair after routing was still running when the session ended. The seventh run skipped that repair, gave the same 10 overflowed edges, and stopped in the incremental route after power recovery with GRT-0116, because that route allows no congestion (doc/implementation.rst, section 4.2) |
 | Random row-ID gathers run at 0.063 rows a cycle, and four-column random gathers at 0.016 | One burst per gathered row under the scan's cap of 20 read IDs. Two attempts to lend idle read IDs to the gather reached 0.174 and 0.114 rows a cycle in the rd unit testbench, but let control reads wait over the 600 cycles that test_rd_stalled_consumer allows, so neither was kept |
 | opw_sched_seq.sv holds 687 lines, of which about 100 are its port list | The sequencer state machine was kept in one file after its context RAM, descriptor stage and JOIN steps moved out |
 | `duplicates` still lists 31 pairs in rtl/hjoin, mostly port lists, stability assertions and instance blocks | The remaining pairs were not reworked |
