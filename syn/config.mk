@@ -96,6 +96,9 @@ export GLOBAL_ROUTE_ARGS  = -congestion_iterations 30 -congestion_report_iter_st
 # without converging, so it places for wire length and timing only and leaves
 # the congestion to the global router
 export GPL_ROUTABILITY_DRIVEN = 0
+# The repair after global routing of the slice ran over an hour without
+# finishing, so it is skipped and the slacks are taken after detailed routing
+export SKIP_INCREMENTAL_REPAIR = 1
 endif
 
 # Reset recovery and removal are timed from clock tree synthesis on
