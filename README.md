@@ -198,7 +198,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 
 | Issue | Reason |
 |-------|--------|
-| test_join_dup_key_chain_area (100,000 copies of one key) stays in the perf list. It ends OK after about 300,000 cycles (3 ms of simulated time), which took 124 s of wall time on this tree beside three other runs, 136 s on a quiet slot of a loaded machine, and more than 410 s under the full load of that machine | Its simulation takes about 135 s of processor time, and a wall limit in `make test` would fail it whenever the machine is busy |
+| test_join_dup_key_chain_area (100,000 copies of one key) stays in the perf list. It ends OK after about 315,000 cycles (3 ms of simulated time), which took 124 s of wall time on this tree beside three other runs, 136 s on a quiet slot of a loaded machine, and more than 410 s under the full load of that machine | Its simulation takes about 135 s of processor time, and a wall limit in `make test` would fail it whenever the machine is busy |
 | A memory chain walk of one key reaches 0.711 lines a cycle in the hash-join unit testbench, not the port rate (0.703 before chain walks of short keys were deferred) | Each probe of the key reads the whole memory chain again and waits one read latency for its first line |
 | Join probe at 2.38 probes a cycle in the 8,192-probe run of the hash-join unit testbench against 2.5 (the top level gives 2.87 with perf_join_probe), and 0.04 probes a cycle in the unit testbench when every long key shares one 8-byte prefix | One walker takes one chain walk at a time, about 10.6 cycles each, and it is busy for 2,453 of the 3,436 cycles of the uniform run. Groups wait for 1,098 cycles at the limit of 48 probes behind a walk that has not ended (Opuwo-DBA Implementation, section 5.10.2). Long keys keep the walk in place and have up to 16 full-key compares in flight, but a chain walk of long keys waits for one compare result at a time |
 | rate_long_9_nullable takes 110,015 cycles on the keys of `+perf_only`, 11 more than before the chain walks of short keys were deferred | The cause has not been found. The long-key walks are unchanged, and the read ports of the probe now keep more reads and responses in flight |
