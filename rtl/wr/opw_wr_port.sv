@@ -285,7 +285,7 @@ module opw_wr_port
 
   always_comb begin
     for (int k = 0; k < NumStreams; k++) src_ok[k] = stream_burst_valid[k] && space;
-    for (int c = 0; c < NumCtrl; c++) begin
+    for (int c = 0; c < NumCtrl - 1; c++) begin
       src_ok[SrcCtrl0+c] = ctrl_head_valid[c] && space && single_ready && cm_ready[c];
     end
     src_ok[SrcChain] = ctrl_head_valid[NumCtrl-1] && space && cm_ready[NumCtrl-1];
