@@ -29,7 +29,7 @@ UNIT_SV    = $(filter-out $(shell cat $(LIB_LIST)), \
                $(sort $(wildcard rtl/$(UNIT)/*_pkg.sv)) \
                $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(UNIT)/*.sv))))
 
-.PHONY: lint lint-default lint-layout lint-macros lint-unit elab test model mutants synth synth-unit pnr
+.PHONY: lint lint-default lint-layout lint-macros lint-unit elab test model mutants synth synth-unit pnr pnr-report layout-table
 
 # =============================================================================
 # Lint
@@ -89,5 +89,5 @@ model:
 mutants:
 	dv/mutants/run
 
-synth synth-unit pnr:
+synth synth-unit pnr pnr-report layout-table:
 	$(MAKE) -f syn/syn.mk $@

@@ -45,6 +45,11 @@ foreach inst [$block getInsts] {
 puts $out [format "cells   %d standard cells, %.1f um2" $cells $cell_area]
 puts $out [format "macros  %d macros, %.1f um2" $macros $macro_area]
 
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / ($dbu * $dbu)}]
+puts $out [format "util    %.1f percent of a %.1f um2 core" \
+             [expr {100.0 * ($cell_area + $macro_area) / $core_area}] $core_area]
+
 # Router DRC count from the detailed router's own report
 if {$::env(OPW_STAGE) eq "final"} {
   set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt

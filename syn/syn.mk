@@ -22,7 +22,7 @@ report = $(call orfs,$(1),$(2)) run                            \
            OPW_STAGE=$(3)                                     \
            OPW_REPORT_FILE=$(BUILD_DIR)/$(1)_$(2)/$(3)_summary.txt
 
-.PHONY: synth synth-unit pnr clean-unit check-unit
+.PHONY: synth synth-unit pnr pnr-report layout-table clean-unit check-unit
 
 # =============================================================================
 # Synthesis
@@ -46,6 +46,14 @@ pnr: check-unit
 	$(call orfs,$(UNIT),layout) finish
 	$(call report,$(UNIT),layout,final)
 	cat $(BUILD_DIR)/$(UNIT)_layout/final_summary.txt
+
+# Summary of a finished layout again, and the table of every summary
+pnr-report: check-unit
+	$(call report,$(UNIT),layout,final)
+	cat $(BUILD_DIR)/$(UNIT)_layout/final_summary.txt
+
+layout-table:
+	python3 $(OPW_ROOT)/syn/layout_table.py $(BUILD_DIR)
 
 clean-unit: check-unit
 	rm -rf $(BUILD_DIR)/$(UNIT)_layout
