@@ -29,7 +29,7 @@ UNIT_SV    = $(filter-out $(shell cat $(LIB_LIST)), \
                $(sort $(wildcard rtl/$(UNIT)/*_pkg.sv)) \
                $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(UNIT)/*.sv))))
 
-.PHONY: lint lint-default lint-layout lint-macros lint-unit elab test model mutants synth synth-unit pnr
+.PHONY: lint lint-default lint-layout lint-macros lint-unit elab test model mutants formal synth synth-unit pnr
 
 # =============================================================================
 # Lint
@@ -88,6 +88,9 @@ model:
 
 mutants:
 	dv/mutants/run
+
+formal:
+	dv/formal/run
 
 synth synth-unit pnr:
 	$(MAKE) -f syn/syn.mk $@
