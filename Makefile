@@ -29,7 +29,8 @@ UNIT_SV    = $(filter-out $(shell cat $(LIB_LIST)), \
                $(sort $(wildcard rtl/$(UNIT)/*_pkg.sv)) \
                $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(UNIT)/*.sv))))
 
-.PHONY: lint lint-default lint-layout lint-macros lint-unit elab test model mutants synth synth-unit pnr pnr-report layout-table
+.PHONY: lint lint-default lint-layout lint-macros lint-unit elab test model mutants formal synth synth-unit pnr \
+        pnr-report layout-table
 
 # =============================================================================
 # Lint
@@ -88,6 +89,9 @@ model:
 
 mutants:
 	dv/mutants/run
+
+formal:
+	dv/formal/run
 
 synth synth-unit pnr pnr-report layout-table:
 	$(MAKE) -f syn/syn.mk $@
