@@ -93,7 +93,9 @@ Variable                             Value                                     R
 ``WC_LIB_FILES``, ``BC_LIB_FILES``   corner libraries and the macro libraries  Macros are timed at both corners
 ``MACRO_PLACE_HALO``                 ``2 2``                                   Macro spacing in um
 ``GDS_ALLOW_EMPTY``                  ``fake.*``                                The macros have no layout
-``CORE_UTILIZATION``                 40 (12 for ``opw_lib_layout``)            The 167 um tall 2048x39 macro sets the core size
+``CORE_UTILIZATION``                 40, with 12 for ``opw_lib_layout``,       The 167 um tall 2048x39 macro sets the core of
+                                     30 for ``opw_spm_bank`` and 10 for        the library unit, 32 macros that of the bank
+                                     ``opw_spm_request``                       slice and 3,367 pins that of the request slice
 ``PLACE_DENSITY``                    0.60                                      Platform default
 ``NUM_CORES``                        ``nproc``, at most 3                      The machine is shared with other builds
 ``PRE_CTS_TCL``                      ``syn/reset_timing.tcl``                  Restores reset recovery checks after placement
@@ -273,10 +275,9 @@ Module                    Cells     Macros                       WC slack     Ru
 ========================  ========  ===========================  ===========  ==================================
 opw_lib_layout            1,509     2                            +807.8 ps    synth-unit
 opw_csr                   13,354    none                         +967.5 ps    synth-unit
-opw_spm_bank              15,775    32 (256x32), 11,236 um2      +336.9 ps    synth-unit
+opw_spm_bank              6,049     32 (256x32), 11,236 um2      +583.8 ps    synth-unit (1,069 pins)
+opw_spm_request           5,488     none                         +324.5 ps    synth-unit (one bank, 3,367 pins)
 opw_spm_return            6,697     none                         +1,119.0 ps  synth-unit (one read port slice)
-opw_spm_request_layout    208       none                         +1,343.2 ps  synth-unit (one bank slice with
-                                                                              port flops)
 opw_cmdq_core             18,006    10                           +506.9 ps    synth-unit
 opw_cmdq_fetch            27,146    none                         +515.7 ps    synth-unit
 opw_cmdq_barrier          16,841    none                         +271.6 ps    synth-unit
@@ -516,11 +517,12 @@ Unit              Cells     WC setup     WC hold      BC setup     BC hold      
 opw_lib_layout    2,240     +581.7 ps    +30.0 ps     +848.6 ps    +20.7 ps     0
 ================  ========  ===========  ===========  ===========  ===========  =====
 
-``make pnr UNIT=opw_spm_bank`` was started on the bank slice. Its first run
-stopped at pin placement, because the slice has about 9,100 pins and needs a
-die perimeter of about 870 um, which the 40 percent core utilization did not
-give. ``syn/config.mk`` therefore sets a utilization of 25 percent for this
-unit. In the second run, after clock tree synthesis, the hold repair inserted
+The first seven runs of ``make pnr UNIT=opw_spm_bank`` took the earlier bank
+slice, which held the bank arbiter and had a request port for every engine
+port. Its first run stopped at pin placement, because the slice had about
+9,100 pins and needed a die perimeter of about 870 um, which the 40 percent
+core utilization did not give. ``syn/config.mk`` then set a utilization of
+25 percent for this unit. In the second run, after clock tree synthesis, the hold repair inserted
 1,020 buffers and met hold, and the setup repair left one path at -11.35 ps
 (total -11.35 ps) at the slow corner, ending at a data pin of a bank macro.
 Global routing of the second run ran all 30 congestion iterations and stopped
@@ -533,7 +535,7 @@ synthesis. A third run would allow the global router to leave the 14
 overflowed edges to the detailed router (``-allow_congestion`` in
 ``GLOBAL_ROUTE_ARGS``) or lower the placement density of the slice.
 
-``syn/config.mk`` now sets ``-allow_congestion`` for the bank slice. The third
+``syn/config.mk`` then set ``-allow_congestion`` for the bank slice. The third
 run with it reached detailed placement (global placement took 27.5 minutes on
 a loaded machine) and did not finish within the session, so it gives no new
 figure.
@@ -631,9 +633,14 @@ Global routing         63.7 min     Finished with congestion: 1,285,907 um, 28.8
 The first global route of the seventh run finished with the same 10
 overflowed edges as the sixth. The incremental route that the flow runs after
 power recovery is not given ``-allow_congestion``, so it stopped the stage with
-GRT-0116 and the detailed router was not started. The bank slice is still not
-routed after seven runs. The overflow has to be removed, by a lower placement
-density of the slice or a larger core, before the detailed router can run.
+GRT-0116 and the detailed router was not started. The earlier bank slice was
+not routed in seven runs.
+
+The bank arbiter has since moved to the request slice (section 5.1), and the
+bank slice has one request port and one response port, 1,069 pins in all. Its
+core is set by its 32 macros at a utilization of 30 percent, and the settings
+that the seven runs added for 9,100 pins (placement without the routability
+mode, ``-allow_congestion`` and no repair after global routing) are removed.
 
 =====================
 5. Findings
@@ -642,14 +649,35 @@ density of the slice or a larger core, before the detailed router can run.
 5.1 Scratchpad size
 -------------------
 
-The scratchpad is split into three kinds of layout unit: the bank slice
-``opw_spm_bank`` (macros, ECC and bank arbiter, 16 instances), the request
-slice ``opw_spm_request`` (one per bank, the grant among the ports that can
-reach it) and the response slice ``opw_spm_return`` (one per read port, the
-selection of the bank that answers). The request slice has no flops, so it is
-synthesized inside ``opw_spm_request_layout``, which adds port flops so that the
-shared constraint file can time it. Every slice is under 16,000 cells. The
-earlier single crossbar held 265,600 generic gates and did not finish mapping.
+The scratchpad is split into the three kinds of layout unit listed in the
+table below. Pins and cells are given at the layout configuration.
+
+===================  =========  ====================================================  ======  ======
+Unit                 Instances  Contents                                              Pins    Cells
+===================  =========  ====================================================  ======  ======
+``opw_spm_request``  16         Round-robin grant among the ports that address the    3,367   5,488
+                                bank, write data select, grant register
+``opw_spm_bank``     16         SECDED encoders, 32 macros of 256x32, read pipeline   1,069   6,049
+                                and decoders
+``opw_spm_return``   11         Selection of the bank that answers the read port      8,821   6,697
+===================  =========  ====================================================  ======  ======
+
+The request slice registers the one access that its bank grants in a cycle,
+and those flops drive the macro pins of the bank slice directly. An access is
+therefore performed in the cycle after its grant, in grant order, and a read
+returns five cycles after it was accepted, as before the split. The bank slice
+carries the port, job and row of a read beside the data, so the response
+slices and the error report need nothing from the request side. Only write
+ports enter the write data select, so a request slice takes five write data
+inputs, not sixteen. The bank decode of each port's line and the OR of the
+per-bank ready signals stay in ``opw_spm``.
+
+The earlier bank slice held its own arbiter and took a request port from every
+engine port, about 9,100 pins for 15,775 cells, and was not routed in seven
+layout runs (section 4.2). The earlier single crossbar held 265,600 generic
+gates and did not finish mapping. The response slice still takes every bank's
+response, so it has nearly as many pins as the earlier bank slice. It has not
+been through layout.
 
 5.2 Hold at the ports
 ---------------------

@@ -84,21 +84,17 @@ ifeq ($(DESIGN_NAME),opw_lib_layout)
 export CORE_UTILIZATION   = 12
 endif
 
-# The bank slice has about 9,100 pins, which need a die perimeter of about
-# 870 um, so its core is set by the pins rather than by the cells
+# The bank slice holds 32 macros of 8 x 42 um for 6,000 cells, and its 1,069
+# pins need under 110 um of perimeter, so the macros set its core. The lower
+# utilization leaves channels between them for the 512 data pins each way.
 ifeq ($(DESIGN_NAME),opw_spm_bank)
-export CORE_UTILIZATION   = 25
-# Global routing of the slice ends with a few overflowed edges after its 30
-# congestion iterations; they are left to the detailed router
-export GLOBAL_ROUTE_ARGS  = -congestion_iterations 30 -congestion_report_iter_step 5 \
-                            -allow_congestion -verbose
-# In routability mode the global placer of the slice ran over 100 minutes
-# without converging, so it places for wire length and timing only and leaves
-# the congestion to the global router
-export GPL_ROUTABILITY_DRIVEN = 0
-# The repair after global routing of the slice ran over an hour without
-# finishing, so it is skipped and the slacks are taken after detailed routing
-export SKIP_INCREMENTAL_REPAIR = 1
+export CORE_UTILIZATION   = 30
+endif
+
+# A request slice has about 3,400 pins, mostly write data, for 700 um2 of
+# cells. The pins need a perimeter of about 330 um, so its core is set by them.
+ifeq ($(DESIGN_NAME),opw_spm_request)
+export CORE_UTILIZATION   = 10
 endif
 
 # Reset recovery and removal are timed from clock tree synthesis on

@@ -756,6 +756,43 @@ package opw_pkg;
     logic  uncorrectable;
   } spm_rsp_t;
 
+  // Bank slice interface
+  localparam int unsigned SpmRowWidth = SpmLineWidth - SpmBankWidth;
+  localparam int unsigned SpmPortWidth = 4;
+  localparam int unsigned SpmWriteCount = 5;
+
+  // Every port either only writes or only reads
+  localparam logic [NumSpmPorts-1:0] SpmWritePorts = NumSpmPorts'(
+      (1 << SpmBsortW) | (1 << SpmMerge0W) | (1 << SpmMerge1W) | (1 << SpmPartW) |
+      (1 << SpmHjoinW));
+
+  typedef logic [SpmRowWidth-1:0] spm_row_t;
+  typedef logic [SpmPortWidth-1:0] spm_port_t;
+
+  typedef struct packed {
+    logic      write;
+    spm_row_t  row;
+    spm_port_t port;
+    job_id_t   job;
+    beat_t     wdata;
+  } spm_bank_req_t;
+
+  typedef struct packed {
+    spm_row_t  row;
+    spm_port_t port;
+    job_id_t   job;
+    spm_rsp_t  rsp;
+  } spm_bank_rsp_t;
+
+  // Position of a write port among the write ports
+  function automatic int unsigned spm_write_slot(int unsigned port);
+    int unsigned slot = 0;
+    for (int unsigned p = 0; p < port; p++) begin
+      if (SpmWritePorts[p]) slot++;
+    end
+    return slot;
+  endfunction
+
   // ===========================================================================
   // Counters
   // ===========================================================================

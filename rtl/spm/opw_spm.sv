@@ -20,67 +20,108 @@ module opw_spm
     input  logic                       err_ready_i
 );
 
-  localparam int unsigned PortWidth = $clog2(NumSpmPorts);
   localparam int unsigned PendingWidth = 8;
   localparam int unsigned HitCountWidth = $clog2(SpmBanks + 1);
   localparam int unsigned LineByteShift = 6;
   localparam int unsigned SumWidth = PendingWidth + 1;
 
-  // Engine ports either write or read. Read ports carry no write data and
-  // write ports get no responses, which removes most of the crossbar.
-  localparam logic [NumSpmPorts-1:0] WritePorts = NumSpmPorts'(
-      (1 << SpmBsortW) | (1 << SpmMerge0W) | (1 << SpmMerge1W) | (1 << SpmPartW) |
-      (1 << SpmHjoinW));
-
   // ===========================================================================
-  // Crossbar and banks
+  // Bank decode
   // ===========================================================================
 
-  // A request is accepted in the cycle its bank grants it, so accesses to one
-  // line are performed in acceptance order across ports. A read returns five
-  // cycles after acceptance. There is no response ready, so a port must issue
-  // a read only when it can take the data then.
-
-  logic      [   SpmBanks-1:0][ NumSpmPorts-1:0] bank_valid;
-  logic      [   SpmBanks-1:0][ NumSpmPorts-1:0] bank_ready;
-  logic      [   SpmBanks-1:0][ NumSpmPorts-1:0] port_ready;
-  spm_rsp_t  [   SpmBanks-1:0]                   bank_rsp;
-  logic      [   SpmBanks-1:0]                   bank_rsp_valid;
-  logic      [   SpmBanks-1:0][   PortWidth-1:0] bank_rsp_port;
-  job_id_t   [   SpmBanks-1:0]                   bank_rsp_job;
-  spm_line_t [   SpmBanks-1:0]                   bank_rsp_line;
-
-  logic      [NumSpmPorts-1:0][SpmBankWidth-1:0] bank_sel;
+  logic     [     SpmBanks-1:0][NumSpmPorts-1:0] bank_valid;
+  logic     [     SpmBanks-1:0][NumSpmPorts-1:0] bank_ready;
+  spm_row_t [  NumSpmPorts-1:0]                  port_row;
+  job_id_t  [  NumSpmPorts-1:0]                  port_job;
+  beat_t    [SpmWriteCount-1:0]                  port_wdata;
 
   always_comb begin
+    for (int b = 0; b < SpmBanks; b++) begin
+      for (int p = 0; p < NumSpmPorts; p++) begin
+        bank_valid[b][p] = req_valid_i[p] && (req_i[p].line[SpmBankWidth-1:0] == SpmBankWidth'(b));
+      end
+    end
     for (int p = 0; p < NumSpmPorts; p++) begin
-      bank_sel[p] = req_i[p].line[SpmBankWidth-1:0];
+      port_row[p] = req_i[p].line[SpmBankWidth+:SpmRowWidth];
+      port_job[p] = req_i[p].job;
     end
   end
 
-  // Request decode, one slice a bank
-  for (genvar b = 0; b < SpmBanks; b++) begin : g_request
-    opw_spm_request #(
-        .Bank(b)
-    ) u_request (
-        .bank_sel_i  (bank_sel),
-        .req_valid_i (req_valid_i),
-        .bank_valid_o(bank_valid[b]),
-        .bank_ready_i(bank_ready[b]),
-        .port_ready_o(port_ready[b])
-    );
+  for (genvar p = 0; p < NumSpmPorts; p++) begin : g_wdata
+    if (SpmWritePorts[p]) begin : g_write_port
+      assign port_wdata[spm_write_slot(p)] = req_i[p].wdata;
+    end
   end
 
   always_comb begin
     req_ready_o = '0;
     for (int b = 0; b < SpmBanks; b++) begin
-      req_ready_o = req_ready_o | port_ready[b];
+      req_ready_o = req_ready_o | bank_ready[b];
     end
   end
 
-  // Response return, one slice a read port
+  // ===========================================================================
+  // Request side and banks
+  // ===========================================================================
+
+  // A request is accepted in the cycle its bank grants it, and the bank
+  // performs it in the next cycle, so accesses to one line are performed in
+  // acceptance order across ports. A read returns five cycles after
+  // acceptance. There is no response ready, so a port must issue a read only
+  // when it can take the data then.
+
+  spm_bank_req_t [SpmBanks-1:0] bank_req;
+  logic          [SpmBanks-1:0] bank_req_valid;
+  spm_bank_rsp_t [SpmBanks-1:0] bank_result;
+  logic          [SpmBanks-1:0] bank_rsp_valid;
+
+  for (genvar b = 0; b < SpmBanks; b++) begin : g_request
+    opw_spm_request u_request (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .req_valid_i     (bank_valid[b]),
+        .req_row_i       (port_row),
+        .req_job_i       (port_job),
+        .req_wdata_i     (port_wdata),
+        .req_ready_o     (bank_ready[b]),
+        .bank_req_o      (bank_req[b]),
+        .bank_req_valid_o(bank_req_valid[b])
+    );
+  end
+
+  for (genvar b = 0; b < SpmBanks; b++) begin : g_bank
+    opw_spm_bank #(
+        .Cfg(Cfg)
+    ) u_bank (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .req_i      (bank_req[b]),
+        .req_valid_i(bank_req_valid[b]),
+        .rsp_o      (bank_result[b]),
+        .rsp_valid_o(bank_rsp_valid[b])
+    );
+  end
+
+  // ===========================================================================
+  // Response side
+  // ===========================================================================
+
+  spm_rsp_t  [SpmBanks-1:0] bank_rsp;
+  spm_port_t [SpmBanks-1:0] bank_rsp_port;
+  job_id_t   [SpmBanks-1:0] bank_rsp_job;
+  spm_line_t [SpmBanks-1:0] bank_rsp_line;
+
+  always_comb begin
+    for (int b = 0; b < SpmBanks; b++) begin
+      bank_rsp[b]      = bank_result[b].rsp;
+      bank_rsp_port[b] = bank_result[b].port;
+      bank_rsp_job[b]  = bank_result[b].job;
+      bank_rsp_line[b] = {bank_result[b].row, SpmBankWidth'(b)};
+    end
+  end
+
   for (genvar p = 0; p < NumSpmPorts; p++) begin : g_return
-    if (WritePorts[p]) begin : g_write_port
+    if (SpmWritePorts[p]) begin : g_write_port
       assign rsp_o[p]       = '0;
       assign rsp_valid_o[p] = 1'b0;
     end else begin : g_read_port
@@ -96,24 +137,6 @@ module opw_spm
           .rsp_valid_o     (rsp_valid_o[p])
       );
     end
-  end
-
-  for (genvar b = 0; b < SpmBanks; b++) begin : g_bank
-    opw_spm_bank #(
-        .Cfg       (Cfg),
-        .WritePorts(WritePorts)
-    ) u_bank (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .req_i      (req_i),
-        .req_valid_i(bank_valid[b]),
-        .req_ready_o(bank_ready[b]),
-        .rsp_o      (bank_rsp[b]),
-        .rsp_valid_o(bank_rsp_valid[b]),
-        .rsp_port_o (bank_rsp_port[b]),
-        .rsp_job_o  (bank_rsp_job[b]),
-        .rsp_line_o (bank_rsp_line[b])
-    );
   end
 
   // ===========================================================================
@@ -247,7 +270,7 @@ module opw_spm
   for (genvar p = 0; p < NumSpmPorts; p++) begin : g_port_checks
     port_role :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        req_valid_i[p] |-> req_i[p].write == WritePorts[p]);
+        req_valid_i[p] |-> req_i[p].write == SpmWritePorts[p]);
 
     line_in_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

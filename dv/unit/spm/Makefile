@@ -3,8 +3,17 @@
 # =============================================================================
 
 ROOT  ?= $(dir $(lastword $(MAKEFILE_LIST)))../../..
-BUILD ?= $(ROOT)/build/unit/spm
 SEED  ?= 1
+
+# CFG=layout runs the 256 KiB scratchpad of the layout build
+CFG   ?= default
+ifeq ($(CFG),layout)
+BUILD ?= $(ROOT)/build/unit/spm_layout
+CFG_FLAGS := -DOPW_LAYOUT
+else
+BUILD ?= $(ROOT)/build/unit/spm
+CFG_FLAGS :=
+endif
 
 SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/opw_lib.f)) \
            $(ROOT)/rtl/spm/opw_spm_bank.sv \
@@ -18,7 +27,7 @@ SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/opw_lib.f)) \
 # arithmetic is done on int and narrowed into port fields, hence the width waivers.
 # Remaining testbench warnings are printed but not fatal.
 VFLAGS := --binary --timing --assert -j 2 --output-groups 0 -Wno-fatal -Wno-MULTIDRIVEN -Wno-WIDTHTRUNC \
-          -Wno-WIDTHEXPAND --x-assign unique --x-initial unique --top-module tb_opw_spm
+          -Wno-WIDTHEXPAND --x-assign unique --x-initial unique --top-module tb_opw_spm $(CFG_FLAGS)
 
 .PHONY: test build clean
 

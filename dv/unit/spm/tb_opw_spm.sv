@@ -5,7 +5,11 @@
 module tb_opw_spm;
   import opw_pkg::*;
 
+`ifdef OPW_LAYOUT
+  localparam opw_cfg_t Cfg = OpwLayoutCfg;
+`else
   localparam opw_cfg_t Cfg = OpwDefaultCfg;
+`endif
   localparam int unsigned Ports = NumSpmPorts;
   localparam int unsigned Lines = SpmBanks * Cfg.SpmBankLines;
   localparam int unsigned ReadLatency = 5;
