@@ -641,6 +641,8 @@ bank slice has one request port and one response port, 1,069 pins in all. Its
 core is set by its 32 macros at a utilization of 30 percent, and the settings
 that the seven runs added for 9,100 pins (placement without the routability
 mode, ``-allow_congestion`` and no repair after global routing) are removed.
+An eighth run, ``make pnr UNIT=opw_spm_bank`` on this slice from a clean
+clone, has been started and has no result yet.
 
 =====================
 5. Findings
