@@ -94,7 +94,7 @@ Variable                             Value                                     R
 ``MACRO_PLACE_HALO``                 ``2 2``                                   Macro spacing in um
 ``GDS_ALLOW_EMPTY``                  ``fake.*``                                The macros have no layout
 ``CORE_UTILIZATION``                 40, with 12 for ``opw_lib_layout``,       The 167 um tall 2048x39 macro sets the core of
-                                     30 for ``opw_spm_bank`` and 10 for        the library unit, 32 macros that of the bank
+                                     30 for ``opw_spm_bank`` and 8 for         the library unit, 32 macros that of the bank
                                      ``opw_spm_request``                       slice and 3,367 pins that of the request slice
 ``PLACE_DENSITY``                    0.60                                      Platform default
 ``NUM_CORES``                        ``nproc``, at most 3                      The machine is shared with other builds

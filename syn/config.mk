@@ -91,10 +91,11 @@ ifeq ($(DESIGN_NAME),opw_spm_bank)
 export CORE_UTILIZATION   = 30
 endif
 
-# A request slice has about 3,400 pins, mostly write data, for 700 um2 of
-# cells. The pins need a perimeter of about 330 um, so its core is set by them.
+# A request slice has 3,367 pins, mostly write data, for 673 um2 of cells.
+# At two M4 or M5 tracks a pin they need 323 um of perimeter, and 8 percent
+# gives about 380 um.
 ifeq ($(DESIGN_NAME),opw_spm_request)
-export CORE_UTILIZATION   = 10
+export CORE_UTILIZATION   = 8
 endif
 
 # Reset recovery and removal are timed from clock tree synthesis on
