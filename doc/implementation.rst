@@ -642,7 +642,30 @@ core is set by its 32 macros at a utilization of 30 percent, and the settings
 that the seven runs added for 9,100 pins (placement without the routability
 mode, ``-allow_congestion`` and no repair after global routing) are removed.
 An eighth run, ``make pnr UNIT=opw_spm_bank`` on this slice from a clean
-clone, has been started and has no result yet.
+clone, stopped in clock tree synthesis. Its stages are listed in the table
+below. The machine was heavily loaded, so the wall times are long.
+
+=====================  ===========  ==========================================================
+Stage                  Wall time    Figures
+=====================  ===========  ==========================================================
+Floorplan              16 s         Die of 206.7 um by 206.7 um, 6,509 cells and 32 macros
+Macro placement        80.9 min     \-
+Global placement       1.7 min      Routability mode, estimated overflow in 0.08 percent of
+                                    the tiles, estimated WC setup +739 ps
+Resizing               24 s         \-
+Detailed placement     18 s         \-
+Clock tree synthesis   23 s         No setup violation. Hold failed at 427 endpoints (WNS
+                                    -136.3 ps, TNS -30,035 ps), and the repair stopped at its
+                                    buffer limit (RSZ-0060) after 2,330 buffers with WNS
+                                    -43.1 ps and TNS -2,133 ps left
+=====================  ===========  ==========================================================
+
+The hold failures are at the write data pins of the macros. The slice has no
+flop between its request pins and the macros, so those pins are reached from
+the input ports through at most the encoder, with the 40 ps minimum input
+delay of section 3.1, while the macro clock pins sit on their own clock net.
+The earlier slice drove the macros from its own access register, and its hold
+repair met hold with 1,020 buffers. The slice is therefore not yet routed.
 
 =====================
 5. Findings
