@@ -44,6 +44,7 @@ module opw_part
   /* verilator lint_on UNUSEDSIGNAL */
   lanes_t                        lanes;
   logic        [            2:0] stage_shift;
+  logic        [            2:0] ring_shift;
   logic                          flush;
   logic                          killed;
   group_t                        group;
@@ -97,6 +98,7 @@ module opw_part
       .cmd_o               (cmd),
       .lanes_o             (lanes),
       .stage_shift_o       (stage_shift),
+      .ring_shift_o        (ring_shift),
       .flush_o             (flush),
       .killed_o            (killed),
       .group_o             (group),
@@ -192,6 +194,7 @@ module opw_part
   logic                       stage_valid;
   logic                       stage_ready;
   part_t   [ScatterBanks-1:0] query_part;
+  ring_t   [ScatterBanks-1:0] query_ring;
   staged_t [ScatterBanks-1:0] query_slot;
   logic    [ScatterBanks-1:0] hazard;
   logic                       wr_accept;
@@ -205,6 +208,7 @@ module opw_part
       .lanes_i           (lanes),
       .bits_i            (cmd.bits),
       .stage_shift_i     (stage_shift),
+      .ring_shift_i      (ring_shift),
       .area_base_i       (cmd.area_base),
       .page_base_i       (cmd.out_base[11:6]),
       .run_i             (scatter_run),
@@ -228,6 +232,7 @@ module opw_part
       .flush_valid_o     (stage_valid),
       .flush_ready_i     (stage_ready),
       .query_part_o      (query_part),
+      .query_ring_o      (query_ring),
       .query_slot_o      (query_slot),
       .hazard_i          (hazard),
       .wr_accept_o       (wr_accept),
@@ -252,6 +257,7 @@ module opw_part
       .stage_valid_i     (stage_valid),
       .stage_ready_o     (stage_ready),
       .query_part_i      (query_part),
+      .query_ring_i      (query_ring),
       .query_slot_i      (query_slot),
       .hazard_o          (hazard),
       .wr_accept_i       (wr_accept),

@@ -12,6 +12,7 @@ module opw_part_bank
     input  logic              kill_i,
     input  lanes_t            lanes_i,
     input  logic        [2:0] stage_shift_i,
+    input  logic        [2:0] ring_shift_i,
     input  spm_line_t         area_base_i,
     input  logic        [5:0] page_base_i,
     input  bank_entry_t       entry_i,
@@ -25,6 +26,7 @@ module opw_part_bank
     input  logic              wr_busy_i,
     input  logic              flush_ready_i,
     output part_t             query_part_o,
+    output ring_t             query_ring_o,
     output staged_t           query_slot_o,
     input  logic              hazard_i,
     output logic              line_out_o,
@@ -45,11 +47,17 @@ module opw_part_bank
   // The settings are fixed for a pass and are copied here, so that the flush
   // decision starts from flops of the bank and not from its ports
   logic      [2:0] stage_shift_q;
+  logic      [2:0] ring_shift_q;
+  ring_t           ring_step_q;
+  ring_t           ring_mask_q;
   spm_line_t       area_base_q;
   logic      [5:0] page_next_q;
 
   always_ff @(posedge clk_i) begin
     stage_shift_q <= stage_shift_i;
+    ring_shift_q  <= ring_shift_i;
+    ring_step_q   <= ring_t'(1) << stage_shift_i;
+    ring_mask_q   <= ring_t'((8'd1 << ring_shift_i) - 8'd1);
     area_base_q   <= area_base_i;
     page_next_q   <= page_base_i + 6'd1;
   end
@@ -269,7 +277,7 @@ module opw_part_bank
   logic                          flush;
   logic                          blocked;
   logic                          wants_port;
-  spm_line_t                     slot_base;
+  spm_line_t                     ring_base;
 
   assign b_accept = !b_valid_q || b_done;
 
@@ -337,13 +345,15 @@ module opw_part_bank
   assign slots_full = (staged_t'(state.staged + staged_t'(1)) == (staged_t'(1) << stage_shift_q)) ||
       (6'(page_next_q + state.line[5:0] + 6'(state.staged)) == 6'd0);
   assign flush = b_drain_q ? (staged != '0) : (line_out && slots_full);
-  assign slot_base = area_base_q + spm_line_t'(spm_line_t'(b_part_q) << stage_shift_q);
+  assign ring_base = area_base_q + spm_line_t'(spm_line_t'(b_part_q) << ring_shift_q);
 
+  // A flush moves the partition on to the next burst of its ring
   always_comb begin
     next_state        = state;
     next_state.fill   = b_drain_q ? 2'd0 : total[1:0];
     next_state.staged = flush ? '0 : staged;
     next_state.line   = flush ? state.line + line_t'(staged) : state.line;
+    next_state.ring   = flush ? (state.ring + ring_step_q) & ring_mask_q : state.ring;
     for (int i = 0; i < 3; i++) next_wcb[i] = (total >= 4'd4) ? vec[i+4] : vec[i];
   end
 
@@ -356,6 +366,7 @@ module opw_part_bank
   assign b_done       = b_write && !split;
 
   assign query_part_o = b_part_q;
+  assign query_ring_o = state.ring;
   assign query_slot_o = state.staged;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -396,13 +407,14 @@ module opw_part_bank
   // ===========================================================================
 
   assign line_out_o  = line_out;
-  assign line_addr_o = slot_base + spm_line_t'(state.staged);
+  assign line_addr_o = ring_base + spm_line_t'(state.ring | ring_t'(state.staged));
   assign line_data_o = {vec[3], vec[2], vec[1], vec[0]};
 
   always_comb begin
     flush_o            = '0;
     flush_o.part       = b_part_q;
-    flush_o.slot       = slot_base;
+    flush_o.ring       = state.ring;
+    flush_o.slot       = ring_base + spm_line_t'(state.ring);
     flush_o.lines      = staged;
     flush_o.mem_line   = state.line;
     flush_o.last_lanes = b_drain_q ? state.fill : 2'd0;
@@ -415,8 +427,13 @@ module opw_part_bank
 `ifndef SYNTHESIS
   settings_fixed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b_valid_q |-> stage_shift_q == stage_shift_i && area_base_q == area_base_i &&
-      page_next_q == page_base_i + 6'd1);
+      b_valid_q |-> stage_shift_q == stage_shift_i && ring_shift_q == ring_shift_i &&
+      area_base_q == area_base_i && page_next_q == page_base_i + 6'd1);
+
+  burst_in_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_valid_q |-> (state.ring & (ring_step_q - ring_t'(1))) == '0 &&
+      (state.ring & ~ring_mask_q) == '0 && stage_shift_q <= ring_shift_q);
 
   // Slot cap of the partition at its current line
   logic [6:0] page_room;

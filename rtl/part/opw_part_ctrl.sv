@@ -25,6 +25,7 @@ module opw_part_ctrl
     output part_cmd_t                     cmd_o,
     output lanes_t                        lanes_o,
     output logic        [            2:0] stage_shift_o,
+    output logic        [            2:0] ring_shift_o,
     output logic                          flush_o,
     output logic                          killed_o,
     output group_t                        group_o,
@@ -84,6 +85,7 @@ module opw_part_ctrl
   part_cmd_t          cmd_q;
   lanes_t             lanes_q;
   logic        [ 2:0] stage_shift_q;
+  logic        [ 2:0] ring_shift_q;
   logic               alive_q;
   logic               start;
   logic               killed;
@@ -104,10 +106,14 @@ module opw_part_ctrl
   assign quiet       = out_quiet_i && !spm_wr_req_valid_i;
   assign flush       = start || ((state_q == PartKill) && quiet);
 
-  // Staging slots a partition: the largest power of two up to 16 that the area holds
-  function automatic logic [2:0] stage_shift(logic [SpmLineWidth:0] area_lines, logic [3:0] bits);
+  // Staging ring of a partition: the largest power of two up to eight bursts
+  // of 16 lines that the area holds
+  function automatic logic [2:0] ring_shift(logic [SpmLineWidth:0] area_lines, logic [3:0] bits);
     logic [SpmLineWidth:0] per_part;
     per_part = area_lines >> bits;
+    if (per_part >= 128) return 3'd7;
+    if (per_part >= 64) return 3'd6;
+    if (per_part >= 32) return 3'd5;
     if (per_part >= 16) return 3'd4;
     if (per_part >= 8) return 3'd3;
     if (per_part >= 4) return 3'd2;
@@ -115,11 +121,17 @@ module opw_part_ctrl
     return 3'd0;
   endfunction
 
+  // Lines of one burst, at most 16
+  function automatic logic [2:0] stage_shift(logic [2:0] ring);
+    return (ring > 3'd4) ? 3'd4 : ring;
+  endfunction
+
   always_ff @(posedge clk_i) begin
     if (start) begin
       cmd_q         <= cmd_i;
       lanes_q       <= lanes_t'(cmd_i.shape.slot_bytes >> 4);
-      stage_shift_q <= stage_shift(cmd_i.area_lines, cmd_i.bits);
+      ring_shift_q  <= ring_shift(cmd_i.area_lines, cmd_i.bits);
+      stage_shift_q <= stage_shift(ring_shift(cmd_i.area_lines, cmd_i.bits));
     end
   end
 
@@ -261,6 +273,7 @@ module opw_part_ctrl
   assign cmd_o             = cmd_q;
   assign lanes_o           = lanes_q;
   assign stage_shift_o     = stage_shift_q;
+  assign ring_shift_o      = ring_shift_q;
   assign flush_o           = flush;
   assign killed_o          = killed;
   assign group_o           = group;

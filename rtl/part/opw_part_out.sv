@@ -19,6 +19,7 @@ module opw_part_out
     input  logic                         stage_valid_i,
     output logic                         stage_ready_o,
     input  part_t     [ScatterBanks-1:0] query_part_i,
+    input  ring_t     [ScatterBanks-1:0] query_ring_i,
     input  staged_t   [ScatterBanks-1:0] query_slot_i,
     output logic      [ScatterBanks-1:0] hazard_o,
     input  logic                         wr_accept_i,
@@ -79,8 +80,11 @@ module opw_part_out
   logic                           queue_pop;
   flush_t                         head;
 
-  assign stage_ready_o = (queue_count_q < (QueueWidth + 1)'(FlushEntries));
-  assign queue_push    = stage_valid_i && stage_ready_o;
+  // A flush arrives one cycle after the bank queued it and is always taken,
+  // so the room offered to the banks leaves a place for it
+  assign stage_ready_o = (queue_count_q + (QueueWidth + 1)'(stage_valid_i) <
+                          (QueueWidth + 1)'(FlushEntries));
+  assign queue_push    = stage_valid_i;
   assign head          = queue_q[head_q];
 
   // A staging slot is free again only once the flush reading it was granted
@@ -91,10 +95,14 @@ module opw_part_out
         logic [QueueWidth-1:0] age;
         age = QueueWidth'(e) - head_q;
         if ((QueueWidth + 1)'(age) < queue_count_q && queue_q[e].part == query_part_i[b] &&
-            query_slot_i[b] < queue_q[e].lines &&
+            queue_q[e].ring == query_ring_i[b] && query_slot_i[b] < queue_q[e].lines &&
             (age != '0 || query_slot_i[b] >= read_count_q)) begin
           hazard_o[b] = 1'b1;
         end
+      end
+      if (stage_valid_i && stage_i.part == query_part_i[b] && stage_i.ring == query_ring_i[b] &&
+          query_slot_i[b] < stage_i.lines) begin
+        hazard_o[b] = 1'b1;
       end
     end
   end
@@ -111,10 +119,12 @@ module opw_part_out
       queue_count_q <= '0;
       wait_q        <= '0;
     end else begin
+      // The last line of a flush was in the write register when it was
+      // queued, and an accept in the cycle of the push has written it
       if (wr_accept_i) wait_q <= '0;
       if (queue_push) begin
         tail_q         <= tail_q + QueueWidth'(1);
-        wait_q[tail_q] <= stage_i.wait_write;
+        wait_q[tail_q] <= stage_i.wait_write && !wr_accept_i;
       end
       if (queue_pop) head_q <= head_q + QueueWidth'(1);
       queue_count_q <= queue_count_q + (QueueWidth + 1)'(queue_push) - (QueueWidth + 1)'(queue_pop);
@@ -505,6 +515,10 @@ module opw_part_out
 
   aw_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_push |-> aw_in_ready);
+
+  flush_queue_space :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid_i |-> queue_count_q < (QueueWidth + 1)'(FlushEntries));
 
   no_response_and_header :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(spm_rd_rsp_valid_i && header_beat));

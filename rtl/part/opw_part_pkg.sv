@@ -18,8 +18,9 @@ package opw_part_pkg;
   localparam int unsigned CountWidth = 40;
   localparam int unsigned LineWidth = 42;
   localparam int unsigned StagedWidth = 5;
+  localparam int unsigned RingWidth = 7;
   localparam int unsigned PageLines = PageBytes / BeatBytes;
-  localparam int unsigned FlushEntries = 4;
+  localparam int unsigned FlushEntries = 8;
   localparam int unsigned BeatBufDepth = 32;
   localparam int unsigned HashLatency = 5;
 
@@ -38,6 +39,7 @@ package opw_part_pkg;
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [LineWidth-1:0] line_t;
   typedef logic [StagedWidth-1:0] staged_t;
+  typedef logic [RingWidth-1:0] ring_t;
   typedef logic [2:0] lanes_t;
   typedef logic [LanesPerBeat-1:0] lane_mask_t;
   typedef logic [MaxPartBits-BankBits-1:0] bank_addr_t;
@@ -73,8 +75,11 @@ package opw_part_pkg;
   // Scatter state and staging flushes
   // ===========================================================================
 
+  // The staging area of a partition is a ring of up to eight bursts. A burst
+  // starts at a multiple of the burst size in the ring.
   typedef struct packed {
-    line_t      line;    // memory line of staging slot 0, counted from out_base
+    line_t      line;    // memory line of the first staged line, counted from out_base
+    ring_t      ring;    // ring line of the first staged line
     staged_t    staged;  // full lines waiting in staging
     logic [1:0] fill;    // lanes in the write-combining buffer
   } part_state_t;
@@ -84,7 +89,8 @@ package opw_part_pkg;
 
   typedef struct packed {
     part_t      part;
-    spm_line_t  slot;        // staging slot 0
+    ring_t      ring;        // ring line of the first line
+    spm_line_t  slot;        // scratchpad line of the first line
     staged_t    lines;       // 1 to 16
     line_t      mem_line;
     logic [1:0] last_lanes;  // lanes of a partial final beat, 0 when it is full

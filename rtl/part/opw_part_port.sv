@@ -123,12 +123,31 @@ module opw_part_port
     end
   end
 
+  // The flush is registered at the unit boundary. The bank queues it only
+  // while the flush queue has room for it besides the one held here.
+  flush_t flush_q;
+  logic   flush_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      flush_valid_q <= 1'b0;
+    end else begin
+      flush_valid_q <= granted_flush;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (granted_flush) flush_q <= granted_stage;
+  end
+
   assign spm_wr_req_valid_o = wr_valid_q;
   assign wr_busy_o          = wr_valid_q && !spm_wr_req_ready_i;
   assign wr_accept_o        = wr_valid_q && spm_wr_req_ready_i;
-  assign flush_o            = granted_stage;
-  assign flush_valid_o      = granted_flush;
-  assign busy_o             = wr_valid_q;
+  assign flush_o            = flush_q;
+  assign flush_valid_o      = flush_valid_q;
+  assign busy_o             = wr_valid_q || flush_valid_q;
 
 `ifndef SYNTHESIS
   write_stable :

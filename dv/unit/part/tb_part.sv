@@ -854,9 +854,7 @@ module tb_part;
     reset_case("reset in histogram", 300, 1'b0);
     reset_case("reset in scatter", 500, 1'b1);
 
-    rate_case(10, KeysRandom);
-    rate_case(4, KeysRandom);
-    rate_case(1, KeysRandom);
+    for (int unsigned bits = 10; bits >= 1; bits--) rate_case(bits, KeysRandom);
     rate_case(10, KeysZipf);
     rate_case(4, KeysZipf);
     rate_case(1, KeysZipf);
