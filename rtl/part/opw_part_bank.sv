@@ -23,8 +23,6 @@ module opw_part_bank
     input  part_state_t       init_state_i,
     output logic              port_req_o,
     input  logic              port_grant_i,
-    input  logic              wr_busy_i,
-    input  logic              flush_ready_i,
     output part_t             query_part_o,
     output ring_t             query_ring_o,
     output staged_t           query_slot_o,
@@ -357,12 +355,22 @@ module opw_part_bank
     for (int i = 0; i < 3; i++) next_wcb[i] = (total >= 4'd4) ? vec[i+4] : vec[i];
   end
 
-  // A run that writes a staging line or queues a flush needs the shared
-  // port, which serves one bank a cycle
+  // A run that writes a staging line or queues a flush hands them to the
+  // port register, which is free again in the cycle that the port takes it
+  logic       port_valid_q;
+  logic       port_line_q;
+  flush_t     port_stage_q;
+  logic       port_flush_q;
+  logic       port_free;
+  logic       own_hazard;
+
+  assign own_hazard = port_valid_q && port_flush_q && port_stage_q.part == b_part_q &&
+      port_stage_q.ring == state.ring && state.staged < port_stage_q.lines;
+
   assign wants_port   = line_out || flush;
-  assign blocked      = (line_out && (hazard_i || wr_busy_i)) || (flush && !flush_ready_i);
-  assign port_req_o   = b_valid_q && wants_port && !blocked && !kill_i;
-  assign b_write      = b_valid_q && !blocked && !kill_i && (!wants_port || port_grant_i);
+  assign port_free    = !port_valid_q || port_grant_i;
+  assign blocked      = line_out && (hazard_i || own_hazard);
+  assign b_write      = b_valid_q && !blocked && !kill_i && (!wants_port || port_free);
   assign b_done       = b_write && !split;
 
   assign query_part_o = b_part_q;
@@ -403,26 +411,52 @@ module opw_part_bank
   end
 
   // ===========================================================================
-  // Port request
+  // Port register
   // ===========================================================================
 
-  assign line_out_o  = line_out;
-  assign line_addr_o = ring_base + spm_line_t'(state.ring | ring_t'(state.staged));
-  assign line_data_o = {vec[3], vec[2], vec[1], vec[0]};
+  spm_line_t port_addr_q;
+  beat_t     port_data_q;
+  flush_t    stage;
 
   always_comb begin
-    flush_o            = '0;
-    flush_o.part       = b_part_q;
-    flush_o.ring       = state.ring;
-    flush_o.slot       = ring_base + spm_line_t'(state.ring);
-    flush_o.lines      = staged;
-    flush_o.mem_line   = state.line;
-    flush_o.last_lanes = b_drain_q ? state.fill : 2'd0;
-    flush_o.wait_write = line_out || wr_busy_i;
+    stage            = '0;
+    stage.part       = b_part_q;
+    stage.ring       = state.ring;
+    stage.slot       = ring_base + spm_line_t'(state.ring);
+    stage.lines      = staged;
+    stage.mem_line   = state.line;
+    stage.last_lanes = b_drain_q ? state.fill : 2'd0;
   end
 
-  assign flush_valid_o = flush;
-  assign busy_o        = (count_q != '0) || b_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      port_valid_q <= 1'b0;
+    end else if (b_write && wants_port) begin
+      port_valid_q <= 1'b1;
+    end else if (port_grant_i) begin
+      port_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_write && wants_port) begin
+      port_line_q  <= line_out;
+      port_flush_q <= flush;
+      port_addr_q  <= ring_base + spm_line_t'(state.ring | ring_t'(state.staged));
+      port_data_q  <= {vec[3], vec[2], vec[1], vec[0]};
+      port_stage_q <= stage;
+    end
+  end
+
+  assign port_req_o    = port_valid_q && !kill_i;
+  assign line_out_o    = port_line_q;
+  assign line_addr_o   = port_addr_q;
+  assign line_data_o   = port_data_q;
+  assign flush_o       = port_stage_q;
+  assign flush_valid_o = port_flush_q;
+  assign busy_o        = (count_q != '0) || b_valid_q || port_valid_q;
 
 `ifndef SYNTHESIS
   settings_fixed :

@@ -20,7 +20,7 @@ package opw_part_pkg;
   localparam int unsigned StagedWidth = 5;
   localparam int unsigned RingWidth = 7;
   localparam int unsigned PageLines = PageBytes / BeatBytes;
-  localparam int unsigned FlushEntries = 8;
+  localparam int unsigned FlushEntries = 32;
   localparam int unsigned BeatBufDepth = 32;
   localparam int unsigned HashLatency = 5;
 

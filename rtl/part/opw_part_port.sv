@@ -17,17 +17,31 @@ module opw_part_port
     input  beat_t     [ScatterBanks-1:0] line_data_i,
     input  flush_t    [ScatterBanks-1:0] stage_i,
     input  logic      [ScatterBanks-1:0] stage_valid_i,
+    input  logic                         flush_ready_i,
     output spm_req_t                     spm_wr_req_o,
     output logic                         spm_wr_req_valid_o,
     input  logic                         spm_wr_req_ready_i,
     output flush_t                       flush_o,
     output logic                         flush_valid_o,
-    output logic                         wr_busy_o,
     output logic                         wr_accept_o,
     output logic                         busy_o
 );
 
   typedef logic [BankBits-1:0] bank_t;
+
+  logic                    wr_valid_q;
+  logic                    wr_busy;
+  logic [ScatterBanks-1:0] eligible;
+
+  // A line waits while the write register is held, and a flush while the
+  // flush queue is full
+  assign wr_busy = wr_valid_q && !spm_wr_req_ready_i;
+
+  always_comb begin
+    for (int b = 0; b < ScatterBanks; b++) begin
+      eligible[b] = req_i[b] && !(line_out_i[b] && wr_busy) && !(stage_valid_i[b] && !flush_ready_i);
+    end
+  end
 
   // ===========================================================================
   // Grant
@@ -46,15 +60,15 @@ module opw_part_port
 
   always_comb begin
     for (int b = 0; b < ScatterBanks; b++) above[b] = (bank_t'(b) > last_q);
-    masked       = req_i & above;
+    masked       = eligible & above;
     below_masked = masked;
-    below_all    = req_i;
+    below_all    = eligible;
     for (int step = 1; step < ScatterBanks; step = step * 2) begin
       below_masked = below_masked | (below_masked << step);
       below_all    = below_all | (below_all << step);
     end
-    any     = (req_i != '0);
-    grant_o = (masked != '0) ? (masked & ~(below_masked << 1)) : (req_i & ~(below_all << 1));
+    any     = (eligible != '0);
+    grant_o = (masked != '0) ? (masked & ~(below_masked << 1)) : (eligible & ~(below_all << 1));
     winner  = '0;
     for (int b = 0; b < ScatterBanks; b++) begin
       if (grant_o[b]) winner = winner | bank_t'(b);
@@ -75,7 +89,6 @@ module opw_part_port
   // Staging write and flush
   // ===========================================================================
 
-  logic wr_valid_q;
   logic line_write;
 
   spm_line_t granted_addr;
@@ -123,8 +136,8 @@ module opw_part_port
     end
   end
 
-  // The flush is registered at the unit boundary. The bank queues it only
-  // while the flush queue has room for it besides the one held here.
+  // The flush is registered at the unit boundary, and the flush queue keeps
+  // a place for it
   flush_t flush_q;
   logic   flush_valid_q;
 
@@ -139,11 +152,13 @@ module opw_part_port
   end
 
   always_ff @(posedge clk_i) begin
-    if (granted_flush) flush_q <= granted_stage;
+    if (granted_flush) begin
+      flush_q            <= granted_stage;
+      flush_q.wait_write <= granted_line || wr_busy;
+    end
   end
 
   assign spm_wr_req_valid_o = wr_valid_q;
-  assign wr_busy_o          = wr_valid_q && !spm_wr_req_ready_i;
   assign wr_accept_o        = wr_valid_q && spm_wr_req_ready_i;
   assign flush_o            = flush_q;
   assign flush_valid_o      = flush_valid_q;
@@ -160,7 +175,10 @@ module opw_part_port
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_o));
 
   no_write_over_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) line_write |-> !wr_busy_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_write |-> !wr_busy);
+
+  flush_with_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) granted_flush |-> flush_ready_i);
 `endif
 
 endmodule

@@ -56,7 +56,6 @@ module opw_part_scatter
   beat_t       [ScatterBanks-1:0] line_data;
   flush_t      [ScatterBanks-1:0] stage;
   logic        [ScatterBanks-1:0] stage_valid;
-  logic                           wr_busy;
   logic                           dispatch_busy;
   logic                           port_busy;
 
@@ -116,8 +115,6 @@ module opw_part_scatter
         .init_state_i (init_state_i),
         .port_req_o   (port_req[b]),
         .port_grant_i (port_grant[b]),
-        .wr_busy_i    (wr_busy),
-        .flush_ready_i(flush_ready_i),
         .query_part_o (query_part_o[b]),
         .query_ring_o (query_ring_o[b]),
         .query_slot_o (query_slot_o[b]),
@@ -147,12 +144,12 @@ module opw_part_scatter
       .line_data_i       (line_data),
       .stage_i           (stage),
       .stage_valid_i     (stage_valid),
+      .flush_ready_i     (flush_ready_i),
       .spm_wr_req_o      (spm_wr_req_o),
       .spm_wr_req_valid_o(spm_wr_req_valid_o),
       .spm_wr_req_ready_i(spm_wr_req_ready_i),
       .flush_o           (flush_o),
       .flush_valid_o     (flush_valid_o),
-      .wr_busy_o         (wr_busy),
       .wr_accept_o       (wr_accept_o),
       .busy_o            (port_busy)
   );

@@ -684,6 +684,9 @@ module tb_part;
     $display("RATE %s, 16-byte records: histogram %0.2f records/cycle, scatter %0.2f records/cycle",
              name, real'(num_records) / real'(hist_cycles),
              real'(num_records) / real'(scatter_cycles));
+    if (kind == KeysRandom && real'(num_records) / real'(scatter_cycles) < 3.6) begin
+      fail($sformatf("%s: scatter below 3.6 records a cycle", name));
+    end
     finish_case(name, errors_before);
   endtask
 
