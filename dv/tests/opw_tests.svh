@@ -813,6 +813,54 @@
     drain();
   endtask
 
+  // The scatter runs from the first read of its own input scan to the last
+  // write of a partition. The histogram pass scans the same column first, so
+  // the input watch is set again once that scan has read the whole column.
+  task perf_partition(input int bits);
+    table_t table_value;
+    table_t none = '{default: 0, column: '{default: '{default: 0}}};
+    key_t   keys[4];
+    int     num_keys;
+    job_t   job;
+    int     index;
+    int     pasid;
+    longint column_bytes;
+    longint header_bytes;
+    longint guard = 0;
+    longint cycles;
+    real    rate;
+    setup_queues(1, 4);
+    pasid = ring_pasid[0];
+    load_table("perf_partition", pasid, table_value, keys, num_keys);
+    column_bytes     = table_value.rows * table_value.column[0].stride;
+    header_bytes     = ((64'd16 << bits) + 63) / 64 * 64;
+    job.descriptor   = tb_alloc(pasid, 512);
+    job.output_size  = header_bytes + table_value.rows * 16 + (64'd64 << bits);
+    job.output_base  = tb_alloc(pasid, job.output_size + 64);
+    job.scratch      = 0;
+    job.continuation = tb_alloc(pasid, 512);
+    new_completion(pasid, job.completion);
+    write_descriptor(pasid, job.descriptor, PktPartition, num_keys, keys, table_value, none, 0, 0,
+                     0, bits, 1);
+    tb_watch(0, pasid, table_value.column[0].base, column_bytes);
+    tb_watch(2, pasid, job.output_base + header_bytes, job.output_size - header_bytes);
+    submit(0, job_packet(PktPartition, 0, job), 1, index);
+
+    while (tb_watch_beats(0, 0) < column_bytes / 64 && guard <= timeout_cycles) begin
+      wait_cycles(1);
+      guard++;
+    end
+    tb_watch(0, pasid, table_value.column[0].base, column_bytes);
+    expect_signal(0, job, 0);
+
+    cycles = tb_watch_cycle(2, 1, 1) - tb_watch_cycle(0, 0, 0);
+    rate   = real'(table_value.rows) / real'(cycles);
+    $display("PERF partition p=%0d: scatter %0d cycles for %0d records, %0.2f records a cycle",
+             bits, cycles, table_value.rows, rate);
+    if (rate < 3.6) fail($sformatf("partition p=%0d: scatter below 3.6 records a cycle", bits));
+    drain();
+  endtask
+
   // The probe phase runs from the first read of the probe column to the last
   // output write, so probe reads issued early count against the rate.
   task perf_join(input string probe_name, input string label, input real target);
@@ -979,6 +1027,8 @@
       "perf_sort_long_keys":                   perf_sort("perf_sort_long_keys", "sort 64-byte keys", 1);
       "perf_merge_skewed":                     perf_sort("perf_merge_skewed", "merge sorted input", 0);
       "perf_join_probe":                       perf_join("perf_join_probe_uniform", "probe uniform", 2.5);
+      "perf_partition_p1":                     perf_partition(1);
+      "perf_partition_p10":                    perf_partition(10);
       "perf_join_probe_zipf":                  perf_join("perf_join_probe_zipf", "probe Zipf 1.0", 1.5);
       default:                                 fail({"unknown test ", name});
     endcase

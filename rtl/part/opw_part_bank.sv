@@ -299,7 +299,7 @@ module opw_part_bank
   end
 
   assign state = forward_hit_q ? forward_state_q : state_rdata;
-  assign wcb = forward_hit_q ? forward_wcb_q : wcb_rdata;
+  assign wcb   = forward_hit_q ? forward_wcb_q : wcb_rdata;
 
   // A record of five lanes on a buffer holding three fills two lines. The
   // first lane is taken alone, and the other four follow in the next cycle.
@@ -335,8 +335,8 @@ module opw_part_bank
   end
 
   // Staging slots of a flush never cross a 4 KiB page of the output
-  assign line_out  = b_drain_q ? (state.fill != 2'd0) : (total >= 4'd4);
-  assign staged    = state.staged + staged_t'(line_out);
+  assign line_out = b_drain_q ? (state.fill != 2'd0) : (total >= 4'd4);
+  assign staged = state.staged + staged_t'(line_out);
   // The staged count is always below the slot cap, so the next line fills the
   // slots when it reaches either the slot count or the page end. Both follow
   // from the state alone, without forming the cap on the flush path.
@@ -357,21 +357,21 @@ module opw_part_bank
 
   // A run that writes a staging line or queues a flush hands them to the
   // port register, which is free again in the cycle that the port takes it
-  logic       port_valid_q;
-  logic       port_line_q;
-  flush_t     port_stage_q;
-  logic       port_flush_q;
-  logic       port_free;
-  logic       own_hazard;
+  logic   port_valid_q;
+  logic   port_line_q;
+  flush_t port_stage_q;
+  logic   port_flush_q;
+  logic   port_free;
+  logic   own_hazard;
 
   assign own_hazard = port_valid_q && port_flush_q && port_stage_q.part == b_part_q &&
       port_stage_q.ring == state.ring && state.staged < port_stage_q.lines;
 
-  assign wants_port   = line_out || flush;
-  assign port_free    = !port_valid_q || port_grant_i;
-  assign blocked      = line_out && (hazard_i || own_hazard);
-  assign b_write      = b_valid_q && !blocked && !kill_i && (!wants_port || port_free);
-  assign b_done       = b_write && !split;
+  assign wants_port = line_out || flush;
+  assign port_free = !port_valid_q || port_grant_i;
+  assign blocked = line_out && (hazard_i || own_hazard);
+  assign b_write = b_valid_q && !blocked && !kill_i && (!wants_port || port_free);
+  assign b_done = b_write && !split;
 
   assign query_part_o = b_part_q;
   assign query_ring_o = state.ring;
@@ -444,7 +444,7 @@ module opw_part_bank
     if (b_write && wants_port) begin
       port_line_q  <= line_out;
       port_flush_q <= flush;
-      port_addr_q  <= ring_base + spm_line_t'(state.ring | ring_t'(state.staged));
+      port_addr_q  <= ring_base + spm_line_t'(ring_t'(state.ring | ring_t'(state.staged)));
       port_data_q  <= {vec[3], vec[2], vec[1], vec[0]};
       port_stage_q <= stage;
     end

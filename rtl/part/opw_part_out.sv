@@ -84,8 +84,8 @@ module opw_part_out
   // so the room offered to the banks leaves a place for it
   assign stage_ready_o = (queue_count_q + (QueueWidth + 1)'(stage_valid_i) <
                           (QueueWidth + 1)'(FlushEntries));
-  assign queue_push    = stage_valid_i;
-  assign head          = queue_q[head_q];
+  assign queue_push = stage_valid_i;
+  assign head = queue_q[head_q];
 
   // A staging slot is free again only once the flush reading it was granted
   always_comb begin
@@ -186,7 +186,7 @@ module opw_part_out
 
   // Scratchpad ECC errors reach the scheduler from opw_spm itself
   logic unused_rsp;
-  assign unused_rsp = ^{spm_rd_rsp_i.corrected, spm_rd_rsp_i.uncorrectable, head.part,
+  assign unused_rsp = ^{spm_rd_rsp_i.corrected, spm_rd_rsp_i.uncorrectable, head.part, head.ring,
                         head.wait_write};
 
   // Reads are issued only with room, so neither FIFO needs its ready

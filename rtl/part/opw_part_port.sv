@@ -50,13 +50,13 @@ module opw_part_port
   // Banks are served round-robin from the one after the last grant. The
   // grant is the lowest request above the last one, or else the lowest of
   // all, found by a prefix OR and kept one-hot for the selects below.
-  bank_t                   last_q;
-  bank_t                   winner;
-  logic                    any;
-  logic [ScatterBanks-1:0] above;
-  logic [ScatterBanks-1:0] masked;
-  logic [ScatterBanks-1:0] below_masked;
-  logic [ScatterBanks-1:0] below_all;
+  bank_t                    last_q;
+  bank_t                    winner;
+  logic                     any;
+  logic  [ScatterBanks-1:0] above;
+  logic  [ScatterBanks-1:0] masked;
+  logic  [ScatterBanks-1:0] below_masked;
+  logic  [ScatterBanks-1:0] below_all;
 
   always_comb begin
     for (int b = 0; b < ScatterBanks; b++) above[b] = (bank_t'(b) > last_q);
@@ -89,7 +89,7 @@ module opw_part_port
   // Staging write and flush
   // ===========================================================================
 
-  logic line_write;
+  logic      line_write;
 
   spm_line_t granted_addr;
   beat_t     granted_data;
