@@ -350,19 +350,19 @@ opw_merge_fetch           279,445   8 (128x64 register file)     -84.4 ps     sy
 opw_merge_fetch_issue     6,883     8 (128x64 register file)     +311.0 ps    synth-unit
 opw_merge_fetch_group     29,355    none                         +588.4 ps    synth-unit (four leaves, one of
                                                                               eight)
-opw_part_ctrl             11,570    14                           +312.4 ps    synth-unit
+opw_part_ctrl             11,458    14                           +320.3 ps    synth-unit
 opw_part_hash             18,633    none                         +649.2 ps    synth-unit
 opw_part_hist             8,988     32                           +171.9 ps    synth-unit
-opw_part_scatter          268,197   56 (128x64 register file)    -139.3 ps    synth-unit of the wrapper, which
-                                                                              now only holds opw_part_dispatch,
+opw_part_scatter          285,599   56 (128x64 register file)    +368.6 ps    synth-unit of the wrapper, which
+                                                                              only holds opw_part_dispatch,
                                                                               eight opw_part_bank and
                                                                               opw_part_port, so its paths cross
                                                                               units
-opw_part_bank             30,553    7 (128x64 register file)     +493.9 ps    synth-unit (one of eight)
+opw_part_bank             32,398    7 (128x64 register file)     +516.9 ps    synth-unit (one of eight)
 opw_part_dispatch         16,589    none                         +577.1 ps    synth-unit
 opw_part_align            7,112     none                         +288.7 ps    synth-unit
-opw_part_port             9,604     none                         +604.2 ps    synth-unit
-opw_part_out              12,295    12                           +489.5 ps    synth-unit
+opw_part_port             6,142     none                         +613.3 ps    synth-unit
+opw_part_out              33,702    12                           +350.0 ps    synth-unit
 opw_filt_front            35,905    12                           +283.3 ps    synth-unit, before the long-value
                                                                               lane layout
 opw_filt_eval             24,455    19                           +368.8 ps    synth-unit (one of eight)
@@ -450,11 +450,12 @@ listed below.
 * ``opw_merge_refill_issue`` before the change of section 5.8 (-175.7 ps):
   from the current run of a leaf through the burst choice and the end of the
   issuing run to ``key_clear_o``, 33 levels.
-* ``opw_part_scatter`` synthesized whole (-139.3 ps, -436.7 ps before the
-  changes of section 5.11): from the state read of a bank through the flush
+* ``opw_part_scatter`` synthesized whole before the port registers of
+  section 5.11.2 (-139.3 ps): from the state read of a bank through the flush
   decision, the grant of the shared port and the flush select to ``flush_o``,
-  30 levels, so the path crosses the boundary between ``opw_part_bank`` and
-  ``opw_part_port`` and runs on into the flush queue of ``opw_part_out``.
+  30 levels, so the path crossed the boundary between ``opw_part_bank`` and
+  ``opw_part_port`` and ran on into the flush queue of ``opw_part_out``. The
+  wrapper now meets setup (+368.6 ps).
 * ``opw_sched_plan`` after the chain term of the scratch region changed
   (-310.8 ps): from ``job_i`` through the slot multiple of the key columns and
   the chain term to the scratch total. The chain term now takes the slot
@@ -1621,19 +1622,113 @@ against 2.22), both from ``make -f dv/test.mk perf``.
 5.11 Partitioner scatter
 ------------------------
 
-Synthesized whole, ``opw_part_scatter`` failed setup by 436.7 ps from
-``page_base_i`` through the staging flush of a bank, the grant of the shared
-port and the flush select to ``flush_o``. That path crosses two unit
-boundaries, so at the top level it runs from the command register through
-``opw_part_bank`` and ``opw_part_port`` into the flush queue of
-``opw_part_out`` in one cycle. The changes below shorten it without moving
-any flush, write or grant to another cycle.
+5.11.1 Staging ring
+~~~~~~~~~~~~~~~~~~~
 
-* Every bank copies the stage shift, the area base and the page base of the
-  pass into flops, and an assertion checks that they do not change while the
-  bank holds a run.
-* The staged count of a partition is always below its slot cap, so the next
-  line fills the slots when it reaches either the slot count or the end of
+The staging area of a partition is the largest power of two of lines, up to
+128, that the scratchpad area holds for it once the area is shared out by 2^p.
+A burst takes at most 16 of those lines, so a partition stages up to eight
+bursts in a ring. With the areas that the scheduler assigns, a partition has a
+ring of eight 1 KiB bursts up to p = 3, four at p = 4, two at p = 5 and one
+from p = 6 up. The state of a partition holds the ring line of its current
+burst, which is always a multiple of the burst size, and a flush moves it on
+to the next burst of the ring. The bursts written to memory are unchanged:
+up to 16 lines from the start of the partition, cut at every 4 KiB page.
+
+A line is written into a ring slot only when no queued flush still has to
+read that slot. The flush queue of ``opw_part_out`` holds 32 flushes and
+compares the partition, the ring line and the slot of the line that each bank
+is about to stage with every entry and with the flush that arrives in the
+next cycle. With a ring of two or more bursts a match occurs only when a
+partition wraps around its ring before its oldest flush has been read. A
+single burst per partition behaves as before, and its next line waits for the
+read of its slot. The queue was four entries deep before. With 16 entries the
+unit testbench gave 3.45 records a cycle at p = 6, where all 64 partitions
+complete their first burst within a few hundred cycles. The 32 entries and
+their compares take ``opw_part_out`` from 12,295 to 33,702 cells.
+
+5.11.2 Port registers
+~~~~~~~~~~~~~~~~~~~~~
+
+A bank hands each staging line, with the flush that it completes, to a
+register of its own instead of waiting for the grant of the shared port in
+the cycle of the append. The register is free again in the cycle in which the
+port takes it, so a bank that stages a line every cycle keeps that rate. The
+port grants a line only while its scratchpad write register is free and a
+flush only while the flush queue has a place for it. The granted flush is
+registered in ``opw_part_port`` at the unit boundary and enters the flush
+queue of ``opw_part_out`` one cycle later, which keeps a place for it. The
+flush waits for its last staging write as before, and a write that is
+accepted in the cycle of the push clears that wait.
+
+The port is the limit of the scatter. A line holds four 16-byte records, so
+four records a cycle need a staging write in every cycle. Before the port
+registers, a bank whose line was not granted held its whole append stage, and
+the dispatch stopped as soon as one bank queue was full.
+
+5.11.3 Results
+~~~~~~~~~~~~~~
+
+The scatter rates of the partitioner unit testbench (``make -C dv/unit/part
+test``, 6,000 records of 16 bytes, no stalls, 1 MiB of staging area) are
+listed in the table below. The rates before the ring come from the same
+testbench run on the RTL before the changes of sections 5.11.1 and 5.11.2.
+The testbench fails a uniform case below 3.6 records a cycle. Skewed keys
+draw one of 1,024 keys with a weight of 1 / (i + 1).
+
+=====================  ==================  ==================
+Keys                   Before the ring     After
+=====================  ==================  ==================
+Uniform, p = 10        3.62                3.85
+Uniform, p = 9         3.62                3.76
+Uniform, p = 8         3.52                3.67
+Uniform, p = 7         3.56                3.73
+Uniform, p = 6         2.99                3.73
+Uniform, p = 5         3.16                3.83
+Uniform, p = 4         3.15                3.97
+Uniform, p = 3         3.30                4.00
+Uniform, p = 2         3.12                3.98
+Uniform, p = 1         3.33                4.00
+Skewed, p = 10         3.65                3.69
+Skewed, p = 4          3.02                3.91
+Skewed, p = 1          3.18                4.00
+=====================  ==================  ==================
+
+The top-level runs of 1 Mi records in hash mode (``make -f dv/test.mk perf``,
+perf_partition_p1 and perf_partition_p10) are timed from the first read of the
+scatter scan to the last partition write, so they include the read latency
+and the final flushes.
+
+The synthesis results are listed in the table below. Every run is ``make
+synth-unit UNIT=<module>`` at the layout configuration.
+
+==========================  ========  ===========  ====================================================
+Run                         Cells     WC slack     Worst path
+==========================  ========  ===========  ====================================================
+Wrapper before the changes  274,869   -436.7 ps    ``page_base_i`` to ``flush_o``, across the units
+Wrapper before the ring     268,197   -139.3 ps    State RAM read of a bank through the flush decision,
+                                                   the grant and the flush select to ``flush_o``, 30
+                                                   levels
+Wrapper after the changes   285,599   +368.6 ps    ``kill_i`` through the append decision of a bank to
+                                                   its run register, 21 levels
+``opw_part_bank``           32,398    +516.9 ps    Bank queue head to the queue count
+``opw_part_port``           6,142     +613.3 ps    ``flush_ready_i`` through the grant to ``grant_o``
+``opw_part_out``            33,702    +350.0 ps    Flush queue head through the slot compares to
+                                                   ``hazard_o``
+==========================  ========  ===========  ====================================================
+
+Before the ring, the wrapper failed because the path from the state read of a
+bank through the flush decision, the grant and the flush select to
+``flush_o`` took 1,590 ps, of which 218 ps was the read of the register file.
+The changes of section 5.11.2 end that path at the port register of the bank.
+The earlier changes to the same path are listed below. They kept every flush,
+write and grant in its cycle.
+
+* Every bank copies the stage shift, the ring shift, the area base and the
+  page base of the pass into flops, and an assertion checks that they do not
+  change while the bank holds a run.
+* The staged count of a partition is always below its burst size, so the next
+  line completes the burst when it reaches either the burst size or the end of
   the output page. The bank decides this from the staged count and the sum of
   the page base, the line and the staged count, without forming the cap, and
   an assertion checks the decision against the cap.
@@ -1643,30 +1738,4 @@ any flush, write or grant to another cycle.
   compare.
 * The port finds the grant through a prefix OR over the requests above the
   last grant and selects the line, data and flush of the granted bank as a
-  one-hot mask. The service order is unchanged.
-
-The partitioner unit testbench (``make -C dv/unit/part test``) gives the same
-37 results and the same histogram and scatter rates after each change. The
-synthesis results are listed in the table below.
-
-==========================  ========  ===========  ====================================================
-Run                         Cells     WC slack     Worst path
-==========================  ========  ===========  ====================================================
-Wrapper before the changes  274,869   -436.7 ps    ``page_base_i`` to ``flush_o``, across the units
-Wrapper after the changes   268,197   -139.3 ps    State RAM read of a bank through the flush decision,
-                                                   the grant and the flush select to ``flush_o``, 30
-                                                   levels
-``opw_part_bank``           30,553    +493.9 ps    ``b_part_q`` through the slot base to
-                                                   ``line_addr_o``
-==========================  ========  ===========  ====================================================
-
-Every run is ``make synth-unit UNIT=<module>`` at the layout configuration.
-The wrapper still fails by 139.3 ps, because the path from the state read
-of a bank to ``flush_o`` takes 1,590 ps, of which 218 ps is the read of the
-register file. A flush register in ``opw_part_port`` cuts the path at the
-unit boundary, and a flush that reaches an empty queue of ``opw_part_out``
-without a staging write to wait for can then be read in the cycle of its
-push. With both, five of the six scatter rates of the unit testbench rose,
-but the rate of two partitions on uniform keys fell from 3.15 to 3.09
-records a cycle (3.11 without the early read), so that change was not
-kept.
+  one-hot mask.
