@@ -1697,7 +1697,16 @@ Skewed, p = 1          3.18                4.00
 The top-level runs of 1 Mi records in hash mode (``make -f dv/test.mk perf``,
 perf_partition_p1 and perf_partition_p10) are timed from the first read of the
 scatter scan to the last partition write, so they include the read latency
-and the final flushes.
+and the final flushes. At p = 1 the scatter takes 282,731 cycles (3.71
+records a cycle). At p = 10 it takes 312,839 cycles (3.35 records a cycle),
+below the target of 3.6. The scheduler gives each partition 1 KiB of staging
+at p = 10, so a partition has a single burst, and its next line waits for the
+read of its flush. The write port drains the flush queue more slowly than the
+banks fill it, because W is refused in 5 percent of cycles, so the queue stays
+near its 32 entries and that read comes up to about 500 cycles after the
+flush. The unit testbench does not show this, because none of its 6,000
+records fills a partition twice at p = 10. Two bursts a partition at p = 10
+would need the whole 2 MiB scratchpad.
 
 The synthesis results are listed in the table below. Every run is ``make
 synth-unit UNIT=<module>`` at the layout configuration.
