@@ -1701,12 +1701,11 @@ and the final flushes. At p = 1 the scatter takes 282,731 cycles (3.71
 records a cycle). At p = 10 it takes 312,839 cycles (3.35 records a cycle),
 below the target of 3.6. The scheduler gives each partition 1 KiB of staging
 at p = 10, so a partition has a single burst, and its next line waits for the
-read of its flush. The write port drains the flush queue more slowly than the
-banks fill it, because W is refused in 5 percent of cycles, so the queue stays
-near its 32 entries and that read comes up to about 500 cycles after the
-flush. The unit testbench does not show this, because none of its 6,000
-records fills a partition twice at p = 10. Two bursts a partition at p = 10
-would need the whole 2 MiB scratchpad.
+read of its flush, which can stand behind up to 31 other flushes of 16 lines.
+The stall cycles of the banks were not counted in this run, so this cause is
+inferred and not measured. The unit testbench does not show it, because none
+of its 6,000 records fills a partition twice at p = 10. Two bursts a
+partition at p = 10 would need the whole 2 MiB scratchpad.
 
 The synthesis results are listed in the table below. Every run is ``make
 synth-unit UNIT=<module>`` at the layout configuration.
