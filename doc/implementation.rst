@@ -1702,10 +1702,16 @@ records a cycle). At p = 10 it takes 312,839 cycles (3.35 records a cycle),
 below the target of 3.6. The scheduler gives each partition 1 KiB of staging
 at p = 10, so a partition has a single burst, and its next line waits for the
 read of its flush, which can stand behind up to 31 other flushes of 16 lines.
-The stall cycles of the banks were not counted in this run, so this cause is
-inferred and not measured. The unit testbench does not show it, because none
-of its 6,000 records fills a partition twice at p = 10. Two bursts a
-partition at p = 10 would need the whole 2 MiB scratchpad.
+The stall cycles of the banks were not counted in the top-level run. The
+rate cases of the unit testbench do not show the effect, because none of
+their 6,000 records fills a partition twice at p = 10, so the testbench adds
+a case at p = 4 with one burst a partition (256 lines of area, W refused in 5
+percent of cycles). It scatters 3.37 records a cycle, against 3.97 with the
+ring. In a separate run of such a case with a bank monitor that is not kept
+in the testbench, the eight banks stood blocked on a staged slot for 900
+bank cycles with one burst a partition and for 10 with two (3.26 and 3.96
+records a cycle). Two bursts a partition at p = 10 would need the whole 2 MiB
+scratchpad.
 
 The synthesis results are listed in the table below. Every run is ``make
 synth-unit UNIT=<module>`` at the layout configuration.

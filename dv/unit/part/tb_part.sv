@@ -690,6 +690,27 @@ module tb_part;
     finish_case(name, errors_before);
   endtask
 
+  // One burst of staging a partition, as the scheduler gives at p = 10, with
+  // W refused in 5 percent of cycles. The rate is reported, not checked.
+  task automatic single_burst_case();
+    int unsigned errors_before;
+    int unsigned hist_cycles;
+    int unsigned scatter_cycles;
+    string       name;
+    errors_before = errors;
+    name          = "rate p=4 uniform, one burst a partition";
+    set_stalls(0);
+    w_stall    = 5;
+    area_lines = 256;
+    area_base  = 0;
+    out_base   = 64'h0000_0000_2000_0000;
+    make_records(MaxRecords, 8, KeysRandom, 1'b1, 4, 0);
+    run_passes(name, 1'b1, 4, 0, hist_cycles, scatter_cycles);
+    $display("RATE %s, 16-byte records: scatter %0.2f records/cycle", name,
+             real'(num_records) / real'(scatter_cycles));
+    finish_case(name, errors_before);
+  endtask
+
   // A kill in mid-scatter ends the pass with every issued burst complete
   task automatic kill_case(string name, int unsigned delay);
     int unsigned errors_before;
@@ -861,6 +882,7 @@ module tb_part;
     rate_case(10, KeysZipf);
     rate_case(4, KeysZipf);
     rate_case(1, KeysZipf);
+    single_burst_case();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || errors != 0) $fatal(1, "opw_part unit tests failed");
