@@ -1632,8 +1632,9 @@ bursts in a ring. With the areas that the scheduler assigns, a partition has a
 ring of eight 1 KiB bursts up to p = 3, four at p = 4, two at p = 5 and one
 from p = 6 up. The state of a partition holds the ring line of its current
 burst, which is always a multiple of the burst size, and a flush moves it on
-to the next burst of the ring. The bursts written to memory are unchanged:
-up to 16 lines from the start of the partition, cut at every 4 KiB page.
+to the next burst of the ring. The bursts written to memory are unchanged.
+They hold up to 16 lines from the start of the partition and end at every
+4 KiB page.
 
 A line is written into a ring slot only when no queued flush still has to
 read that slot. The flush queue of ``opw_part_out`` holds 32 flushes and
