@@ -12,6 +12,7 @@ module opw_part_bank
     input  logic              kill_i,
     input  lanes_t            lanes_i,
     input  logic        [2:0] stage_shift_i,
+    input  logic        [2:0] ring_shift_i,
     input  spm_line_t         area_base_i,
     input  logic        [5:0] page_base_i,
     input  bank_entry_t       entry_i,
@@ -22,9 +23,8 @@ module opw_part_bank
     input  part_state_t       init_state_i,
     output logic              port_req_o,
     input  logic              port_grant_i,
-    input  logic              wr_busy_i,
-    input  logic              flush_ready_i,
     output part_t             query_part_o,
+    output ring_t             query_ring_o,
     output staged_t           query_slot_o,
     input  logic              hazard_i,
     output logic              line_out_o,
@@ -45,11 +45,17 @@ module opw_part_bank
   // The settings are fixed for a pass and are copied here, so that the flush
   // decision starts from flops of the bank and not from its ports
   logic      [2:0] stage_shift_q;
+  logic      [2:0] ring_shift_q;
+  ring_t           ring_step_q;
+  ring_t           ring_mask_q;
   spm_line_t       area_base_q;
   logic      [5:0] page_next_q;
 
   always_ff @(posedge clk_i) begin
     stage_shift_q <= stage_shift_i;
+    ring_shift_q  <= ring_shift_i;
+    ring_step_q   <= ring_t'(1) << stage_shift_i;
+    ring_mask_q   <= ring_t'((8'd1 << ring_shift_i) - 8'd1);
     area_base_q   <= area_base_i;
     page_next_q   <= page_base_i + 6'd1;
   end
@@ -269,7 +275,7 @@ module opw_part_bank
   logic                          flush;
   logic                          blocked;
   logic                          wants_port;
-  spm_line_t                     slot_base;
+  spm_line_t                     ring_base;
 
   assign b_accept = !b_valid_q || b_done;
 
@@ -293,7 +299,7 @@ module opw_part_bank
   end
 
   assign state = forward_hit_q ? forward_state_q : state_rdata;
-  assign wcb = forward_hit_q ? forward_wcb_q : wcb_rdata;
+  assign wcb   = forward_hit_q ? forward_wcb_q : wcb_rdata;
 
   // A record of five lanes on a buffer holding three fills two lines. The
   // first lane is taken alone, and the other four follow in the next cycle.
@@ -329,33 +335,46 @@ module opw_part_bank
   end
 
   // Staging slots of a flush never cross a 4 KiB page of the output
-  assign line_out  = b_drain_q ? (state.fill != 2'd0) : (total >= 4'd4);
-  assign staged    = state.staged + staged_t'(line_out);
+  assign line_out = b_drain_q ? (state.fill != 2'd0) : (total >= 4'd4);
+  assign staged = state.staged + staged_t'(line_out);
   // The staged count is always below the slot cap, so the next line fills the
   // slots when it reaches either the slot count or the page end. Both follow
   // from the state alone, without forming the cap on the flush path.
   assign slots_full = (staged_t'(state.staged + staged_t'(1)) == (staged_t'(1) << stage_shift_q)) ||
       (6'(page_next_q + state.line[5:0] + 6'(state.staged)) == 6'd0);
   assign flush = b_drain_q ? (staged != '0) : (line_out && slots_full);
-  assign slot_base = area_base_q + spm_line_t'(spm_line_t'(b_part_q) << stage_shift_q);
+  assign ring_base = area_base_q + spm_line_t'(spm_line_t'(b_part_q) << ring_shift_q);
 
+  // A flush moves the partition on to the next burst of its ring
   always_comb begin
     next_state        = state;
     next_state.fill   = b_drain_q ? 2'd0 : total[1:0];
     next_state.staged = flush ? '0 : staged;
     next_state.line   = flush ? state.line + line_t'(staged) : state.line;
+    next_state.ring   = flush ? (state.ring + ring_step_q) & ring_mask_q : state.ring;
     for (int i = 0; i < 3; i++) next_wcb[i] = (total >= 4'd4) ? vec[i+4] : vec[i];
   end
 
-  // A run that writes a staging line or queues a flush needs the shared
-  // port, which serves one bank a cycle
-  assign wants_port   = line_out || flush;
-  assign blocked      = (line_out && (hazard_i || wr_busy_i)) || (flush && !flush_ready_i);
-  assign port_req_o   = b_valid_q && wants_port && !blocked && !kill_i;
-  assign b_write      = b_valid_q && !blocked && !kill_i && (!wants_port || port_grant_i);
-  assign b_done       = b_write && !split;
+  // A run that writes a staging line or queues a flush hands them to the
+  // port register, which is free again in the cycle that the port takes it
+  logic   port_valid_q;
+  logic   port_line_q;
+  flush_t port_stage_q;
+  logic   port_flush_q;
+  logic   port_free;
+  logic   own_hazard;
+
+  assign own_hazard = port_valid_q && port_flush_q && port_stage_q.part == b_part_q &&
+      port_stage_q.ring == state.ring && state.staged < port_stage_q.lines;
+
+  assign wants_port = line_out || flush;
+  assign port_free = !port_valid_q || port_grant_i;
+  assign blocked = line_out && (hazard_i || own_hazard);
+  assign b_write = b_valid_q && !blocked && !kill_i && (!wants_port || port_free);
+  assign b_done = b_write && !split;
 
   assign query_part_o = b_part_q;
+  assign query_ring_o = state.ring;
   assign query_slot_o = state.staged;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -392,31 +411,63 @@ module opw_part_bank
   end
 
   // ===========================================================================
-  // Port request
+  // Port register
   // ===========================================================================
 
-  assign line_out_o  = line_out;
-  assign line_addr_o = slot_base + spm_line_t'(state.staged);
-  assign line_data_o = {vec[3], vec[2], vec[1], vec[0]};
+  spm_line_t port_addr_q;
+  beat_t     port_data_q;
+  flush_t    stage;
 
   always_comb begin
-    flush_o            = '0;
-    flush_o.part       = b_part_q;
-    flush_o.slot       = slot_base;
-    flush_o.lines      = staged;
-    flush_o.mem_line   = state.line;
-    flush_o.last_lanes = b_drain_q ? state.fill : 2'd0;
-    flush_o.wait_write = line_out || wr_busy_i;
+    stage            = '0;
+    stage.part       = b_part_q;
+    stage.ring       = state.ring;
+    stage.slot       = ring_base + spm_line_t'(state.ring);
+    stage.lines      = staged;
+    stage.mem_line   = state.line;
+    stage.last_lanes = b_drain_q ? state.fill : 2'd0;
   end
 
-  assign flush_valid_o = flush;
-  assign busy_o        = (count_q != '0) || b_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      port_valid_q <= 1'b0;
+    end else if (b_write && wants_port) begin
+      port_valid_q <= 1'b1;
+    end else if (port_grant_i) begin
+      port_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_write && wants_port) begin
+      port_line_q  <= line_out;
+      port_flush_q <= flush;
+      port_addr_q  <= ring_base + spm_line_t'(ring_t'(state.ring | ring_t'(state.staged)));
+      port_data_q  <= {vec[3], vec[2], vec[1], vec[0]};
+      port_stage_q <= stage;
+    end
+  end
+
+  assign port_req_o    = port_valid_q && !kill_i;
+  assign line_out_o    = port_line_q;
+  assign line_addr_o   = port_addr_q;
+  assign line_data_o   = port_data_q;
+  assign flush_o       = port_stage_q;
+  assign flush_valid_o = port_flush_q;
+  assign busy_o        = (count_q != '0) || b_valid_q || port_valid_q;
 
 `ifndef SYNTHESIS
   settings_fixed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b_valid_q |-> stage_shift_q == stage_shift_i && area_base_q == area_base_i &&
-      page_next_q == page_base_i + 6'd1);
+      b_valid_q |-> stage_shift_q == stage_shift_i && ring_shift_q == ring_shift_i &&
+      area_base_q == area_base_i && page_next_q == page_base_i + 6'd1);
+
+  burst_in_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_valid_q |-> (state.ring & (ring_step_q - ring_t'(1))) == '0 &&
+      (state.ring & ~ring_mask_q) == '0 && stage_shift_q <= ring_shift_q);
 
   // Slot cap of the partition at its current line
   logic [6:0] page_room;

@@ -14,6 +14,7 @@ module opw_part_scatter
     input  lanes_t                         lanes_i,
     input  logic        [             3:0] bits_i,
     input  logic        [             2:0] stage_shift_i,
+    input  logic        [             2:0] ring_shift_i,
     input  spm_line_t                      area_base_i,
     input  logic        [             5:0] page_base_i,
     input  logic                           run_i,
@@ -37,6 +38,7 @@ module opw_part_scatter
     output logic                           flush_valid_o,
     input  logic                           flush_ready_i,
     output part_t       [ScatterBanks-1:0] query_part_o,
+    output ring_t       [ScatterBanks-1:0] query_ring_o,
     output staged_t     [ScatterBanks-1:0] query_slot_o,
     input  logic        [ScatterBanks-1:0] hazard_i,
     output logic                           wr_accept_o,
@@ -54,7 +56,6 @@ module opw_part_scatter
   beat_t       [ScatterBanks-1:0] line_data;
   flush_t      [ScatterBanks-1:0] stage;
   logic        [ScatterBanks-1:0] stage_valid;
-  logic                           wr_busy;
   logic                           dispatch_busy;
   logic                           port_busy;
 
@@ -103,6 +104,7 @@ module opw_part_scatter
         .kill_i       (kill_i),
         .lanes_i      (lanes_i),
         .stage_shift_i(stage_shift_i),
+        .ring_shift_i (ring_shift_i),
         .area_base_i  (area_base_i),
         .page_base_i  (page_base_i),
         .entry_i      (entry[b]),
@@ -113,9 +115,8 @@ module opw_part_scatter
         .init_state_i (init_state_i),
         .port_req_o   (port_req[b]),
         .port_grant_i (port_grant[b]),
-        .wr_busy_i    (wr_busy),
-        .flush_ready_i(flush_ready_i),
         .query_part_o (query_part_o[b]),
+        .query_ring_o (query_ring_o[b]),
         .query_slot_o (query_slot_o[b]),
         .hazard_i     (hazard_i[b]),
         .line_out_o   (line_out[b]),
@@ -143,12 +144,12 @@ module opw_part_scatter
       .line_data_i       (line_data),
       .stage_i           (stage),
       .stage_valid_i     (stage_valid),
+      .flush_ready_i     (flush_ready_i),
       .spm_wr_req_o      (spm_wr_req_o),
       .spm_wr_req_valid_o(spm_wr_req_valid_o),
       .spm_wr_req_ready_i(spm_wr_req_ready_i),
       .flush_o           (flush_o),
       .flush_valid_o     (flush_valid_o),
-      .wr_busy_o         (wr_busy),
       .wr_accept_o       (wr_accept_o),
       .busy_o            (port_busy)
   );

@@ -684,6 +684,30 @@ module tb_part;
     $display("RATE %s, 16-byte records: histogram %0.2f records/cycle, scatter %0.2f records/cycle",
              name, real'(num_records) / real'(hist_cycles),
              real'(num_records) / real'(scatter_cycles));
+    if (kind == KeysRandom && real'(num_records) / real'(scatter_cycles) < 3.6) begin
+      fail($sformatf("%s: scatter below 3.6 records a cycle", name));
+    end
+    finish_case(name, errors_before);
+  endtask
+
+  // One burst of staging a partition, as the scheduler gives at p = 10, with
+  // W refused in 5 percent of cycles. The rate is reported, not checked.
+  task automatic single_burst_case();
+    int unsigned errors_before;
+    int unsigned hist_cycles;
+    int unsigned scatter_cycles;
+    string       name;
+    errors_before = errors;
+    name          = "rate p=4 uniform, one burst a partition";
+    set_stalls(0);
+    w_stall    = 5;
+    area_lines = 256;
+    area_base  = 0;
+    out_base   = 64'h0000_0000_2000_0000;
+    make_records(MaxRecords, 8, KeysRandom, 1'b1, 4, 0);
+    run_passes(name, 1'b1, 4, 0, hist_cycles, scatter_cycles);
+    $display("RATE %s, 16-byte records: scatter %0.2f records/cycle", name,
+             real'(num_records) / real'(scatter_cycles));
     finish_case(name, errors_before);
   endtask
 
@@ -854,12 +878,11 @@ module tb_part;
     reset_case("reset in histogram", 300, 1'b0);
     reset_case("reset in scatter", 500, 1'b1);
 
-    rate_case(10, KeysRandom);
-    rate_case(4, KeysRandom);
-    rate_case(1, KeysRandom);
+    for (int unsigned bits = 10; bits >= 1; bits--) rate_case(bits, KeysRandom);
     rate_case(10, KeysZipf);
     rate_case(4, KeysZipf);
     rate_case(1, KeysZipf);
+    single_burst_case();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || errors != 0) $fatal(1, "opw_part unit tests failed");
