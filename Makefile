@@ -29,7 +29,7 @@ UNIT_SV    = $(filter-out $(shell cat $(LIB_LIST)), \
                $(sort $(wildcard rtl/$(UNIT)/*_pkg.sv)) \
                $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(UNIT)/*.sv))))
 
-.PHONY: lint lint-default lint-layout lint-macros lint-unit elab test model mutants synth synth-unit pnr
+.PHONY: lint lint-default lint-layout lint-macros lint-unit elab test coverage model mutants synth synth-unit pnr
 
 # =============================================================================
 # Lint
@@ -82,6 +82,10 @@ elab:
 
 test:
 	$(MAKE) -f dv/test.mk
+
+# Functional coverage of the top-level tests, outside CI
+coverage:
+	$(MAKE) -f dv/cover.mk coverage
 
 model:
 	$(MAKE) -f model/model.mk

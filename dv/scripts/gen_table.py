@@ -85,6 +85,35 @@ def hash_pair(width, stem_letter):
     return first, second
 
 
+# Groups of 16 rows, as the run generator sees them, either share one 8-byte
+# stem (tied), all take a random prefix (distinct) or mix the two. Tails come
+# from a small dictionary, so equal keys recur within a group and across runs.
+def mixed_group_keys(rng, rows, width, spec):
+    words = np.random.default_rng(spec.get("dict_seed", 1))
+    letters = np.frombuffer(b"abcdefgh", dtype=np.uint8)
+    stems = letters[words.integers(0, 8, size=(spec.get("stems", 4), 8))]
+    tails = letters[words.integers(0, 8, size=(spec.get("tails", 12), width - 8))]
+    weights = np.array(spec.get("weights", [0.2, 0.2, 0.6]), dtype=np.float64)
+    data = np.empty((rows, width), dtype=np.uint8)
+    modes = []
+    for start in range(0, rows, 16):
+        count = min(16, rows - start)
+        mode = int(rng.choice(3, p=weights / weights.sum()))
+        tied = np.zeros(count, dtype=bool)
+        if mode == 0:
+            tied[:] = True
+        elif mode == 2 and count >= 4:
+            tied[rng.permutation(count)[: rng.integers(2, count - 1)]] = True
+        prefix = letters[rng.integers(0, 8, size=(count, 8))]
+        prefix[tied] = stems[rng.integers(0, len(stems))]
+        data[start:start + count, :8] = prefix
+        data[start:start + count, 8:] = tails[rng.integers(0, len(tails), size=count)]
+        modes.append(mode)
+    counts = np.bincount(np.array(modes, dtype=np.int64), minlength=3)
+    print(f"  groups tied {counts[0]}, distinct {counts[1]}, mixed {counts[2]}")
+    return data
+
+
 def dictionary_words(spec, width):
     words = np.random.default_rng(spec.get("dict_seed", 1))
     alphabet = np.frombuffer(b"abcdefgh", dtype=np.uint8)
@@ -119,6 +148,8 @@ def column_values(rng, rows, spec):
             data = dictionary[rng.integers(0, dictionary.shape[0], size=rows)]
         elif dist == "prefixes":
             data = shared_prefix_keys(rng, rows, width, spec)
+        elif dist == "mixed_groups":
+            data = mixed_group_keys(rng, rows, width, spec)
         else:
             alphabet = np.frombuffer(b"abcdefgh", dtype=np.uint8)
             data = alphabet[rng.integers(0, 8, size=(rows, width))]

@@ -111,6 +111,52 @@ static size_t        completion_capacity;
     }                                  \
   } while (0)
 
+/* Functional coverage hooks, defined at the end */
+enum {
+  COVER_COMMAND    = 1,
+  COVER_LAUNCH     = 2,
+  COVER_COMPLETION = 3,
+  COVER_ERROR      = 4,
+  COVER_ABORT      = 5
+};
+
+enum {
+  CLIENT_FETCH,
+  CLIENT_SIGNAL,
+  CLIENT_DESCRIPTOR,
+  CLIENT_SCAN,
+  CLIENT_REFILL,
+  CLIENT_CHAIN,
+  CLIENT_WRITE,
+  CLIENT_RECORD
+};
+
+enum {
+  PHASE_SETUP,
+  PHASE_SCAN,
+  PHASE_SCRATCH_WRITE,
+  PHASE_SCRATCH_READ,
+  PHASE_OUTPUT,
+  PHASE_BARRIER
+};
+
+enum {
+  PLACE_ON_CHIP,
+  PLACE_CHAIN_ON_CHIP,
+  PLACE_CHAIN_MEMORY,
+  PLACE_PARTITIONED
+};
+
+static void cover_reset(void);
+static void cover_fetch(int q, uint32_t index, uint32_t pasid, const uint8_t *slot);
+static void cover_release(int q, uint32_t index);
+static void cover_traffic(int write, int id, uint32_t pasid, uint64_t va);
+static void cover_error(int client);
+static void cover_read_error(int id, uint32_t pasid, uint64_t va);
+static void cover_completion(const opw_expect_t *e, int status, uint64_t record_pa);
+static void cover_abort(int q);
+static void cover_forget_queue(int q);
+
 /* =============================================================================
  * Helpers
  * ============================================================================= */
@@ -198,6 +244,7 @@ void tb_init(int seed, int rd_latency, int wr_latency, int stall, int interleave
   closed.count = 0;
   excluded.count = 0;
   completion_count = 0;
+  cover_reset();
   for (i = 0; i < OPW_NUM_QUEUES; i++) {
     free(rings[i].owner);
     free(rings[i].valid_reads);
@@ -323,6 +370,7 @@ void tb_queue_config(int q, int64_t base, int size_log2, int pasid, int64_t rdid
   ring->ring_bytes = 64ull << size_log2;
   ring->rdidx_pa = va_to_pa((uint32_t)pasid, (uint64_t)rdidx_addr);
   ring->slots = 1u << size_log2;
+  cover_forget_queue(q);
   free(ring->owner);
   ring->owner = (uint32_t *)calloc(ring->slots, sizeof(uint32_t));
 
@@ -390,6 +438,7 @@ void tb_doorbell(int q, int index) {
 }
 
 void tb_abort(int q) {
+  cover_abort(q);
   opw_model_abort(q);
   opw_model_step();
 }
@@ -455,6 +504,7 @@ void tb_block_reset(void) {
   opw_image_copy(&opw_model_image, &dut_image);
   closed.count = 0;
   tb_axi_reset();
+  cover_reset();
 }
 
 /* =============================================================================
@@ -627,6 +677,7 @@ static void check_completion(int job, uint64_t pa, const burst_t *own, int faile
     opw_model_expect(job, &e);
   if (status == OPW_ST_QUEUE_ERROR && status != e.status && opw_model_take_queue_error(job))
     opw_model_expect(job, &e);
+  cover_completion(&e, status, pa);
 
   /* Writes of the job still in flight */
   job_ranges(&e, ranges);
@@ -947,6 +998,7 @@ void tb_ar(int id, int64_t addr, int len, int size, int burst, int user, int64_t
   ar_count[id & 63]++;
   if (++reads_in_flight[id & 63] > reads_peak[id & 63]) reads_peak[id & 63] = reads_in_flight[id & 63];
   if (strict_reads && id == 3) check_chain_burst(user, addr, len);
+  cover_traffic(0, id, (uint32_t)user, (uint64_t)addr);
   memset(&b, 0, sizeof(b));
   b.id = id;
   b.pasid = (uint32_t)user;
@@ -995,6 +1047,7 @@ int tb_r_next(int64_t cycle, int *id, uint32_t *data, int *resp, int *last) {
   if (error && !b->error) {
     b->error = 1;
     note_error_burst(b->addr);
+    cover_read_error(b->id, b->pasid, b->addr);
   }
   *id = b->id;
   *resp = error ? 2 : 0;
@@ -1008,6 +1061,7 @@ int tb_r_next(int64_t cycle, int *id, uint32_t *data, int *resp, int *last) {
       uint32_t index = ring->owner[(pa - ring->ring_pa) / 64];
       track_index(ring, index);
       if (ring->valid_reads[index] < 255) ring->valid_reads[index]++;
+      if (ring->valid_reads[index] == 1) cover_fetch((int)q, index, b->pasid, bytes);
     }
   }
 
@@ -1038,6 +1092,7 @@ void tb_aw(int id, int64_t addr, int len, int size, int burst, int user, int64_t
     b.pa = pa;
     check_write_pa(pa, len);
   }
+  cover_traffic(1, id, (uint32_t)user, (uint64_t)addr);
   list_push(&writes, &b);
   apply_writes(cycle);
 }
@@ -1055,7 +1110,10 @@ static void apply_writes(int64_t cycle) {
       }
     if (!b) return;
     if (beat_error(b->pasid, b->addr + 64ull * (uint64_t)b->beat, &pa)) {
-      if (!b->error) note_error_burst(b->addr);
+      if (!b->error) {
+        note_error_burst(b->addr);
+        cover_error(is_completion_address(b->pa) ? CLIENT_RECORD : CLIENT_WRITE);
+      }
       b->error = 1;
       if (opw_translate(b->pasid, b->addr + 64ull * (uint64_t)b->beat, &pa))
         on_write_beat(pa, b, 1);
@@ -1069,6 +1127,15 @@ static void apply_writes(int64_t cycle) {
         if ((w->strb >> k) & 1) old[k] = bytes[k];
       opw_image_write(&dut_image, pa, old, 64);
       note_beat(pa, 1, cycle);
+
+      /* A two-byte write into a ring slot is a header release */
+      if (w->strb == 3) {
+        for (k = 0; k < OPW_NUM_QUEUES; k++) {
+          ring_t *ring = &rings[k];
+          if (ring->slots && pa >= ring->ring_pa && pa - ring->ring_pa < ring->ring_bytes)
+            cover_release(k, ring->owner[(pa - ring->ring_pa) / 64]);
+        }
+      }
     }
     beats_written++;
     if (trace)
@@ -1198,4 +1265,382 @@ void tb_filter_constants(int pasid, int64_t dst, int64_t src, int stride, int co
     memcpy(slot, values[i], (size_t)width);
     host_write((uint32_t)pasid, (uint64_t)(dst + (int64_t)i * step), slot, (uint64_t)step);
   }
+}
+
+/* =============================================================================
+ * Functional coverage events
+ * ============================================================================= */
+
+#define COVER_PACKETS 128
+#define COVER_EVENTS  4096
+#define COVER_RANGES  20
+
+typedef struct {
+  uint64_t va;
+  uint64_t bytes;
+} va_range_t;
+
+/* A packet from its valid fetch to its completion record */
+typedef struct {
+  int        used;
+  int        launched;
+  int        queue;
+  uint32_t   index;
+  uint32_t   pasid;
+  int        kind;
+  int        op;
+  int        join_type;
+  int        placement;
+  int        key_bytes;
+  int        signals;
+  int        resume_pass;
+  int        chain_reads;
+  int        scanned;
+  int        scratch_written;
+  int        scratch_read;
+  int        output_written;
+  va_range_t out;
+  va_range_t scratch;
+  va_range_t input[COVER_RANGES];
+  int        inputs;
+} cover_packet_t;
+
+static int            cover_on;
+static cover_packet_t cover_packets[COVER_PACKETS];
+static uint32_t       cover_events[COVER_EVENTS][32];
+static int            cover_head;
+static int            cover_count;
+
+void tb_cover_enable(int on) { cover_on = on; }
+
+static uint32_t *cover_push(int type) {
+  uint32_t *slot;
+  if (cover_count == COVER_EVENTS) return NULL;
+  slot = cover_events[(cover_head + cover_count++) % COVER_EVENTS];
+  memset(slot, 0, 32 * sizeof(uint32_t));
+  slot[0] = (uint32_t)type;
+  return slot;
+}
+
+/* Oldest event as 32 words, word 0 its type; 0 when none is left */
+int tb_cover_next(uint32_t *words) {
+  if (!cover_count) return 0;
+  memcpy(words, cover_events[cover_head], 32 * sizeof(uint32_t));
+  cover_head = (cover_head + 1) % COVER_EVENTS;
+  cover_count--;
+  return 1;
+}
+
+static void cover_reset(void) {
+  memset(cover_packets, 0, sizeof(cover_packets));
+  cover_head = 0;
+  cover_count = 0;
+}
+
+static int va_read(uint32_t pasid, uint64_t va, uint8_t *dst, uint64_t len) {
+  uint64_t pa;
+  if (!opw_translate(pasid, va, &pa) || !opw_translate(pasid, va + len - 1, &pa)) {
+    memset(dst, 0, (size_t)len);
+    return 0;
+  }
+  while (len) {
+    uint64_t chunk = 4096 - va % 4096;
+    if (chunk > len) chunk = len;
+    opw_translate(pasid, va, &pa);
+    opw_image_read(&dut_image, pa, dst, chunk);
+    va += chunk;
+    dst += chunk;
+    len -= chunk;
+  }
+  return 1;
+}
+
+static int in_range(const va_range_t *r, uint64_t va) {
+  return r->bytes && va >= r->va && va - r->va < r->bytes;
+}
+
+static cover_packet_t *cover_find(int q, uint32_t index) {
+  int i;
+  for (i = 0; i < COVER_PACKETS; i++)
+    if (cover_packets[i].used && cover_packets[i].queue == q && cover_packets[i].index == index)
+      return &cover_packets[i];
+  return NULL;
+}
+
+/* Largest number of build rows that share one normalized, non-null key */
+static uint64_t build_duplicates(uint32_t pasid, const uint8_t *desc, const opw_key_t *keys,
+                                 int num_keys, int key_bytes) {
+  const uint8_t *table = desc + 64;
+  uint64_t rows = get_le(table, 8);
+  uint64_t rowids = get_le(table + 8, 8);
+  uint8_t *all;
+  uint64_t kept = 0;
+  uint64_t best = 0;
+  uint64_t run = 0;
+  uint64_t r;
+  if (!rows || rows > 200000 || key_bytes <= 0) return 0;
+  all = (uint8_t *)malloc((size_t)(rows * (uint64_t)key_bytes));
+  for (r = 0; r < rows; r++) {
+    uint8_t *out = all + kept * (uint64_t)key_bytes;
+    uint64_t x = r;
+    int length = 0;
+    int has_null = 0;
+    int k;
+    if (rowids) {
+      uint8_t entry[8];
+      va_read(pasid, rowids + 8 * r, entry, 8);
+      x = get_le(entry, 8);
+    }
+    for (k = 0; k < num_keys; k++) {
+      int c = keys[k].column;
+      const uint8_t *column = desc + 128 + 16 * c;
+      uint64_t stride = get_le(table + 32 + 4 * c, 2);
+      uint8_t value[64];
+      int is_null = 0;
+      va_read(pasid, get_le(column, 8) + x * stride, value, keys[k].width);
+      if (table[35 + 4 * c] & 1) {
+        uint8_t bits;
+        va_read(pasid, get_le(column + 8, 8) + x / 8, &bits, 1);
+        is_null = (bits >> (x % 8)) & 1;
+      }
+      has_null |= is_null;
+      length += opw_encode_key(&keys[k], value, is_null, out + length);
+    }
+    if (!has_null && length == key_bytes) kept++;
+  }
+  sort_record_bytes = (uint64_t)key_bytes;
+  qsort(all, (size_t)kept, (size_t)key_bytes, compare_records);
+  for (r = 0; r < kept; r++) {
+    run = r && !memcmp(all + (r - 1) * key_bytes, all + r * key_bytes, (size_t)key_bytes) ? run + 1 : 1;
+    if (run > best) best = run;
+  }
+  free(all);
+  return best;
+}
+
+/* Input columns and row-ID lists of one table header and its addresses */
+static void cover_inputs(cover_packet_t *p, const uint8_t *header, const uint8_t *addresses) {
+  uint64_t rows = get_le(header, 8);
+  uint64_t rowids = get_le(header + 8, 8);
+  int columns = header[16] > 8 ? 8 : header[16];
+  int c;
+  if (rowids && p->inputs < COVER_RANGES) {
+    p->input[p->inputs].va = rowids;
+    p->input[p->inputs++].bytes = 8 * rows;
+  }
+  for (c = 0; c < columns && p->inputs < COVER_RANGES; c++) {
+    uint64_t stride = get_le(header + 32 + 4 * c, 2);
+    p->input[p->inputs].va = get_le(addresses + 16 * c, 8);
+    /* a gather may reach any row, so its columns are taken as open-ended */
+    p->input[p->inputs++].bytes = rowids ? (1ull << 40) : rows * stride;
+  }
+}
+
+static void cover_fetch(int q, uint32_t index, uint32_t pasid, const uint8_t *slot) {
+  cover_packet_t *p = NULL;
+  uint32_t *event;
+  uint8_t desc[512];
+  int kind = slot[0];
+  int i;
+  if (!cover_on || cover_find(q, index)) return;
+  for (i = 0; i < COVER_PACKETS && !p; i++)
+    if (!cover_packets[i].used) p = &cover_packets[i];
+  if (!p) return;
+  memset(p, 0, sizeof(*p));
+  p->used = 1;
+  p->queue = q;
+  p->index = index;
+  p->pasid = pasid;
+  p->kind = kind;
+  event = cover_push(COVER_COMMAND);
+  if (!event) return;
+  event[1] = (uint32_t)q;
+  event[2] = (uint32_t)kind;
+  event[3] = slot[1] & 1;
+  event[4] = (slot[1] >> 1) & 3;
+  event[5] = (slot[1] >> 3) & 3;
+
+  if (kind == OPW_PKT_BARRIER_AND || kind == OPW_PKT_BARRIER_OR) {
+    for (i = 0; i < 5; i++) p->signals += get_le(slot + 8 + 8 * i, 8) != 0;
+    event[12] = (uint32_t)p->signals;
+    return;
+  }
+  if (kind < OPW_PKT_SORT || kind > OPW_PKT_RESUME) return;
+
+  /* Descriptor, keys and filter program */
+  va_read(pasid, get_le(slot + 8, 8), desc, 512);
+  p->out.va = get_le(slot + 16, 8);
+  p->out.bytes = get_le(slot + 24, 8);
+  p->scratch.va = get_le(desc + 8, 8);
+  p->scratch.bytes = get_le(desc + 16, 8);
+  p->op = desc[0];
+  p->join_type = desc[1];
+  cover_inputs(p, desc + 64, desc + 128);
+  if (p->op == OPW_PKT_JOIN) cover_inputs(p, desc + 256, desc + 320);
+  if (kind == OPW_PKT_RESUME) {
+    uint8_t cont[16];
+    va_read(pasid, get_le(slot + 32, 8), cont, 16);
+    p->resume_pass = (int)get_le(cont + 8, 4);
+  }
+  event[6] = (uint32_t)p->op;
+  event[7] = desc[4];
+  event[9] = desc[1];
+  event[11] = desc[5];
+  event[13] = (uint32_t)p->resume_pass;
+  {
+    opw_key_t keys[OPW_MAX_KEYS];
+    int num_keys = desc[4] >= 1 && desc[4] <= 4 ? desc[4] : 0;
+    int k;
+    for (k = 0; k < num_keys; k++) {
+      const uint8_t *key = desc + 32 + 8 * k;
+      int c = key[0] & 7;
+      int nullable = desc[64 + 35 + 4 * c] & 1;
+      if (p->op == OPW_PKT_JOIN) nullable |= desc[256 + 35 + 4 * (key[4] & 7)] & 1;
+      keys[k].column = (uint8_t)c;
+      keys[k].kind = key[1];
+      keys[k].width = key[2] > 64 ? 64 : key[2];
+      keys[k].descending = key[3] & 1;
+      keys[k].nulls_last = (key[3] >> 1) & 1;
+      keys[k].nullable = (uint8_t)nullable;
+      p->key_bytes += key[2] + nullable;
+      event[14 + k] = (uint32_t)(key[1] | (key[3] & 1) << 4 | ((key[3] >> 1) & 1) << 5 | nullable << 6 | 1u << 7);
+    }
+    event[8] = (uint32_t)p->key_bytes;
+
+    /* Build side on chip, chained on chip or partitioned (section 12.3) */
+    if (p->op == OPW_PKT_JOIN && num_keys) {
+      int slot_bytes = ((((p->key_bytes + 7) / 8 * 8) + 8) + 15) / 16 * 16;
+      uint64_t limit = 2097152ull * 5 / 8 / (uint64_t)(20 + (p->key_bytes <= 8 ? 0 : slot_bytes));
+      if (get_le(desc + 64, 8) > limit)
+        p->placement = PLACE_PARTITIONED;
+      else if (build_duplicates(pasid, desc, keys, num_keys, p->key_bytes) >= 8)
+        p->placement = PLACE_CHAIN_ON_CHIP;
+      else
+        p->placement = PLACE_ON_CHIP;
+      event[10] = (uint32_t)p->placement;
+    }
+  }
+  if (desc[5] && desc[5] <= 8) {
+    uint8_t program[64];
+    va_read(pasid, get_le(desc + 24, 8), program, 64);
+    for (i = 0; i < desc[5]; i++) {
+      const uint8_t *entry = program + 8 * i;
+      event[18 + i] = (uint32_t)(entry[2] | entry[1] << 4 | entry[4] << 8 | 1u << 16);
+    }
+  }
+}
+
+/* Header release: the packet has launched */
+static void cover_release(int q, uint32_t index) {
+  cover_packet_t *p;
+  uint32_t *event;
+  int queues = 0;
+  int jobs = 0;
+  int i;
+  if (!cover_on) return;
+  p = cover_find(q, index);
+  if (!p || p->launched) return;
+  p->launched = 1;
+  for (i = 0; i < OPW_NUM_QUEUES; i++) {
+    int j;
+    for (j = 0; j < COVER_PACKETS; j++)
+      if (cover_packets[j].used && cover_packets[j].launched && cover_packets[j].queue == i) break;
+    queues += j < COVER_PACKETS;
+  }
+  for (i = 0; i < COVER_PACKETS; i++)
+    jobs += cover_packets[i].used && cover_packets[i].launched && cover_packets[i].kind <= OPW_PKT_RESUME;
+  event = cover_push(COVER_LAUNCH);
+  if (!event) return;
+  event[1] = (uint32_t)queues;
+  event[2] = (uint32_t)jobs;
+}
+
+static void cover_traffic(int write, int id, uint32_t pasid, uint64_t va) {
+  int i;
+  if (!cover_on) return;
+  for (i = 0; i < COVER_PACKETS; i++) {
+    cover_packet_t *p = &cover_packets[i];
+    int r;
+    if (!p->used || p->pasid != pasid) continue;
+    if (in_range(&p->scratch, va)) {
+      if (write) p->scratch_written = 1;
+      else p->scratch_read = 1;
+      if (!write && id == 3) p->chain_reads = 1;
+    } else if (write && in_range(&p->out, va)) {
+      p->output_written = 1;
+    } else if (!write && id >= 4) {
+      for (r = 0; r < p->inputs; r++)
+        if (in_range(&p->input[r], va)) p->scanned = 1;
+    }
+  }
+}
+
+static void cover_error(int client) {
+  uint32_t *event;
+  if (!cover_on) return;
+  event = cover_push(COVER_ERROR);
+  if (event) event[1] = (uint32_t)client;
+}
+
+static void cover_read_error(int id, uint32_t pasid, uint64_t va) {
+  int client = id == 0 ? CLIENT_FETCH : id == 1 ? CLIENT_SIGNAL : id == 2 ? CLIENT_DESCRIPTOR :
+               id == 3 ? CLIENT_CHAIN : CLIENT_SCAN;
+  int i;
+  for (i = 0; i < COVER_PACKETS && client == CLIENT_SCAN; i++)
+    if (cover_packets[i].used && cover_packets[i].pasid == pasid &&
+        in_range(&cover_packets[i].scratch, va))
+      client = CLIENT_REFILL;
+  cover_error(client);
+}
+
+static void cover_completion(const opw_expect_t *e, int status, uint64_t record_pa) {
+  cover_packet_t *p;
+  uint32_t *event;
+  (void)record_pa;
+  if (!cover_on) return;
+  p = cover_find(e->queue, e->index);
+  event = cover_push(COVER_COMPLETION);
+  if (event) {
+    event[1] = (uint32_t)e->kind;
+    event[2] = (uint32_t)status;
+    if (p) {
+      event[3] = (uint32_t)p->op;
+      event[4] = (uint32_t)p->join_type;
+      event[5] = (uint32_t)(p->chain_reads ? PLACE_CHAIN_MEMORY : p->placement);
+      event[6] = (uint32_t)p->key_bytes;
+      event[8] = (uint32_t)p->resume_pass;
+      event[9] = (uint32_t)p->signals;
+      event[10] = 1;
+    }
+    if (status == OPW_ST_SUSPENDED && e->cont_area) {
+      uint8_t cont[16];
+      va_read(e->pasid, e->cont_area, cont, 16);
+      event[7] = (uint32_t)get_le(cont + 8, 4);
+    }
+  }
+  if (p) p->used = 0;
+}
+
+/* Every launched packet of an aborted queue, with the phase its traffic shows */
+static void cover_abort(int q) {
+  int i;
+  if (!cover_on) return;
+  for (i = 0; i < COVER_PACKETS; i++) {
+    cover_packet_t *p = &cover_packets[i];
+    uint32_t *event;
+    if (!p->used || !p->launched || p->queue != q) continue;
+    event = cover_push(COVER_ABORT);
+    if (!event) return;
+    event[1] = (uint32_t)p->kind;
+    event[2] = p->kind >= OPW_PKT_BARRIER_AND ? PHASE_BARRIER :
+               p->output_written ? PHASE_OUTPUT : p->scratch_read ? PHASE_SCRATCH_READ :
+               p->scratch_written ? PHASE_SCRATCH_WRITE : p->scanned ? PHASE_SCAN : PHASE_SETUP;
+  }
+}
+
+/* Packets that a reprogrammed queue left fetched or in flight are forgotten */
+static void cover_forget_queue(int q) {
+  int i;
+  for (i = 0; i < COVER_PACKETS; i++)
+    if (cover_packets[i].queue == q) cover_packets[i].used = 0;
 }

@@ -71,6 +71,10 @@ int     tb_reads_in_flight(int id);
 int     tb_reads_peak(int id);
 void    tb_strict_reads(int on);
 
+/* Functional coverage events */
+void    tb_cover_enable(int on);
+int     tb_cover_next(uint32_t *words);
+
 /* Filter constants */
 void    tb_filter_constants(int pasid, int64_t dst, int64_t src, int stride, int count, int kind,
                             int width, int sorted);

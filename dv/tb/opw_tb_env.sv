@@ -444,11 +444,17 @@ package opw_tb_env_pkg;
 
     `include "opw_tests.svh"
     `include "opw_tests_ecc.svh"
+    `include "opw_tests_review.svh"
 
     task run_named_test(input string name);
       case (name)
         "test_ecc_corrected":            test_ecc_corrected();
         "test_ecc_uncorrectable":        test_ecc_uncorrectable();
+        "test_sort_long_mixed_prefix":   test_sort_long_mixed_prefix();
+        "test_dispatch_under_gather":    test_dispatch_under_gather();
+        "test_abort_engine_reuse":       test_abort_engine_reuse();
+        "test_filter_long_string_rate":  test_filter_long_string_rate();
+        "test_all_queues_in_flight":     test_all_queues_in_flight();
         "test_random_mix_4",
         "test_random_mix_5",
         "test_random_mix_6",

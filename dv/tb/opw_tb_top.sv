@@ -5,6 +5,9 @@
 `timescale 1ns / 100ps
 `include "dv/tb/opw_tb_stalls.sv"
 `include "dv/tb/opw_tb_progress.sv"
+`ifdef OPW_TB_COVER
+`include "dv/tb/opw_tb_cover.sv"
+`endif
 
 module opw_tb_top;
 
@@ -192,6 +195,15 @@ module opw_tb_top;
       .bready_i (m_axi_bready),
       .bid_i    (m_axi_bid)
   );
+
+`ifdef OPW_TB_COVER
+  opw_tb_cover u_cover (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .ecc_single_reads_i(tb_if.ecc_single_reads),
+      .ecc_double_reads_i(tb_if.ecc_double_reads)
+  );
+`endif
 
   // ===========================================================================
   // Engine state report
