@@ -6,6 +6,7 @@ VERILATOR  ?= verilator
 PYTHON     ?= python3
 BUILD_JOBS ?= 2
 JOBS       ?= 2
+LIST       ?= dv/tests/tests.list
 
 BUILD     := build/cover
 OBJ       := $(BUILD)/obj
@@ -38,7 +39,7 @@ coverage: cover-sim
 	$(MAKE) -f dv/test.mk cases BUILD=$(BUILD)
 	rm -rf $(DATA) && mkdir -p $(DATA)
 	COVER_SIM=$(SIM) COVER_DATA=$(DATA) CASES=$(BUILD)/cases JOBS=$(JOBS) \
-	  dv/scripts/run_tests.sh dv/scripts/cover_sim.sh dv/tests/tests.list \
+	  dv/scripts/run_tests.sh dv/scripts/cover_sim.sh $(LIST) \
 	  dv/tests/known_issues.list $(LOGS); \
 	status=$$?; \
 	$(PYTHON) dv/scripts/coverage_report.py --exclusions dv/tests/coverage_exclusions.list \

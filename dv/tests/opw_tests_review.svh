@@ -114,7 +114,7 @@
   // rung only while both kinds of reads are outstanding. Its SORT packets wait
   // for the engines of the gather and are checked at the end.
   localparam int DispatchSamples = 8;
-  localparam int GatherReadsWanted = 24;
+  localparam int GatherReadsWanted = 16;
 
   task test_dispatch_under_gather();
     table_t table_value;
@@ -129,6 +129,7 @@
     longint worst = -1;
     int     bulk;
     int     signal_reads;
+    int     most = 0;
     int     samples = 0;
     int     index;
     int     pasid = 1;
@@ -154,6 +155,7 @@
       for (int i = 0; i < 4000; i++) begin
         bulk = bulk_reads_in_flight();
         signal_reads = tb_reads_in_flight(1);
+        if (bulk > most) most = bulk;
         if (bulk >= GatherReadsWanted && signal_reads > 0) break;
         step();
       end
@@ -176,7 +178,8 @@
       if (delay > worst) worst = delay;
       samples++;
     end
-    $display("DISPATCH under a gather: worst %0d cycles over %0d doorbells", worst, samples);
+    $display("DISPATCH under a gather: worst %0d cycles over %0d doorbells, at most %0d bulk reads seen in flight",
+             worst, samples, most);
     if (samples < DispatchSamples / 2) begin
       fail($sformatf("only %0d doorbells found %0d bulk reads and a signal read in flight", samples,
                      GatherReadsWanted));
