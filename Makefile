@@ -29,8 +29,8 @@ UNIT_SV    = $(filter-out $(shell cat $(LIB_LIST)), \
                $(sort $(wildcard rtl/$(UNIT)/*_pkg.sv)) \
                $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(UNIT)/*.sv))))
 
-.PHONY: lint lint-default lint-layout lint-macros lint-unit elab test model mutants formal synth synth-unit pnr \
-        pnr-report layout-table
+.PHONY: lint lint-default lint-layout lint-macros lint-unit elab test coverage model mutants formal synth \
+        synth-unit pnr pnr-report layout-table
 
 # =============================================================================
 # Lint
@@ -83,6 +83,10 @@ elab:
 
 test:
 	$(MAKE) -f dv/test.mk
+
+# Functional coverage of the top-level tests, outside CI
+coverage:
+	$(MAKE) -f dv/cover.mk coverage
 
 model:
 	$(MAKE) -f model/model.mk
