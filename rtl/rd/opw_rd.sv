@@ -86,6 +86,9 @@ module opw_rd
   if (BulkLimit < 1 || Cfg.RdScanCap + 2 * Cfg.RdRefillCap > RdNumSlots - RdNumCtrl) begin : g_bad_caps
     $error("opw_rd bulk caps exceed the bulk IDs");
   end
+  if (RdGatherCap + RdCtrlKeep > Cfg.RdOutstanding || RdGatherCap < Cfg.RdScanCap) begin : g_bad_gather
+    $error("opw_rd gather cap must lie between the scan cap and the shared pool");
+  end
 
   // Open outputs of the library blocks are not needed here
   /* verilator lint_off PINCONNECTEMPTY */
@@ -178,6 +181,7 @@ module opw_rd
   logic    [           3:0] scan_stream;
   logic                     scan_striped;
   logic                     scan_flush;
+  logic                     scan_gather;
   logic    [           3:0] plan_stream;
   logic    [          16:0] plan_beats;
   logic                     plan_keep;
@@ -204,6 +208,7 @@ module opw_rd
       .burst_ready_i    (scan_take),
       .striped_o        (scan_striped),
       .flush_o          (scan_flush),
+      .gather_o         (scan_gather),
       .plan_stream_o    (plan_stream),
       .plan_beats_o     (plan_beats),
       .plan_keep_o      (plan_keep),
@@ -230,6 +235,8 @@ module opw_rd
   logic          [   RdNumCtrl-1:0][4:0] ctrl_free;  // ring beats not yet reserved
   logic          [   RdNumCtrl-1:0][4:0] ctrl_out;  // bursts on the port
   logic          [RdCountWidth-1:0]      bulk_out;
+  logic          [RdCountWidth-1:0]      scan_lent;
+  logic                                  scan_lend;
   logic          [  RdNumSlots-1:0]      id_free;
   logic          [   RdNumBulk-1:0]      bulk_ready;
 
@@ -317,6 +324,7 @@ module opw_rd
       .CtrlBursts(RdCtrlBursts),
       .ChainBursts(RdChainBursts),
       .BulkLimit (BulkLimit),
+      .PortLimit (Cfg.RdOutstanding),
       .issue_t   (rd_issue_t)
   ) u_ar (
       .clk_i            (clk_i),
@@ -331,6 +339,8 @@ module opw_rd
       .order_ready_i    (bulk_ready),
       .id_free_i        (id_free),
       .bulk_out_i       (bulk_out),
+      .lent_i           (scan_lent),
+      .scan_lend_i      (scan_lend),
       .ctrl_take_o      (ctrl_take),
       .bulk_take_o      (bulk_take),
       .grant_ctrl_o     (grant_ctrl),
@@ -407,9 +417,13 @@ module opw_rd
       .ctrl_free_o      (ctrl_free),
       .ctrl_out_o       (ctrl_out),
       .bulk_out_o       (bulk_out),
+      .lent_o           (scan_lent),
+      .scan_lend_o      (scan_lend),
       .id_free_o        (id_free),
       .bulk_ready_o     (bulk_ready),
       .scan_grant_o     (scan_grant),
+      .gather_i         (scan_gather),
+      .refill_wait_i    (refill_valid),
       .chain_end_i      (chain_end),
       .chain_end_job_i  (chain_end_job),
       .rd_end_i         (rd_end),
@@ -439,7 +453,7 @@ module opw_rd
       .NumSlots     (RdNumSlots),
       .RobBeats     (Cfg.RdRobBeats),
       .ScanStreams  (RdScanStreams),
-      .ScanDepth    (Cfg.RdScanCap),
+      .ScanDepth    (RdGatherCap),
       .RefillDepth  (Cfg.RdRefillCap),
       .RspDepth     (RdRspDepth),
       .CtrlRspDepth (RdCtrlRspDepth),

@@ -12,6 +12,7 @@ module opw_rd_ar
     parameter int unsigned CtrlBursts = opw_rd_pkg::RdCtrlBursts,
     parameter int unsigned ChainBursts = RdChainBursts,
     parameter int unsigned BulkLimit  = 36,
+    parameter int unsigned PortLimit  = 64,
     parameter int unsigned CountWidth = $clog2(NumSlots + 1),
     parameter type         issue_t    = opw_rd_pkg::rd_issue_t
 ) (
@@ -29,6 +30,8 @@ module opw_rd_ar
     input  logic    [   NumBulk-1:0]      order_ready_i,
     input  logic    [  NumSlots-1:0]      id_free_i,
     input  logic    [CountWidth-1:0]      bulk_out_i,
+    input  logic    [CountWidth-1:0]      lent_i,
+    input  logic                          scan_lend_i,
     // grant
     output logic    [   NumCtrl-1:0]      ctrl_take_o,
     output logic    [   NumBulk-1:0]      bulk_take_o,
@@ -45,7 +48,33 @@ module opw_rd_ar
 );
 
   localparam int unsigned IdFetch = 0;
+  localparam int unsigned IdSignal = 1;
+  localparam int unsigned IdSched = 2;
   localparam int unsigned IdChain = 3;
+  localparam int unsigned BulkScan = 0;
+  localparam int unsigned BulkList = 3;
+
+  // Bursts an ID always has, and bursts it has unless a gather borrows them
+  function automatic int unsigned ctrl_hold(input int unsigned c);
+    case (c)
+      IdFetch:  return opw_rd_pkg::RdFetchKeep;
+      IdSignal: return opw_rd_pkg::RdSignalKeep;
+      IdSched:  return opw_rd_pkg::RdSchedKeep;
+      default:  return opw_rd_pkg::RdChainKeep;
+    endcase
+  endfunction
+
+  function automatic int unsigned ctrl_share(input int unsigned c);
+    return (c == IdFetch) ? FetchPool : CtrlBursts;
+  endfunction
+
+  function automatic int unsigned ctrl_max(input int unsigned c);
+    case (c)
+      IdFetch: return FetchPool;
+      IdChain: return ChainBursts;
+      default: return CtrlBursts;
+    endcase
+  endfunction
 
   // ===========================================================================
   // Eligibility
@@ -60,26 +89,42 @@ module opw_rd_ar
   axi_ax_t               ar_q;
   logic                  ar_valid_q;
 
-  // Chain bursts past the reserved ones count against the bulk limit
-  logic [CountWidth-1:0] chain_extra;
+  // The shared pool holds the bulk bursts within their caps and the chain
+  // bursts past the chain share. The port count holds every burst, and for
+  // each control ID at least the bursts it always has.
+  logic [CountWidth-1:0] shared_used;
+  logic [CountWidth-1:0] port_used;
   logic                  shared_room;
+  logic                  port_room;
 
-  assign chain_extra = (32'(ctrl_out_i[IdChain]) > CtrlBursts) ?
-      CountWidth'(ctrl_out_i[IdChain]) - CountWidth'(CtrlBursts) : '0;
-  assign shared_room = (32'(bulk_out_i) + 32'(chain_extra)) < BulkLimit;
+  always_comb begin
+    shared_used = bulk_out_i - lent_i;
+    port_used   = bulk_out_i;
+    for (int c = 0; c < NumCtrl; c++) begin
+      if (32'(ctrl_out_i[c]) > ctrl_share(c)) begin
+        shared_used = shared_used + CountWidth'(ctrl_out_i[c]) - CountWidth'(ctrl_share(c));
+      end
+      port_used = port_used + ((32'(ctrl_out_i[c]) > ctrl_hold(c)) ?
+          CountWidth'(ctrl_out_i[c]) : CountWidth'(ctrl_hold(c)));
+    end
+  end
 
-  // Reserved ring space for control IDs, caps for bulk
+  assign shared_room = 32'(shared_used) < BulkLimit;
+  assign port_room   = 32'(port_used) < PortLimit;
+
+  // Ring space and caps for control IDs, a free ID and caps for bulk. A scan
+  // that has reached its own cap issues only the bursts it borrows.
   always_comb begin
     for (int c = 0; c < NumCtrl; c++) begin
       ctrl_ok[c] = ctrl_valid_i[c] && ctrl_meta_ready_i[c] &&
-          (ctrl_free_i[c] >= ctrl_issue_i[c].beats) &&
-          (32'(ctrl_out_i[c]) < ((c == IdFetch) ? FetchPool : CtrlBursts));
+          (c == IdChain || ctrl_free_i[c] >= ctrl_issue_i[c].beats) &&
+          (32'(ctrl_out_i[c]) < ctrl_max(c)) &&
+          (32'(ctrl_out_i[c]) < ctrl_hold(c) ||
+           (port_room && (32'(ctrl_out_i[c]) < ctrl_share(c) || shared_room)));
     end
-    ctrl_ok[IdChain] = ctrl_valid_i[IdChain] && ctrl_meta_ready_i[IdChain] &&
-        (32'(ctrl_out_i[IdChain]) < ChainBursts) &&
-        (32'(ctrl_out_i[IdChain]) < CtrlBursts || shared_room);
     for (int k = 0; k < NumBulk; k++) begin
-      bulk_ok[k] = bulk_valid_i[k] && order_ready_i[k] && any_free && shared_room;
+      bulk_ok[k] = bulk_valid_i[k] && order_ready_i[k] && any_free && port_room &&
+          (((k == BulkScan || k == BulkList) && scan_lend_i) || shared_room);
     end
   end
 
@@ -98,7 +143,8 @@ module opw_rd_ar
   // Pick and AR register
   // ===========================================================================
 
-  assign ctrl_pick_o = pick_rr8(8'(ctrl_ok), ctrl_last_q);
+  // Packet fetches go ahead of the other control reads
+  assign ctrl_pick_o = ctrl_ok[IdFetch] ? 3'(IdFetch) : pick_rr8(8'(ctrl_ok), ctrl_last_q);
   assign bulk_pick_o = pick_rr8(8'(bulk_ok), bulk_last_q);
   assign ar_load = !ar_valid_q || ar_ready_i;
   assign grant_ctrl_o = ar_load && (ctrl_ok != '0);
@@ -154,8 +200,13 @@ module opw_rd_ar
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(grant_ctrl_o && grant_bulk_o));
 
   shared_within_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(bulk_out_i) + 32'(chain_extra) <= BulkLimit);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(shared_used) <= BulkLimit);
+
+  port_within_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(port_used) <= PortLimit);
+
+  lent_within_bulk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lent_i <= bulk_out_i);
 `endif
 
 endmodule

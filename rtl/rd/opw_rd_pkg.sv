@@ -20,9 +20,20 @@ package opw_rd_pkg;
   localparam int unsigned RdCtrlBursts = 4;
   localparam int unsigned RdIdChain = 3;
 
+  // Bursts kept for each control ID (fetch, signal, job control, chain).
+  // Bursts past these come out of the shared pool. Signal reads have their
+  // own two, so they never take the two that keep a packet fetch moving.
+  localparam int unsigned RdFetchKeep = 2;
+  localparam int unsigned RdSignalKeep = 2;
+  localparam int unsigned RdSchedKeep = 1;
+  localparam int unsigned RdChainKeep = 1;
+  localparam int unsigned RdCtrlKeep = RdFetchKeep + RdSignalKeep + RdSchedKeep + RdChainKeep;
+
+  // A gather may hold this many bursts while no merge refill asks for one
+  localparam int unsigned RdGatherCap = 56;
+
   // Chain bursts (RdChainBursts) share read ID 3 in request order and skip
-  // the reorder buffer. Four are kept for the chain reader, the rest come out
-  // of the bulk limit.
+  // the reorder buffer
   localparam int unsigned RdChainRspDepth = 8;
 
   // Bulk issue sources

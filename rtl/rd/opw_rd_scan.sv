@@ -29,6 +29,7 @@ module opw_rd_scan
     // delivery plan of a multi-column scan
     output logic                striped_o,
     output logic                flush_o,
+    output logic                gather_o,
     output logic         [ 3:0] plan_stream_o,
     output logic         [16:0] plan_beats_o,
     output logic                plan_keep_o,
@@ -276,6 +277,7 @@ module opw_rd_scan
   assign col_taken     = col_valid_o && col_ready_i;
   assign striped_o     = striped;
   assign flush_o       = flush;
+  assign gather_o      = cmd_q.mode == ScanGather;
   assign burst_pasid_o = cmd_q.pasid;
   assign burst_job_o   = cmd_q.job;
 

@@ -46,9 +46,13 @@ module opw_rd_track
     output logic       [   NumCtrl-1:0][4:0] ctrl_free_o,
     output logic       [   NumCtrl-1:0][4:0] ctrl_out_o,
     output logic       [CountWidth-1:0]      bulk_out_o,
+    output logic       [CountWidth-1:0]      lent_o,
+    output logic                             scan_lend_o,
     output logic       [  NumSlots-1:0]      id_free_o,
     output logic       [   NumBulk-1:0]      bulk_ready_o,
     output logic                             scan_grant_o,
+    input  logic                             gather_i,
+    input  logic       [               1:0]  refill_wait_i,
     // job bursts on the port or in the reorder buffer
     input  logic                             chain_end_i,
     input  job_id_t                          chain_end_job_i,
@@ -272,10 +276,35 @@ module opw_rd_track
   // The row-ID list reads of a gather share the scan cap
   assign scan_room = (32'(scan_held_q) < Cfg.RdScanCap);
 
+  // A gather past the scan cap borrows bursts that no merge refill asks for,
+  // because each of its rows is a burst of its own and its rate is the bursts
+  // it holds over the read latency. The borrowed ones are counted on the port
+  // only, so a refill that asks again finds the shared pool as it left it.
+  logic                  scan_borrow;
+  logic [  NumSlots-1:0] id_scan_q;
+  logic [CountWidth-1:0] scan_out_q;
+
+  assign scan_borrow = gather_i && (refill_wait_i == '0) && !scan_room &&
+      (32'(scan_held_q) < opw_rd_pkg::RdGatherCap);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_scan_q  <= '0;
+      scan_out_q <= '0;
+    end else begin
+      if (grant_bulk_i) id_scan_q[free_id_i] <= scan_grant_o;
+      scan_out_q <= scan_out_q + CountWidth'(scan_grant_o) -
+          CountWidth'(r_last_i && id_scan_q[r_id_i]);
+    end
+  end
+
+  assign lent_o = (32'(scan_out_q) > Cfg.RdScanCap) ? scan_out_q - CountWidth'(Cfg.RdScanCap) : '0;
+  assign scan_lend_o = !scan_room;
+
   always_comb begin
     bulk_ready_o           = order_ready_i;
-    bulk_ready_o[BulkScan] = scan_room && order_ready_i[BulkScan];
-    bulk_ready_o[BulkList] = scan_room && order_ready_i[BulkList];
+    bulk_ready_o[BulkScan] = (scan_room || scan_borrow) && order_ready_i[BulkScan];
+    bulk_ready_o[BulkList] = (scan_room || scan_borrow) && order_ready_i[BulkList];
   end
 
   // ===========================================================================
@@ -311,10 +340,16 @@ module opw_rd_track
 `ifndef SYNTHESIS
   bulk_within_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(bulk_out_q) <= Cfg.RdOutstanding - Cfg.RdFetchPool - 3 * CtrlBursts);
+      32'(bulk_out_q) <= Cfg.RdOutstanding - opw_rd_pkg::RdCtrlKeep);
 
   scan_within_cap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(scan_held_q) <= Cfg.RdScanCap);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(scan_held_q) <= opw_rd_pkg::RdGatherCap);
+
+  port_within_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(bulk_out_q) + 32'(ctrl_out_q[0]) + 32'(ctrl_out_q[1]) + 32'(ctrl_out_q[2]) +
+      32'(ctrl_out_q[3]) <= Cfg.RdOutstanding);
 
   job_count_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
