@@ -85,6 +85,12 @@ R12   The scratchpad crossbar, ECC and            Critical  The bank slice and t
                                                                                                         bank slice
       beyond one layout run in 24 GB, and the
       256 KiB setting only shrinks bank depth.
+R13   A random gather holds every unreserved      Critical  Two fetch, two signal, one job-control and  test_rd_stalled_gather of the
+      read ID while a barrier signal read holds             one chain burst are kept for their IDs,     rd unit testbench
+      the one ID of opw_cmdq. A doorbell on an              fetches go first at the AR pick, and a
+      idle queue then waits about 300 cycles                gather borrows at most 56 IDs, only from
+      for an ID, against 16.                                bursts that no control ID uses
+                                                            (section 16.2).
 ====  ==========================================  ========  ==========================================  ==============================
 
 =====================

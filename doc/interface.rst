@@ -1427,32 +1427,50 @@ OKAY is an error (section 14). Every transaction carries the PASID of its queue 
 -------------
 
 Read IDs are assigned as listed below. Responses with different IDs may return
-in any order, and responses with one ID must return in request order.
+in any order, and responses with one ID must return in request order. The
+table also gives the most bursts that each ID has outstanding and the bursts
+that are kept for it.
 
-========  =====================  =================================================================
-ARID      Client                 Use
-========  =====================  =================================================================
-0         Packet fetch           Single-beat slot reads, up to 16 in flight
-1         Signal reads           Barrier signal polls
-2         Job control            Descriptors, filter programs, continuation records
-3         Chain reader           Hash-join overflow chains, up to 21 bursts in request order
-4 to 63   Bulk                   Column scans, gathers, record scans and merge refills,
-                                 one burst per ID
-========  =====================  =================================================================
+========  ===============  ===========  ====  ==========================================================
+ARID      Client           Outstanding  Kept  Use
+========  ===============  ===========  ====  ==========================================================
+0         Packet fetch     16           2     Single-beat slot reads
+1         Signal reads     4            2     Barrier signal polls
+2         Job control      4            1     Descriptors, filter programs, continuation records
+3         Chain reader     21           1     Hash-join overflow chains, in request order
+4 to 63   Bulk             1 per ID     0     Column scans, gathers, record scans and merge refills
+========  ===============  ===========  ====  ==========================================================
 
-Of the 64 outstanding read bursts, 16 are kept for packet fetches and 4 each
-for signal reads, job control and the chain reader. The bulk clients and up to
-17 further chain bursts share the other 36, so the bulk clients always keep at
-least 19. The fetch, signal, control and chain clients keep their IDs for
-themselves, so a stalled bulk consumer never blocks them. When a job is aborted
-or ends with an error, its chain issue stops at once, its queued chain bursts
-are dropped, and the chain bursts already issued drain on ID 3 and are
-dropped. AWID values are chosen by the block, and the memory may return B
-responses of different IDs in any order. Writes with the same AWID must be
-performed by the memory in issue order. The chain writer of a hash join uses one AWID
-and writes each chain line once (section 12.4). Chain lines at consecutive
-addresses can leave in one burst of up to 16 beats, and at most 16 chain
-bursts are outstanding.
+At most 64 read bursts are outstanding. The kept bursts (four for opw_cmdq,
+one for job control and one for the chain reader) are never used by another
+client, so a stalled bulk consumer never blocks a control read. At the AR
+channel a packet fetch goes ahead of every other read, and control reads go
+ahead of bulk reads.
+
+The remaining bursts are shared as follows. Bulk bursts and chain bursts past
+the fourth share a pool of 36. A fetch may have up to 16 bursts, and a signal
+or job-control ID up to four, without drawing on that pool. A column scan, a
+record scan and the row-ID list reads of a gather hold at most 20 bulk IDs,
+and each merge refill at most 20.
+
+A gather may hold up to 56 bulk IDs while no merge refill is waiting for one,
+because each gathered row in its own line is a one-beat burst and the gather
+rate is the IDs held divided by the read latency. Its bursts past 20 are not
+counted in the pool of 36. They take the outstanding bursts that the control
+IDs have not used, never the kept ones. While a gather holds such bursts, a
+packet fetch is therefore issued at once only while fewer than two fetches are
+outstanding. A refill that asks for an ID stops the borrowing, and it takes
+the IDs that the gather returns. Four bulk IDs are never held by a gather, so
+a refill keeps moving while a gather consumer is stalled.
+
+When a job is aborted or ends with an error, its chain issue stops at once,
+its queued chain bursts are dropped, and the chain bursts already issued drain
+on ID 3 and are dropped. AWID values are chosen by the block, and the memory
+may return B responses of different IDs in any order. Writes with the same
+AWID must be performed by the memory in issue order. The chain writer of a
+hash join uses one AWID and writes each chain line once (section 12.4). Chain
+lines at consecutive addresses can leave in one burst of up to 16 beats, and
+at most 16 chain bursts are outstanding.
 
 =====================
 17. Performance
@@ -1475,5 +1493,7 @@ Join probe, skewed         Same with probe keys at Zipf exponent 1.0            
 
 The dispatch time is counted from the later of the AW and W handshakes of the
 doorbell write to ARVALID of the fetch. The figure holds whenever fewer than 16
-packet fetches are in flight, also while other jobs load the port. At 533 MHz one beat a cycle is 34 GB/s in
+packet fetches are in flight, also while other jobs load the port, and whenever
+fewer than two are in flight while a gather holds borrowed read IDs (section
+16.2). At 533 MHz one beat a cycle is 34 GB/s in
 each direction.

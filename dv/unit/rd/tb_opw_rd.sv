@@ -182,6 +182,11 @@ module tb_opw_rd;
   int outstanding_by_id[64];
   int max_outstanding = 0;
   int max_chain = 0;
+  int max_bulk = 0;
+  bit gather_active = 1'b0;
+
+  // Bursts that the fetch, signal, job control and chain IDs always keep
+  int keep[4] = '{2, 2, 1, 1};
   longint unsigned ar_count = 0;
 
   function automatic bit chance(int unsigned pct);
@@ -213,11 +218,21 @@ module tb_opw_rd;
         if (pending.size() > max_outstanding) max_outstanding = pending.size();
         if (pending.size() > 64) fail("more than 64 reads outstanding");
         if (outstanding_by_id[3] > 21) fail("more than 21 chain bursts outstanding");
+        if (outstanding_by_id[0] > 16) fail("more than 16 packet fetches outstanding");
+        if (outstanding_by_id[1] > 4 || outstanding_by_id[2] > 4)
+          fail("more than 4 signal or job control reads outstanding");
         begin
           automatic int bulk_now = 0;
+          automatic int held_now = 0;
           for (int i = 4; i < 64; i++) bulk_now += outstanding_by_id[i];
-          if (bulk_now + ((outstanding_by_id[3] > 4) ? outstanding_by_id[3] - 4 : 0) > 36)
+          for (int i = 0; i < 4; i++) begin
+            held_now += (outstanding_by_id[i] > keep[i]) ? outstanding_by_id[i] : keep[i];
+          end
+          if (bulk_now + held_now > 64) fail("bursts kept for a control ID taken by others");
+          if (!gather_active &&
+              bulk_now + ((outstanding_by_id[3] > 4) ? outstanding_by_id[3] - 4 : 0) > 36)
             fail("bulk and shared chain bursts over 36");
+          if (bulk_now > max_bulk) max_bulk = bulk_now;
           if (outstanding_by_id[3] > max_chain) max_chain = outstanding_by_id[3];
         end
       end
@@ -639,10 +654,12 @@ module tb_opw_rd;
     @(negedge clk);
     scan_cmd = s;
     scan_cmd_valid = 1'b1;
+    gather_active = gather_active || (s.mode == ScanGather);
     do @(posedge clk); while (!scan_cmd_ready);
     @(negedge clk);
     scan_cmd_valid = 1'b0;
     while (scan_done_seen == prior) @(posedge clk);
+    gather_active = 1'b0;
     if (scan_exp.size() != 0) fail($sformatf("%0d column beats missing", scan_exp.size()));
   endtask
 
@@ -797,6 +814,105 @@ module tb_opw_rd;
     col_hold = 1'b0;
     while (scan_exp.size() != 0) @(posedge clk);
     wait_cycles(10);
+    finish_test();
+  endtask
+
+  // A gather holding every ID it may borrow, first with its consumer
+  // stopped and then flowing: control reads keep moving and a fetch on an
+  // idle fetch ID reaches ARVALID within its budget while signal reads are
+  // on the port
+  task automatic test_stalled_gather();
+    scan_cmd_t s;
+    int prior[3];
+    int rows;
+    longint unsigned t0;
+    longint unsigned worst;
+    int done_prior;
+    current = "test_rd_stalled_gather";
+    do_reset();
+    rows = 3000;
+    s = random_scan(ScanGather, 1);
+    s.row_start = 0;
+    s.row_count = longint'(rows);
+    s.num_columns = 4'd1;
+    s.col[0].width = 8'd8;
+    s.col[0].stride = 16'd8;
+    s.col[0].null_bitmap = '0;
+    s.col[0].base = 64'h10_0000_0000;
+    tag_scan(s);
+    for (int i = 0; i < rows; i++) begin
+      write_u64(s.rowid_list + longint'(i) * 8, longint'($urandom_range((1 << 20) - 1)));
+    end
+    expect_scan(s);
+    scan_now = s;
+    gather_active = 1'b1;
+    col_hold = 1'b1;
+    done_prior = scan_done_seen;
+    @(negedge clk);
+    scan_cmd = s;
+    scan_cmd_valid = 1'b1;
+    do @(posedge clk); while (!scan_cmd_ready);
+    @(negedge clk);
+    scan_cmd_valid = 1'b0;
+    wait_cycles(1500);
+    if (dut.u_track.scan_held_q != 7'(opw_rd_pkg::RdGatherCap))
+      fail($sformatf("stalled gather holds %0d IDs", dut.u_track.scan_held_q));
+
+    // Control reads and a refill while the consumer is stopped
+    for (int c = 0; c < 3; c++) begin
+      prior[c] = ctrl_done[c];
+      for (int i = 0; i < 40; i++) ctrl_todo[c].push_back(random_ctrl(c, 64'h1_0000_0000 * (c + 1)));
+    end
+    bulk_todo[0].push_back(random_bulk(0, 64'h8_0000_0000, 100));
+    while (ctrl_todo[0].size() + ctrl_todo[1].size() + ctrl_todo[2].size() +
+           ctrl_exp[0].size() + ctrl_exp[1].size() + ctrl_exp[2].size() != 0) begin
+      @(posedge clk);
+    end
+    for (int c = 0; c < 3; c++) begin
+      if (ctrl_done[c] - prior[c] != 40) fail($sformatf("client %0d blocked by the gather", c));
+      if (ctrl_worst[c] > 600) fail($sformatf("client %0d waited %0d cycles", c, ctrl_worst[c]));
+    end
+
+    // The consumer resumes: the refill gets its IDs back and the gather ends
+    col_hold = 1'b0;
+    wait_idle(100000);
+    while (scan_done_seen == done_prior) @(posedge clk);
+    if (scan_exp.size() != 0) fail($sformatf("%0d column beats missing", scan_exp.size()));
+
+    // A flowing gather at its cap, two signal reads on the port, and fetches
+    // on an idle fetch ID, at the latency of the rate targets
+    latency = 300;
+    jitter = 0;
+    stall_pct = 5;
+    for (int i = 0; i < 4096; i++) begin
+      write_u64(s.rowid_list + longint'(i) * 8, longint'($urandom_range((1 << 20) - 1)));
+    end
+    s.row_count = 64'd4096;
+    fork
+      run_scan(s);
+    join_none
+    while (dut.u_track.scan_held_q != 7'(opw_rd_pkg::RdGatherCap)) @(posedge clk);
+    worst = 0;
+    for (int i = 0; i < 8; i++) begin
+      ctrl_todo[1].push_back(random_ctrl(1, 64'h2_0000_0000));
+      ctrl_todo[1].push_back(random_ctrl(1, 64'h2_0000_0000));
+      while (outstanding_by_id[1] != 2) @(posedge clk);
+      wait_cycles($urandom_range(20, 1));
+      ctrl_todo[0].push_back(random_ctrl(0, 64'h1_0000_0000));
+      do @(posedge clk); while (!ctrl_req_valid[0]);
+      t0 = cycle;
+      while (!(ar_valid && ar.id == 6'd0)) @(posedge clk);
+      if (cycle - t0 > worst) worst = cycle - t0;
+      if (dut.u_track.scan_held_q < 7'(opw_rd_pkg::RdGatherCap - 2))
+        fail($sformatf("gather held only %0d IDs at the fetch", dut.u_track.scan_held_q));
+      while (ctrl_exp[0].size() + ctrl_exp[1].size() != 0) @(posedge clk);
+    end
+    $display("fetch dispatch beside a gather and signal reads: %0d cycles to ARVALID", worst);
+    if (worst > 4) fail($sformatf("fetch dispatch took %0d cycles beside the gather", worst));
+    while (gather_active) @(posedge clk);
+    latency = 20;
+    jitter = 30;
+    stall_pct = 10;
     finish_test();
   endtask
 
@@ -1129,6 +1245,33 @@ module tb_opw_rd;
         real'(ar_count - ars0) / real'(rows), latency);
   endtask
 
+  // Every row of one 8-byte column, gathered in order and scanned, in rows a cycle
+  task automatic measure_ordered_gather(int rows);
+    scan_cmd_t s;
+    longint unsigned start;
+    real gather_rate;
+    real scan_rate;
+    s = random_scan(ScanGather, 1);
+    s.row_start = 0;
+    s.row_count = longint'(rows);
+    s.num_columns = 4'd1;
+    s.col[0].width = 8'd8;
+    s.col[0].stride = 16'd8;
+    s.col[0].null_bitmap = '0;
+    s.col[0].base = 64'h10_0000_0000;
+    tag_scan(s);
+    for (int i = 0; i < rows; i++) write_u64(s.rowid_list + longint'(i) * 8, longint'(i));
+    start = cycle;
+    run_scan(s);
+    gather_rate = real'(rows) / real'(cycle - start);
+    s.mode = ScanColumns;
+    start = cycle;
+    run_scan(s);
+    scan_rate = real'(rows) / real'(cycle - start);
+    $display("ordered gather of every row: %0.3f rows/cycle, scan of the column: %0.3f rows/cycle (%0d rows, %0.1f%% of the scan)",
+             gather_rate, scan_rate, rows, 100.0 * gather_rate / scan_rate);
+  endtask
+
   task automatic test_gather_rate();
     current = "perf_rd_gather_rate";
     latency = 300;
@@ -1138,6 +1281,7 @@ module tb_opw_rd;
     do_reset();
     measure_gather_rate(8, 1, 1 << 20, 0, "one 8-byte column, random rows over 8 MiB");
     measure_gather_rate(8, 1, 0, 3, "one 8-byte column, increasing rows, gaps of 1 to 3");
+    measure_ordered_gather(32768);
     measure_gather_rate(4, 4, 1 << 20, 0, "four 4-byte columns, random rows");
     measure_gather_rate(4, 4, 0, 3, "four 4-byte columns, increasing rows, gaps of 1 to 3");
     latency = 20;
@@ -1190,6 +1334,7 @@ module tb_opw_rd;
     test_scan(ScanRecords, "test_rd_scan_records", 20, 300);
     test_scan_mixed();
     test_stalled_consumer();
+    test_stalled_gather();
     test_error_and_kill();
     test_chain_bursts();
     test_reset_mid_traffic();
