@@ -303,8 +303,8 @@ opw_rd                    211,378   90                           -2,621.4 ps  sy
 opw_rd_scan               132,021   16                           -921.6 ps    synth-unit with the hierarchy kept,
                                                                               before the scan split and the
                                                                               segment register
-opw_rd_readout            24,423    74                           +159.6 ps    synth-unit
-opw_rd_track              12,667    none                         +568.1 ps    synth-unit
+opw_rd_readout            27,411    74                           +198.0 ps    synth-unit
+opw_rd_track              13,062    none                         +654.0 ps    synth-unit
 opw_rd_scan_seq           11,157    none                         +292.6 ps    synth-unit
 opw_rd_scan_issue         11,820    none                         +55.8 ps     synth-unit
 opw_rd_stripe_issue       16,353    none                         +92.5 ps     synth-unit
@@ -314,7 +314,7 @@ opw_rd_deliver            24,763    none                         +760.9 ps    sy
 opw_rd_scan_walk          13,326    none                         +185.1 ps    synth-unit
 opw_rd_gather             11,575    8                            +169.6 ps    synth-unit
 opw_rd_extract            36,610    8                            +259.4 ps    synth-unit
-opw_rd_ar                 1,627     none                         +403.9 ps    synth-unit
+opw_rd_ar                 2,021     none                         +305.0 ps    synth-unit
 opw_rd_chain              7,055     12 (32x46 register file)     +700.5 ps    synth-unit
 opw_rd_client             5,126     none                         +640.0 ps    synth-unit
 opw_rd_mul                5,628     none                         +507.4 ps    synth-unit
@@ -770,7 +770,8 @@ Unit                        Contents
 ==========================  ===================================================
 opw_rd_client               Request queues and three splitters
 opw_rd_ar                   AR pick and register
-opw_rd_track                ID pool, control rings, scan cap, registered release
+opw_rd_track                ID pool, control rings, scan cap and borrowing,
+                            registered release
 opw_rd_readout              R capture, order queues, pick, and the reorder
                             buffer on 72 register files
 opw_rd_deliver              Drop rule, error pick and the three control queues
@@ -904,6 +905,72 @@ of opw_rd, opw_sched and opw_hjoin pass as well. The dispatch figures stay at 9
 cycles. test_join_dup_key_chain_area then ended OK after about 0.6 million
 cycles, against about 1.0 million with one chain burst in flight, and the
 chain writes of section 5.3 have since halved that again.
+
+5.4.5 Read IDs of a gather
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two earlier trials that lent idle read IDs to the gather let control reads wait
+longer than the 600 cycles of ``test_rd_stalled_consumer``. The cause was the
+AR eligibility, not the reorder slots or the read-out room. The lent IDs came
+out of the bursts that the control IDs use past their first ones, and a
+consumer that stopped, or refills and chain bursts that filled the pool, kept
+them. Both cases were reproduced on this tree. With every control burst past
+two fetches, two signal reads, one job-control read and one chain read drawn
+from a pool of 58, and with every scan allowed 56 IDs, the column scan of
+``test_rd_stalled_consumer`` held 56 IDs and the fetch and job-control reads
+waited 615 and 654 cycles. With the same pool and only a gather allowed 56
+IDs, a fetch of ``test_rd_chain_bursts`` waited 83 cycles for ARVALID behind
+the chain and refill bursts.
+
+The arbiter now keeps two counts. The pool of 36 holds the bulk bursts within
+their caps and the chain bursts past the fourth, as before, so the control IDs
+keep their 16, 4, 4 and 4 bursts whenever no gather borrows. The port count
+holds every burst on the port, and for each control ID at least the bursts it
+always keeps (two fetch, two signal, one job-control and one chain). A control
+burst past its kept ones needs room in the port count. A gather past the scan
+cap of 20 issues only while no refill request is waiting and the port count
+has room, up to 56 IDs. ``opw_rd_track`` marks the IDs of scan bursts and
+counts them on the port, and the scan bursts past 20 leave the pool count, so a
+refill that asks again finds the pool as it left it. A packet fetch goes ahead
+of the other control reads at the pick.
+
+The two counts are sums of five registers, and compared in the pick cycle they
+left ``opw_rd_ar`` at -129.4 ps from ``lent_i`` to ``grant_req_o``. The
+comparisons are therefore registered, each against its limit and against its
+limit less one, and the second is used in the cycle after a grant, whose burst
+is not yet in the counts. A return is seen one cycle late, which only delays
+the next grant. ``make synth-unit`` now gives ``opw_rd_ar`` 2,021 cells and
++305.0 ps, ``opw_rd_track`` 13,062 cells and +654.0 ps and ``opw_rd_readout``
+27,411 cells and +198.0 ps, whose scan order queue now holds 56 entries.
+
+The rd unit testbench (``make -C dv/unit/rd run``) passes all 18 tests. The
+new ``test_rd_stalled_gather`` stops the consumer of a gather at 56 IDs and
+then runs 40 reads of each control client (at most 600 cycles each) and a
+refill, and then brings two signal reads onto the port beside a flowing gather
+at its cap, at 300 cycles of latency, and issues fetches on the idle fetch ID.
+Each fetch reached ARVALID 2 cycles after its request.
+
+The table below gives the gather rates of the same run, at 300 cycles of read
+latency and 5 percent stalls.
+
+=====================================================  =====================  ===============
+Case                                                   Rows a cycle           Before
+=====================================================  =====================  ===============
+Random rows of one 8-byte column (4,096 rows)          0.174                  0.063
+Random rows of four 4-byte columns                     0.045                  0.016
+Every row of one 8-byte column in order (32,768 rows)  0.708                  not measured
+Scan of the same column                                6.593                  not measured
+=====================================================  =====================  ===============
+
+The random gather misses its target of 0.18 rows a cycle. In that run the
+memory holds 53.6 bursts on average, each burst takes 301.4 cycles from AR to
+its last beat, and an ID is held about 4 cycles more (1 from grant to AR, 2.7
+from the last beat to its read-out pick and 1 for the registered release). The
+row-ID list reads and the per-tile list output take 3 percent of the bursts,
+and the first and last 300 cycles of the run hold fewer IDs. With 56 IDs this
+bounds the rate near 0.178. The ordered gather reaches 10.7 percent of the
+scan, because the row engine forms one row address and one chunk a cycle,
+however many rows share a line, and a line change adds a drop chunk.
 
 5.5 Synthesis front end
 -----------------------

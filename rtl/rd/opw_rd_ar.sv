@@ -5,16 +5,16 @@
 module opw_rd_ar
   import opw_pkg::*;
 #(
-    parameter int unsigned NumCtrl    = opw_rd_pkg::RdNumCtrl,
-    parameter int unsigned NumBulk    = opw_rd_pkg::RdNumBulk,
-    parameter int unsigned NumSlots   = opw_rd_pkg::RdNumSlots,
-    parameter int unsigned FetchPool  = 16,
-    parameter int unsigned CtrlBursts = opw_rd_pkg::RdCtrlBursts,
+    parameter int unsigned NumCtrl     = opw_rd_pkg::RdNumCtrl,
+    parameter int unsigned NumBulk     = opw_rd_pkg::RdNumBulk,
+    parameter int unsigned NumSlots    = opw_rd_pkg::RdNumSlots,
+    parameter int unsigned FetchPool   = 16,
+    parameter int unsigned CtrlBursts  = opw_rd_pkg::RdCtrlBursts,
     parameter int unsigned ChainBursts = RdChainBursts,
-    parameter int unsigned BulkLimit  = 36,
-    parameter int unsigned PortLimit  = 64,
-    parameter int unsigned CountWidth = $clog2(NumSlots + 1),
-    parameter type         issue_t    = opw_rd_pkg::rd_issue_t
+    parameter int unsigned BulkLimit   = 36,
+    parameter int unsigned PortLimit   = 64,
+    parameter int unsigned CountWidth  = $clog2(NumSlots + 1),
+    parameter type         issue_t     = opw_rd_pkg::rd_issue_t
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -80,22 +80,22 @@ module opw_rd_ar
   // Eligibility
   // ===========================================================================
 
-  logic    [NumCtrl-1:0] ctrl_ok;
-  logic    [NumBulk-1:0] bulk_ok;
-  logic    [        2:0] ctrl_last_q;
-  logic    [        2:0] bulk_last_q;
-  logic                  ar_load;
-  logic                  any_free;
-  axi_ax_t               ar_q;
-  logic                  ar_valid_q;
+  logic    [   NumCtrl-1:0] ctrl_ok;
+  logic    [   NumBulk-1:0] bulk_ok;
+  logic    [           2:0] ctrl_last_q;
+  logic    [           2:0] bulk_last_q;
+  logic                     ar_load;
+  logic                     any_free;
+  axi_ax_t                  ar_q;
+  logic                     ar_valid_q;
 
   // The shared pool holds the bulk bursts within their caps and the chain
   // bursts past the chain share. The port count holds every burst, and for
   // each control ID at least the bursts it always has.
-  logic [CountWidth-1:0] shared_used;
-  logic [CountWidth-1:0] port_used;
-  logic                  shared_room;
-  logic                  port_room;
+  logic    [CountWidth-1:0] shared_used;
+  logic    [CountWidth-1:0] port_used;
+  logic                     shared_room;
+  logic                     port_room;
 
   always_comb begin
     shared_used = bulk_out_i - lent_i;
@@ -104,13 +104,38 @@ module opw_rd_ar
       if (32'(ctrl_out_i[c]) > ctrl_share(c)) begin
         shared_used = shared_used + CountWidth'(ctrl_out_i[c]) - CountWidth'(ctrl_share(c));
       end
-      port_used = port_used + ((32'(ctrl_out_i[c]) > ctrl_hold(c)) ?
-          CountWidth'(ctrl_out_i[c]) : CountWidth'(ctrl_hold(c)));
+      port_used = port_used + ((32'(ctrl_out_i[c]) > ctrl_hold(c)) ? CountWidth'(ctrl_out_i[c]) :
+                               CountWidth'(ctrl_hold(c)));
     end
   end
 
-  assign shared_room = 32'(shared_used) < BulkLimit;
-  assign port_room   = 32'(port_used) < PortLimit;
+  // The counts are compared a cycle late, because their sums would otherwise
+  // lead into the pick. A grant of the last cycle is not in them yet, so each
+  // limit is taken one lower after a grant.
+  logic shared_below_q;
+  logic shared_below2_q;
+  logic port_below_q;
+  logic port_below2_q;
+  logic granted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shared_below_q  <= 1'b1;
+      shared_below2_q <= 1'b1;
+      port_below_q    <= 1'b1;
+      port_below2_q   <= 1'b1;
+      granted_q       <= 1'b0;
+    end else begin
+      shared_below_q  <= 32'(shared_used) < BulkLimit;
+      shared_below2_q <= 32'(shared_used) + 1 < BulkLimit;
+      port_below_q    <= 32'(port_used) < PortLimit;
+      port_below2_q   <= 32'(port_used) + 1 < PortLimit;
+      granted_q       <= grant_ctrl_o || grant_bulk_o;
+    end
+  end
+
+  assign shared_room = granted_q ? shared_below2_q : shared_below_q;
+  assign port_room   = granted_q ? port_below2_q : port_below_q;
 
   // Ring space and caps for control IDs, a free ID and caps for bulk. A scan
   // that has reached its own cap issues only the bursts it borrows.

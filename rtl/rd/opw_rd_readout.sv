@@ -11,7 +11,7 @@ module opw_rd_readout
     parameter  int unsigned NumSlots      = opw_rd_pkg::RdNumSlots,
     parameter  int unsigned RobBeats      = 1024,
     parameter  int unsigned ScanStreams   = opw_rd_pkg::RdScanStreams,
-    parameter  int unsigned ScanDepth     = 20,
+    parameter  int unsigned ScanDepth     = opw_rd_pkg::RdGatherCap,
     parameter  int unsigned RefillDepth   = 20,
     parameter  int unsigned ListDepth     = 4,
     parameter  int unsigned RspDepth      = opw_rd_pkg::RdRspDepth,

@@ -52,7 +52,7 @@ module opw_rd_track
     output logic       [   NumBulk-1:0]      bulk_ready_o,
     output logic                             scan_grant_o,
     input  logic                             gather_i,
-    input  logic       [               1:0]  refill_wait_i,
+    input  logic       [           1:0]      refill_wait_i,
     // job bursts on the port or in the reorder buffer
     input  logic                             chain_end_i,
     input  job_id_t                          chain_end_job_i,
