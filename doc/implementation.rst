@@ -892,7 +892,7 @@ when the count of the job is 0 (``job_busy_o``).
 The test ``test_rd_chain_bursts`` of the rd unit testbench runs 120 chain
 bursts at 300 to 400 cycles of random latency beside two refill clients. The
 memory model counts the bursts in flight and fails the test above 21 chain
-bursts or above 36 bulk and shared chain bursts. It reached 21 chain bursts,
+bursts or, while no gather runs, above 36 bulk and shared chain bursts. It reached 21 chain bursts,
 and a packet fetch issued under that load reached ARVALID in 2 cycles. An error
 response on one chain beat reaches the client with the beat and reports no job
 error, and a kill with 12 chain bursts on the port drops every later beat and

@@ -873,7 +873,12 @@ module tb_opw_rd;
       if (ctrl_worst[c] > 600) fail($sformatf("client %0d waited %0d cycles", c, ctrl_worst[c]));
     end
 
-    // The consumer resumes: the refill gets its IDs back and the gather ends
+    // The refill moves on the bulk IDs that the gather never holds
+    t0 = cycle;
+    while (bulk_done[0] == 0 && cycle - t0 < 20000) @(posedge clk);
+    if (bulk_done[0] == 0) fail("refill blocked by the stalled gather");
+
+    // The consumer resumes and the gather ends
     col_hold = 1'b0;
     wait_idle(100000);
     while (scan_done_seen == done_prior) @(posedge clk);
