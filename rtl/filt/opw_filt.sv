@@ -48,7 +48,7 @@ module opw_filt
   logic       [MaxPredicates-1:0] pred_mask_valid;
   logic       [MaxPredicates-1:0] pred_mask_ready;
   logic       [MaxPredicates-1:0] row_we;
-  const_row_t                     row_wdata;
+  logic       [      InSlots-1:0] row_slots;
   logic       [MaxPredicates-1:0] word_we;
   logic       [PredWordWidth-1:0] word_waddr;
   word_t                          word_wdata;
@@ -96,7 +96,7 @@ module opw_filt
       .pred_mask_valid_i(pred_mask_valid),
       .pred_mask_ready_o(pred_mask_ready),
       .row_we_o         (row_we),
-      .row_wdata_o      (row_wdata),
+      .row_slots_o      (row_slots),
       .word_we_o        (word_we),
       .word_waddr_o     (word_waddr),
       .word_wdata_o     (word_wdata),
@@ -122,7 +122,8 @@ module opw_filt
         .mask_valid_o(pred_mask_valid[p]),
         .mask_ready_i(pred_mask_ready[p]),
         .row_we_i    (row_we[p]),
-        .row_wdata_i (row_wdata),
+        .row_slots_i (row_slots),
+        .row_wdata_i (word_wdata),
         .word_we_i   (word_we[p]),
         .word_waddr_i(word_waddr),
         .word_wdata_i(word_wdata),

@@ -17,7 +17,8 @@ module opw_filt_eval
     output logic                           mask_valid_o,
     input  logic                           mask_ready_i,
     input  logic                           row_we_i,
-    input  const_row_t                     row_wdata_i,
+    input  logic       [  InSlots-1:0]     row_slots_i,
+    input  word_t                          row_wdata_i,
     input  logic                           word_we_i,
     input  logic       [PredWordWidth-1:0] word_waddr_i,
     input  word_t                          word_wdata_i,
@@ -49,12 +50,14 @@ module opw_filt_eval
   // Constants
   // ===========================================================================
 
-  // The short constants do not change during a pass, so every search step
-  // reads them directly instead of carrying a copy down the pipeline
+  // One load word can fill several slots, because a compare keeps a copy of
+  // its constant next to every lane comparator
   const_row_t row_q;
 
   always_ff @(posedge clk_i) begin
-    if (row_we_i) row_q <= row_wdata_i;
+    for (int slot = 0; slot < InSlots; slot++) begin
+      if (row_we_i && row_slots_i[slot]) row_q[slot] <= row_wdata_i;
+    end
   end
 
   logic                     word_re;
@@ -98,6 +101,7 @@ module opw_filt_eval
   // ===========================================================================
 
   logic                           head_long;
+  logic                           is_in;
   logic [                    6:0] rows_q;
   logic [                    6:0] tile_rows;
   logic [$clog2(MaskDepth+1)-1:0] mask_count;
@@ -107,6 +111,7 @@ module opw_filt_eval
   logic                           mask_push;
 
   assign head_long = (pred_q.chunks != 4'd1);
+  assign is_in     = (pred_q.op == OpIn);
   assign tile_rows = rows_q + head.count;
   assign credit_ok = 32'(mask_count) + 32'(tiles_open_q) < MaskDepth;
 
@@ -134,12 +139,15 @@ module opw_filt_eval
   logic   [4:0] group_offset_q;
   logic   [5:0] long_offset;
   logic   [3:0] lane_shift;
+  logic         gang_beat;
   word_t        long_window;
   lanes_t       window_lanes;
 
-  // A group of short values and a chunk of a long value are each one shift
-  // of under 16 bytes a lane
-  assign lane_shift = head_long ? long_offset[3:0] : group_offset_q[3:0];
+  // A compare on a long beat that holds one value takes the value whole, from
+  // byte 0, so its lanes need no shift. An IN or RANGE needs more constants
+  // than a lane has comparators and goes value by value below.
+  assign gang_beat  = head_long && !is_in && (pred_q.op != OpRange) && (head.count == 7'd1);
+  assign lane_shift = (head_long && !gang_beat) ? long_offset[3:0] : group_offset_q[3:0];
 
   always_comb begin
     for (int i = 0; i < FiltLanes; i++) begin
@@ -150,12 +158,15 @@ module opw_filt_eval
   assign long_window = window_lanes[long_offset[5:4]];
 
   // ===========================================================================
-  // Short issue: four values a cycle
+  // Issue: four short values, or one long value, a cycle
   // ===========================================================================
 
   logic [          3:0] group_q;
   logic                 last_group;
   logic                 short_issue;
+  logic                 gang_issue;
+  logic                 issue;
+  logic                 issue_last;
   logic                 empty_beat;
   logic                 long_busy;
   logic [FiltLanes-1:0] issue_lanes;
@@ -167,10 +178,16 @@ module opw_filt_eval
   assign empty_beat = head_valid && (head.count == '0);
   assign short_issue = head_valid && !empty_beat && !head_long && !long_busy &&
       (!(last_group && head.tile_last) || credit_ok);
-  assign head_pop = (short_issue && last_group) || empty_beat || long_pop;
+
+  assign gang_issue = head_valid && gang_beat && !long_busy && (!head.tile_last || credit_ok);
+
+  assign issue = short_issue || gang_issue;
+  assign issue_last = gang_beat || last_group;
+  assign head_pop = (issue && issue_last) || empty_beat || long_pop;
 
   always_comb begin
     for (int i = 0; i < FiltLanes; i++) issue_lanes[i] = (group_first + 7'(i) < head.count);
+    if (gang_beat) issue_lanes = 4'b0001;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -187,7 +204,7 @@ module opw_filt_eval
   end
 
   // ===========================================================================
-  // Search pipeline
+  // Compare stage
   // ===========================================================================
 
   typedef struct packed {
@@ -196,7 +213,135 @@ module opw_filt_eval
     logic [5:0]           base;
     logic                 tile_end;
     logic [6:0]           rows;
+    logic                 gang;
   } tag_t;
+
+  typedef struct packed {
+    logic found;
+    logic lt0;
+    logic eq0;
+    logic lt1;
+    logic eq1;
+  } match_t;
+
+  logic   s1_valid_q;
+  tag_t   s1_tag_q;
+  lanes_t s1_raw_q;
+  lanes_t s1_odd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s1_valid_q <= 1'b0;
+    else s1_valid_q <= issue && !flush_i;
+  end
+
+  // Stage data is taken every cycle and used only behind its valid flag,
+  // which keeps the issue decision off a wide enable
+  always_ff @(posedge clk_i) begin
+    s1_raw_q <= window_lanes;
+    for (int i = 0; i < FiltLanes; i++) s1_odd_q[i] <= head.lanes[i][64+:64];
+    s1_tag_q <= '{
+        nulls: 4'(head.nulls >> group_first),
+        lanes: issue_lanes,
+        base: 6'(rows_q + group_first),
+        tile_end: issue_last && head.tile_last,
+        rows: tile_rows,
+        gang: gang_beat
+    };
+  end
+
+  // Every lane compares its value with all sixteen slots for IN, because a
+  // search that picks slots per lane costs more in selects than the compares
+  // it saves. The two ordered compares of lane i read slots 2i and 2i+1, which
+  // hold c0 and c1 of a short compare, or chunks 2i and 2i+1 of a long one.
+  lanes_t                 s1_value;
+  lanes_t                 s1_second;
+  match_t [FiltLanes-1:0] s1_match;
+
+  always_comb begin
+    for (int i = 0; i < FiltLanes; i++) begin
+      word_t first_const;
+      word_t second_const;
+      s1_value[i]  = normalize(s1_raw_q[i], pred_q.kind, pred_q.width);
+      s1_second[i] = s1_tag_q.gang ? byte_swap(s1_odd_q[i]) : s1_value[i];
+      first_const  = byte_swap(row_q[2*i]);
+      second_const = byte_swap(row_q[2*i+1]);
+
+      s1_match[i].found = 1'b0;
+      for (int slot = 0; slot < InSlots; slot++) begin
+        if (5'(slot) < pred_q.count && s1_value[i] == byte_swap(row_q[slot])) begin
+          s1_match[i].found = 1'b1;
+        end
+      end
+      s1_match[i].lt0 = s1_value[i] < first_const;
+      s1_match[i].eq0 = s1_value[i] == first_const;
+      s1_match[i].lt1 = s1_second[i] < second_const;
+      s1_match[i].eq1 = s1_second[i] == second_const;
+    end
+  end
+
+  logic                   s2_valid_q;
+  tag_t                   s2_tag_q;
+  match_t [FiltLanes-1:0] s2_match_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s2_valid_q <= 1'b0;
+    else s2_valid_q <= s1_valid_q && !flush_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    s2_tag_q   <= s1_tag_q;
+    s2_match_q <= s1_match;
+  end
+
+  // ===========================================================================
+  // Short and whole-value results
+  // ===========================================================================
+
+  logic                 gang_lt;
+  logic                 gang_eq;
+  logic [FiltLanes-1:0] short_bits;
+
+  // Lane 0 holds the first bytes of a long value. Slots past the last chunk
+  // of the constant keep older words, so those chunks count as equal.
+  always_comb begin
+    gang_lt = 1'b0;
+    gang_eq = 1'b1;
+    for (int i = FiltLanes - 1; i >= 0; i--) begin
+      logic first_lt;
+      logic first_eq;
+      logic second_lt;
+      logic second_eq;
+      logic lane_lt;
+      logic lane_eq;
+      first_lt  = s2_match_q[i].lt0 && (4'(2 * i) < pred_q.chunks);
+      first_eq  = s2_match_q[i].eq0 || (4'(2 * i) >= pred_q.chunks);
+      second_lt = s2_match_q[i].lt1 && (4'(2 * i + 1) < pred_q.chunks);
+      second_eq = s2_match_q[i].eq1 || (4'(2 * i + 1) >= pred_q.chunks);
+      lane_lt   = first_lt || (first_eq && second_lt);
+      lane_eq   = first_eq && second_eq;
+      gang_lt   = lane_lt || (lane_eq && gang_lt);
+      gang_eq   = lane_eq && gang_eq;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < FiltLanes; i++) begin
+      logic hit;
+      if (s2_tag_q.gang) begin
+        hit = op_result(pred_q.op, gang_lt, gang_eq, 1'b0, 1'b0);
+      end else if (is_in) begin
+        hit = s2_match_q[i].found;
+      end else begin
+        hit = op_result(pred_q.op, s2_match_q[i].lt0, s2_match_q[i].eq0, s2_match_q[i].lt1,
+                        s2_match_q[i].eq1);
+      end
+      short_bits[i] = (hit ^ pred_q.negate) && !s2_tag_q.nulls[i];
+    end
+  end
+
+  // ===========================================================================
+  // Long values: one value and 8 bytes a cycle
+  // ===========================================================================
 
   typedef struct packed {
     logic [3:0] pos;
@@ -206,171 +351,6 @@ module opw_filt_eval
     logic       lt1;
     logic       eq1;
   } search_t;
-
-  logic   s1_valid_q;
-  tag_t   s1_tag_q;
-  lanes_t s1_raw_q;
-  logic   is_in;
-
-  assign is_in = (pred_q.op == OpIn);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) s1_valid_q <= 1'b0;
-    else s1_valid_q <= short_issue && !flush_i;
-  end
-
-  // Stage data is taken every cycle and used only behind its valid flag,
-  // which keeps the issue decision off a wide enable
-  always_ff @(posedge clk_i) begin
-    s1_raw_q <= window_lanes;
-    s1_tag_q <= '{
-        nulls: 4'(head.nulls >> group_first),
-        lanes: issue_lanes,
-        base: 6'(rows_q + group_first),
-        tile_end: last_group && head.tile_last,
-        rows: tile_rows
-    };
-  end
-
-  // One search step of every lane against the slot its position selects.
-  // Probes past the end of an IN list read as above every value.
-  function automatic search_t step(search_t state, word_t value, word_t constant, logic [3:0] probe,
-                                   logic [3:0] stride, logic [4:0] count, logic in_op, logic keep);
-    search_t result;
-    logic    lt;
-    logic    eq;
-    logic    in_list;
-    result  = state;
-    in_list = !in_op || (5'(probe) < count);
-    lt      = !in_list || (value < byte_swap(constant));
-    eq      = in_list && (value == byte_swap(constant));
-    if (in_op && !lt && !eq) result.pos = state.pos + stride;
-    if (eq) result.found = 1'b1;
-    if (keep) begin
-      result.lt1 = lt;
-      result.eq1 = eq;
-    end
-    return result;
-  endfunction
-
-  // Stage 1: normalize and compare with slot 7
-  lanes_t                  s1_value;
-  search_t [FiltLanes-1:0] s1_next;
-
-  always_comb begin
-    for (int i = 0; i < FiltLanes; i++) begin
-      s1_value[i] = normalize(s1_raw_q[i], pred_q.kind, pred_q.width);
-      s1_next[i] =
-          step('0, s1_value[i], row_q[FirstProbe], FirstProbe, 4'd8, pred_q.count, is_in, 1'b1);
-      s1_next[i].lt0 = s1_next[i].lt1;
-      s1_next[i].eq0 = s1_next[i].eq1;
-    end
-  end
-
-  // Stages 2 to 4 narrow the position by 4, 2 and 1 slots
-  logic                    s2_valid_q;
-  tag_t                    s2_tag_q;
-  lanes_t                  s2_value_q;
-  search_t [FiltLanes-1:0] s2_state_q;
-  logic                    s3_valid_q;
-  tag_t                    s3_tag_q;
-  lanes_t                  s3_value_q;
-  search_t [FiltLanes-1:0] s3_state_q;
-  logic                    s4_valid_q;
-  tag_t                    s4_tag_q;
-  lanes_t                  s4_value_q;
-  search_t [FiltLanes-1:0] s4_state_q;
-  search_t [FiltLanes-1:0] s2_next;
-  search_t [FiltLanes-1:0] s3_next;
-  search_t [FiltLanes-1:0] s4_next;
-
-  always_comb begin
-    for (int i = 0; i < FiltLanes; i++) begin
-      logic [3:0] probe2;
-      logic [3:0] probe3;
-      logic [3:0] probe4;
-      probe2 = {s2_state_q[i].pos[3], 3'b011};
-      probe3 = {s3_state_q[i].pos[3:2], 2'b01};
-      probe4 = {s4_state_q[i].pos[3:1], 1'b0};
-      s2_next[i] = step(
-        s2_state_q[i],
-        s2_value_q[i],
-        s2_state_q[i].pos[3] ? row_q[11] : row_q[3],
-        probe2,
-        4'd4,
-        pred_q.count,
-        is_in,
-        1'b1
-      );
-      s3_next[i] = step(
-        s3_state_q[i],
-        s3_value_q[i],
-        row_q[4*s3_state_q[i].pos[3:2]+1],
-        probe3,
-        4'd2,
-        pred_q.count,
-        is_in,
-        1'b0
-      );
-      s4_next[i] = step(
-        s4_state_q[i],
-        s4_value_q[i],
-        row_q[2*s4_state_q[i].pos[3:1]],
-        probe4,
-        4'd1,
-        pred_q.count,
-        is_in,
-        1'b0
-      );
-
-      // Slot 15 is never probed, so a full list compares it on its own
-      if (pred_q.count == 5'd16 && s4_value_q[i] == byte_swap(row_q[15])) begin
-        s4_next[i].found = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-      s3_valid_q <= 1'b0;
-      s4_valid_q <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_valid_q && !flush_i;
-      s3_valid_q <= s2_valid_q && !flush_i;
-      s4_valid_q <= s3_valid_q && !flush_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s2_tag_q   <= s1_tag_q;
-    s2_value_q <= s1_value;
-    s2_state_q <= s1_next;
-    s3_tag_q   <= s2_tag_q;
-    s3_value_q <= s2_value_q;
-    s3_state_q <= s2_next;
-    s4_tag_q   <= s3_tag_q;
-    s4_value_q <= s3_value_q;
-    s4_state_q <= s3_next;
-  end
-
-  logic [FiltLanes-1:0] short_bits;
-
-  always_comb begin
-    for (int i = 0; i < FiltLanes; i++) begin
-      logic hit;
-      if (is_in) hit = s4_next[i].found;
-      else begin
-        hit = op_result(pred_q.op, s4_state_q[i].lt0, s4_state_q[i].eq0, s4_state_q[i].lt1,
-                        s4_state_q[i].eq1);
-      end
-      short_bits[i] = (hit ^ pred_q.negate) && !s4_tag_q.nulls[i];
-    end
-  end
-
-  // ===========================================================================
-  // Long values: one value and 8 bytes a cycle
-  // ===========================================================================
 
   typedef enum logic [1:0] {
     LIdle,
@@ -406,8 +386,8 @@ module opw_filt_eval
   // A new beat starts its first value in the cycle it is seen, so the
   // current value comes from the head until the first step
   assign long_busy = (long_state_q != LIdle);
-  assign long_first = head_valid && !empty_beat && head_long && !long_busy &&
-      !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q;
+  assign long_first = head_valid && !empty_beat && head_long && !gang_beat && !long_busy &&
+      !s1_valid_q && !s2_valid_q;
   assign starting = long_first || (long_state_q == LStart);
   assign cur_value = long_first ? '0 : value_q;
   assign cur_offset = long_first ? '0 : value_offset_q;
@@ -576,7 +556,7 @@ module opw_filt_eval
   logic [ TileRows-1:0] mask_q;
   logic [ TileRows-1:0] mask_next;
 
-  assign tile_reserve = (short_issue && last_group && head.tile_last) ||
+  assign tile_reserve = (issue && issue_last && head.tile_last) ||
       (starting && long_can_start && long_last && head.tile_last);
 
   // The last result of a tile goes to the mask queue with the bits before it
@@ -593,17 +573,17 @@ module opw_filt_eval
       res_tile_end_q <= 1'b0;
       mask_q         <= '0;
     end else begin
-      res_valid_q    <= s4_valid_q || long_emit;
-      res_tile_end_q <= s4_valid_q ? s4_tag_q.tile_end : (long_emit && long_tile_end);
+      res_valid_q    <= s2_valid_q || long_emit;
+      res_tile_end_q <= s2_valid_q ? s2_tag_q.tile_end : (long_emit && long_tile_end);
       if (res_valid_q) mask_q <= res_tile_end_q ? '0 : mask_next;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s4_valid_q) begin
-      res_bits_q <= short_bits & s4_tag_q.lanes;
-      res_base_q <= s4_tag_q.base;
-      res_rows_q <= s4_tag_q.rows;
+    if (s2_valid_q) begin
+      res_bits_q <= short_bits & s2_tag_q.lanes;
+      res_base_q <= s2_tag_q.base;
+      res_rows_q <= s2_tag_q.rows;
     end else if (long_emit) begin
       res_bits_q <= {3'b000, long_result && !long_is_null};
       res_base_q <= 6'(rows_q + 7'(cur_value));
@@ -648,13 +628,16 @@ module opw_filt_eval
   assert property (@(posedge clk_i) disable iff (!rst_ni) empty_beat |-> rows_q == '0);
 
   one_path_at_a_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(s4_valid_q && long_emit));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(s2_valid_q && long_emit));
 
   predicate_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> pred_q == pred_i);
 
   group_in_lane :
   assert property (@(posedge clk_i) disable iff (!rst_ni) short_issue |-> group_offset_q < 5'd16);
+
+  whole_value_from_byte_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gang_issue |-> lane_shift == '0);
 
   no_load_read_in_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(load_re_i && word_re));

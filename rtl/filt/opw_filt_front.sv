@@ -46,7 +46,7 @@ module opw_filt_front
     input  logic         [MaxPredicates-1:0] pred_mask_valid_i,
     output logic         [MaxPredicates-1:0] pred_mask_ready_o,
     output logic         [MaxPredicates-1:0] row_we_o,
-    output const_row_t                       row_wdata_o,
+    output logic         [      InSlots-1:0] row_slots_o,
     output logic         [MaxPredicates-1:0] word_we_o,
     output logic         [PredWordWidth-1:0] word_waddr_o,
     output word_t                            word_wdata_o,
@@ -86,6 +86,7 @@ module opw_filt_front
   logic      [MaxPredicates-1:0]                    present;
   logic      [   MaxColumns-1:0][MaxPredicates-1:0] column_preds;
   logic      [   MaxColumns-1:0][              3:0] column_layout;
+  logic      [   MaxColumns-1:0][              6:0] column_width;
 
   assign cmd_ready_o = ready_q && (state_q == SIdle);
   assign cmd_take    = cmd_valid_i && cmd_ready_o;
@@ -102,6 +103,7 @@ module opw_filt_front
       present       <= '0;
       column_preds  <= '0;
       column_layout <= '0;
+      column_width  <= '0;
     end else begin
       present      <= '0;
       column_preds <= '0;
@@ -109,6 +111,7 @@ module opw_filt_front
         logic [7:0] width;
         width            = cmd_q.col[cmd_q.table_sel][c].width;
         column_layout[c] <= (width <= 8'd8) ? width[3:0] : 4'd0;
+        column_width[c]  <= width[6:0];
       end
       for (int p = 0; p < MaxPredicates; p++) begin
         if ((4'(p) < cmd_q.num_predicates) && (pred[p].table_sel == cmd_q.table_sel)) begin
@@ -211,7 +214,7 @@ module opw_filt_front
   logic       [  PredIdWidth-1:0] load_read_pred_q;
   logic                           row_we;
   logic       [  PredIdWidth-1:0] row_waddr;
-  const_row_t                     row_wdata;
+  logic       [      InSlots-1:0] row_slots;
 
   opw_filt_load u_load (
       .clk_i         (clk_i),
@@ -237,7 +240,7 @@ module opw_filt_front
       .word_rdata_i  (load_word_rdata),
       .row_we_o      (row_we),
       .row_waddr_o   (row_waddr),
-      .row_wdata_o   (row_wdata)
+      .row_slots_o   (row_slots)
   );
 
   // ===========================================================================
@@ -267,13 +270,26 @@ module opw_filt_front
   // ===========================================================================
 
   eval_beat_t eval_beat;
+  beat_t      eval_data;
+  logic [6:0] value_width;
   logic       tile_fire;
   logic       mask_ready;
   logic       pack_ready;
 
+  // A long value alone in its beat is compared whole, so the bytes after it
+  // are cleared here once rather than in every evaluator
+  assign value_width = column_width[col_i.column[2:0]];
+
+  always_comb begin
+    eval_data = col_i.data;
+    if (value_width > 7'd8 && col_i.count == 7'd1) begin
+      for (int b = 0; b < 64; b++) if (7'(b) >= value_width) eval_data[8*b+:8] = '0;
+    end
+  end
+
   // Values are placed lane by lane once here rather than in every evaluator
   assign eval_beat = '{
-          lanes: lane_major(col_i.data, column_layout[col_i.column[2:0]]),
+          lanes: lane_major(eval_data, column_layout[col_i.column[2:0]]),
           nulls: col_i.nulls,
           count: col_i.count,
           tile_last: col_i.tile_last,
@@ -293,7 +309,7 @@ module opw_filt_front
   assign flush_o      = flush;
   assign pred_o       = pred;
   assign eval_beat_o  = eval_beat;
-  assign row_wdata_o  = row_wdata;
+  assign row_slots_o  = row_slots;
   assign word_waddr_o = load_word_waddr[PredWordWidth-1:0];
   assign word_wdata_o = load_word_wdata;
   assign load_raddr_o = load_word_raddr[PredWordWidth-1:0];

@@ -32,7 +32,7 @@ module opw_filt_load
     input  word_t                            word_rdata_i,
     output logic                             row_we_o,
     output logic         [  PredIdWidth-1:0] row_waddr_o,
-    output const_row_t                       row_wdata_o
+    output logic         [      InSlots-1:0] row_slots_o
 );
 
   typedef enum logic [3:0] {
@@ -80,7 +80,6 @@ module opw_filt_load
   logic         [              2:0] chunk_q;
   logic         [              6:0] word_q;
   logic         [              6:0] rem_q;
-  const_row_t                       row_q;
 
   // Sort check, one cycle behind the walk
   logic                             check_q;
@@ -101,7 +100,7 @@ module opw_filt_load
   logic                             word_valid;
   word_t                            word;
   logic         [              3:0] word_bytes;
-  logic         [              3:0] row_slot;
+  logic         [      InSlots-1:0] row_slots;
   pred_op_e                         op;
 
   assign busy_o = (state_q != SIdle);
@@ -169,10 +168,15 @@ module opw_filt_load
 
   assign rd_rsp_ready_o = rsp_take;
 
+  // Short constants and the chunks of a long compare also go to the row
   always_comb begin
-    if (op == OpIn) row_slot = const_q;
-    else if (op == OpRange && const_q == 4'd1) row_slot = SecondProbe;
-    else row_slot = FirstProbe;
+    row_slots = '0;
+    if (chunks == 4'd1) begin
+      if (op == OpIn) row_slots = InSlots'(1) << const_q;
+      else row_slots = (const_q == 4'd0) ? EvenSlots : OddSlots;
+    end else if (op != OpIn && op != OpRange) begin
+      row_slots = InSlots'(1) << chunk_q;
+    end
   end
 
   assign word_we_o    = word_valid;
@@ -181,13 +185,9 @@ module opw_filt_load
   assign word_re_o    = word_valid && (op == OpIn) && (const_q != '0);
   assign word_raddr_o = {pred_q, word_q - 7'(chunks)};
 
-  assign row_we_o     = (state_q == SNext) && !mem_err_q && !sort_err_q && (chunks == 4'd1);
+  assign row_we_o     = word_valid && (row_slots != '0);
   assign row_waddr_o  = pred_q;
-  assign row_wdata_o  = row_q;
-
-  always_ff @(posedge clk_i) begin
-    if (word_valid) row_q[row_slot] <= word_wdata_o;
-  end
+  assign row_slots_o  = row_slots;
 
   // ===========================================================================
   // Sequence

@@ -31,10 +31,14 @@ package opw_filt_pkg;
   localparam int unsigned BeatDepth = 8;
   localparam int unsigned RecordDepth = 32;
 
-  // Slots of the short-constant row read by the first two search steps.
-  // A compare keeps c0 in the first and a RANGE keeps c1 in the second.
+  // First constant probed by the chunk search of a long IN
   localparam logic [3:0] FirstProbe = 4'd7;
-  localparam logic [3:0] SecondProbe = 4'd3;
+
+  // Row slots written by one load word. Lane i compares with slots 2i and
+  // 2i+1, so c0 of a short compare goes to every even slot and c1 to every
+  // odd slot below 8.
+  localparam logic [InSlots-1:0] EvenSlots = 16'h0055;
+  localparam logic [InSlots-1:0] OddSlots = 16'h00AA;
 
   /* verilator lint_on UNUSEDPARAM */
 
@@ -141,7 +145,8 @@ package opw_filt_pkg;
   endfunction
 
   // Normalized value of a column value of up to 8 bytes, first memcmp byte in
-  // the top byte and zero below the width. The raw value is little-endian.
+  // the top byte and zero below the width. The raw value is little-endian. A
+  // chunk of a longer string keeps all 8 bytes.
   // Numbers are placed at the top first, so that integers and both float
   // formats share one sign bit, one zero and one NaN check.
   function automatic word_t normalize(word_t raw, logic [2:0] kind, logic [6:0] width);
@@ -149,7 +154,7 @@ package opw_filt_pkg;
     word_t top;
     logic  single;
     logic  nan;
-    value = raw & low_bytes(width[3:0]);
+    value = raw & low_bytes((width > 7'd8) ? 4'd8 : width[3:0]);
     if (kind == 3'd4) return byte_swap(value);
 
     unique case (width)

@@ -145,6 +145,7 @@ module tb_filt;
     int      out_stall;
     int      rd_stall;
     int      null_percent;
+    bit      shared_prefix;
   } pass_t;
 
   pred_desc_t   preds    [8];
@@ -373,6 +374,13 @@ module tb_filt;
         byte unsigned bytes[$];
         c = p.col[p.table_sel][k];
         fill_value(c.kind, c.width, bytes);
+        // Strings that agree up to a random length, so that every chunk of
+        // a long compare gets to decide
+        if (p.shared_prefix && c.kind == 4) begin
+          int agree;
+          agree = $urandom % (c.width + 1);
+          for (int b = 0; b < agree; b++) bytes[b] = 8'h41 + 8'(b % 3);
+        end
         values[k].push_back(bytes);
         nulls[k].push_back(c.has_nulls && ($urandom % 100 < p.null_percent));
       end
@@ -494,6 +502,7 @@ module tb_filt;
     p.out_stall      = 10;
     p.rd_stall       = 20;
     p.null_percent   = 15;
+    p.shared_prefix  = 1'b0;
     return p;
   endfunction
 
@@ -847,6 +856,24 @@ module tb_filt;
     end
   endfunction
 
+  // Long strings with shared prefixes of every length, against each operator
+  function automatic void add_long_prefixes();
+    int widths[9] = '{9, 16, 24, 33, 40, 47, 56, 63, 64};
+    foreach (widths[w]) begin
+      for (int op = 0; op < 7; op++) begin
+        pass_t p;
+        p                = base_pass(200);
+        p.num_columns[0] = 2;
+        p.col[0][1]      = plain_column(4, widths[w], 1'b1);
+        p.shared_prefix  = 1'b1;
+        p.num_predicates = 1;
+        clear_preds();
+        set_pred(0, 1, 4, op, 1'($urandom % 2), 1 + $urandom % 16);
+        add($sformatf("long_prefix_op%0d_width%0d", op, widths[w]), p);
+      end
+    end
+  endfunction
+
   function automatic void add_tree_shapes();
     for (int n = 1; n <= 8; n++) begin
       for (int trial = 0; trial < 3; trial++) begin
@@ -1054,6 +1081,7 @@ module tb_filt;
     add_single("float64_eq", 3, 8, 0, 1'b0, 1, 400);
     add_single("string64_in16", 4, 64, 6, 1'b0, 16, 200);
     add_single("uint8_in16", 0, 1, 6, 1'b0, 16, 500);
+    add_long_prefixes();
 
     // Everything kept, everything dropped
     p                = base_pass(300);
