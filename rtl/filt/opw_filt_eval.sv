@@ -355,7 +355,8 @@ module opw_filt_eval
   typedef enum logic [1:0] {
     LIdle,
     LStart,
-    LCompare
+    LCompare,
+    LPop
   } long_state_e;
 
   long_state_e       long_state_q;
@@ -473,7 +474,7 @@ module opw_filt_eval
   // The last value of a tile waits for a mask slot before it starts
   assign long_can_start = !(long_last && head.tile_last) || credit_ok;
   assign long_emit      = long_done && (!starting || long_can_start);
-  assign long_pop       = long_emit && long_last;
+  assign long_pop       = (long_state_q == LPop);
   assign word_re        = next_read && (!starting || long_can_start);
   assign word_raddr     = 7'(next_probe) * 7'(pred_q.chunks) + 7'(next_chunk);
 
@@ -510,6 +511,8 @@ module opw_filt_eval
           end
         end
 
+        LPop: long_state_q <= LIdle;
+
         default: begin
           if (next_read) begin
             probe_q   <= next_probe;
@@ -530,7 +533,7 @@ module opw_filt_eval
           value_offset_q <= cur_offset + 6'(pred_q.width);
           long_state_q   <= LStart;
         end else begin
-          long_state_q <= LIdle;
+          long_state_q <= LPop;
         end
       end
     end
