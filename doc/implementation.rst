@@ -363,9 +363,8 @@ opw_part_dispatch         16,589    none                         +577.1 ps    sy
 opw_part_align            7,112     none                         +288.7 ps    synth-unit
 opw_part_port             9,604     none                         +604.2 ps    synth-unit
 opw_part_out              12,295    12                           +489.5 ps    synth-unit
-opw_filt_front            35,905    12                           +283.3 ps    synth-unit, before the long-value
-                                                                              lane layout
-opw_filt_eval             24,455    19                           +368.8 ps    synth-unit (one of eight)
+opw_filt_front            32,275    12                           +59.8 ps     synth-unit
+opw_filt_eval             23,534    19                           +252.8 ps    synth-unit (one of eight)
 opw_filt_beats            458       16                           +688.4 ps    synth-unit (inside every
                                                                               evaluator), before the long-value
                                                                               lane layout
@@ -1071,75 +1070,79 @@ to 22,135 cells against 25,266 before.
 5.7 Filter
 ----------
 
-The filter comes to about 231,500 cells, against the 20,000 cells that the
-architecture sets for it. The front end has 35,905 cells and each of the eight
-evaluators 24,455 (``make synth-unit UNIT=opw_filt_front`` and
+The filter comes to about 220,500 cells, against the 90,000 cells that the
+architecture sets for it. The front end has 32,275 cells and each of the eight
+evaluators 23,534 (``make synth-unit UNIT=opw_filt_front`` and
 ``UNIT=opw_filt_eval``). Before the changes below the filter came to about
-301,600 cells, with 32,126 cells in the front end and 33,681 in each
-evaluator. The front end and the beat queue were synthesized before the
-long-value chunks moved onto the lane shifters, and the total takes the front
-end from that run.
+231,500 cells, with 35,905 cells in the front end and 24,455 in each
+evaluator. Both units meet setup, and the figures of the runs are listed in
+the table below.
+
+================  ==========  ===========  ======================
+Unit              Cells       Macros       Setup slack (WC)
+================  ==========  ===========  ======================
+opw_filt_front    32,275      12           +59.8 ps
+opw_filt_eval     23,534      19           +252.8 ps
+opw_filt          not run     \-           \-
+================  ==========  ===========  ======================
+
+The whole filter was not synthesized as one unit (``make synth-unit
+UNIT=opw_filt``), because the machine had no memory to spare for a run of
+about 220,000 cells while the changes were made. Its cell count above is the
+sum of the unit runs.
 
 The front end places the values of every evaluated beat lane by lane, once for
 all predicates, from the width held for the beat's column. Value 4g+i of a
 beat of values up to 8 bytes goes to byte g times the width of lane i, and a
 lane holds 23 bytes. A beat of longer values has beat bytes 16i to 16i+22 in
 lane i. An evaluator therefore takes a group of four values, or one 8-byte
-chunk of a long value, with one shift of less than 16 bytes a lane, where it
-had a 64-position window over the whole beat and a width select. The
-normalization is not shared by the predicates of a column, because the kind is
-set per predicate. It now places a number at the top of the word first, so
-that integers and both float formats share one sign, zero and NaN path.
+chunk of a long value, with one shift of less than 16 bytes a lane. Each
+evaluator keeps its own beat queue in register-file macros, because up to
+eight columns are evaluated at the same time and every evaluator works
+through its beats at its own rate.
 
-Each evaluator still queues its own beats, because up to eight columns are
-evaluated at once and every evaluator works through its beats at its own rate.
-A queue shared by all evaluators needs a read a cycle for each of them. An
-earlier rework with one ring and two reads came to about 262,900 cells, but
-its front end failed setup by 555.7 ps on the second read grant, so it was not
-taken. The head beat is now read in place from the queue RAM, which holds its
-output until the next read, and only the counts and tile ends are kept in
-flops. The two-entry flop stage of 1,168 flops behind the RAM is gone. A beat
-that arrives at an empty queue reaches the head one cycle later than before.
-The cycle is won back at the end of a tile, because the last result of a tile
-goes to the mask queue in the same cycle and the front end hands a tile mask
-straight to the record packer when none is queued ahead of it. The predicate
-is registered in the evaluator, which removed the setup failure from the
-predicate port through the issue control to the queue count.
+Each lane compares its normalized value with all sixteen constant slots at
+once for an IN, and with two fixed slots for the other operators. The load
+writes every short constant word into the evaluator row as it arrives, c0 of
+a compare into every even slot below 8 and c1 of a RANGE into every odd one,
+so lane i always reads slots 2i and 2i+1 and needs no select. The four-step
+search that this replaces needed a slot select per lane in each step, and the
+selects of the third and fourth steps alone cost more cells than the sixteen
+equality compares. The compare takes one stage after the lane shift, where
+the search took four, and the load no longer assembles a row of 1,024 flops
+before it writes it. The constants of an IN must still be in order, because
+the order is checked by the program load (Opuwo-DBA Interface Specification,
+section 9.4).
 
-The cells of one evaluator are listed in the table below. They were counted in
-the netlist of ``make synth-unit UNIT=opw_filt_eval`` by the input cone of
-each group of flops, taken in the order of the table, so a cell shared by two
-groups is counted in the first.
+A compare predicate on a string longer than 8 bytes takes a beat that holds a
+single value whole, in one cycle. This covers every string of 33 bytes or
+more and any other beat that carries one value. Lane i compares chunks 2i and 2i+1 of
+the value with its two ordered comparators, the load writes chunk j of c0 into
+slot j, and the lane results are combined in the next stage with lane 0 first.
+Chunks past the last chunk of the constant count as equal, and the front end
+clears the beat bytes after the value, so the compare is exact for every
+width. An IN or RANGE on a long string, and a beat that holds several long
+values, still go value by value through the constant RAM at 8 bytes a cycle.
+That path now pops its beat one cycle after its last result, so that the
+constant RAM read no longer reaches the queue pointers in the same cycle.
 
-==========================================  =======  =====
-Group                                       Cells    Flops
-==========================================  =======  =====
-Search step 4, slot 15 and result           4,945    35
-Search step 3                               2,563    311
-Search step 2                               1,765    307
-Normalization and search step 1             3,853    291
-Lane shifts, group issue and tile count     4,556    279
-Long-value chunks and search                956      95
-Tile mask and mask queue                    1,800    359
-Constant row (16 slots of 64 bits)          3,300    1,024
-Beat queue control, counts and tile ends    464      88
-Other logic                                 253      25
-Total                                       24,455   2,814
-==========================================  =======  =====
+The unit testbench (``make -C dv/unit/filt test``) gives 343 passing tests,
+the 280 before and 63 compares of long strings that agree up to a random
+length, and the same or fewer cycles for every rate test. A 64-byte string
+predicate (rate_string64) rose from 0.49 to 0.87 rows a cycle. The target of
+0.9 rows a cycle is above what that test can reach, because each tile of 64
+rows sends 8 beats of its 8-byte key column ahead of the 64 beats of the
+string column, and 64 rows in 72 beats is 0.889 rows a cycle.
 
-Eight predicates of four lanes with four search steps make 128 compares of 64
-bits a cycle. In one evaluator the normalization, the four search steps and
-the result take 13,126 cells and the constant row 3,300, so the compares and
-constants of eight predicates alone come to about 131,400 cells. The
-20,000-cell budget cannot be met at four rows a cycle for eight predicates,
-and 231,500 cells is the figure of the design.
-
-With these changes the unit testbench (``make -C dv/unit/filt test``) gives
-280 passing tests, as before, and the same or fewer cycles for every rate
-test. A 64-byte string predicate (rate_string64) rose from 0.35 to 0.49 rows a
-cycle. It stays below the port rate of one such row a cycle, because an
-evaluator compares one long value at a time and takes at least two cycles for
-each, one to read the first constant chunk and one to compare it.
+The 90,000-cell budget is missed for two reasons that the layout does not
+change. Eight predicates of four lanes compare every value with sixteen
+constants of 64 bits, and each evaluator holds those constants in 1,024 flops.
+The lane shift of each evaluator (4,556 cells in the last breakdown) is needed
+once for every column that is evaluated in the same cycles, and eight columns
+are evaluated together at 3.86 rows a cycle in
+rate_8_predicates_narrow_columns. A beat store held once in the front end
+would still need eight such shifts, so it would move these cells rather than
+remove them.
 
 5.8 Merge refill
 ----------------
