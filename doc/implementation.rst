@@ -1086,10 +1086,8 @@ opw_filt_eval     23,534      19           +252.8 ps
 opw_filt          not run     \-           \-
 ================  ==========  ===========  ======================
 
-The whole filter was not synthesized as one unit (``make synth-unit
-UNIT=opw_filt``), because the machine had no memory to spare for a run of
-about 220,000 cells while the changes were made. Its cell count above is the
-sum of the unit runs.
+The whole filter has not yet been synthesized as one unit (``make synth-unit
+UNIT=opw_filt``), so its cell count above is the sum of the unit runs.
 
 The front end places the values of every evaluated beat lane by lane, once for
 all predicates, from the width held for the beat's column. Value 4g+i of a
