@@ -17,7 +17,7 @@ module opw_filt_eval
     output logic                           mask_valid_o,
     input  logic                           mask_ready_i,
     input  logic                           row_we_i,
-    input  logic       [  InSlots-1:0]     row_slots_i,
+    input  logic       [      InSlots-1:0] row_slots_i,
     input  word_t                          row_wdata_i,
     input  logic                           word_we_i,
     input  logic       [PredWordWidth-1:0] word_waddr_i,
@@ -261,9 +261,9 @@ module opw_filt_eval
     for (int i = 0; i < FiltLanes; i++) begin
       word_t first_const;
       word_t second_const;
-      s1_value[i]  = normalize(s1_raw_q[i], pred_q.kind, pred_q.width);
+      s1_value[i] = normalize(s1_raw_q[i], pred_q.kind, pred_q.width);
       s1_second[i] = s1_tag_q.gang ? byte_swap(s1_odd_q[i]) : s1_value[i];
-      first_const  = byte_swap(row_q[2*i]);
+      first_const = byte_swap(row_q[2*i]);
       second_const = byte_swap(row_q[2*i+1]);
 
       s1_match[i].found = 1'b0;
@@ -478,7 +478,7 @@ module opw_filt_eval
   assign word_re        = next_read && (!starting || long_can_start);
   assign word_raddr     = 7'(next_probe) * 7'(pred_q.chunks) + 7'(next_chunk);
 
-  assign long_offset = cur_offset + {next_chunk, 3'b000};
+  assign long_offset    = cur_offset + {next_chunk, 3'b000};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

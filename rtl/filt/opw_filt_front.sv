@@ -109,7 +109,7 @@ module opw_filt_front
       column_preds <= '0;
       for (int c = 0; c < MaxColumns; c++) begin
         logic [7:0] width;
-        width            = cmd_q.col[cmd_q.table_sel][c].width;
+        width = cmd_q.col[cmd_q.table_sel][c].width;
         column_layout[c] <= (width <= 8'd8) ? width[3:0] : 4'd0;
         column_width[c]  <= width[6:0];
       end
@@ -205,16 +205,16 @@ module opw_filt_front
   // Program load
   // ===========================================================================
 
-  logic                           load_word_we;
-  logic       [WordAddrWidth-1:0] load_word_waddr;
-  word_t                          load_word_wdata;
-  logic                           load_word_re;
-  logic       [WordAddrWidth-1:0] load_word_raddr;
-  word_t                          load_word_rdata;
-  logic       [  PredIdWidth-1:0] load_read_pred_q;
-  logic                           row_we;
-  logic       [  PredIdWidth-1:0] row_waddr;
-  logic       [      InSlots-1:0] row_slots;
+  logic                      load_word_we;
+  logic  [WordAddrWidth-1:0] load_word_waddr;
+  word_t                     load_word_wdata;
+  logic                      load_word_re;
+  logic  [WordAddrWidth-1:0] load_word_raddr;
+  word_t                     load_word_rdata;
+  logic  [  PredIdWidth-1:0] load_read_pred_q;
+  logic                      row_we;
+  logic  [  PredIdWidth-1:0] row_waddr;
+  logic  [      InSlots-1:0] row_slots;
 
   opw_filt_load u_load (
       .clk_i         (clk_i),
@@ -269,12 +269,12 @@ module opw_filt_front
   // Evaluator ports
   // ===========================================================================
 
-  eval_beat_t eval_beat;
-  beat_t      eval_data;
-  logic [6:0] value_width;
-  logic       tile_fire;
-  logic       mask_ready;
-  logic       pack_ready;
+  eval_beat_t       eval_beat;
+  beat_t            eval_data;
+  logic       [6:0] value_width;
+  logic             tile_fire;
+  logic             mask_ready;
+  logic             pack_ready;
 
   // A long value alone in its beat is compared whole, so the bytes after it
   // are cleared here once rather than in every evaluator
@@ -367,7 +367,7 @@ module opw_filt_front
     root = combine(level2[0], level2[1], cmd_q.tree[6]);
   end
 
-  assign tile = '{bits: root.rows, rows: tile_rows};
+  assign tile        = '{bits: root.rows, rows: tile_rows};
 
   // A tile goes straight to the records when none is queued ahead of it,
   // which saves the queue cycle on the first mask of every pass
