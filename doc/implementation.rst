@@ -1070,7 +1070,7 @@ to 22,135 cells against 25,266 before.
 5.7 Filter
 ----------
 
-The filter comes to about 220,500 cells, against the 90,000 cells that the
+The filter comes to about 213,600 cells, against the 90,000 cells that the
 architecture sets for it. The front end has 32,275 cells and each of the eight
 evaluators 23,534 (``make synth-unit UNIT=opw_filt_front`` and
 ``UNIT=opw_filt_eval``). Before the changes below the filter came to about
@@ -1083,11 +1083,15 @@ Unit              Cells       Macros       Setup slack (WC)
 ================  ==========  ===========  ======================
 opw_filt_front    32,275      12           +59.8 ps
 opw_filt_eval     23,534      19           +252.8 ps
-opw_filt          not run     \-           \-
+opw_filt          213,552     164          -184.1 ps
 ================  ==========  ===========  ======================
 
-The whole filter has not yet been synthesized as one unit (``make synth-unit
-UNIT=opw_filt``), so its cell count above is the sum of the unit runs.
+The whole filter (``make synth-unit UNIT=opw_filt``) maps to fewer cells than
+the sum of its units, 213,552 against 220,547, because logic is optimized
+across the unit ports. Its worst path runs from ``col_i`` through the column
+match of the front end to the queue count of an evaluator, so it crosses a
+unit boundary that the layout registers on neither side, and it fails by
+184.1 ps only in this run.
 
 The front end places the values of every evaluated beat lane by lane, once for
 all predicates, from the width held for the beat's column. Value 4g+i of a
