@@ -1089,9 +1089,10 @@ opw_filt          213,552     164          -184.1 ps
 The whole filter (``make synth-unit UNIT=opw_filt``) maps to fewer cells than
 the sum of its units, 213,552 against 220,547, because logic is optimized
 across the unit ports. Its worst path runs from ``col_i`` through the column
-match of the front end to the queue count of an evaluator, so it crosses a
-unit boundary that the layout registers on neither side, and it fails by
-184.1 ps only in this run.
+match of the front end into the beat queue count of an evaluator. That path
+crosses the unit boundary without a register, the unit runs time each half
+against the port budget, and in the whole run it fails by 184.1 ps. It is not
+yet fixed.
 
 The front end places the values of every evaluated beat lane by lane, once for
 all predicates, from the width held for the beat's column. Value 4g+i of a
