@@ -7,6 +7,7 @@ rtl/lib/opw_ram_1r1w.sv
 rtl/lib/opw_secded_enc.sv
 rtl/lib/opw_secded_dec.sv
 rtl/lib/opw_rst_sync.sv
+rtl/lib/opw_rst_pipe.sv
 rtl/lib/opw_err_pick.sv
 rtl/cmdq/opw_cmdq.sv
 rtl/cmdq/opw_cmdq_access.sv

@@ -5,6 +5,7 @@
 `timescale 1ns / 100ps
 `include "dv/tb/opw_tb_stalls.sv"
 `include "dv/tb/opw_tb_progress.sv"
+`include "dv/tb/opw_tb_reset.sv"
 
 module opw_tb_top;
 
@@ -191,6 +192,20 @@ module opw_tb_top;
       .bvalid_i (m_axi_bvalid),
       .bready_i (m_axi_bready),
       .bid_i    (m_axi_bid)
+  );
+
+  // ===========================================================================
+  // Reset release
+  // ===========================================================================
+
+  // Every unit pipeline must leave reset in the same cycle, two synchronizer
+  // stages and the pipeline stages after rst_ni rises
+  bind opw_rst_pipe opw_tb_reset #(
+      .Stages(2 + opw_pkg::RstPipeStages)
+  ) u_release_check (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_no)
   );
 
   // ===========================================================================

@@ -9,7 +9,7 @@ module opw_bsort
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
     input  logic         clk_i,
-    input  logic         rst_ni,
+    input  logic         rst_sync_ni,
     input  bsort_cmd_t   cmd_i,
     input  logic         cmd_valid_i,
     output logic         cmd_ready_o,
@@ -95,7 +95,7 @@ module opw_bsort
       .Cfg(Cfg)
   ) u_in (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_sync_ni      (rst_sync_ni),
       .cmd_i            (cmd_i),
       .cmd_valid_i      (cmd_valid_i),
       .cmd_ready_o      (cmd_ready_o),
@@ -139,7 +139,7 @@ module opw_bsort
 
   opw_bsort_issue u_issue (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_sync_ni         (rst_sync_ni),
       .flush_i             (flush),
       .start_i             (start),
       .long_i              (long_keys),
@@ -178,7 +178,7 @@ module opw_bsort
       .Tag(pass_e)
   ) u_net_lo (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_sync_ni(rst_sync_ni),
       .flush_i    (clear),
       .in_valid_i (net_in_valid),
       .in_tag_i   (net_in_tag),
@@ -193,7 +193,7 @@ module opw_bsort
       .Tag(pass_e)
   ) u_net_hi (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_sync_ni(rst_sync_ni),
       .flush_i    (clear),
       .in_valid_i (net_mid_valid),
       .in_tag_i   (net_mid_tag),
@@ -209,7 +209,7 @@ module opw_bsort
 
   opw_bsort_refine u_refine (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .flush_i           (clear),
       .lanes_per_record_i(lanes),
       .key_words_i       (key_words),
@@ -235,7 +235,7 @@ module opw_bsort
 
   opw_bsort_out u_out (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .flush_i           (flush),
       .start_i           (start),
       .lanes_per_record_i(lanes),

@@ -9,7 +9,7 @@ module opw_bsort_in
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
     input  logic                                                clk_i,
-    input  logic                                                rst_ni,
+    input  logic                                                rst_sync_ni,
     input  bsort_cmd_t                                          cmd_i,
     input  logic                                                cmd_valid_i,
     output logic                                                cmd_ready_o,
@@ -51,6 +51,14 @@ module opw_bsort_in
     input  logic                                                halves_free_i,
     input  logic                                                pass_done_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned StageCountWidth = $clog2(NetWays + 1);
   localparam int unsigned RunNear = 8;  // a run can end within the next beat

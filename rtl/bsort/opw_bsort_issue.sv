@@ -7,7 +7,7 @@ module opw_bsort_issue
   import opw_bsort_pkg::*;
 (
     input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                           rst_sync_ni,
     input  logic                           flush_i,
     input  logic                           start_i,
     input  logic                           long_i,
@@ -40,6 +40,14 @@ module opw_bsort_issue
     output logic                           perm_valid_o,
     input  logic                           perm_ready_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned HalfWays = NetWays / 2;
   localparam int unsigned CreditWidth = $clog2(PermDepth + 1);

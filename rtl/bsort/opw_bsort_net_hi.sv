@@ -9,7 +9,7 @@ module opw_bsort_net_hi
     parameter type Tag = pass_e
 ) (
     input  logic               clk_i,
-    input  logic               rst_ni,
+    input  logic               rst_sync_ni,
     input  logic               flush_i,
     input  logic               in_valid_i,
     input  Tag                 in_tag_i,
@@ -18,6 +18,14 @@ module opw_bsort_net_hi
     output Tag                 out_tag_o,
     output T     [NetWays-1:0] out_data_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   opw_bsort_ranks #(
       .T         (T),

@@ -7,7 +7,7 @@ module opw_bsort_out
   import opw_bsort_pkg::*;
 (
     input  logic                                            clk_i,
-    input  logic                                            rst_ni,
+    input  logic                                            rst_sync_ni,
     input  logic                                            flush_i,
     input  logic                                            start_i,
     // pass settings
@@ -39,6 +39,14 @@ module opw_bsort_out
     output logic                                            halves_free_o,
     output logic                                            pass_done_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned OutDepth = 5;
   localparam int unsigned CountWidth = $clog2(OutDepth + 1);

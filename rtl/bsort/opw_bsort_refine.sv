@@ -7,7 +7,7 @@ module opw_bsort_refine
   import opw_bsort_pkg::*;
 (
     input  logic                                              clk_i,
-    input  logic                                              rst_ni,
+    input  logic                                              rst_sync_ni,
     input  logic                                              flush_i,
     input  logic       [              2:0]                    lanes_per_record_i,
     input  logic       [              3:0]                    key_words_i,
@@ -30,6 +30,14 @@ module opw_bsort_refine
     output perm_t                                             perm_o,
     output logic                                              perm_valid_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned ReadBatches = GroupRecords / Replicas;
   localparam int unsigned BatchWidth = $clog2(ReadBatches + 1);

@@ -8,7 +8,7 @@ module opw_cmdq
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
     input logic        clk_i,
-    input logic        rst_ni,
+    input logic        rst_sync_ni,
     input logic        enable_i,
     input logic [31:0] backoff_i,
     input logic [31:0] poll_interval_i,
@@ -181,7 +181,7 @@ module opw_cmdq
       .Cfg(Cfg)
   ) u_table (
       .clk_i                      (clk_i),
-      .rst_ni                     (rst_ni),
+      .rst_sync_ni                (rst_sync_ni),
       .doorbell_i                 (doorbell_i),
       .doorbell_valid_i           (doorbell_valid_i),
       .doorbell_ready_o           (doorbell_ready_o),
@@ -265,7 +265,7 @@ module opw_cmdq
       .Cfg(Cfg)
   ) u_core (
       .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
+      .rst_sync_ni           (rst_sync_ni),
       .enable_i              (enable_i),
       .err_event_o           (err_event_o),
       .err_event_valid_o     (err_event_valid_o),
@@ -370,7 +370,7 @@ module opw_cmdq
       .Cfg(Cfg)
   ) u_fetch (
       .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
+      .rst_sync_ni          (rst_sync_ni),
       .backoff_i            (backoff_i),
       .eligible_i           (eligible),
       .state_i              (state),
@@ -419,7 +419,7 @@ module opw_cmdq
       .Cfg(Cfg)
   ) u_barrier (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .poll_interval_i   (poll_interval_i),
       .state_i           (state),
       .aborted_i         (queue_aborted),

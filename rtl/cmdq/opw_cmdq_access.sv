@@ -11,7 +11,7 @@ module opw_cmdq_access
     localparam int unsigned CodeWidth = 4
 ) (
     input logic clk_i,
-    input logic rst_ni,
+    input logic rst_sync_ni,
 
     // doorbells and queue context words
     input  doorbell_t doorbell_i,
@@ -74,6 +74,14 @@ module opw_cmdq_access
     output logic                      qreg_disable_o,
     output logic      [NumQueues-1:0] disable_pending_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   // ===========================================================================
   // Types

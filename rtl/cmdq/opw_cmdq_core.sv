@@ -9,7 +9,7 @@ module opw_cmdq_core
     localparam int unsigned NumQueues = Cfg.NumQueues
 ) (
     input logic clk_i,
-    input logic rst_ni,
+    input logic rst_sync_ni,
     input logic enable_i,
 
     // opw_csr
@@ -122,6 +122,14 @@ module opw_cmdq_core
     output logic                          fetch_event_ready_o,
     input  logic                          fetch_busy_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned WriteDepth = 8;
   localparam int unsigned WriteCountWidth = $clog2(WriteDepth + 1);

@@ -9,7 +9,7 @@ module opw_cmdq_fetch
     localparam int unsigned NumQueues = Cfg.NumQueues
 ) (
     input logic        clk_i,
-    input logic        rst_ni,
+    input logic        rst_sync_ni,
     input logic [31:0] backoff_i,
 
     input logic         [NumQueues-1:0] eligible_i,
@@ -61,6 +61,14 @@ module opw_cmdq_fetch
     input  logic       err_event_ready_i,
     output logic       busy_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned PoolDepth = Cfg.RdFetchPool;
   localparam int unsigned PoolCountWidth = $clog2(PoolDepth + 1);

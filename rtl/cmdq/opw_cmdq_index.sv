@@ -11,7 +11,7 @@ module opw_cmdq_index
     localparam int unsigned NumQueues = Cfg.NumQueues
 ) (
     input logic clk_i,
-    input logic rst_ni,
+    input logic rst_sync_ni,
 
     // reads see the table at the start of the cycle
     input  queue_id_t [NumReads-1:0] raddr_i,
@@ -22,6 +22,14 @@ module opw_cmdq_index
     input queue_id_t [NumWrites-1:0] waddr_i,
     input index_t    [NumWrites-1:0] wdata_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   index_t [NumQueues-1:0] entry_q;
 

@@ -11,7 +11,7 @@ module opw_cmdq_state
     localparam int unsigned CodeWidth = 4
 ) (
     input logic clk_i,
-    input logic rst_ni,
+    input logic rst_sync_ni,
 
     // table contents
     output queue_state_e [NumQueues-1:0]                 state_o,
@@ -92,6 +92,14 @@ module opw_cmdq_state
     input  queue_id_t launch_busy_queue_i,
     input  logic      launch_busy_valid_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   // ===========================================================================
   // Types and state

@@ -11,7 +11,7 @@ module opw_cmdq_table
     localparam int unsigned CodeWidth = 4
 ) (
     input logic clk_i,
-    input logic rst_ni,
+    input logic rst_sync_ni,
 
     // doorbells and queue context words
     input  doorbell_t doorbell_i,
@@ -149,7 +149,7 @@ module opw_cmdq_table
       .Cfg(Cfg)
   ) u_access (
       .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
+      .rst_sync_ni          (rst_sync_ni),
       .doorbell_i           (doorbell_i),
       .doorbell_valid_i     (doorbell_valid_i),
       .doorbell_ready_o     (doorbell_ready_o),
@@ -205,7 +205,7 @@ module opw_cmdq_table
       .Cfg(Cfg)
   ) u_state (
       .clk_i                      (clk_i),
-      .rst_ni                     (rst_ni),
+      .rst_sync_ni                (rst_sync_ni),
       .state_o                    (state_o),
       .code_o                     (code),
       .jobs_o                     (jobs),
@@ -280,13 +280,13 @@ module opw_cmdq_table
       .NumReads (2),
       .NumWrites(1)
   ) u_write_index (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .raddr_i({launch_done_queue_i, index_queue}),
-      .rdata_o({launch_write_index, index_write}),
-      .we_i   (write_index_we),
-      .waddr_i(write_index_waddr),
-      .wdata_i(write_index_wdata)
+      .clk_i      (clk_i),
+      .rst_sync_ni(rst_sync_ni),
+      .raddr_i    ({launch_done_queue_i, index_queue}),
+      .rdata_o    ({launch_write_index, index_write}),
+      .we_i       (write_index_we),
+      .waddr_i    (write_index_waddr),
+      .wdata_i    (write_index_wdata)
   );
 
   // The launched packet's own index is the fetch index, so no read is needed
@@ -295,13 +295,13 @@ module opw_cmdq_table
       .NumReads (2),
       .NumWrites(2)
   ) u_fetch_index (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .raddr_i({fetch_issue_queue_i, index_queue}),
-      .rdata_o({fetch_issue_index_o, index_fetch}),
-      .we_i   ({fetch_index_we, launch_done_valid_i}),
-      .waddr_i({qreg_queue, launch_done_queue_i}),
-      .wdata_i({index_read, launch_done_next})
+      .clk_i      (clk_i),
+      .rst_sync_ni(rst_sync_ni),
+      .raddr_i    ({fetch_issue_queue_i, index_queue}),
+      .rdata_o    ({fetch_issue_index_o, index_fetch}),
+      .we_i       ({fetch_index_we, launch_done_valid_i}),
+      .waddr_i    ({qreg_queue, launch_done_queue_i}),
+      .wdata_i    ({index_read, launch_done_next})
   );
 
   // A failed release leaves the slot owned, so the read index stays
@@ -310,13 +310,13 @@ module opw_cmdq_table
       .NumReads (3),
       .NumWrites(2)
   ) u_read_index (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .raddr_i({header_ack_queue_i, writeback_ctx_queue_i, index_queue}),
-      .rdata_o({header_ack_index_o, writeback_index_o, index_read}),
-      .we_i   ({read_index_we, header_ack_write}),
-      .waddr_i({qreg_queue, header_ack_queue_i}),
-      .wdata_i({qreg_wdata, header_ack_next})
+      .clk_i      (clk_i),
+      .rst_sync_ni(rst_sync_ni),
+      .raddr_i    ({header_ack_queue_i, writeback_ctx_queue_i, index_queue}),
+      .rdata_o    ({header_ack_index_o, writeback_index_o, index_read}),
+      .we_i       ({read_index_we, header_ack_write}),
+      .waddr_i    ({qreg_queue, header_ack_queue_i}),
+      .wdata_i    ({qreg_wdata, header_ack_next})
   );
 
   // ===========================================================================
@@ -325,19 +325,19 @@ module opw_cmdq_table
 
 `ifndef SYNTHESIS
   launch_index_is_fetch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_sync_ni)
     launch_done_valid_i |-> launch_done_index_i == u_fetch_index.entry_q[launch_done_queue_i]);
 
   release_after_launch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_sync_ni)
     header_ack_valid_i |-> u_read_index.entry_q[header_ack_queue_i] != u_fetch_index.entry_q[header_ack_queue_i]);
 
   for (genvar q = 0; q < NumQueues; q++) begin : gen_queue_checks
     ahead_matches :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) ahead_o[q] == (u_fetch_index.entry_q[q] != u_write_index.entry_q[q]));
+    assert property (@(posedge clk_i) disable iff (!rst_sync_ni) ahead_o[q] == (u_fetch_index.entry_q[q] != u_write_index.entry_q[q]));
 
     read_not_past_fetch :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_sync_ni)
       state_o[q] == QueueActive |-> (u_fetch_index.entry_q[q] - u_read_index.entry_q[q]) <= (u_write_index.entry_q[q] - u_read_index.entry_q[q]));
   end
 `endif

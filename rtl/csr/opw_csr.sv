@@ -8,7 +8,7 @@ module opw_csr
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
     input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                            rst_sync_ni,
     // AXI4-Lite slave
     input  logic        [AxilAddrWidth-1:0] s_axil_awaddr,
     input  logic                            s_axil_awvalid,
@@ -51,6 +51,14 @@ module opw_csr
     input  logic                            busy_i,
     output logic                            irq_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   // ===========================================================================
   // Register map

@@ -12,7 +12,7 @@ module opw_filt
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic         clk_i,
-    input  logic         rst_ni,
+    input  logic         rst_sync_ni,
     input  filt_cmd_t    cmd_i,
     input  logic         cmd_valid_i,
     output logic         cmd_ready_o,
@@ -62,7 +62,7 @@ module opw_filt
 
   opw_filt_front u_front (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_sync_ni      (rst_sync_ni),
       .cmd_i            (cmd_i),
       .cmd_valid_i      (cmd_valid_i),
       .cmd_ready_o      (cmd_ready_o),
@@ -112,7 +112,7 @@ module opw_filt
   for (genvar p = 0; p < MaxPredicates; p++) begin : g_eval
     opw_filt_eval u_eval (
         .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
+        .rst_sync_ni (rst_sync_ni),
         .flush_i     (flush),
         .pred_i      (pred[p]),
         .beat_i      (eval_beat),
@@ -138,10 +138,10 @@ module opw_filt
 
 `ifndef SYNTHESIS
   beat_taken_whole :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ((eval_valid & ~eval_ready) == '0));
+  assert property (@(posedge clk_i) disable iff (!rst_sync_ni) ((eval_valid & ~eval_ready) == '0));
 
   mask_taken_when_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_sync_ni)
       ((pred_mask_ready & ~pred_mask_valid) == '0));
 `endif
 

@@ -7,7 +7,7 @@ module opw_filt_beats
   import opw_filt_pkg::*;
 (
     input  logic         clk_i,
-    input  logic         rst_ni,
+    input  logic         rst_sync_ni,
     input  logic         flush_i,
     input  eval_beat_t   beat_i,
     input  logic         beat_valid_i,
@@ -16,6 +16,14 @@ module opw_filt_beats
     output logic         head_valid_o,
     input  logic         head_pop_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned PtrWidth = $clog2(BeatDepth);
   localparam int unsigned CountWidth = $clog2(BeatDepth + 1);

@@ -7,7 +7,7 @@ module opw_filt_eval
   import opw_filt_pkg::*;
 (
     input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                           rst_sync_ni,
     input  logic                           flush_i,
     input  pred_t                          pred_i,
     input  eval_beat_t                     beat_i,
@@ -25,6 +25,14 @@ module opw_filt_eval
     input  logic       [PredWordWidth-1:0] load_raddr_i,
     output word_t                          word_rdata_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   typedef logic [FiltLanes-1:0][63:0] lanes_t;
 
@@ -83,7 +91,7 @@ module opw_filt_eval
 
   opw_filt_beats u_beats (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_sync_ni (rst_sync_ni),
       .flush_i     (flush_i),
       .beat_i      (beat_i),
       .beat_valid_i(beat_valid_i),

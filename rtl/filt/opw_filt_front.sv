@@ -12,7 +12,7 @@ module opw_filt_front
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                             rst_sync_ni,
     input  filt_cmd_t                        cmd_i,
     input  logic                             cmd_valid_i,
     output logic                             cmd_ready_o,
@@ -54,6 +54,14 @@ module opw_filt_front
     output logic         [PredWordWidth-1:0] load_raddr_o,
     input  word_t        [MaxPredicates-1:0] word_rdata_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   typedef enum logic [1:0] {
     SIdle,

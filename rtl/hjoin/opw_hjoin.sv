@@ -9,7 +9,7 @@ module opw_hjoin
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
     input  logic               clk_i,
-    input  logic               rst_ni,
+    input  logic               rst_sync_ni,
     input  hjoin_cmd_t         cmd_i,
     input  logic               cmd_valid_i,
     output logic               cmd_ready_o,
@@ -44,6 +44,14 @@ module opw_hjoin
     output logic               chain_wr_rsp_ready_o,
     input  job_mask_t          job_kill_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned AreaLimit = SpmBanks * Cfg.SpmBankLines;
   localparam int unsigned RowsWidth = 24;
@@ -291,7 +299,7 @@ module opw_hjoin
 
   opw_hjoin_unpack u_unpack (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_sync_ni (rst_sync_ni),
       .start_i     (start_q),
       .slot_lanes_i(slot_lanes),
       .key_bytes_i (cmd_q.shape.key_bytes),
@@ -335,7 +343,7 @@ module opw_hjoin
   for (genvar l = 0; l < Lanes; l++) begin : g_hash
     opw_hjoin_hash u_hash (
         .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
+        .rst_sync_ni   (rst_sync_ni),
         .advance_i     (advance),
         .flush_i       (start_q),
         .half_buckets_i(layout_q.half_buckets),
@@ -369,7 +377,7 @@ module opw_hjoin
         .Part (b)
     ) u_bloom (
         .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
+        .rst_sync_ni(rst_sync_ni),
         .clear_i    (start_q && pass_q == PassBuild),
         .set_i      (bloom_set),
         .set_index_i(bloom_query[0]),
@@ -397,7 +405,7 @@ module opw_hjoin
 
   opw_hjoin_build u_build (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_sync_ni         (rst_sync_ni),
       .start_i             (start_q && pass_q == PassBuild),
       .job_i               (cmd_q.job),
       .pasid_i             (cmd_q.pasid),
@@ -435,7 +443,7 @@ module opw_hjoin
 
   opw_hjoin_store u_store (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_sync_ni (rst_sync_ni),
       .start_i     (start_q),
       .job_i       (cmd_q.job),
       .base_i      (layout_q.tuple_base),
@@ -486,7 +494,7 @@ module opw_hjoin
 
   opw_hjoin_probe u_probe (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_sync_ni         (rst_sync_ni),
       .start_i             (start_q && pass_q == PassProbe),
       .job_i               (cmd_q.job),
       .pasid_i             (cmd_q.pasid),
@@ -562,7 +570,7 @@ module opw_hjoin
 
   opw_hjoin_unmatched u_unmatched (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_sync_ni         (rst_sync_ni),
       .start_i             (start_q && pass_q == PassUnmatched),
       .job_i               (cmd_q.job),
       .pasid_i             (cmd_q.pasid),
@@ -598,7 +606,7 @@ module opw_hjoin
   // turned into row IDs before the stream
   opw_hjoin_rowfetch u_rowfetch (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .start_i           (start_q),
       .kill_i            (kill),
       .job_i             (cmd_q.job),

@@ -10,13 +10,21 @@ module opw_hjoin_bloom
     parameter int unsigned Part  = 0
 ) (
     input  logic                                  clk_i,
-    input  logic                                  rst_ni,
+    input  logic                                  rst_sync_ni,
     input  logic                                  clear_i,
     input  logic                                  set_i,
     input  logic [BloomWidth-1:0]                 set_index_i,
     input  logic [     Lanes-1:0][BloomWidth-1:0] query_i,
     output logic [     Lanes-1:0]                 hit_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned PartWidth = BloomWidth - $clog2(Parts);
   localparam int unsigned Bits = 1 << PartWidth;

@@ -7,7 +7,7 @@ module opw_hjoin_build
   import opw_hjoin_pkg::*;
 (
     input  logic               clk_i,
-    input  logic               rst_ni,
+    input  logic               rst_sync_ni,
     input  logic               start_i,
     input  job_id_t            job_i,
     input  pasid_t             pasid_i,
@@ -57,7 +57,7 @@ module opw_hjoin_build
 
   opw_hjoin_build_read u_read (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .start_i           (start_i),
       .job_i             (job_i),
       .keep_null_i       (keep_null_i),
@@ -98,7 +98,7 @@ module opw_hjoin_build
 
   opw_hjoin_build_slot u_slot (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_sync_ni    (rst_sync_ni),
       .start_i        (start_i),
       .layout_i       (layout_i),
       .stop_i         (stop),
@@ -126,7 +126,7 @@ module opw_hjoin_build
 
   opw_hjoin_build_write u_write (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_sync_ni         (rst_sync_ni),
       .start_i             (start_i),
       .job_i               (job_i),
       .pasid_i             (pasid_i),

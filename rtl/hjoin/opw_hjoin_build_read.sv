@@ -9,7 +9,7 @@ module opw_hjoin_build_read
     parameter int unsigned RspDepth = 8
 ) (
     input  logic                 clk_i,
-    input  logic                 rst_ni,
+    input  logic                 rst_sync_ni,
     input  logic                 start_i,
     input  job_id_t              job_i,
     input  logic                 keep_null_i,
@@ -30,6 +30,14 @@ module opw_hjoin_build_read
     input  logic                 head_pop_i,
     output logic                 idle_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   /* verilator lint_off PINCONNECTEMPTY */
 

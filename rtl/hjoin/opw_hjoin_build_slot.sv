@@ -7,7 +7,7 @@ module opw_hjoin_build_slot
   import opw_hjoin_pkg::*;
 (
     input  logic                                 clk_i,
-    input  logic                                 rst_ni,
+    input  logic                                 rst_sync_ni,
     input  logic                                 start_i,
     // Only the overflow area and the memory chain limit are read here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -31,6 +31,14 @@ module opw_hjoin_build_slot
     output ptr_t                                 memory_used_o,
     output logic           [       SpmLineWidth:0] overflow_used_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned Window = BuildWindow;
   localparam int unsigned WindowWidth = BuildWindowWidth;

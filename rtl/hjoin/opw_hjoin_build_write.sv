@@ -7,7 +7,7 @@ module opw_hjoin_build_write
   import opw_hjoin_pkg::*;
 (
     input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input  logic                              rst_sync_ni,
     input  logic                              start_i,
     input  job_id_t                           job_i,
     input  pasid_t                            pasid_i,
@@ -47,6 +47,14 @@ module opw_hjoin_build_write
     input  logic                              chain_wr_rsp_valid_i,
     output logic                              chain_wr_rsp_ready_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned OwedWidth = $clog2(WrChainLines + 1);
 

@@ -7,7 +7,7 @@ module opw_hjoin_hash
   import opw_hjoin_pkg::*;
 (
     input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                        rst_sync_ni,
     input  logic                        advance_i,
     input  logic                        flush_i,
     input  logic      [BucketWidth-1:0] half_buckets_i,
@@ -20,6 +20,14 @@ module opw_hjoin_hash
     output logic                        out_valid_o,
     output logic                        busy_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam logic [63:0] Golden = 64'h9E3779B97F4A7C15;
   localparam int unsigned Stages = 7;

@@ -7,7 +7,7 @@ module opw_hjoin_probe
   import opw_hjoin_pkg::*;
 (
     input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                          rst_sync_ni,
     input  logic                          start_i,
     input  job_id_t                       job_i,
     input  pasid_t                        pasid_i,
@@ -51,6 +51,14 @@ module opw_hjoin_probe
     output logic                          chain_rd_rsp_ready_o
 );
 
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
+
   localparam int unsigned WalkPort = ProbePorts - 1;
   localparam int unsigned WalkVerifyPort = 2;
   localparam int unsigned VerifyPort = 4;
@@ -93,7 +101,7 @@ module opw_hjoin_probe
 
   opw_hjoin_probe_read u_read (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_sync_ni     (rst_sync_ni),
       .go_i            (running_q && !stop_q),
       .in_i            (in_i),
       .in_valid_i      (in_valid_i),
@@ -131,7 +139,7 @@ module opw_hjoin_probe
         .First(h * HalfPorts)
     ) u_ports (
         .clk_i             (clk_i),
-        .rst_ni            (rst_ni),
+        .rst_sync_ni       (rst_sync_ni),
         .job_i             (job_i),
         .long_i            (long_i),
         .line_i            (port_line[h*HalfPorts+:HalfPorts]),
@@ -184,7 +192,7 @@ module opw_hjoin_probe
 
   opw_hjoin_probe_confirm u_confirm (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .start_i           (start_i),
       .job_i             (job_i),
       .long_i            (long_i),
@@ -236,7 +244,7 @@ module opw_hjoin_probe
 
   opw_hjoin_probe_emit u_emit (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_sync_ni         (rst_sync_ni),
       .start_i             (start_i),
       .job_i               (job_i),
       .pasid_i             (pasid_i),

@@ -9,7 +9,7 @@ module opw_hjoin_probe_beat
     parameter int unsigned FirstLane = 0  // output lanes FirstLane and FirstLane + 1
 ) (
     input  logic                                                                  clk_i,
-    input  logic                                                                  rst_ni,
+    input  logic                                                                  rst_sync_ni,
     input  join_type_e                                                            join_type_i,
     input  logic                                                                  long_i,
     input  logic                                                                  eop_i,
@@ -43,6 +43,14 @@ module opw_hjoin_probe_beat
     output logic           [               2:0]                                   lanes_o,
     output logic                                                                  eop_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned Ports = ProbePorts;
 

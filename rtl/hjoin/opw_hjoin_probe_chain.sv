@@ -7,7 +7,7 @@ module opw_hjoin_probe_chain
   import opw_hjoin_pkg::*;
 (
     input  logic                      clk_i,
-    input  logic                      rst_ni,
+    input  logic                      rst_sync_ni,
     input  logic                      start_i,
     input  job_id_t                   job_i,
     input  join_type_e                join_type_i,
@@ -42,6 +42,14 @@ module opw_hjoin_probe_chain
     input  spm_rsp_t   [         1:0] spm_rd_rsp_i,
     input  logic       [         1:0] spm_rd_rsp_valid_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned Inflight = 8;
 

@@ -7,7 +7,7 @@ module opw_hjoin_probe_confirm
   import opw_hjoin_pkg::*;
 (
     input  logic                                      clk_i,
-    input  logic                                      rst_ni,
+    input  logic                                      rst_sync_ni,
     input  logic                                      start_i,
     input  job_id_t                                   job_i,
     input  logic                                      long_i,
@@ -59,7 +59,7 @@ module opw_hjoin_probe_confirm
 
   opw_hjoin_probe_issue u_issue (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_sync_ni    (rst_sync_ni),
       .start_i        (start_i),
       .long_i         (long_i),
       .stop_i         (stop_i),
@@ -90,7 +90,7 @@ module opw_hjoin_probe_confirm
 
   opw_hjoin_probe_compare u_compare (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .start_i           (start_i),
       .job_i             (job_i),
       .long_i            (long_i),

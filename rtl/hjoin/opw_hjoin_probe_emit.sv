@@ -7,7 +7,7 @@ module opw_hjoin_probe_emit
   import opw_hjoin_pkg::*;
 (
     input  logic                                                    clk_i,
-    input  logic                                                    rst_ni,
+    input  logic                                                    rst_sync_ni,
     input  logic                                                    start_i,
     input  job_id_t                                                 job_i,
     input  pasid_t                                                  pasid_i,
@@ -135,7 +135,7 @@ module opw_hjoin_probe_emit
 
   opw_hjoin_probe_pick u_pick (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .start_i           (start_i),
       .job_i             (job_i),
       .area_base_i       (area_base_i),
@@ -214,7 +214,7 @@ module opw_hjoin_probe_emit
       .FirstLane(0)
   ) u_beat_low (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_sync_ni    (rst_sync_ni),
       .join_type_i    (join_type_i),
       .long_i         (long_i),
       .eop_i          (eop_i),
@@ -246,7 +246,7 @@ module opw_hjoin_probe_emit
       .FirstLane(2)
   ) u_beat_high (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_sync_ni    (rst_sync_ni),
       .join_type_i    (join_type_i),
       .long_i         (long_i),
       .eop_i          (eop_i),
@@ -282,7 +282,7 @@ module opw_hjoin_probe_emit
 
   opw_hjoin_walk u_walk (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_sync_ni         (rst_sync_ni),
       .job_i               (job_i),
       .pasid_i             (pasid_i),
       .chain_base_i        (chain_base_i),
@@ -326,7 +326,7 @@ module opw_hjoin_probe_emit
 
   opw_hjoin_probe_chain u_chain (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .start_i           (start_i),
       .job_i             (job_i),
       .join_type_i       (join_type_i),
@@ -366,7 +366,7 @@ module opw_hjoin_probe_emit
   // ===========================================================================
 
   stream_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_sync_ni)
       stream_valid_o && !stream_ready_i |=> stream_valid_o && $stable(
       stream_o
   ));

@@ -7,7 +7,7 @@ module opw_hjoin_probe_issue
   import opw_hjoin_pkg::*;
 (
     input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                                rst_sync_ni,
     input  logic                                start_i,
     input  logic                                long_i,
     input  logic                                stop_i,
@@ -37,6 +37,14 @@ module opw_hjoin_probe_issue
     output logic                                verify_valid_o,
     input  logic                                verify_ready_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned KeyDepth = 32;  // long-key probes between unpack and confirm
   localparam int unsigned ConfirmDepth = 16;  // long-key probes and compares in flight

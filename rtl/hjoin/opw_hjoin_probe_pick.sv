@@ -7,7 +7,7 @@ module opw_hjoin_probe_pick
   import opw_hjoin_pkg::*;
 (
     input logic clk_i,
-    input logic rst_ni,
+    input logic rst_sync_ni,
     input logic start_i,
     input job_id_t job_i,
     input spm_line_t area_base_i,
@@ -92,6 +92,14 @@ module opw_hjoin_probe_pick
     output logic spm_wr_req_valid_o,
     input logic spm_wr_req_ready_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned Ports = ProbePorts;
   localparam int unsigned PortWidth = ProbePortWidth;

@@ -12,7 +12,7 @@ module opw_hjoin_probe_ports
     localparam int unsigned Ports = ProbePorts / 2
 ) (
     input  logic                  clk_i,
-    input  logic                  rst_ni,
+    input  logic                  rst_sync_ni,
     input  job_id_t               job_i,
     input  logic                  long_i,
     // bucket reads of the probe lanes
@@ -41,6 +41,14 @@ module opw_hjoin_probe_ports
     input  spm_rsp_t  [Ports-1:0] spm_rd_rsp_i,
     input  logic      [Ports-1:0] spm_rd_rsp_valid_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned WalkPort = ProbePorts - 1;
   localparam int unsigned WalkVerifyPort = 2;

@@ -7,7 +7,7 @@ module opw_hjoin_probe_read
   import opw_hjoin_pkg::*;
 (
     input  logic                                              clk_i,
-    input  logic                                              rst_ni,
+    input  logic                                              rst_sync_ni,
     input  logic                                              go_i,
     input  hj_key_t      [     Lanes-1:0]                     in_i,
     input  logic         [     Lanes-1:0]                     in_valid_i,
@@ -30,6 +30,14 @@ module opw_hjoin_probe_read
     input  logic         [ProbePorts-1:0]                     port_rsp_valid_i,
     output logic         [ProbePorts-1:0]                     port_pop_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned Ports = ProbePorts;
   localparam int unsigned PortWidth = ProbePortWidth;

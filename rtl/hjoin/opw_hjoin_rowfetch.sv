@@ -7,7 +7,7 @@ module opw_hjoin_rowfetch
   import opw_hjoin_pkg::*;
 (
     input  logic             clk_i,
-    input  logic             rst_ni,
+    input  logic             rst_sync_ni,
     input  logic             start_i,
     input  logic             kill_i,
     input  job_id_t          job_i,
@@ -27,6 +27,14 @@ module opw_hjoin_rowfetch
     input  spm_rsp_t   [1:0] spm_rd_rsp_i,
     input  logic       [1:0] spm_rd_rsp_valid_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   // Records arrive as (all-ones, index) pairs and leave one a beat as
   // (all-ones, row ID), followed by the end-of-pass beat.

@@ -7,7 +7,7 @@ module opw_hjoin_store
   import opw_hjoin_pkg::*;
 (
     input  logic            clk_i,
-    input  logic            rst_ni,
+    input  logic            rst_sync_ni,
     input  logic            start_i,
     input  job_id_t         job_i,
     input  spm_line_t       base_i,
@@ -21,6 +21,14 @@ module opw_hjoin_store
     output logic            wr_valid_o,
     input  logic            wr_ready_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned BufLanes = 8;
   localparam int unsigned CountWidth = 4;

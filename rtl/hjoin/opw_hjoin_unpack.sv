@@ -7,7 +7,7 @@ module opw_hjoin_unpack
   import opw_hjoin_pkg::*;
 (
     input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input  logic                              rst_sync_ni,
     input  logic                              start_i,
     input  logic       [           2:0]       slot_lanes_i,  // lanes a record, 1 to 5
     input  logic       [           7:0]       key_bytes_i,
@@ -28,6 +28,14 @@ module opw_hjoin_unpack
     input  logic                              out_take_i,
     output logic                              drained_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned BufLanes = 8;
   localparam int unsigned CountWidth = 4;

@@ -7,7 +7,7 @@ module opw_hjoin_walk
   import opw_hjoin_pkg::*;
 (
     input logic clk_i,
-    input logic rst_ni,
+    input logic rst_sync_ni,
     input job_id_t job_i,
     input pasid_t pasid_i,
     input addr_t chain_base_i,
@@ -48,6 +48,14 @@ module opw_hjoin_walk
     input logic chain_rd_rsp_valid_i,
     output logic chain_rd_rsp_ready_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned BurstLines = MaxBurstBeats;
   localparam int unsigned Bursts = RdChainBursts;  // memory bursts in flight or waiting

@@ -9,7 +9,7 @@ module opw_merge
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
     input  logic                clk_i,
-    input  logic                rst_ni,
+    input  logic                rst_sync_ni,
     input  merge_cmd_t          cmd_i,
     input  logic                cmd_valid_i,
     output logic                cmd_ready_o,
@@ -53,6 +53,14 @@ module opw_merge
     output tree_pos_t    leaf_position_o,
     output merge_ways_t  leaf_ways_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   typedef enum logic [1:0] {
     EngineIdle,
@@ -419,7 +427,7 @@ module opw_merge
       .Cfg(Cfg)
   ) u_refill (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .flush_i           (flush),
       .job_i             (cmd_q.job),
       .pasid_i           (cmd_q.pasid),
@@ -451,7 +459,7 @@ module opw_merge
       .Cfg(Cfg)
   ) u_fetch (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .flush_i           (flush),
       .from_memory_i     (from_memory),
       .long_keys_i       (long_keys),
@@ -491,7 +499,7 @@ module opw_merge
       .Cfg(Cfg)
   ) u_tree (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_sync_ni    (rst_sync_ni),
       .flush_i        (flush),
       .long_keys_i    (long_keys),
       .leaf_i         (leaf_elem),
@@ -516,7 +524,7 @@ module opw_merge
       .Cfg(Cfg)
   ) u_root (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_sync_ni     (rst_sync_ni),
       .flush_i         (flush),
       .slot_lanes_i    (slot_lanes),
       .release_o       (release_lines),
@@ -552,7 +560,7 @@ module opw_merge
       .Cfg(Cfg)
   ) u_lcode (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .flush_i           (flush),
       .slot_lanes_i      (slot_lanes),
       .narrow_i          (long_keys),
@@ -584,7 +592,7 @@ module opw_merge
       .Cfg(Cfg)
   ) u_leafpos (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_sync_ni     (rst_sync_ni),
       .load_i          (cmd_loaded_q),
       .track_i         (cmd_q.positions && from_memory && !to_spm),
       .region_bytes_i  (cmd_q.limit_bytes),
@@ -608,7 +616,7 @@ module opw_merge
         .Cfg(Cfg)
     ) u_store (
         .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
+        .rst_sync_ni(rst_sync_ni),
         .we_i       (store_we),
         .leaf_i     (store_leaf),
         .line_i     (store_line),
@@ -644,7 +652,7 @@ module opw_merge
       .Cfg(Cfg)
   ) u_pack (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_sync_ni     (rst_sync_ni),
       .flush_i         (flush),
       .item_i          (item),
       .item_valid_i    (item_valid),
@@ -661,7 +669,7 @@ module opw_merge
       .Cfg(Cfg)
   ) u_out (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_sync_ni    (rst_sync_ni),
       .flush_i        (flush),
       .to_spm_i       (to_spm),
       .slot_lanes_i   (slot_lanes),

@@ -12,7 +12,7 @@ module opw_merge_fetch
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                                rst_sync_ni,
     input  logic                                flush_i,
     input  logic                                from_memory_i,
     input  logic                                long_keys_i,
@@ -81,7 +81,7 @@ module opw_merge_fetch
       .Cfg(Cfg)
   ) u_issue (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .flush_i           (flush_i),
       .from_memory_i     (from_memory_i),
       .long_keys_i       (long_keys_i),
@@ -141,7 +141,7 @@ module opw_merge_fetch
         .First(First)
     ) u_group (
         .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
+        .rst_sync_ni  (rst_sync_ni),
         .flush_i      (flush_i),
         .from_memory_i(from_memory_i),
         .long_keys_i  (long_keys_i),

@@ -13,7 +13,7 @@ module opw_merge_fetch_group
     parameter int unsigned First = 0  // tree leaf of local leaf 0
 ) (
     input  logic                                    clk_i,
-    input  logic                                    rst_ni,
+    input  logic                                    rst_sync_ni,
     input  logic                                    flush_i,
     input  logic                                    from_memory_i,
     input  logic                                    long_keys_i,
@@ -50,6 +50,14 @@ module opw_merge_fetch_group
     output logic        [FetchGroupLeaves-1:0]      elem_valid_o,
     input  logic        [FetchGroupLeaves-1:0]      elem_ready_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned CodeCountWidth = $clog2(CodeDepth + 1);
   localparam int unsigned FrontDepth = 3;  // codes held in flops, from the head on

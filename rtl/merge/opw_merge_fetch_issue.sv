@@ -12,7 +12,7 @@ module opw_merge_fetch_issue
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                           rst_sync_ni,
     input  logic                           flush_i,
     input  logic                           from_memory_i,
     input  logic                           long_keys_i,
@@ -66,6 +66,14 @@ module opw_merge_fetch_issue
     output line_codes_t                    fill_data_o,
     output logic                           busy_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned TagDepth = 16;
 

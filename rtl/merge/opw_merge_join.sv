@@ -11,7 +11,7 @@ module opw_merge_join
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                                               clk_i,
-    input  logic                                               rst_ni,
+    input  logic                                               rst_sync_ni,
     input  logic                                               flush_i,
     input  slot_lanes_t                                        slot_lanes_i,
     output logic        [       Leaves-1:0][              1:0] release_o,
@@ -43,6 +43,14 @@ module opw_merge_join
     input  logic                                               item_ready_i,
     output logic                                               busy_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned ItemDepth = 6;
   localparam int unsigned WindowLanes = 2 * LanesPerBeat;

@@ -12,7 +12,7 @@ module opw_merge_lcode
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                            rst_sync_ni,
     input  logic                            flush_i,
     input  slot_lanes_t                     slot_lanes_i,
     input  logic                            narrow_i,
@@ -33,6 +33,14 @@ module opw_merge_lcode
     // codes of the line, two cycles after its write
     output code_t       [ LanesPerBeat-1:0] line_codes_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned WindowLanes = 2 * LanesPerBeat;
   localparam int unsigned CodeWindowBits = WindowLanes * LaneWidth + KeyBytes * 8;

@@ -12,7 +12,7 @@ module opw_merge_leafpos
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                      clk_i,
-    input  logic                      rst_ni,
+    input  logic                      rst_sync_ni,
     input  logic                      load_i,
     input  logic                      track_i,
     input  logic      [         63:0] region_bytes_i,
@@ -30,6 +30,14 @@ module opw_merge_leafpos
     output logic                      busy_o,
     output leaf_pos_t [   Leaves-1:0] position_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned DivSteps = 64;
   localparam int unsigned PosWidth = $bits(leaf_pos_t);

@@ -12,7 +12,7 @@ module opw_merge_out
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic               clk_i,
-    input  logic               rst_ni,
+    input  logic               rst_sync_ni,
     input  logic               flush_i,
     input  logic               to_spm_i,
     input  slot_lanes_t        slot_lanes_i,
@@ -37,6 +37,14 @@ module opw_merge_out
     output logic               pass_done_o,
     output logic               busy_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   logic             half_q;
   logic             half_held_q;

@@ -12,7 +12,7 @@ module opw_merge_pack
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic       clk_i,
-    input  logic       rst_ni,
+    input  logic       rst_sync_ni,
     input  logic       flush_i,
     input  pack_item_t item_i,
     input  logic       item_valid_i,
@@ -25,6 +25,14 @@ module opw_merge_pack
     output logic       beat_valid_o,
     input  logic       beat_ready_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned BufferLanes = 12;
   localparam int unsigned CountWidth = $clog2(BufferLanes + 1);

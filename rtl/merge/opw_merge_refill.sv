@@ -9,7 +9,7 @@ module opw_merge_refill
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
     input  logic                      clk_i,
-    input  logic                      rst_ni,
+    input  logic                      rst_sync_ni,
     input  logic                      flush_i,
     input  job_id_t                   job_i,
     input  pasid_t                    pasid_i,
@@ -77,7 +77,7 @@ module opw_merge_refill
       .OwnChunks (OwnChunks)
   ) u_issue (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .flush_i           (flush_i),
       .job_i             (job_i),
       .pasid_i           (pasid_i),
@@ -110,7 +110,7 @@ module opw_merge_refill
       .Cfg(Cfg)
   ) u_next (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_sync_ni (rst_sync_ni),
       .run_i       (run_i),
       .run_leaf_i  (run_leaf_i),
       .run_accept_i(run_accept),
@@ -127,7 +127,7 @@ module opw_merge_refill
       .Chunks(Chunks)
   ) u_lists (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_sync_ni    (rst_sync_ni),
       .flush_i        (flush_i),
       .pool_base_i    (pool_base_i),
       .issue_i        (issue),
@@ -156,7 +156,7 @@ module opw_merge_refill
       .BeatDepth    (BeatDepth)
   ) u_land (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .flush_i           (flush_i),
       .job_i             (job_i),
       .pool_base_i       (pool_base_i),

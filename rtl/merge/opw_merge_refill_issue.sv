@@ -15,7 +15,7 @@ module opw_merge_refill_issue
     parameter int unsigned OwnChunks  = 2
 ) (
     input  logic                      clk_i,
-    input  logic                      rst_ni,
+    input  logic                      rst_sync_ni,
     input  logic                      flush_i,
     input  job_id_t                   job_i,
     input  pasid_t                    pasid_i,
@@ -47,6 +47,14 @@ module opw_merge_refill_issue
     output logic         [Leaves-1:0] wants_o,
     output logic         [Leaves-1:0] key_clear_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned SharedChunks = Chunks - OwnChunks * Leaves;
   localparam int unsigned HeldWidth = $clog2(Chunks) + 1;

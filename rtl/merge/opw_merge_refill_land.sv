@@ -16,7 +16,7 @@ module opw_merge_refill_land
     localparam int unsigned ChunkWidth = $clog2(Chunks)
 ) (
     input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                                rst_sync_ni,
     input  logic                                flush_i,
     input  job_id_t                             job_i,
     input  spm_line_t                           pool_base_i,
@@ -46,6 +46,14 @@ module opw_merge_refill_land
     output logic                                favored_load_o,
     output leaf_t                               favored_next_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   typedef logic [ChunkWidth-1:0] chunk_t;
 

@@ -14,7 +14,7 @@ module opw_merge_refill_lists
     localparam int unsigned ChunkWidth = $clog2(Chunks)
 ) (
     input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                                rst_sync_ni,
     input  logic                                flush_i,
     input  spm_line_t                           pool_base_i,
     // issued burst
@@ -35,6 +35,14 @@ module opw_merge_refill_lists
     input  logic                                pool_pop_i,
     input  leaf_t                               pool_pop_leaf_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned HeldWidth = ChunkWidth + 1;
 

@@ -12,13 +12,21 @@ module opw_merge_refill_next
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic     clk_i,
-    input  logic     rst_ni,
+    input  logic     rst_sync_ni,
     input  mem_run_t run_i,
     input  leaf_t    run_leaf_i,
     input  logic     run_accept_i,
     input  leaf_t    issue_leaf_i,
     output mem_run_t next_run_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   mem_run_t [Leaves-1:0] next_run_q;
 

@@ -9,7 +9,7 @@ module opw_merge_root
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
     input  logic                                               clk_i,
-    input  logic                                               rst_ni,
+    input  logic                                               rst_sync_ni,
     input  logic                                               flush_i,
     input  slot_lanes_t                                        slot_lanes_i,
     output logic        [       Leaves-1:0][              1:0] release_o,
@@ -59,7 +59,7 @@ module opw_merge_root
       .Cfg(Cfg)
   ) u_join (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_sync_ni     (rst_sync_ni),
       .flush_i         (flush_i),
       .slot_lanes_i    (slot_lanes_i),
       .release_o       (release_o),
@@ -95,7 +95,7 @@ module opw_merge_root
       .Cfg(Cfg)
   ) u_tie (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_sync_ni     (rst_sync_ni),
       .flush_i         (flush_i),
       .slot_lanes_i    (slot_lanes_i),
       .tie_req_i       (tie_req_i),

@@ -12,7 +12,7 @@ module opw_merge_store
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                            rst_sync_ni,
     // line writes from the fetch
     input  logic                            we_i,
     input  leaf_t                           leaf_i,
@@ -25,6 +25,14 @@ module opw_merge_store
     output beat_t                           even_o,
     output beat_t                           odd_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   // ===========================================================================
   // Request registers

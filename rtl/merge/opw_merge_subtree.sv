@@ -13,7 +13,7 @@ module opw_merge_subtree
     parameter int unsigned Root = 8  // heap number of the subtree root in the tree
 ) (
     input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                         rst_sync_ni,
     input  logic                         flush_i,
     input  logic                         long_keys_i,
     input  burst_t   [SubtreeLeaves-1:0] leaf_i,
@@ -32,6 +32,14 @@ module opw_merge_subtree
     input  logic                         tie_a_first_i,
     input  code_t                        tie_code_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned Nodes = SubtreeLeaves - 1;
   localparam int unsigned NodeWidth = $clog2(Nodes);

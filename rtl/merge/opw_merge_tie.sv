@@ -11,7 +11,7 @@ module opw_merge_tie
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                                 clk_i,
-    input  logic                                 rst_ni,
+    input  logic                                 rst_sync_ni,
     input  logic                                 flush_i,
     input  slot_lanes_t                          slot_lanes_i,
     // compare requests
@@ -32,6 +32,14 @@ module opw_merge_tie
     output code_t                                tie_code_o,
     output logic                                 busy_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned TieStages = 5;
   localparam int unsigned WindowLanes = 2 * LanesPerBeat;

@@ -12,7 +12,7 @@ module opw_merge_tree
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                     clk_i,
-    input  logic                     rst_ni,
+    input  logic                     rst_sync_ni,
     input  logic                     flush_i,
     input  logic                     long_keys_i,
     input  burst_t   [   Leaves-1:0] leaf_i,
@@ -33,6 +33,14 @@ module opw_merge_tree
     input  logic                     tie_a_first_i,
     input  code_t                    tie_code_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned TopNodes = Subtrees - 1;
   localparam int unsigned TieSources = Subtrees + TopNodes;
@@ -68,7 +76,7 @@ module opw_merge_tree
         .Root(Subtrees + s)
     ) u_subtree (
         .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
+        .rst_sync_ni    (rst_sync_ni),
         .flush_i        (flush_i),
         .long_keys_i    (long_keys_i),
         .leaf_i         (leaf_i[s*SubtreeLeaves+:SubtreeLeaves]),
@@ -142,7 +150,7 @@ module opw_merge_tree
         .Width  (RootWidth)
     ) u_node (
         .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
+        .rst_sync_ni    (rst_sync_ni),
         .flush_i        (flush_i),
         .narrow_i       (long_keys_i),
         .a_i            (a_elem),

@@ -14,7 +14,7 @@ module opw_merge_wide
     parameter int unsigned Width   = 4
 ) (
     input  logic                   clk_i,
-    input  logic                   rst_ni,
+    input  logic                   rst_sync_ni,
     input  logic                   flush_i,
     input  logic                   narrow_i,
     input  elem_t    [InWidth-1:0] a_i,
@@ -39,6 +39,14 @@ module opw_merge_wide
     input  logic                   tie_a_first_i,
     input  code_t                  tie_code_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned BankDepth = 3;
   localparam int unsigned Stages = $clog2(Width);

@@ -9,7 +9,7 @@ module opw_norm
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
     input  logic         clk_i,
-    input  logic         rst_ni,
+    input  logic         rst_sync_ni,
     input  norm_cmd_t    cmd_i,
     input  logic         cmd_valid_i,
     output logic         cmd_ready_o,
@@ -56,7 +56,7 @@ module opw_norm
       .Cfg(Cfg)
   ) u_tile (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_sync_ni  (rst_sync_ni),
       .cmd_i        (cmd_i),
       .cmd_valid_i  (cmd_valid_i),
       .cmd_ready_o  (cmd_ready_o),
@@ -109,7 +109,7 @@ module opw_norm
 
   opw_norm_key u_key (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_sync_ni  (rst_sync_ni),
       .flush_i      (flush),
       .slot_bytes_i (slot_bytes),
       .group_rows_i (group_rows),
@@ -128,7 +128,7 @@ module opw_norm
 
   opw_norm_pack u_pack (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_sync_ni  (rst_sync_ni),
       .flush_i      (flush),
       .group_i      (group),
       .group_valid_i(group_valid),

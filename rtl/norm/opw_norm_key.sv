@@ -7,7 +7,7 @@ module opw_norm_key
   import opw_norm_pkg::*;
 (
     input logic clk_i,
-    input logic rst_ni,
+    input logic rst_sync_ni,
     input logic flush_i,
     // pass settings
     input logic [7:0] slot_bytes_i,
@@ -26,6 +26,14 @@ module opw_norm_key
     input logic group_ready_i,
     output logic [GroupCountWidth-1:0] groups_held_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   // ===========================================================================
   // Key bytes of the rows

@@ -7,7 +7,7 @@ module opw_norm_pack
   import opw_norm_pkg::*;
 (
     input  logic       clk_i,
-    input  logic       rst_ni,
+    input  logic       rst_sync_ni,
     input  logic       flush_i,
     input  group_t     group_i,
     input  logic       group_valid_i,
@@ -16,6 +16,14 @@ module opw_norm_pack
     output logic       rec_valid_o,
     input  logic       rec_ready_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned BufferLanes = 2 * LanesPerBeat;
 

@@ -12,7 +12,7 @@ module opw_norm_tile
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                                                 clk_i,
-    input  logic                                                 rst_ni,
+    input  logic                                                 rst_sync_ni,
     // The row count is not needed because the scan marks its last beat, and
     // read errors reach the scheduler from opw_rd
     /* verilator lint_off UNUSEDSIGNAL */
@@ -46,6 +46,14 @@ module opw_norm_tile
     input  logic                                                 rec_ready_i,
     input  logic                                                 rec_eop_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned TileBeats = TileRows;  // a 64-byte column fills 64 beats
   localparam int unsigned KeyRamDepth = 2 * TileBeats;

@@ -12,7 +12,7 @@ module opw_part
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic       clk_i,
-    input  logic       rst_ni,
+    input  logic       rst_sync_ni,
     input  part_cmd_t  cmd_i,
     input  logic       cmd_valid_i,
     output logic       cmd_ready_o,
@@ -84,7 +84,7 @@ module opw_part
       .Cfg(Cfg)
   ) u_ctrl (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_sync_ni         (rst_sync_ni),
       .cmd_i               (cmd_i),
       .cmd_valid_i         (cmd_valid_i),
       .cmd_ready_o         (cmd_ready_o),
@@ -137,7 +137,7 @@ module opw_part
 
   opw_part_hash u_hash (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_sync_ni  (rst_sync_ni),
       .flush_i      (flush),
       .key_bytes_i  (cmd.shape.key_bytes),
       .lanes_i      (lanes),
@@ -163,7 +163,7 @@ module opw_part
 
   opw_part_hist u_hist (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_sync_ni  (rst_sync_ni),
       .flush_i      (flush),
       .bits_i       (cmd.bits),
       .lanes_i      (lanes),
@@ -198,7 +198,7 @@ module opw_part
 
   opw_part_scatter u_scatter (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .flush_i           (flush),
       .kill_i            (killed),
       .job_i             (cmd.job),
@@ -240,7 +240,7 @@ module opw_part
 
   opw_part_out u_out (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .flush_i           (flush),
       .kill_i            (killed),
       .job_i             (cmd.job),
@@ -278,7 +278,7 @@ module opw_part
 
 `ifndef SYNTHESIS
   scatter_only_when_run :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) scatter_part_pop |-> scatter_run);
+  assert property (@(posedge clk_i) disable iff (!rst_sync_ni) scatter_part_pop |-> scatter_run);
 `endif
 
 endmodule

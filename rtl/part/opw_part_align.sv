@@ -7,7 +7,7 @@ module opw_part_align
   import opw_part_pkg::*;
 (
     input  logic             clk_i,
-    input  logic             rst_ni,
+    input  logic             rst_sync_ni,
     input  logic             flush_i,
     input  logic             enable_i,
     input  lanes_t           lanes_i,
@@ -19,6 +19,14 @@ module opw_part_align
     output logic             group_valid_o,
     input  logic             group_ready_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   // The normalizer and the filter send full beats until the last one, so
   // records are cut from two whole beats with one lane offset. Only the

@@ -7,7 +7,7 @@ module opw_part_bank
   import opw_part_pkg::*;
 (
     input  logic              clk_i,
-    input  logic              rst_ni,
+    input  logic              rst_sync_ni,
     input  logic              flush_i,
     input  logic              kill_i,
     input  lanes_t            lanes_i,
@@ -34,6 +34,14 @@ module opw_part_bank
     output logic              flush_valid_o,
     output logic              busy_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned VecLanes = 8;
   localparam int unsigned PtrWidth = $clog2(BankQueueDepth);

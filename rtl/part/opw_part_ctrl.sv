@@ -12,7 +12,7 @@ module opw_part_ctrl
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                          rst_sync_ni,
     input  part_cmd_t                     cmd_i,
     input  logic                          cmd_valid_i,
     output logic                          cmd_ready_o,
@@ -58,6 +58,14 @@ module opw_part_ctrl
     input  logic                          out_idle_i,
     input  logic                          out_quiet_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned GroupDepth = 8;
   localparam int unsigned GroupCountWidth = $clog2(GroupDepth + 1);
@@ -236,7 +244,7 @@ module opw_part_ctrl
 
   opw_part_align u_align (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_sync_ni  (rst_sync_ni),
       .flush_i      (flush),
       .enable_i     (run),
       .lanes_i      (lanes_q),

@@ -7,7 +7,7 @@ module opw_part_dispatch
   import opw_part_pkg::*;
 (
     input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                           rst_sync_ni,
     input  logic                           flush_i,
     input  logic                           kill_i,
     input  lanes_t                         lanes_i,
@@ -29,6 +29,14 @@ module opw_part_dispatch
     input  logic        [ScatterBanks-1:0] bank_busy_i,
     output logic                           busy_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned RecordsWidth = 48;
 

@@ -7,7 +7,7 @@ module opw_part_hash
   import opw_part_pkg::*;
 (
     input  logic              clk_i,
-    input  logic              rst_ni,
+    input  logic              rst_sync_ni,
     input  logic              flush_i,
     input  logic        [7:0] key_bytes_i,
     input  lanes_t            lanes_i,
@@ -19,6 +19,14 @@ module opw_part_hash
     output group_part_t       part_o,
     output logic              part_valid_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned WindowBytes = WindowLanes * LaneBytes;
   localparam int unsigned LongWords = 9;

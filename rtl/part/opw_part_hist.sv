@@ -7,7 +7,7 @@ module opw_part_hist
   import opw_part_pkg::*;
 (
     input  logic               clk_i,
-    input  logic               rst_ni,
+    input  logic               rst_sync_ni,
     input  logic               flush_i,
     input  logic        [ 3:0] bits_i,
     input  lanes_t             lanes_i,
@@ -27,6 +27,14 @@ module opw_part_hist
     input  part_t              count_addr_i,
     output count_t             count_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned RecordsWidth = 48;
   localparam int unsigned ProductWidth = CountWidth + 3;

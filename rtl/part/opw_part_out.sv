@@ -7,7 +7,7 @@ module opw_part_out
   import opw_part_pkg::*;
 (
     input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                         rst_sync_ni,
     input  logic                         flush_i,
     input  logic                         kill_i,
     input  job_id_t                      job_i,
@@ -42,6 +42,14 @@ module opw_part_out
     output logic                         idle_o,
     output logic                         quiet_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned QueueWidth = $clog2(FlushEntries);
   localparam int unsigned AwDepth = 4;

@@ -7,7 +7,7 @@ module opw_part_port
   import opw_part_pkg::*;
 (
     input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                         rst_sync_ni,
     input  logic                         flush_i,
     input  job_id_t                      job_i,
     input  logic      [ScatterBanks-1:0] req_i,
@@ -26,6 +26,14 @@ module opw_part_port
     output logic                         wr_accept_o,
     output logic                         busy_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   typedef logic [BankBits-1:0] bank_t;
 

@@ -7,7 +7,7 @@ module opw_part_scatter
   import opw_part_pkg::*;
 (
     input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                           rst_sync_ni,
     input  logic                           flush_i,
     input  logic                           kill_i,
     input  job_id_t                        job_i,
@@ -64,7 +64,7 @@ module opw_part_scatter
 
   opw_part_dispatch u_dispatch (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_sync_ni  (rst_sync_ni),
       .flush_i      (flush_i),
       .kill_i       (kill_i),
       .lanes_i      (lanes_i),
@@ -98,7 +98,7 @@ module opw_part_scatter
 
     opw_part_bank u_bank (
         .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
+        .rst_sync_ni  (rst_sync_ni),
         .flush_i      (flush_i),
         .kill_i       (kill_i),
         .lanes_i      (lanes_i),
@@ -133,7 +133,7 @@ module opw_part_scatter
 
   opw_part_port u_port (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .flush_i           (flush_i),
       .job_i             (job_i),
       .req_i             (port_req),

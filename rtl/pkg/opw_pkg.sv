@@ -70,6 +70,9 @@ package opw_pkg;
   localparam int unsigned AxilDataWidth = 32;
   localparam int unsigned AxilStrbWidth = AxilDataWidth / 8;
 
+  // Flops between the block reset synchronizer and the flops of a layout unit
+  localparam int unsigned RstPipeStages = 2;
+
   localparam int unsigned BeatBytes = 64;
   localparam int unsigned MaxBurstBeats = 16;
   localparam int unsigned RdChainBursts = 21;  // chain bursts in flight on read ID 3

@@ -9,7 +9,7 @@ module opw_rd
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
     input  logic               clk_i,
-    input  logic               rst_ni,
+    input  logic               rst_sync_ni,
     // AXI4 read channels
     output axi_ax_t            ar_o,
     output logic               ar_valid_o,
@@ -121,7 +121,7 @@ module opw_rd
       .meta_t(rd_bulk_meta_t)
   ) u_client (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .dead_jobs_i       (dead_jobs),
       .fetch_req_i       (fetch_req_i),
       .fetch_req_valid_i (fetch_req_valid_i),
@@ -186,7 +186,7 @@ module opw_rd
 
   opw_rd_scan u_scan (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_sync_ni      (rst_sync_ni),
       .cmd_i            (scan_cmd_i),
       .cmd_valid_i      (scan_cmd_valid_i),
       .cmd_ready_o      (scan_cmd_ready_o),
@@ -320,7 +320,7 @@ module opw_rd
       .issue_t   (rd_issue_t)
   ) u_ar (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_sync_ni      (rst_sync_ni),
       .ctrl_issue_i     (ctrl_issue),
       .ctrl_valid_i     ({chain_valid, ctrl_req_valid}),
       .ctrl_meta_ready_i(ctrl_meta_ready),
@@ -385,7 +385,7 @@ module opw_rd
       .issue_t    (rd_issue_t)
   ) u_track (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_sync_ni      (rst_sync_ni),
       .grant_ctrl_i     (grant_ctrl),
       .grant_bulk_i     (grant_bulk),
       .ctrl_pick_i      (ctrl_pick),
@@ -448,7 +448,7 @@ module opw_rd
       .rd_meta_t    (rd_read_meta_t)
   ) u_readout (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_sync_ni      (rst_sync_ni),
       .grant_i          (grant_bulk),
       .grant_queue_i    (bulk_pick[1:0]),
       .grant_id_i       (free_id),
@@ -499,7 +499,7 @@ module opw_rd
       .ctrl_meta_t(rd_ctrl_meta_t)
   ) u_chain (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_sync_ni (rst_sync_ni),
       .beat_i      (chain_beat),
       .beat_last_i (chain_beat_last),
       .beat_valid_i(chain_beat_valid),
@@ -534,7 +534,7 @@ module opw_rd
       .rd_meta_t    (rd_read_meta_t)
   ) u_deliver (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .rd2_valid_i       (rd2_valid_q),
       .rd2_i             (rd2_q),
       .rdata_i           (rob_rdata),
@@ -564,7 +564,7 @@ module opw_rd
       .RspCountWidth(RdRspCountWidth)
   ) u_deliver_bulk (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .rsp_i             (bulk_rsp),
       .push_i            (bulk_push),
       .count_o           (bulk_count),
@@ -586,7 +586,7 @@ module opw_rd
 
 `ifndef SYNTHESIS
   ctrl_request_in_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_sync_ni)
       grant_ctrl && ctrl_pick != 3'(RdIdChain) |->
       grant_req.beats != 5'd0 && grant_req.beats <= 5'(RdSlotBeats) &&
       (7'(grant_req.addr[11:6]) + 7'(grant_req.beats)) <= 7'd64);

@@ -16,7 +16,7 @@ module opw_rd_ar
     parameter type         issue_t    = opw_rd_pkg::rd_issue_t
 ) (
     input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                          rst_sync_ni,
     // control IDs, one each
     input  issue_t  [   NumCtrl-1:0]      ctrl_issue_i,
     input  logic    [   NumCtrl-1:0]      ctrl_valid_i,
@@ -43,6 +43,14 @@ module opw_rd_ar
     output logic                          ar_valid_o,
     input  logic                          ar_ready_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned IdFetch = 0;
   localparam int unsigned IdChain = 3;

@@ -9,7 +9,7 @@ module opw_rd_chain
     parameter type         ctrl_meta_t = opw_rd_pkg::rd_ctrl_meta_t
 ) (
     input  logic                    clk_i,
-    input  logic                    rst_ni,
+    input  logic                    rst_sync_ni,
     // beats of read ID 3 from the R capture
     input  logic [AxiDataWidth:0]   beat_i,
     input  logic                    beat_last_i,
@@ -31,6 +31,14 @@ module opw_rd_chain
     output logic                    burst_end_o,
     output job_id_t                 burst_job_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   // ===========================================================================
   // Beat to burst

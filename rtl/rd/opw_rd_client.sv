@@ -8,7 +8,7 @@ module opw_rd_client
     parameter type meta_t = opw_rd_pkg::rd_bulk_meta_t
 ) (
     input  logic                    clk_i,
-    input  logic                    rst_ni,
+    input  logic                    rst_sync_ni,
     input  job_mask_t               dead_jobs_i,
     input  rd_ctrl_req_t            fetch_req_i,
     input  logic                    fetch_req_valid_i,
@@ -44,6 +44,14 @@ module opw_rd_client
     output logic         [1:0]      refill_valid_o,
     input  logic         [1:0]      refill_take_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned IdFetch = 0;
   localparam int unsigned IdSignal = 1;

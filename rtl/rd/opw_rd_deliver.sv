@@ -12,7 +12,7 @@ module opw_rd_deliver
     parameter type         rd_meta_t     = opw_rd_pkg::rd_read_meta_t
 ) (
     input  logic                                             clk_i,
-    input  logic                                             rst_ni,
+    input  logic                                             rst_sync_ni,
     // read data and its client
     input  logic                                             rd2_valid_i,
     input  rd_meta_t                                         rd2_i,
@@ -39,6 +39,14 @@ module opw_rd_deliver
     output logic         [           2:0]                    bulk_push_o,
     input  logic         [           2:0][RspCountWidth-1:0] bulk_count_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned IdFetch = 0;
   localparam int unsigned IdSignal = 1;

@@ -9,7 +9,7 @@ module opw_rd_deliver_bulk
     parameter int unsigned RspCountWidth = opw_rd_pkg::RdRspCountWidth
 ) (
     input  logic                                  clk_i,
-    input  logic                                  rst_ni,
+    input  logic                                  rst_sync_ni,
     // read data of the refills and the scan
     input  rd_bulk_rsp_t                          rsp_i,
     input  logic         [2:0]                    push_i,
@@ -23,6 +23,14 @@ module opw_rd_deliver_bulk
     output logic                                  scan_src_valid_o,
     input  logic                                  scan_src_ready_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   // Pushes are credited by the caller, so the FIFO readies are not needed
   /* verilator lint_off PINCONNECTEMPTY */

@@ -10,7 +10,7 @@ module opw_rd_extract
     parameter type         chunk_t    = opw_rd_pkg::rd_chunk_t
 ) (
     input  logic      clk_i,
-    input  logic      rst_ni,
+    input  logic      rst_sync_ni,
     input  logic      flush_i,
     // chunk commands
     input  chunk_t    chunk_i,
@@ -26,6 +26,14 @@ module opw_rd_extract
     output logic      col_valid_o,
     input  logic      col_ready_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam logic [1:0] KindValue = 2'd0;
   localparam logic [1:0] KindNullMask = 2'd1;

@@ -9,7 +9,7 @@ module opw_rd_gather
     parameter type         chunk_t  = opw_rd_pkg::rd_chunk_t
 ) (
     input  logic                    clk_i,
-    input  logic                    rst_ni,
+    input  logic                    rst_sync_ni,
     input  logic                    flush_i,
     input  logic                    dead_i,
     // row-ID list of the scan, prefetched ahead of the tiles
@@ -61,6 +61,14 @@ module opw_rd_gather
     output logic   [          57:0] null_beat_o,
     output chunk_t                  null_chunk_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam logic [1:0] KindValue = 2'd0;
   localparam logic [1:0] KindNullBit = 2'd2;

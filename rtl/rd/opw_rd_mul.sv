@@ -4,13 +4,21 @@
 
 module opw_rd_mul (
     input  logic        clk_i,
-    input  logic        rst_ni,
+    input  logic        rst_sync_ni,
     input  logic        start_i,
     input  logic [63:0] a_i,
     input  logic [15:0] b_i,
     output logic        busy_o,
     output logic [63:0] product_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   logic [63:0]       a_q;
   logic [15:0]       b_q;

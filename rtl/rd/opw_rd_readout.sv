@@ -22,7 +22,7 @@ module opw_rd_readout
     localparam int unsigned RobAddrWidth  = $clog2(RobBeats)
 ) (
     input  logic                                           clk_i,
-    input  logic                                           rst_ni,
+    input  logic                                           rst_sync_ni,
     // bulk grant: ID, burst and order queue
     input  logic                                           grant_i,
     input  logic       [           1:0]                    grant_queue_i,
@@ -70,6 +70,14 @@ module opw_rd_readout
     output rd_meta_t                                       rd2_o,
     output logic       [AxiDataWidth:0]                    rdata_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned BulkScan = 0;
   localparam int unsigned BulkList = 3;

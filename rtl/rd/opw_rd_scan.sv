@@ -7,7 +7,7 @@ module opw_rd_scan
   import opw_rd_pkg::*;
 (
     input  logic                clk_i,
-    input  logic                rst_ni,
+    input  logic                rst_sync_ni,
     // command from opw_sched
     input  scan_cmd_t           cmd_i,
     input  logic                cmd_valid_i,
@@ -49,6 +49,14 @@ module opw_rd_scan
     input  job_mask_t           job_kill_i,
     input  job_mask_t           job_error_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned PopWidth = RdPopWidth;
   localparam int unsigned SegCountWidth = RdSegCountWidth;
@@ -170,7 +178,7 @@ module opw_rd_scan
       .segment_t    (rd_segment_t)
   ) u_seq (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .cmd_i             (cmd_i),
       .cmd_valid_i       (cmd_valid_i),
       .cmd_ready_o       (cmd_ready_o),
@@ -284,13 +292,13 @@ module opw_rd_scan
   // ===========================================================================
 
   opw_rd_mul u_mul (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .start_i  (mul_start),
-      .a_i      (mul_a),
-      .b_i      (mul_b),
-      .busy_o   (mul_busy),
-      .product_o(mul_q)
+      .clk_i      (clk_i),
+      .rst_sync_ni(rst_sync_ni),
+      .start_i    (mul_start),
+      .a_i        (mul_a),
+      .b_i        (mul_b),
+      .busy_o     (mul_busy),
+      .product_o  (mul_q)
   );
 
   // ===========================================================================
@@ -303,7 +311,7 @@ module opw_rd_scan
       .desc_t  (rd_desc_t)
   ) u_walk (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .start_cmd_i       (cmd_i),
       .accept_i          (accept),
       .cmd_i             (cmd_q),
@@ -375,7 +383,7 @@ module opw_rd_scan
       .desc_t  (rd_desc_t)
   ) u_tiles_issue (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_sync_ni  (rst_sync_ni),
       .flush_i      (flush),
       .start_i      (setup_done && striped),
       .num_columns_i(cmd_q.num_columns),
@@ -396,7 +404,7 @@ module opw_rd_scan
       .desc_t   (rd_desc_t)
   ) u_tiles_plan (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_sync_ni  (rst_sync_ni),
       .flush_i      (flush),
       .start_i      (setup_done && striped),
       .num_columns_i(cmd_q.num_columns),
@@ -421,7 +429,7 @@ module opw_rd_scan
       .item_t       (rd_item_t)
   ) u_issue (
       .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
+      .rst_sync_ni        (rst_sync_ni),
       .flush_i            (flush),
       .striped_i          (striped),
       .seg_beat_i         (seg.addr[63:6]),
@@ -452,7 +460,7 @@ module opw_rd_scan
       .chunk_t   (rd_chunk_t)
   ) u_extract (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_sync_ni  (rst_sync_ni),
       .flush_i      (flush),
       .chunk_i      (chunk),
       .chunk_valid_i(chunk_push),
@@ -475,7 +483,7 @@ module opw_rd_scan
       .chunk_t (rd_chunk_t)
   ) u_gather (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_sync_ni      (rst_sync_ni),
       .flush_i          (flush),
       .dead_i           (dead),
       .begin_i          (gather_begin),

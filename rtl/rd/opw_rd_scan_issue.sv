@@ -10,7 +10,7 @@ module opw_rd_scan_issue
     parameter type         item_t        = opw_rd_pkg::rd_item_t
 ) (
     input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                            rst_sync_ni,
     input  logic                            flush_i,
     input  logic                            striped_i,
     // whole ranges of a single-stream scan
@@ -34,6 +34,14 @@ module opw_rd_scan_issue
     output logic                            burst_valid_o,
     input  logic                            burst_ready_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   // Open outputs of the library blocks are not needed here
   /* verilator lint_off PINCONNECTEMPTY */

@@ -11,7 +11,7 @@ module opw_rd_scan_seq
     parameter type         segment_t     = opw_rd_pkg::rd_segment_t
 ) (
     input  logic                clk_i,
-    input  logic                rst_ni,
+    input  logic                rst_sync_ni,
     // command from opw_sched
     input  scan_cmd_t           cmd_i,
     input  logic                cmd_valid_i,
@@ -110,6 +110,14 @@ module opw_rd_scan_seq
     input  logic                row_push_i,
     input  logic                last_row_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned TileRows = 64;
 

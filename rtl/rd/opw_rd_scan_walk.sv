@@ -10,7 +10,7 @@ module opw_rd_scan_walk
     parameter type         desc_t   = opw_rd_pkg::rd_desc_t
 ) (
     input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                             rst_sync_ni,
     // command at acceptance and as held, of which the job, PASID and
     // column widths are read elsewhere
     /* verilator lint_off UNUSEDSIGNAL */
@@ -75,6 +75,14 @@ module opw_rd_scan_walk
     output addr_t                            bitmap_o,
     output addr_t                            base_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned TileRows = 64;
   localparam logic [ColIdWidth-1:0] RowIdColumn = ColIdWidth'(MaxColumns);

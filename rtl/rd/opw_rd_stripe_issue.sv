@@ -11,7 +11,7 @@ module opw_rd_stripe_issue
     parameter type         desc_t   = opw_rd_pkg::rd_desc_t
 ) (
     input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                             rst_sync_ni,
     input  logic                             flush_i,
     input  logic                             start_i,
     input  logic      [           3:0]       num_columns_i,
@@ -23,6 +23,14 @@ module opw_rd_stripe_issue
     output logic                             item_valid_o,
     input  logic                             item_ready_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   // The plan and descriptor outputs of a read-ahead planner are left open,
   // and so is the count of the item stage

@@ -12,7 +12,7 @@ module opw_rd_stripe_plan
     parameter type         desc_t    = opw_rd_pkg::rd_desc_t
 ) (
     input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                             rst_sync_ni,
     input  logic                             flush_i,
     input  logic                             start_i,
     input  logic      [           3:0]       num_columns_i,
@@ -29,6 +29,14 @@ module opw_rd_stripe_plan
     output logic                             desc_valid_o,
     input  logic                             desc_ready_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   // The item outputs and the FIFO count are not needed
   /* verilator lint_off PINCONNECTEMPTY */

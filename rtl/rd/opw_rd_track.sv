@@ -16,7 +16,7 @@ module opw_rd_track
     localparam int unsigned CountWidth  = $clog2(NumSlots + 1)
 ) (
     input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                             rst_sync_ni,
     // AR grants
     input  logic                             grant_ctrl_i,
     input  logic                             grant_bulk_i,
@@ -65,6 +65,14 @@ module opw_rd_track
     output logic                             keep_beat_o,
     output logic                             plan_take_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned IdFetch = 0;
   localparam int unsigned IdSched = 2;

@@ -9,7 +9,7 @@ module opw_sched
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
     input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                            rst_sync_ni,
     // opw_cmdq
     input  launch_t                         launch_i,
     input  logic                            launch_valid_i,
@@ -264,7 +264,7 @@ module opw_sched
 
   opw_sched_seq u_seq (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_sync_ni      (rst_sync_ni),
       .launch_i         (launch_i),
       .launch_valid_i   (launch_valid_i),
       .launch_ready_o   (launch_ready_o),
@@ -349,7 +349,7 @@ module opw_sched
 
   opw_sched_stage u_stage (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_sync_ni      (rst_sync_ni),
       .load_i           (load),
       .load_step_i      (load_step),
       .load_cont_i      (load_cont),
@@ -379,7 +379,7 @@ module opw_sched
       .Cfg(Cfg)
   ) u_join (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .start_i           (join_start),
       .event_i           (join_event),
       .pass_i            (join_pass),
@@ -404,7 +404,7 @@ module opw_sched
       .Cfg(Cfg)
   ) u_table (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .ready_o           (ready),
       .launch_take_i     (launch_take),
       .launch_job_i      (launch_job),
@@ -507,7 +507,7 @@ module opw_sched
 
   opw_sched_fetch u_fetch (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_sync_ni      (rst_sync_ni),
       .cmd_i            (fetch_cmd),
       .cmd_valid_i      (fetch_cmd_valid),
       .cmd_ready_o      (fetch_cmd_ready),
@@ -533,7 +533,7 @@ module opw_sched
 
   opw_sched_positions u_positions (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_sync_ni (rst_sync_ni),
       .beat_valid_i(cont_beat_valid),
       .beat_job_i  (cont_beat_job),
       .beat_index_i(cont_beat_index),
@@ -559,7 +559,7 @@ module opw_sched
 
   opw_sched_rdmux u_rdmux (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_sync_ni      (rst_sync_ni),
       .fetch_req_i      (fetch_rd_req),
       .fetch_req_valid_i(fetch_rd_req_valid),
       .fetch_req_ready_o(fetch_rd_req_ready),
@@ -585,7 +585,7 @@ module opw_sched
       .Cfg(Cfg)
   ) u_res (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .sel_i             (sel),
       .tree_i            (tree_sel),
       .wide_i            (sel_wide),
@@ -646,7 +646,7 @@ module opw_sched
 
   opw_sched_cmd u_cmd (
       .clk_i(clk_i),
-      .rst_ni(rst_ni),
+      .rst_sync_ni(rst_sync_ni),
       .sel_i(sel),
       .tree_i(tree_sel),
       .ctx_i(ctx),
@@ -723,7 +723,7 @@ module opw_sched
       .Cfg(Cfg)
   ) u_plan (
       .clk_i(clk_i),
-      .rst_ni(rst_ni),
+      .rst_sync_ni(rst_sync_ni),
       .start_i(plan_start),
       .recount_i(recount),
       .rows_i(plan_rows),
@@ -753,13 +753,13 @@ module opw_sched
 `ifndef SYNTHESIS
   // A completion goes out only after the job left its engines
   no_kill_at_completion :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_sync_ni)
       cmpl_req_valid_o |-> !job_kill_o[cmpl_req_o.job]);
 
 
 
   retire_of_finishing_job :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_sync_ni)
       retire_valid_o |-> phase[retire_o.job] inside {PhRetire, PhRetireWait});
 `endif
 

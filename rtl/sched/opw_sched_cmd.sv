@@ -7,7 +7,7 @@ module opw_sched_cmd
   import opw_sched_pkg::*;
 (
     input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                          rst_sync_ni,
     // sequencer
     input  job_id_t                       sel_i,
     input  logic                          tree_i,
@@ -82,6 +82,14 @@ module opw_sched_cmd
     input  logic                          retire_ready_i,
     output logic                          retire_take_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   desc_job_t              desc_job;
   desc_table_t [1:0]      desc_table;

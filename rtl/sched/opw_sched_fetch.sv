@@ -9,7 +9,7 @@ module opw_sched_fetch
     localparam int unsigned DescAddrWidth = $clog2(MaxJobs * DescBeats)
 ) (
     input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                             rst_sync_ni,
     // requests from the sequencer
     input  fetch_cmd_t                       cmd_i,
     input  logic                             cmd_valid_i,
@@ -35,6 +35,14 @@ module opw_sched_fetch
     output job_id_t                          cont_beat_job_o,
     output logic         [              2:0] cont_beat_index_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned TrackDepth = 4;
   localparam int unsigned PageBeats = PageBytes / BeatBytes;

@@ -9,7 +9,7 @@ module opw_sched_join
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
     input  logic               clk_i,
-    input  logic               rst_ni,
+    input  logic               rst_sync_ni,
     input  logic               start_i,
     input  join_event_e        event_i,
     input  pass_e              pass_i,
@@ -25,6 +25,14 @@ module opw_sched_join
     output logic               done_o,
     output join_step_t         step_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned TotalSegments = SpmBanks * Cfg.SpmBankLines / SpmSegLines;
   localparam int unsigned MaxSegClass = $clog2(TotalSegments);

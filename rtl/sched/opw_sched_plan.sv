@@ -9,7 +9,7 @@ module opw_sched_plan
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
     input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                            rst_sync_ni,
     input  logic                            start_i,
     input  logic                            recount_i,      // runs of rows_i only
     input  logic        [             63:0] rows_i,         // records that form the runs
@@ -28,6 +28,14 @@ module opw_sched_plan
     output plan_t                           plan_o,
     output logic                            done_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned TotalSegments = SpmBanks * Cfg.SpmBankLines / SpmSegLines;
   localparam int unsigned NarrowRunGenSegments = rungen_area_segments(TotalSegments, 1'b0);

@@ -9,7 +9,7 @@ module opw_sched_positions
     localparam int unsigned PositionsPerWord = 8
 ) (
     input  logic                               clk_i,
-    input  logic                               rst_ni,
+    input  logic                               rst_sync_ni,
     // continuation beats as the fetch receives them
     input  logic                               beat_valid_i,
     input  job_id_t                            beat_job_i,
@@ -26,6 +26,14 @@ module opw_sched_positions
     output logic        [        NumTrees-1:0] data_valid_o,
     output leaf_pos_t   [PositionsPerWord-1:0] data_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned PositionWords = MaxMergeWays / PositionsPerWord;
   localparam int unsigned SumWidth = $bits(leaf_pos_t) + 5;

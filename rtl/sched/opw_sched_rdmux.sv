@@ -6,7 +6,7 @@ module opw_sched_rdmux
   import opw_pkg::*;
 (
     input  logic         clk_i,
-    input  logic         rst_ni,
+    input  logic         rst_sync_ni,
     // descriptor fetch
     input  rd_ctrl_req_t fetch_req_i,
     input  logic         fetch_req_valid_i,
@@ -30,6 +30,14 @@ module opw_sched_rdmux
     input  logic         rd_rsp_valid_i,
     output logic         rd_rsp_ready_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   // The top tag bit marks a filter read, the fetch uses the bits below it
   localparam int unsigned FiltTagBit = QueueIdWidth - 1;

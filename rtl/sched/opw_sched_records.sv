@@ -6,7 +6,7 @@ module opw_sched_records
   import opw_pkg::*;
 (
     input  logic       clk_i,
-    input  logic       rst_ni,
+    input  logic       rst_sync_ni,
     // Lanes carry no nulls or row numbers of their own
     /* verilator lint_off UNUSEDSIGNAL */
     input  col_beat_t  col_i,
@@ -18,6 +18,14 @@ module opw_sched_records
     input  logic       rec_ready_i,
     input  job_mask_t  job_kill_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned LaneWidth = LaneBytes * 8;
   localparam int unsigned HeldLanes = 2 * LanesPerBeat - 1;

@@ -9,7 +9,7 @@ module opw_sched_res
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
     input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                            rst_sync_ni,
     // sequencer
     input  job_id_t                         sel_i,
     input  logic                            tree_i,              // tree of a merge pass
@@ -70,6 +70,14 @@ module opw_sched_res
     input  leaf_pos_t   [              7:0] position_data_i,
     output logic        [     NumTrees-1:0] refused_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned TotalSegments = SpmBanks * Cfg.SpmBankLines / SpmSegLines;
   localparam int unsigned PoolSegments = 2;

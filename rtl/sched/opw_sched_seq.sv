@@ -9,7 +9,7 @@ module opw_sched_seq
     localparam int unsigned DescAddrWidth = $clog2(MaxJobs * DescBeats)
 ) (
     input  logic                               clk_i,
-    input  logic                               rst_ni,
+    input  logic                               rst_sync_ni,
     // opw_cmdq
     input  launch_t                            launch_i,
     input  logic                               launch_valid_i,
@@ -107,6 +107,14 @@ module opw_sched_seq
     input  logic                               join_done_i,
     input  join_step_t                         join_step_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned ContWrites = DescBeats;
 

@@ -7,7 +7,7 @@ module opw_sched_stage
   import opw_sched_pkg::*;
 (
     input  logic                               clk_i,
-    input  logic                               rst_ni,
+    input  logic                               rst_sync_ni,
     // descriptor and header beats from the descriptor RAM
     input  logic                               load_i,
     input  logic           [              3:0] load_step_i,
@@ -42,6 +42,14 @@ module opw_sched_stage
     output logic           [             63:0] join_bytes_o,
     output logic                               join_full_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   // ===========================================================================
   // Descriptor beats

@@ -9,7 +9,7 @@ module opw_sched_table
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
     input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                             rst_sync_ni,
     output logic                             ready_o,
     // launch
     input  logic                             launch_take_i,
@@ -120,6 +120,14 @@ module opw_sched_table
     output err_src_e                         sel_err_src_o,
     output job_mask_t                        job_kill_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned NumJobs = (Cfg.NumJobs < MaxJobs) ? Cfg.NumJobs : MaxJobs;
 

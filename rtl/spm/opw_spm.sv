@@ -8,7 +8,7 @@ module opw_spm
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
     input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                       rst_sync_ni,
     input  spm_req_t [NumSpmPorts-1:0] req_i,
     input  logic     [NumSpmPorts-1:0] req_valid_i,
     output logic     [NumSpmPorts-1:0] req_ready_o,
@@ -19,6 +19,14 @@ module opw_spm
     output logic                       err_valid_o,
     input  logic                       err_ready_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned PortWidth = $clog2(NumSpmPorts);
   localparam int unsigned PendingWidth = 8;
@@ -88,7 +96,7 @@ module opw_spm
           .Port(p)
       ) u_return (
           .clk_i           (clk_i),
-          .rst_ni          (rst_ni),
+          .rst_sync_ni     (rst_sync_ni),
           .bank_rsp_i      (bank_rsp),
           .bank_rsp_valid_i(bank_rsp_valid),
           .bank_rsp_port_i (bank_rsp_port),
@@ -104,7 +112,7 @@ module opw_spm
         .WritePorts(WritePorts)
     ) u_bank (
         .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
+        .rst_sync_ni(rst_sync_ni),
         .req_i      (req_i),
         .req_valid_i(bank_valid[b]),
         .req_ready_o(bank_ready[b]),

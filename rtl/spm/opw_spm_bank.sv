@@ -11,7 +11,7 @@ module opw_spm_bank
     localparam int unsigned PortWidth = $clog2(NumSpmPorts)
 ) (
     input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                        rst_sync_ni,
     input  spm_req_t  [NumSpmPorts-1:0] req_i,
     input  logic      [NumSpmPorts-1:0] req_valid_i,
     output logic      [NumSpmPorts-1:0] req_ready_o,
@@ -21,6 +21,14 @@ module opw_spm_bank
     output job_id_t                     rsp_job_o,
     output spm_line_t                   rsp_line_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned WordWidth = 32;
   localparam int unsigned CodeWidth = WordWidth + SpmEccWidth;

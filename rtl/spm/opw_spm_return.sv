@@ -9,13 +9,21 @@ module opw_spm_return
     localparam int unsigned PortWidth = $clog2(NumSpmPorts)
 ) (
     input  logic                                   clk_i,
-    input  logic                                   rst_ni,
+    input  logic                                   rst_sync_ni,
     input  spm_rsp_t [SpmBanks-1:0]                bank_rsp_i,
     input  logic     [SpmBanks-1:0]                bank_rsp_valid_i,
     input  logic     [SpmBanks-1:0][PortWidth-1:0] bank_rsp_port_i,
     output spm_rsp_t                               rsp_o,
     output logic                                   rsp_valid_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   // Each bank has the same fixed latency and grants a port at most once a
   // cycle, so at most one bank returns to this port in any cycle and an

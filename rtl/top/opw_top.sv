@@ -355,7 +355,7 @@ module opw_top
       .Cfg(Cfg)
   ) u_csr (
       .clk_i              (clk_i),
-      .rst_ni             (rst_n),
+      .rst_sync_ni        (rst_n),
       .s_axil_awaddr      (s_axil_awaddr),
       .s_axil_awvalid     (s_axil_awvalid),
       .s_axil_awready     (s_axil_awready),
@@ -402,7 +402,7 @@ module opw_top
       .Cfg(Cfg)
   ) u_cmdq (
       .clk_i              (clk_i),
-      .rst_ni             (rst_n),
+      .rst_sync_ni        (rst_n),
       .enable_i           (enable),
       .backoff_i          (backoff),
       .poll_interval_i    (poll_interval),
@@ -455,7 +455,7 @@ module opw_top
       .Cfg(Cfg)
   ) u_sched (
       .clk_i              (clk_i),
-      .rst_ni             (rst_n),
+      .rst_sync_ni        (rst_n),
       .launch_i           (launch),
       .launch_valid_i     (launch_valid),
       .launch_ready_o     (launch_ready),
@@ -557,7 +557,7 @@ module opw_top
       .Cfg(Cfg)
   ) u_rd (
       .clk_i             (clk_i),
-      .rst_ni            (rst_n),
+      .rst_sync_ni       (rst_n),
       .ar_o              (ar),
       .ar_valid_o        (m_axi_arvalid),
       .ar_ready_i        (m_axi_arready),
@@ -626,7 +626,7 @@ module opw_top
       .Cfg(Cfg)
   ) u_wr (
       .clk_i              (clk_i),
-      .rst_ni             (rst_n),
+      .rst_sync_ni        (rst_n),
       .aw_o               (aw),
       .aw_valid_o         (m_axi_awvalid),
       .aw_ready_i         (m_axi_awready),
@@ -744,7 +744,7 @@ module opw_top
       .Cfg(Cfg)
   ) u_spm (
       .clk_i      (clk_i),
-      .rst_ni     (rst_n),
+      .rst_sync_ni(rst_n),
       .req_i      (spm_req),
       .req_valid_i(spm_req_valid),
       .req_ready_o(spm_req_ready),
@@ -764,7 +764,7 @@ module opw_top
       .Cfg(Cfg)
   ) u_norm (
       .clk_i       (clk_i),
-      .rst_ni      (rst_n),
+      .rst_sync_ni (rst_n),
       .cmd_i       (norm_cmd),
       .cmd_valid_i (norm_cmd_valid),
       .cmd_ready_o (norm_cmd_ready),
@@ -782,7 +782,7 @@ module opw_top
   // Record scans of partitions bypass the normalizer
   opw_sched_records u_records (
       .clk_i      (clk_i),
-      .rst_ni     (rst_n),
+      .rst_sync_ni(rst_n),
       .col_i      (norm_col),
       .col_valid_i(norm_col_valid && rec_raw),
       .col_ready_o(raw_in_ready),
@@ -800,7 +800,7 @@ module opw_top
       .Cfg(Cfg)
   ) u_filt (
       .clk_i         (clk_i),
-      .rst_ni        (rst_n),
+      .rst_sync_ni   (rst_n),
       .cmd_i         (filt_cmd),
       .cmd_valid_i   (filt_cmd_valid),
       .cmd_ready_o   (filt_cmd_ready),
@@ -843,7 +843,7 @@ module opw_top
       .Cfg(Cfg)
   ) u_bsort (
       .clk_i          (clk_i),
-      .rst_ni         (rst_n),
+      .rst_sync_ni    (rst_n),
       .cmd_i          (bsort_cmd),
       .cmd_valid_i    (bsort_cmd_valid),
       .cmd_ready_o    (bsort_cmd_ready),
@@ -870,7 +870,7 @@ module opw_top
       .Cfg(Cfg)
   ) u_merge0 (
       .clk_i             (clk_i),
-      .rst_ni            (rst_n),
+      .rst_sync_ni       (rst_n),
       .cmd_i             (merge_cmd[0]),
       .cmd_valid_i       (merge_cmd_valid[0]),
       .cmd_ready_o       (merge_cmd_ready[0]),
@@ -915,7 +915,7 @@ module opw_top
       .Cfg(Cfg)
   ) u_merge1 (
       .clk_i             (clk_i),
-      .rst_ni            (rst_n),
+      .rst_sync_ni       (rst_n),
       .cmd_i             (merge_cmd[1]),
       .cmd_valid_i       (merge_cmd_valid[1]),
       .cmd_ready_o       (merge_cmd_ready[1]),
@@ -962,7 +962,7 @@ module opw_top
       .Cfg(Cfg)
   ) u_part (
       .clk_i             (clk_i),
-      .rst_ni            (rst_n),
+      .rst_sync_ni       (rst_n),
       .cmd_i             (part_cmd),
       .cmd_valid_i       (part_cmd_valid),
       .cmd_ready_o       (part_cmd_ready),
@@ -992,7 +992,7 @@ module opw_top
       .Cfg(Cfg)
   ) u_hjoin (
       .clk_i               (clk_i),
-      .rst_ni              (rst_n),
+      .rst_sync_ni         (rst_n),
       .cmd_i               (hjoin_cmd),
       .cmd_valid_i         (hjoin_cmd_valid),
       .cmd_ready_o         (hjoin_cmd_ready),

@@ -8,7 +8,7 @@ module opw_wr
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
     input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                            rst_sync_ni,
     // AXI4 write channels
     output axi_ax_t                         aw_o,
     output logic                            aw_valid_o,
@@ -91,7 +91,7 @@ module opw_wr
   for (genvar k = 0; k < NumStreams; k++) begin : g_stream
     opw_wr_stream u_stream (
         .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
+        .rst_sync_ni  (rst_sync_ni),
         .cfg_i        (stream_cfg_i[k]),
         .cfg_valid_i  (stream_cfg_valid_i[k]),
         .in_i         (stream_i[k]),
@@ -160,7 +160,7 @@ module opw_wr
         .Owed(WrCtrlOwed)
     ) u_ctrl (
         .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
+        .rst_sync_ni     (rst_sync_ni),
         .req_i           (ctrl_req[c]),
         .req_valid_i     (ctrl_req_valid[c]),
         .req_ready_o     (ctrl_req_ready[c]),
@@ -192,7 +192,7 @@ module opw_wr
       .Owed(WrChainOwed)
   ) u_chain (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_sync_ni     (rst_sync_ni),
       .req_i           (ctrl_req[WrCtrlClients-1]),
       .req_valid_i     (ctrl_req_valid[WrCtrlClients-1]),
       .req_ready_o     (ctrl_req_ready[WrCtrlClients-1]),
@@ -231,7 +231,7 @@ module opw_wr
 
   opw_wr_burst u_burst (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_sync_ni    (rst_sync_ni),
       .part_aw_i      (part_aw_i),
       .part_aw_valid_i(part_aw_valid_i),
       .part_aw_ready_o(part_aw_ready_o),
@@ -256,7 +256,7 @@ module opw_wr
       .Cfg(Cfg)
   ) u_port (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_sync_ni         (rst_sync_ni),
       .aw_o                (aw_o),
       .aw_valid_o          (aw_valid_o),
       .aw_ready_i          (aw_ready_i),

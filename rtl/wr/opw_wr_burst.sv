@@ -8,7 +8,7 @@ module opw_wr_burst
     parameter int unsigned Depth = 2
 ) (
     input  logic      clk_i,
-    input  logic      rst_ni,
+    input  logic      rst_sync_ni,
     // partitioner
     input  wr_burst_t part_aw_i,
     input  logic      part_aw_valid_i,
@@ -26,6 +26,14 @@ module opw_wr_burst
     output logic      beat_valid_o,
     input  logic      beat_pop_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   // Open outputs of the library FIFOs are not needed here
   /* verilator lint_off PINCONNECTEMPTY */

@@ -8,7 +8,7 @@ module opw_wr_chain
     parameter int unsigned Owed = WrChainOwed
 ) (
     input  logic          clk_i,
-    input  logic          rst_ni,
+    input  logic          rst_sync_ni,
     // client, one line a request and one response a line
     input  wr_ctrl_req_t  req_i,
     input  logic          req_valid_i,
@@ -35,6 +35,14 @@ module opw_wr_chain
     input  logic          b_pop_i,
     input  logic          b_error_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned BurstsWidth = $clog2(Owed + 1);
   localparam int unsigned ClosedDepth = 4;

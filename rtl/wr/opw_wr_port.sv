@@ -8,7 +8,7 @@ module opw_wr_port
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
     input  logic                                   clk_i,
-    input  logic                                   rst_ni,
+    input  logic                                   rst_sync_ni,
     // AXI4 write channels
     output axi_ax_t                                aw_o,
     output logic                                   aw_valid_o,
@@ -75,6 +75,14 @@ module opw_wr_port
     input  job_mask_t                              job_kill_i,
     output logic                                   beat_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   // ===========================================================================
   // Parameters

@@ -8,7 +8,7 @@ module opw_wr_stream
     parameter int unsigned BeatDepth = 32
 ) (
     input  logic                 clk_i,
-    input  logic                 rst_ni,
+    input  logic                 rst_sync_ni,
     input  stream_cfg_t          cfg_i,
     input  logic                 cfg_valid_i,
     // Set ends (eos) need no action here: records pack across them
@@ -38,6 +38,14 @@ module opw_wr_stream
     output pasid_t               pasid_o,
     output logic                 busy_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned DivSteps = 64;
   localparam int unsigned OutWidth = $clog2(2 * BeatDepth + 1);

@@ -45,7 +45,7 @@ module tb_opw_bsort;
       .Cfg(Cfg)
   ) dut (
       .clk_i          (clk),
-      .rst_ni         (rst_n),
+      .rst_sync_ni    (rst_n),
       .cmd_i          (cmd),
       .cmd_valid_i    (cmd_valid),
       .cmd_ready_o    (cmd_ready),

@@ -88,7 +88,7 @@ module opw_cmdq_tb;
       .Cfg(Cfg)
   ) dut (
       .clk_i              (clk),
-      .rst_ni             (rst_n),
+      .rst_sync_ni        (rst_n),
       .enable_i           (enable),
       .backoff_i          (backoff),
       .poll_interval_i    (poll_interval),

@@ -72,7 +72,7 @@ module opw_csr_tb;
       .Cfg(Cfg)
   ) u_dut (
       .clk_i              (clk),
-      .rst_ni             (rst_sync_n),
+      .rst_sync_ni        (rst_sync_n),
       .s_axil_awaddr      (awaddr),
       .s_axil_awvalid     (awvalid),
       .s_axil_awready     (awready),

@@ -51,7 +51,7 @@ module tb_filt;
       .Cfg(OpwDefaultCfg)
   ) dut (
       .clk_i         (clk),
-      .rst_ni        (rst_n),
+      .rst_sync_ni   (rst_n),
       .cmd_i         (filt_cmd),
       .cmd_valid_i   (filt_cmd_valid),
       .cmd_ready_o   (filt_cmd_ready),
@@ -82,7 +82,7 @@ module tb_filt;
       .Cfg(OpwDefaultCfg)
   ) u_norm (
       .clk_i       (clk),
-      .rst_ni      (rst_n),
+      .rst_sync_ni (rst_n),
       .cmd_i       (norm_cmd),
       .cmd_valid_i (norm_cmd_valid),
       .cmd_ready_o (norm_cmd_ready),

@@ -51,7 +51,7 @@ module tb_part;
       .Cfg(OpwDefaultCfg)
   ) u_dut (
       .clk_i             (clk),
-      .rst_ni            (rst_n),
+      .rst_sync_ni       (rst_n),
       .cmd_i             (cmd),
       .cmd_valid_i       (cmd_valid),
       .cmd_ready_o       (cmd_ready),

@@ -59,7 +59,7 @@ module tb_opw_rd;
       .Cfg(OpwDefaultCfg)
   ) dut (
       .clk_i             (clk),
-      .rst_ni            (rst_n),
+      .rst_sync_ni       (rst_n),
       .ar_o              (ar),
       .ar_valid_o        (ar_valid),
       .ar_ready_i        (ar_ready),

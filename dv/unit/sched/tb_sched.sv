@@ -107,7 +107,7 @@ module tb_sched;
       .Cfg(OpwDefaultCfg)
   ) dut (
       .clk_i              (clk),
-      .rst_ni             (rst_n),
+      .rst_sync_ni        (rst_n),
       .launch_i           (launch),
       .launch_valid_i     (launch_valid),
       .launch_ready_o     (launch_ready),

@@ -30,7 +30,7 @@ module tb_sched_plan;
       .Cfg(OpwDefaultCfg)
   ) u_full (
       .clk_i        (clk),
-      .rst_ni       (rst_n),
+      .rst_sync_ni  (rst_n),
       .start_i      (start),
       .recount_i    (1'b0),
       .rows_i       (build_table.row_count),
@@ -51,7 +51,7 @@ module tb_sched_plan;
       .Cfg(OpwLayoutCfg)
   ) u_layout (
       .clk_i        (clk),
-      .rst_ni       (rst_n),
+      .rst_sync_ni  (rst_n),
       .start_i      (start),
       .recount_i    (1'b0),
       .rows_i       (build_table.row_count),

@@ -38,7 +38,7 @@ module tb_opw_spm;
       .Cfg(Cfg)
   ) dut (
       .clk_i      (clk),
-      .rst_ni     (rst_n),
+      .rst_sync_ni(rst_n),
       .req_i      (req),
       .req_valid_i(req_valid),
       .req_ready_o(req_ready),

@@ -66,7 +66,7 @@ module tb_opw_wr;
       .Cfg(OpwDefaultCfg)
   ) dut (
       .clk_i              (clk),
-      .rst_ni             (rst_n),
+      .rst_sync_ni        (rst_n),
       .aw_o               (aw),
       .aw_valid_o         (aw_valid),
       .aw_ready_i         (aw_ready),
