@@ -21,7 +21,10 @@ module opw_rst_pipe
     end
   end
 
-  assign rst_no = pipe_q[RstPipeStages-1];
+  // The input gates the output too, so the unit reads as in reset as soon as
+  // the block reset is low, also at the start of a simulation from random flop
+  // values where no reset edge reaches the pipeline flops
+  assign rst_no = pipe_q[RstPipeStages-1] && rst_ni;
 
 `ifndef SYNTHESIS
   stages_at_least_two :

@@ -9,6 +9,7 @@ SEED  ?= 1
 SOURCES := \
 	$(ROOT)/rtl/pkg/opw_pkg.sv \
 	$(ROOT)/rtl/lib/opw_fifo.sv \
+	$(ROOT)/rtl/lib/opw_rst_pipe.sv \
 	$(ROOT)/rtl/lib/opw_ram_1r1w.sv \
 	$(ROOT)/rtl/norm/opw_norm_pkg.sv \
 	$(ROOT)/rtl/norm/opw_norm_tile.sv \

@@ -7,6 +7,7 @@ BUILD ?= $(ROOT)/build/unit_wr
 
 RTL := $(ROOT)/rtl/pkg/opw_pkg.sv \
        $(ROOT)/rtl/lib/opw_fifo.sv \
+       $(ROOT)/rtl/lib/opw_rst_pipe.sv \
        $(ROOT)/rtl/lib/opw_ram_1r1w.sv \
        $(ROOT)/rtl/lib/opw_err_pick.sv \
        $(ROOT)/rtl/wr/opw_wr_stream.sv \
