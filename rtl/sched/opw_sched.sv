@@ -756,6 +756,13 @@ module opw_sched
   assert property (@(posedge clk_i) disable iff (!rst_sync_ni)
       cmpl_req_valid_o |-> !job_kill_o[cmpl_req_o.job]);
 
+  // opw_wr holds the kill a cycle longer in its input register
+  for (genvar j = 0; j < MaxJobs; j++) begin : g_kill_checks
+    no_registered_kill_at_completion :
+    assert property (@(posedge clk_i) disable iff (!rst_sync_ni)
+        cmpl_req_valid_o && cmpl_req_o.job == job_id_t'(j) |-> !$past(job_kill_o[j]));
+  end
+
 
 
   retire_of_finishing_job :

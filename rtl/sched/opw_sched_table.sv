@@ -142,6 +142,8 @@ module opw_sched_table
   logic [MaxJobs-1:0] resume_q;
   logic [MaxJobs-1:0] cont_ok_q;  // the continuation of a RESUME passed its check
   logic [MaxJobs-1:0] killed_q;
+  logic [MaxJobs-1:0] kill_passed_q;  // kill held in the input register of every engine
+  logic [MaxJobs-1:0] kill_passed;
   logic [MaxJobs-1:0] merge_next_q;  // next or current pass is a merge
   logic [MaxJobs-1:0] out_pass_q;  // current pass writes the output region
   logic [MaxJobs-1:0] wide_q;
@@ -229,7 +231,8 @@ module opw_sched_table
         end
       endcase
       unique case (phase_q[j])
-        PhContDone, PhDescDone, PhPassDone, PhHeadDone: service[j] = 1'b1;
+        PhContDone, PhDescDone, PhHeadDone: service[j] = 1'b1;
+        PhPassDone: service[j] = kill_passed[j];
         PhReady: service[j] = killed_q[j] || (startable && !blocked);
         PhSuspend: service[j] = !wr_mbox_i;
         PhHeadWait: service[j] = killed_q[j] || !wr_busy_i[j];
@@ -423,7 +426,7 @@ module opw_sched_table
             end
           end
           PhRunning: begin
-            if (pass_complete_i[j]) phase_q[j] <= PhPassDone;
+            if (pass_complete_i[j] && kill_passed[j]) phase_q[j] <= PhPassDone;
           end
           PhSuspendWait: begin
             if (cont_count_q[j] == '0) begin
@@ -510,6 +513,15 @@ module opw_sched_table
       job_kill_o[j] = killed_q[j] && (phase_q[j] inside {PhRunning, PhPassDone, PhDrain});
     end
   end
+
+  // Engines register the kill at their input and may still apply it a cycle
+  // after this output, so a killed job keeps its engines until then
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) kill_passed_q <= '0;
+    else kill_passed_q <= job_kill_o;
+  end
+
+  assign kill_passed = ~killed_q | kill_passed_q;
 
 
   assign pick_o = oldest(service_q);

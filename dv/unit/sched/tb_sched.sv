@@ -406,6 +406,71 @@ module tb_sched;
     end
   end
 
+  // ===========================================================================
+  // Engine hand-over after a kill
+  // ===========================================================================
+
+  // Every engine registers the kill at its input, so a command of another job
+  // must reach an engine no earlier than two cycles after the kill of the
+  // engine's last job rose. Engines 6 and 7 are the merge trees.
+  localparam int unsigned Engines = 8;
+
+  longint                   kill_rise        [MaxJobs];
+  job_mask_t                kill_seen_q;
+  logic      [Engines-1:0]  engine_take;
+  job_id_t                  engine_next      [Engines];
+  job_id_t                  engine_last_q    [Engines];
+  longint                   engine_since_q   [Engines];
+  logic      [Engines-1:0]  engine_owned_q;
+  int                       handovers_killed = 0;
+
+  always_comb begin
+    engine_take    = {merge_cmd_valid & merge_cmd_ready, hjoin_cmd_valid && hjoin_cmd_ready,
+                      part_cmd_valid && part_cmd_ready, filt_cmd_valid && filt_cmd_ready,
+                      bsort_cmd_valid && bsort_cmd_ready, norm_cmd_valid && norm_cmd_ready,
+                      scan_cmd_valid && scan_cmd_ready};
+    engine_next[0] = scan_cmd.job;
+    engine_next[1] = norm_cmd.job;
+    engine_next[2] = bsort_cmd.job;
+    engine_next[3] = filt_cmd.job;
+    engine_next[4] = part_cmd.job;
+    engine_next[5] = hjoin_cmd.job;
+    engine_next[6] = merge_cmd[0].job;
+    engine_next[7] = merge_cmd[1].job;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kill_seen_q    <= '0;
+      engine_owned_q <= '0;
+      for (int j = 0; j < MaxJobs; j++) kill_rise[j] <= -1;
+    end else begin
+      kill_seen_q <= job_kill;
+      for (int j = 0; j < MaxJobs; j++) begin
+        if (job_kill[j] && !kill_seen_q[j]) kill_rise[j] <= cycle;
+      end
+      for (int e = 0; e < Engines; e++) begin
+        if (engine_take[e]) begin
+          job_id_t last;
+          longint  rise;
+          last = engine_last_q[e];
+          rise = (job_kill[last] && !kill_seen_q[last]) ? cycle : kill_rise[last];
+          if (engine_owned_q[e] && engine_next[e] != last && rise >= engine_since_q[e]) begin
+            handovers_killed++;
+            if (cycle < rise + 2) begin
+              $display("ERROR: engine %0d goes to job %0d %0d cycles after the kill of job %0d",
+                       e, engine_next[e], cycle - rise, last);
+              errors++;
+            end
+          end
+          engine_owned_q[e] <= 1'b1;
+          engine_last_q[e]  <= engine_next[e];
+          engine_since_q[e] <= cycle;
+        end
+      end
+    end
+  end
+
   // A check reads the first beat of the program through the shared client
   logic filt_read_done;
   int   filt_reads = 0;

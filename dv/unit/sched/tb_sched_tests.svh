@@ -441,6 +441,40 @@ task automatic test_abort_queue();
 endtask
 
 // ---------------------------------------------------------------------------
+// A job of another queue waits for the engines of a job that is aborted, and
+// gets them as soon as the scheduler allows
+// ---------------------------------------------------------------------------
+task automatic test_abort_engines_next_job();
+  int    start_errors;
+  int    start_handovers;
+  sort_t s;
+  start_errors    = errors;
+  start_handovers = handovers_killed;
+  clear_logs();
+  s = plain_sort(1000);
+  put_descriptor(64'h73000, s);
+  for (int j = 0; j < 16; j++) total_rows[j] = 1000;
+  front_hold <= 1'b1;
+  send_launch(PktSort, 6'd11, 1, 64'h73000, 64'h8A00_0000, 64'h100000, 0, 64'h9300);
+  send_launch(PktSort, 6'd12, 1, 64'h73000, 64'h8B00_0000, 64'h100000, 0, 64'h9340);
+  repeat (400) @(posedge clk);
+  check(bsort_engine.busy && scan_engine.busy, "first job holds the front engines");
+  abort_queue <= 6'd11;
+  abort_code  <= StatusAborted;
+  abort_valid <= 1'b1;
+  front_hold  <= 1'b0;
+  @(posedge clk);
+  abort_valid <= 1'b0;
+  wait_retires(2);
+  foreach (retire_log[i]) begin
+    check(retire_log[i].status == ((retire_log[i].queue_id == 11) ? StatusAborted : StatusOk),
+          "aborted job and the job after it");
+  end
+  check(handovers_killed > start_handovers, "an engine went from the aborted job to the next");
+  finish_test("test_abort_engines_next_job", start_errors);
+endtask
+
+// ---------------------------------------------------------------------------
 // Several jobs at once, every one completes exactly once
 // ---------------------------------------------------------------------------
 task automatic test_concurrent();
@@ -1262,6 +1296,7 @@ task automatic run_tests();
   test_descriptor_read_error();
   test_completion_error();
   test_abort_queue();
+  test_abort_engines_next_job();
   test_concurrent();
   test_resume_merge_level();
   test_resume_merge_refused();
