@@ -25,7 +25,7 @@ module opw_bsort
     output logic         half_valid_o,
     input  logic         half_ready_i,
     input  logic         half_free_i,
-    input  job_mask_t    job_kill_i
+    input  job_mask_t    job_kill_next_i
 );
 
   // ===========================================================================
@@ -104,7 +104,7 @@ module opw_bsort
       .rec_i            (rec_i),
       .rec_valid_i      (rec_valid_i),
       .rec_ready_o      (rec_ready_o),
-      .job_kill_i       (job_kill_i),
+      .job_kill_next_i  (job_kill_next_i),
       .flush_o          (flush),
       .start_o          (start),
       .clear_o          (clear),
@@ -140,8 +140,8 @@ module opw_bsort
   opw_bsort_issue u_issue (
       .clk_i               (clk_i),
       .rst_sync_ni         (rst_sync_ni),
-      .flush_i             (flush),
-      .start_i             (start),
+      .flush_next_i        (flush),
+      .start_next_i        (start),
       .long_i              (long_keys),
       .stage_valid_i       (stage_valid),
       .stage_high_i        (stage_high),
@@ -177,30 +177,30 @@ module opw_bsort
       .T  (entry_t),
       .Tag(pass_e)
   ) u_net_lo (
-      .clk_i      (clk_i),
-      .rst_sync_ni(rst_sync_ni),
-      .flush_i    (clear),
-      .in_valid_i (net_in_valid),
-      .in_tag_i   (net_in_tag),
-      .in_data_i  (net_in_data),
-      .out_valid_o(net_mid_valid),
-      .out_tag_o  (net_mid_tag),
-      .out_data_o (net_mid_data)
+      .clk_i       (clk_i),
+      .rst_sync_ni (rst_sync_ni),
+      .flush_next_i(clear),
+      .in_valid_i  (net_in_valid),
+      .in_tag_i    (net_in_tag),
+      .in_data_i   (net_in_data),
+      .out_valid_o (net_mid_valid),
+      .out_tag_o   (net_mid_tag),
+      .out_data_o  (net_mid_data)
   );
 
   opw_bsort_net_hi #(
       .T  (entry_t),
       .Tag(pass_e)
   ) u_net_hi (
-      .clk_i      (clk_i),
-      .rst_sync_ni(rst_sync_ni),
-      .flush_i    (clear),
-      .in_valid_i (net_mid_valid),
-      .in_tag_i   (net_mid_tag),
-      .in_data_i  (net_mid_data),
-      .out_valid_o(net_out_valid),
-      .out_tag_o  (net_out_tag),
-      .out_data_o (net_out_data)
+      .clk_i       (clk_i),
+      .rst_sync_ni (rst_sync_ni),
+      .flush_next_i(clear),
+      .in_valid_i  (net_mid_valid),
+      .in_tag_i    (net_mid_tag),
+      .in_data_i   (net_mid_data),
+      .out_valid_o (net_out_valid),
+      .out_tag_o   (net_out_tag),
+      .out_data_o  (net_out_data)
   );
 
   // ===========================================================================
@@ -210,7 +210,7 @@ module opw_bsort
   opw_bsort_refine u_refine (
       .clk_i             (clk_i),
       .rst_sync_ni       (rst_sync_ni),
-      .flush_i           (clear),
+      .flush_next_i      (clear),
       .lanes_per_record_i(lanes),
       .key_words_i       (key_words),
       .first_row_i       (sort_first_row),
@@ -236,8 +236,8 @@ module opw_bsort
   opw_bsort_out u_out (
       .clk_i             (clk_i),
       .rst_sync_ni       (rst_sync_ni),
-      .flush_i           (flush),
-      .start_i           (start),
+      .flush_next_i      (flush),
+      .start_next_i      (start),
       .lanes_per_record_i(lanes),
       .group_base_i      (group_base),
       .group_lines_i     (group_lines),

@@ -18,7 +18,7 @@ module opw_bsort_in
     input  slot_beat_t                                          rec_i,
     input  logic                                                rec_valid_i,
     output logic                                                rec_ready_o,
-    input  job_mask_t                                           job_kill_i,
+    input  job_mask_t                                           job_kill_next_i,
     // pass settings
     output logic                                                flush_o,
     output logic                                                start_o,
@@ -59,6 +59,13 @@ module opw_bsort_in
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  job_mask_t job_kill_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) job_kill_i <= '0;
+    else job_kill_i <= job_kill_next_i;
+  end
 
   localparam int unsigned StageCountWidth = $clog2(NetWays + 1);
   localparam int unsigned RunNear = 8;  // a run can end within the next beat

@@ -8,8 +8,8 @@ module opw_bsort_issue
 (
     input  logic                           clk_i,
     input  logic                           rst_sync_ni,
-    input  logic                           flush_i,
-    input  logic                           start_i,
+    input  logic                           flush_next_i,
+    input  logic                           start_next_i,
     input  logic                           long_i,
     // staged halves
     input  logic                           stage_valid_i,
@@ -48,6 +48,20 @@ module opw_bsort_issue
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  logic start_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) start_i <= 1'b0;
+    else start_i <= start_next_i;
+  end
+
+  logic flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_i <= 1'b0;
+    else flush_i <= flush_next_i;
+  end
 
   localparam int unsigned HalfWays = NetWays / 2;
   localparam int unsigned CreditWidth = $clog2(PermDepth + 1);

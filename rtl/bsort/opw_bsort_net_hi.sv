@@ -10,7 +10,7 @@ module opw_bsort_net_hi
 ) (
     input  logic               clk_i,
     input  logic               rst_sync_ni,
-    input  logic               flush_i,
+    input  logic               flush_next_i,
     input  logic               in_valid_i,
     input  Tag                 in_tag_i,
     input  T     [NetWays-1:0] in_data_i,
@@ -26,6 +26,13 @@ module opw_bsort_net_hi
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  logic flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_i <= 1'b0;
+    else flush_i <= flush_next_i;
+  end
 
   opw_bsort_ranks #(
       .T         (T),

@@ -8,7 +8,7 @@ module opw_bsort_refine
 (
     input  logic                                              clk_i,
     input  logic                                              rst_sync_ni,
-    input  logic                                              flush_i,
+    input  logic                                              flush_next_i,
     input  logic       [              2:0]                    lanes_per_record_i,
     input  logic       [              3:0]                    key_words_i,
     input  logic       [StoreRowWidth-1:0]                    first_row_i,
@@ -38,6 +38,13 @@ module opw_bsort_refine
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  logic flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_i <= 1'b0;
+    else flush_i <= flush_next_i;
+  end
 
   localparam int unsigned ReadBatches = GroupRecords / Replicas;
   localparam int unsigned BatchWidth = $clog2(ReadBatches + 1);

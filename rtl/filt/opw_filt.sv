@@ -36,7 +36,7 @@ module opw_filt
     output slot_beat_t   rec_o,
     output logic         rec_valid_o,
     input  logic         rec_ready_i,
-    input  job_mask_t    job_kill_i
+    input  job_mask_t    job_kill_next_i
 );
 
   logic                           flush;
@@ -86,7 +86,7 @@ module opw_filt
       .rec_o            (rec_o),
       .rec_valid_o      (rec_valid_o),
       .rec_ready_i      (rec_ready_i),
-      .job_kill_i       (job_kill_i),
+      .job_kill_next_i  (job_kill_next_i),
       .flush_o          (flush),
       .pred_o           (pred),
       .eval_beat_o      (eval_beat),
@@ -113,7 +113,7 @@ module opw_filt
     opw_filt_eval u_eval (
         .clk_i       (clk_i),
         .rst_sync_ni (rst_sync_ni),
-        .flush_i     (flush),
+        .flush_next_i(flush),
         .pred_i      (pred[p]),
         .beat_i      (eval_beat),
         .beat_valid_i(eval_valid[p]),

@@ -36,7 +36,7 @@ module opw_filt_front
     output slot_beat_t                       rec_o,
     output logic                             rec_valid_o,
     input  logic                             rec_ready_i,
-    input  job_mask_t                        job_kill_i,
+    input  job_mask_t                        job_kill_next_i,
     output logic                             flush_o,
     output pred_t        [MaxPredicates-1:0] pred_o,
     output eval_beat_t                       eval_beat_o,
@@ -62,6 +62,13 @@ module opw_filt_front
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  job_mask_t job_kill_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) job_kill_i <= '0;
+    else job_kill_i <= job_kill_next_i;
+  end
 
   typedef enum logic [1:0] {
     SIdle,

@@ -42,7 +42,7 @@ module opw_hjoin
     input  wr_ctrl_rsp_t       chain_wr_rsp_i,
     input  logic               chain_wr_rsp_valid_i,
     output logic               chain_wr_rsp_ready_o,
-    input  job_mask_t          job_kill_i
+    input  job_mask_t          job_kill_next_i
 );
 
   logic rst_ni;
@@ -52,6 +52,13 @@ module opw_hjoin
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  job_mask_t job_kill_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) job_kill_i <= '0;
+    else job_kill_i <= job_kill_next_i;
+  end
 
   localparam int unsigned AreaLimit = SpmBanks * Cfg.SpmBankLines;
   localparam int unsigned RowsWidth = 24;

@@ -48,7 +48,7 @@ module opw_merge
     output slot_beat_t   stream_o,
     output logic         stream_valid_o,
     input  logic         stream_ready_i,
-    input  job_mask_t    job_kill_i,
+    input  job_mask_t    job_kill_next_i,
     // run positions of the emitted records, kept until the next command
     output tree_pos_t    leaf_position_o,
     output merge_ways_t  leaf_ways_o
@@ -64,6 +64,7 @@ module opw_merge
 
   typedef enum logic [1:0] {
     EngineIdle,
+    EngineLoad,
     EngineRun,
     EngineKill
   } engine_state_e;
@@ -85,12 +86,14 @@ module opw_merge
   engine_state_e engine_q;
   merge_cmd_t    cmd_q;
   logic          alive_q;
+  logic          flush_next;
   logic          flush;
   logic          from_memory;
   logic          to_spm;
   logic          long_keys;
   slot_lanes_t   slot_lanes;
   logic          killed;
+  job_mask_t     job_kill_i;
   logic          pass_done;
   logic          quiet;
 
@@ -105,8 +108,21 @@ module opw_merge
   assign slot_lanes  = slot_lanes_t'(cmd_q.shape.slot_bytes >> 4);
   assign killed      = job_kill_i[cmd_q.job];
 
+  // Every unit registers the flush at its input, so the wrapper keeps its own
+  // copy in step and runs a new pass only after the load flush has passed
   assign cmd_ready_o = alive_q && (engine_q == EngineIdle);
-  assign flush       = (cmd_valid_i && cmd_ready_o) || ((engine_q == EngineRun) && killed);
+  assign flush_next  = (cmd_valid_i && cmd_ready_o) ||
+      ((engine_q == EngineRun) && !killed && job_kill_next_i[cmd_q.job]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_kill_i <= '0;
+      flush      <= 1'b0;
+    end else begin
+      job_kill_i <= job_kill_next_i;
+      flush      <= flush_next;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -115,7 +131,8 @@ module opw_merge
     end else begin
       alive_q <= 1'b1;
       unique case (engine_q)
-        EngineIdle: if (cmd_valid_i && cmd_ready_o) engine_q <= EngineRun;
+        EngineIdle: if (cmd_valid_i && cmd_ready_o) engine_q <= EngineLoad;
+        EngineLoad: engine_q <= EngineRun;
         EngineRun: begin
           if (killed) engine_q <= EngineKill;
           else if (pass_done) engine_q <= EngineIdle;
@@ -428,7 +445,7 @@ module opw_merge
   ) u_refill (
       .clk_i             (clk_i),
       .rst_sync_ni       (rst_sync_ni),
-      .flush_i           (flush),
+      .flush_next_i      (flush_next),
       .job_i             (cmd_q.job),
       .pasid_i           (cmd_q.pasid),
       .pool_base_i       (cmd_q.pool_base),
@@ -460,7 +477,7 @@ module opw_merge
   ) u_fetch (
       .clk_i             (clk_i),
       .rst_sync_ni       (rst_sync_ni),
-      .flush_i           (flush),
+      .flush_next_i      (flush_next),
       .from_memory_i     (from_memory),
       .long_keys_i       (long_keys),
       .slot_lanes_i      (slot_lanes),
@@ -500,7 +517,7 @@ module opw_merge
   ) u_tree (
       .clk_i          (clk_i),
       .rst_sync_ni    (rst_sync_ni),
-      .flush_i        (flush),
+      .flush_next_i   (flush_next),
       .long_keys_i    (long_keys),
       .leaf_i         (leaf_elem),
       .leaf_valid_i   (leaf_elem_valid),
@@ -525,7 +542,7 @@ module opw_merge
   ) u_root (
       .clk_i           (clk_i),
       .rst_sync_ni     (rst_sync_ni),
-      .flush_i         (flush),
+      .flush_next_i    (flush_next),
       .slot_lanes_i    (slot_lanes),
       .release_o       (release_lines),
       .code_read_i     (code_read),
@@ -561,7 +578,7 @@ module opw_merge
   ) u_lcode (
       .clk_i             (clk_i),
       .rst_sync_ni       (rst_sync_ni),
-      .flush_i           (flush),
+      .flush_next_i      (flush_next),
       .slot_lanes_i      (slot_lanes),
       .narrow_i          (long_keys),
       .store_we_i        (store_we),
@@ -653,7 +670,7 @@ module opw_merge
   ) u_pack (
       .clk_i           (clk_i),
       .rst_sync_ni     (rst_sync_ni),
-      .flush_i         (flush),
+      .flush_next_i    (flush_next),
       .item_i          (item),
       .item_valid_i    (item_valid),
       .item_ready_o    (item_ready),
@@ -670,7 +687,7 @@ module opw_merge
   ) u_out (
       .clk_i          (clk_i),
       .rst_sync_ni    (rst_sync_ni),
-      .flush_i        (flush),
+      .flush_next_i   (flush_next),
       .to_spm_i       (to_spm),
       .slot_lanes_i   (slot_lanes),
       .job_i          (cmd_q.job),

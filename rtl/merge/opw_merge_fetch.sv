@@ -13,7 +13,7 @@ module opw_merge_fetch
 ) (
     input  logic                                clk_i,
     input  logic                                rst_sync_ni,
-    input  logic                                flush_i,
+    input  logic                                flush_next_i,
     input  logic                                from_memory_i,
     input  logic                                long_keys_i,
     input  slot_lanes_t                         slot_lanes_i,
@@ -82,7 +82,7 @@ module opw_merge_fetch
   ) u_issue (
       .clk_i             (clk_i),
       .rst_sync_ni       (rst_sync_ni),
-      .flush_i           (flush_i),
+      .flush_next_i      (flush_next_i),
       .from_memory_i     (from_memory_i),
       .long_keys_i       (long_keys_i),
       .job_i             (job_i),
@@ -142,7 +142,7 @@ module opw_merge_fetch
     ) u_group (
         .clk_i        (clk_i),
         .rst_sync_ni  (rst_sync_ni),
-        .flush_i      (flush_i),
+        .flush_next_i (flush_next_i),
         .from_memory_i(from_memory_i),
         .long_keys_i  (long_keys_i),
         .slot_lanes_i (slot_lanes_i),

@@ -14,7 +14,7 @@ module opw_merge_fetch_group
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_sync_ni,
-    input  logic                                    flush_i,
+    input  logic                                    flush_next_i,
     input  logic                                    from_memory_i,
     input  logic                                    long_keys_i,
     input  slot_lanes_t                             slot_lanes_i,
@@ -58,6 +58,13 @@ module opw_merge_fetch_group
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  logic flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_i <= 1'b0;
+    else flush_i <= flush_next_i;
+  end
 
   localparam int unsigned CodeCountWidth = $clog2(CodeDepth + 1);
   localparam int unsigned FrontDepth = 3;  // codes held in flops, from the head on

@@ -13,7 +13,7 @@ module opw_merge_fetch_issue
 ) (
     input  logic                           clk_i,
     input  logic                           rst_sync_ni,
-    input  logic                           flush_i,
+    input  logic                           flush_next_i,
     input  logic                           from_memory_i,
     input  logic                           long_keys_i,
     input  job_id_t                        job_i,
@@ -74,6 +74,13 @@ module opw_merge_fetch_issue
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  logic flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_i <= 1'b0;
+    else flush_i <= flush_next_i;
+  end
 
   localparam int unsigned TagDepth = 16;
 

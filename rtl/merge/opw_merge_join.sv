@@ -12,7 +12,7 @@ module opw_merge_join
 ) (
     input  logic                                               clk_i,
     input  logic                                               rst_sync_ni,
-    input  logic                                               flush_i,
+    input  logic                                               flush_next_i,
     input  slot_lanes_t                                        slot_lanes_i,
     output logic        [       Leaves-1:0][              1:0] release_o,
     // line reads of the leaf codes, on copy 3
@@ -51,6 +51,13 @@ module opw_merge_join
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  logic flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_i <= 1'b0;
+    else flush_i <= flush_next_i;
+  end
 
   localparam int unsigned ItemDepth = 6;
   localparam int unsigned WindowLanes = 2 * LanesPerBeat;

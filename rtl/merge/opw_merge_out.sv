@@ -13,7 +13,7 @@ module opw_merge_out
 ) (
     input  logic               clk_i,
     input  logic               rst_sync_ni,
-    input  logic               flush_i,
+    input  logic               flush_next_i,
     input  logic               to_spm_i,
     input  slot_lanes_t        slot_lanes_i,
     input  job_id_t            job_i,
@@ -45,6 +45,13 @@ module opw_merge_out
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  logic flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_i <= 1'b0;
+    else flush_i <= flush_next_i;
+  end
 
   logic             half_q;
   logic             half_held_q;

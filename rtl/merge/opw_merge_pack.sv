@@ -13,7 +13,7 @@ module opw_merge_pack
 ) (
     input  logic       clk_i,
     input  logic       rst_sync_ni,
-    input  logic       flush_i,
+    input  logic       flush_next_i,
     input  pack_item_t item_i,
     input  logic       item_valid_i,
     output logic       item_ready_o,
@@ -33,6 +33,13 @@ module opw_merge_pack
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  logic flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_i <= 1'b0;
+    else flush_i <= flush_next_i;
+  end
 
   localparam int unsigned BufferLanes = 12;
   localparam int unsigned CountWidth = $clog2(BufferLanes + 1);

@@ -10,7 +10,7 @@ module opw_merge_refill
 ) (
     input  logic                      clk_i,
     input  logic                      rst_sync_ni,
-    input  logic                      flush_i,
+    input  logic                      flush_next_i,
     input  job_id_t                   job_i,
     input  pasid_t                    pasid_i,
     input  spm_line_t                 pool_base_i,
@@ -78,7 +78,7 @@ module opw_merge_refill
   ) u_issue (
       .clk_i             (clk_i),
       .rst_sync_ni       (rst_sync_ni),
-      .flush_i           (flush_i),
+      .flush_next_i      (flush_next_i),
       .job_i             (job_i),
       .pasid_i           (pasid_i),
       .run_i             (run_i),
@@ -128,7 +128,7 @@ module opw_merge_refill
   ) u_lists (
       .clk_i          (clk_i),
       .rst_sync_ni    (rst_sync_ni),
-      .flush_i        (flush_i),
+      .flush_next_i   (flush_next_i),
       .pool_base_i    (pool_base_i),
       .issue_i        (issue),
       .issue_leaf_i   (issue_leaf),
@@ -157,7 +157,7 @@ module opw_merge_refill
   ) u_land (
       .clk_i             (clk_i),
       .rst_sync_ni       (rst_sync_ni),
-      .flush_i           (flush_i),
+      .flush_next_i      (flush_next_i),
       .job_i             (job_i),
       .pool_base_i       (pool_base_i),
       .slot_lanes_i      (slot_lanes_i),

@@ -16,7 +16,7 @@ module opw_merge_refill_issue
 ) (
     input  logic                      clk_i,
     input  logic                      rst_sync_ni,
-    input  logic                      flush_i,
+    input  logic                      flush_next_i,
     input  job_id_t                   job_i,
     input  pasid_t                    pasid_i,
     // leaf runs in memory
@@ -55,6 +55,13 @@ module opw_merge_refill_issue
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  logic flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_i <= 1'b0;
+    else flush_i <= flush_next_i;
+  end
 
   localparam int unsigned SharedChunks = Chunks - OwnChunks * Leaves;
   localparam int unsigned HeldWidth = $clog2(Chunks) + 1;

@@ -17,7 +17,7 @@ module opw_merge_refill_land
 ) (
     input  logic                                clk_i,
     input  logic                                rst_sync_ni,
-    input  logic                                flush_i,
+    input  logic                                flush_next_i,
     input  job_id_t                             job_i,
     input  spm_line_t                           pool_base_i,
     input  slot_lanes_t                         slot_lanes_i,
@@ -54,6 +54,13 @@ module opw_merge_refill_land
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  logic flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_i <= 1'b0;
+    else flush_i <= flush_next_i;
+  end
 
   typedef logic [ChunkWidth-1:0] chunk_t;
 

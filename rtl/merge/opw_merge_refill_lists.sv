@@ -15,7 +15,7 @@ module opw_merge_refill_lists
 ) (
     input  logic                                clk_i,
     input  logic                                rst_sync_ni,
-    input  logic                                flush_i,
+    input  logic                                flush_next_i,
     input  spm_line_t                           pool_base_i,
     // issued burst
     input  logic                                issue_i,
@@ -43,6 +43,13 @@ module opw_merge_refill_lists
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  logic flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_i <= 1'b0;
+    else flush_i <= flush_next_i;
+  end
 
   localparam int unsigned HeldWidth = ChunkWidth + 1;
 

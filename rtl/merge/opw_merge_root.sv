@@ -10,7 +10,7 @@ module opw_merge_root
 ) (
     input  logic                                               clk_i,
     input  logic                                               rst_sync_ni,
-    input  logic                                               flush_i,
+    input  logic                                               flush_next_i,
     input  slot_lanes_t                                        slot_lanes_i,
     output logic        [       Leaves-1:0][              1:0] release_o,
     // line reads of the leaf codes, on copy 3
@@ -60,7 +60,7 @@ module opw_merge_root
   ) u_join (
       .clk_i           (clk_i),
       .rst_sync_ni     (rst_sync_ni),
-      .flush_i         (flush_i),
+      .flush_next_i    (flush_next_i),
       .slot_lanes_i    (slot_lanes_i),
       .release_o       (release_o),
       .code_read_i     (code_read_i),
@@ -96,7 +96,7 @@ module opw_merge_root
   ) u_tie (
       .clk_i           (clk_i),
       .rst_sync_ni     (rst_sync_ni),
-      .flush_i         (flush_i),
+      .flush_next_i    (flush_next_i),
       .slot_lanes_i    (slot_lanes_i),
       .tie_req_i       (tie_req_i),
       .tie_node_i      (tie_node_i),

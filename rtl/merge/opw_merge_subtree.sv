@@ -14,7 +14,7 @@ module opw_merge_subtree
 ) (
     input  logic                         clk_i,
     input  logic                         rst_sync_ni,
-    input  logic                         flush_i,
+    input  logic                         flush_next_i,
     input  logic                         long_keys_i,
     input  burst_t   [SubtreeLeaves-1:0] leaf_i,
     input  logic     [SubtreeLeaves-1:0] leaf_valid_i,
@@ -40,6 +40,13 @@ module opw_merge_subtree
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  logic flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_i <= 1'b0;
+    else flush_i <= flush_next_i;
+  end
 
   localparam int unsigned Nodes = SubtreeLeaves - 1;
   localparam int unsigned NodeWidth = $clog2(Nodes);

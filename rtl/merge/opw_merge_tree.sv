@@ -13,7 +13,7 @@ module opw_merge_tree
 ) (
     input  logic                     clk_i,
     input  logic                     rst_sync_ni,
-    input  logic                     flush_i,
+    input  logic                     flush_next_i,
     input  logic                     long_keys_i,
     input  burst_t   [   Leaves-1:0] leaf_i,
     input  logic     [   Leaves-1:0] leaf_valid_i,
@@ -41,6 +41,13 @@ module opw_merge_tree
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  logic flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_i <= 1'b0;
+    else flush_i <= flush_next_i;
+  end
 
   localparam int unsigned TopNodes = Subtrees - 1;
   localparam int unsigned TieSources = Subtrees + TopNodes;
@@ -77,7 +84,7 @@ module opw_merge_tree
     ) u_subtree (
         .clk_i          (clk_i),
         .rst_sync_ni    (rst_sync_ni),
-        .flush_i        (flush_i),
+        .flush_next_i   (flush_next_i),
         .long_keys_i    (long_keys_i),
         .leaf_i         (leaf_i[s*SubtreeLeaves+:SubtreeLeaves]),
         .leaf_valid_i   (leaf_valid_i[s*SubtreeLeaves+:SubtreeLeaves]),
@@ -151,7 +158,7 @@ module opw_merge_tree
     ) u_node (
         .clk_i          (clk_i),
         .rst_sync_ni    (rst_sync_ni),
-        .flush_i        (flush_i),
+        .flush_next_i   (flush_next_i),
         .narrow_i       (long_keys_i),
         .a_i            (a_elem),
         .a_mask_i       (a_mask),

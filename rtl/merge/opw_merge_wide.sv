@@ -15,7 +15,7 @@ module opw_merge_wide
 ) (
     input  logic                   clk_i,
     input  logic                   rst_sync_ni,
-    input  logic                   flush_i,
+    input  logic                   flush_next_i,
     input  logic                   narrow_i,
     input  elem_t    [InWidth-1:0] a_i,
     input  logic     [InWidth-1:0] a_mask_i,
@@ -47,6 +47,13 @@ module opw_merge_wide
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  logic flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_i <= 1'b0;
+    else flush_i <= flush_next_i;
+  end
 
   localparam int unsigned BankDepth = 3;
   localparam int unsigned Stages = $clog2(Width);

@@ -21,7 +21,7 @@ module opw_norm
     output slot_beat_t   rec_o,
     output logic         rec_valid_o,
     input  logic         rec_ready_i,
-    input  job_mask_t    job_kill_i
+    input  job_mask_t    job_kill_next_i
 );
 
   // ===========================================================================
@@ -55,33 +55,33 @@ module opw_norm
   opw_norm_tile #(
       .Cfg(Cfg)
   ) u_tile (
-      .clk_i        (clk_i),
-      .rst_sync_ni  (rst_sync_ni),
-      .cmd_i        (cmd_i),
-      .cmd_valid_i  (cmd_valid_i),
-      .cmd_ready_o  (cmd_ready_o),
-      .done_o       (done_o),
-      .done_valid_o (done_valid_o),
-      .col_i        (col_i),
-      .col_valid_i  (col_valid_i),
-      .col_ready_o  (col_ready_o),
-      .job_kill_i   (job_kill_i),
-      .flush_o      (flush),
-      .key_o        (key),
-      .key_used_o   (key_used),
-      .slot_bytes_o (slot_bytes),
-      .group_rows_o (group_rows),
-      .stage_valid_o(stage_valid),
-      .key_data_o   (key_data),
-      .offset_o     (offset),
-      .nulls_o      (nulls),
-      .row_id_o     (row_id),
-      .rows_o       (rows),
-      .last_o       (last),
-      .groups_held_i(groups_held),
-      .rec_valid_i  (rec_valid_o),
-      .rec_ready_i  (rec_ready_i),
-      .rec_eop_i    (rec_o.eop)
+      .clk_i          (clk_i),
+      .rst_sync_ni    (rst_sync_ni),
+      .cmd_i          (cmd_i),
+      .cmd_valid_i    (cmd_valid_i),
+      .cmd_ready_o    (cmd_ready_o),
+      .done_o         (done_o),
+      .done_valid_o   (done_valid_o),
+      .col_i          (col_i),
+      .col_valid_i    (col_valid_i),
+      .col_ready_o    (col_ready_o),
+      .job_kill_next_i(job_kill_next_i),
+      .flush_o        (flush),
+      .key_o          (key),
+      .key_used_o     (key_used),
+      .slot_bytes_o   (slot_bytes),
+      .group_rows_o   (group_rows),
+      .stage_valid_o  (stage_valid),
+      .key_data_o     (key_data),
+      .offset_o       (offset),
+      .nulls_o        (nulls),
+      .row_id_o       (row_id),
+      .rows_o         (rows),
+      .last_o         (last),
+      .groups_held_i  (groups_held),
+      .rec_valid_i    (rec_valid_o),
+      .rec_ready_i    (rec_ready_i),
+      .rec_eop_i      (rec_o.eop)
   );
 
   // ===========================================================================
@@ -110,7 +110,7 @@ module opw_norm
   opw_norm_key u_key (
       .clk_i        (clk_i),
       .rst_sync_ni  (rst_sync_ni),
-      .flush_i      (flush),
+      .flush_next_i (flush),
       .slot_bytes_i (slot_bytes),
       .group_rows_i (group_rows),
       .valid_i      (stage_valid),
@@ -129,7 +129,7 @@ module opw_norm
   opw_norm_pack u_pack (
       .clk_i        (clk_i),
       .rst_sync_ni  (rst_sync_ni),
-      .flush_i      (flush),
+      .flush_next_i (flush),
       .group_i      (group),
       .group_valid_i(group_valid),
       .group_ready_o(group_ready),

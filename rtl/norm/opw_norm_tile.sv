@@ -25,7 +25,7 @@ module opw_norm_tile
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                                 col_valid_i,
     output logic                                                 col_ready_o,
-    input  job_mask_t                                            job_kill_i,
+    input  job_mask_t                                            job_kill_next_i,
     // pass settings
     output logic                                                 flush_o,
     output key_cfg_t     [     MaxKeyCols-1:0]                   key_o,
@@ -54,6 +54,13 @@ module opw_norm_tile
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  job_mask_t job_kill_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) job_kill_i <= '0;
+    else job_kill_i <= job_kill_next_i;
+  end
 
   localparam int unsigned TileBeats = TileRows;  // a 64-byte column fills 64 beats
   localparam int unsigned KeyRamDepth = 2 * TileBeats;

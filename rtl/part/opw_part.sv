@@ -35,7 +35,7 @@ module opw_part
     output wr_beat_t   wr_w_o,
     output logic       wr_w_valid_o,
     input  logic       wr_w_ready_i,
-    input  job_mask_t  job_kill_i
+    input  job_mask_t  job_kill_next_i
 );
 
   // The pass flag and the area size are read by the control alone
@@ -93,7 +93,7 @@ module opw_part
       .rec_i               (rec_i),
       .rec_valid_i         (rec_valid_i),
       .rec_ready_o         (rec_ready_o),
-      .job_kill_i          (job_kill_i),
+      .job_kill_next_i     (job_kill_next_i),
       .cmd_o               (cmd),
       .lanes_o             (lanes),
       .stage_shift_o       (stage_shift),

@@ -21,7 +21,7 @@ module opw_part_ctrl
     input  slot_beat_t                    rec_i,
     input  logic                          rec_valid_i,
     output logic                          rec_ready_o,
-    input  job_mask_t                     job_kill_i,
+    input  job_mask_t                     job_kill_next_i,
     output part_cmd_t                     cmd_o,
     output lanes_t                        lanes_o,
     output logic        [            2:0] stage_shift_o,
@@ -66,6 +66,13 @@ module opw_part_ctrl
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  job_mask_t job_kill_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) job_kill_i <= '0;
+    else job_kill_i <= job_kill_next_i;
+  end
 
   localparam int unsigned GroupDepth = 8;
   localparam int unsigned GroupCountWidth = $clog2(GroupDepth + 1);

@@ -65,7 +65,7 @@ module opw_rd
     output job_err_t           err_o,
     output logic               err_valid_o,
     input  logic               err_ready_i,
-    input  job_mask_t          job_kill_i,
+    input  job_mask_t          job_kill_next_i,
     output job_mask_t          job_busy_o,
     output logic               beat_o
 );
@@ -101,7 +101,7 @@ module opw_rd
   job_mask_t          errored_q;
   job_mask_t          dead_jobs;
 
-  assign dead_jobs = errored_q | job_kill_i;
+  assign dead_jobs = errored_q | job_kill_next_i;
 
   addr_t                    chain_addr;
   logic          [4:0]      chain_beats;
@@ -122,7 +122,7 @@ module opw_rd
   ) u_client (
       .clk_i             (clk_i),
       .rst_sync_ni       (rst_sync_ni),
-      .dead_jobs_i       (dead_jobs),
+      .dead_jobs_next_i  (dead_jobs),
       .fetch_req_i       (fetch_req_i),
       .fetch_req_valid_i (fetch_req_valid_i),
       .fetch_req_ready_o (fetch_req_ready_o),
@@ -219,7 +219,7 @@ module opw_rd
       .list_data_i      (rob_rdata[AxiDataWidth-1:0]),
       .list_data_valid_i(list_push),
       .drained_i        (scan_drained),
-      .job_kill_i       (job_kill_i),
+      .job_kill_next_i  (job_kill_next_i),
       .job_error_i      (errored_q)
   );
 
@@ -498,21 +498,21 @@ module opw_rd
       .Depth      (RdChainRspDepth),
       .ctrl_meta_t(rd_ctrl_meta_t)
   ) u_chain (
-      .clk_i       (clk_i),
-      .rst_sync_ni (rst_sync_ni),
-      .beat_i      (chain_beat),
-      .beat_last_i (chain_beat_last),
-      .beat_valid_i(chain_beat_valid),
-      .meta_i      (ctrl_meta[RdIdChain]),
-      .meta_valid_i(ctrl_meta_valid[RdIdChain]),
-      .meta_pop_o  (chain_meta_pop),
-      .dead_jobs_i (dead_jobs),
-      .job_kill_i  (job_kill_i),
-      .rsp_o       (chain_rsp_o),
-      .rsp_valid_o (chain_rsp_valid_o),
-      .rsp_ready_i (chain_rsp_ready_i),
-      .burst_end_o (chain_end),
-      .burst_job_o (chain_end_job)
+      .clk_i           (clk_i),
+      .rst_sync_ni     (rst_sync_ni),
+      .beat_i          (chain_beat),
+      .beat_last_i     (chain_beat_last),
+      .beat_valid_i    (chain_beat_valid),
+      .meta_i          (ctrl_meta[RdIdChain]),
+      .meta_valid_i    (ctrl_meta_valid[RdIdChain]),
+      .meta_pop_o      (chain_meta_pop),
+      .dead_jobs_next_i(dead_jobs),
+      .job_kill_next_i (job_kill_next_i),
+      .rsp_o           (chain_rsp_o),
+      .rsp_valid_o     (chain_rsp_valid_o),
+      .rsp_ready_i     (chain_rsp_ready_i),
+      .burst_end_o     (chain_end),
+      .burst_job_o     (chain_end_job)
   );
 
   // Job reads end at the delivery stage, dropped or not
@@ -540,7 +540,7 @@ module opw_rd
       .rdata_i           (rob_rdata),
       .list_push_o       (list_push),
       .count_o           (rc_count),
-      .job_kill_i        (job_kill_i),
+      .job_kill_next_i   (job_kill_next_i),
       .errored_o         (errored_q),
       .err_o             (err_o),
       .err_valid_o       (err_valid_o),
@@ -568,7 +568,7 @@ module opw_rd
       .rsp_i             (bulk_rsp),
       .push_i            (bulk_push),
       .count_o           (bulk_count),
-      .job_kill_i        (job_kill_i),
+      .job_kill_next_i   (job_kill_next_i),
       .refill_rsp_o      (refill_rsp_o),
       .refill_rsp_valid_o(refill_rsp_valid_o),
       .refill_rsp_ready_i(refill_rsp_ready_i),

@@ -21,8 +21,8 @@ module opw_rd_chain
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                    meta_valid_i,
     output logic                    meta_pop_o,
-    input  job_mask_t               dead_jobs_i,
-    input  job_mask_t               job_kill_i,
+    input  job_mask_t               dead_jobs_next_i,
+    input  job_mask_t               job_kill_next_i,
     // chain client
     output rd_bulk_rsp_t            rsp_o,
     output logic                    rsp_valid_o,
@@ -39,6 +39,20 @@ module opw_rd_chain
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  job_mask_t dead_jobs_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) dead_jobs_i <= '0;
+    else dead_jobs_i <= dead_jobs_next_i;
+  end
+
+  job_mask_t job_kill_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) job_kill_i <= '0;
+    else job_kill_i <= job_kill_next_i;
+  end
 
   // ===========================================================================
   // Beat to burst

@@ -9,7 +9,7 @@ module opw_rd_client
 ) (
     input  logic                    clk_i,
     input  logic                    rst_sync_ni,
-    input  job_mask_t               dead_jobs_i,
+    input  job_mask_t               dead_jobs_next_i,
     input  rd_ctrl_req_t            fetch_req_i,
     input  logic                    fetch_req_valid_i,
     output logic                    fetch_req_ready_o,
@@ -52,6 +52,13 @@ module opw_rd_client
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  job_mask_t dead_jobs_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) dead_jobs_i <= '0;
+    else dead_jobs_i <= dead_jobs_next_i;
+  end
 
   localparam int unsigned IdFetch = 0;
   localparam int unsigned IdSignal = 1;

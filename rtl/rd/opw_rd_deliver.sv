@@ -20,7 +20,7 @@ module opw_rd_deliver
     output logic                                             list_push_o,
     output logic         [     NumRc-1:0][RspCountWidth-1:0] count_o,
     // errors and kill
-    input  job_mask_t                                        job_kill_i,
+    input  job_mask_t                                        job_kill_next_i,
     output job_mask_t                                        errored_o,
     output job_err_t                                         err_o,
     output logic                                             err_valid_o,
@@ -47,6 +47,13 @@ module opw_rd_deliver
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  job_mask_t job_kill_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) job_kill_i <= '0;
+    else job_kill_i <= job_kill_next_i;
+  end
 
   localparam int unsigned IdFetch = 0;
   localparam int unsigned IdSignal = 1;

@@ -14,7 +14,7 @@ module opw_rd_deliver_bulk
     input  rd_bulk_rsp_t                          rsp_i,
     input  logic         [2:0]                    push_i,
     output logic         [2:0][RspCountWidth-1:0] count_o,
-    input  job_mask_t                             job_kill_i,
+    input  job_mask_t                             job_kill_next_i,
     // clients
     output rd_bulk_rsp_t [1:0]                    refill_rsp_o,
     output logic         [1:0]                    refill_rsp_valid_o,
@@ -31,6 +31,13 @@ module opw_rd_deliver_bulk
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  job_mask_t job_kill_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) job_kill_i <= '0;
+    else job_kill_i <= job_kill_next_i;
+  end
 
   // Pushes are credited by the caller, so the FIFO readies are not needed
   /* verilator lint_off PINCONNECTEMPTY */

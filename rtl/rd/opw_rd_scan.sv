@@ -46,7 +46,7 @@ module opw_rd_scan
     input  beat_t               list_data_i,
     input  logic                list_data_valid_i,
     input  logic                drained_i,
-    input  job_mask_t           job_kill_i,
+    input  job_mask_t           job_kill_next_i,
     input  job_mask_t           job_error_i
 );
 
@@ -57,6 +57,13 @@ module opw_rd_scan
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  job_mask_t job_kill_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) job_kill_i <= '0;
+    else job_kill_i <= job_kill_next_i;
+  end
 
   localparam int unsigned PopWidth = RdPopWidth;
   localparam int unsigned SegCountWidth = RdSegCountWidth;
@@ -189,7 +196,7 @@ module opw_rd_scan
       .striped_o         (striped),
       .done_o            (done_o),
       .done_valid_o      (done_valid_o),
-      .job_kill_i        (job_kill_i),
+      .job_kill_next_i   (job_kill_next_i),
       .job_error_i       (scan_error),
       .drained_i         (drained_i),
       .col_taken_i       (col_taken),

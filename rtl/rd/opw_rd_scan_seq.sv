@@ -24,7 +24,7 @@ module opw_rd_scan_seq
     output engine_done_t        done_o,
     output logic                done_valid_o,
     // kill, error and drain
-    input  job_mask_t           job_kill_i,
+    input  job_mask_t           job_kill_next_i,
     input  job_mask_t           job_error_i,
     input  logic                drained_i,
     input  logic                col_taken_i,
@@ -118,6 +118,13 @@ module opw_rd_scan_seq
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  job_mask_t job_kill_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) job_kill_i <= '0;
+    else job_kill_i <= job_kill_next_i;
+  end
 
   localparam int unsigned TileRows = 64;
 

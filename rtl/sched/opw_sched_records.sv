@@ -16,7 +16,7 @@ module opw_sched_records
     output slot_beat_t rec_o,
     output logic       rec_valid_o,
     input  logic       rec_ready_i,
-    input  job_mask_t  job_kill_i
+    input  job_mask_t  job_kill_next_i
 );
 
   logic rst_ni;
@@ -26,6 +26,13 @@ module opw_sched_records
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  job_mask_t job_kill_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) job_kill_i <= '0;
+    else job_kill_i <= job_kill_next_i;
+  end
 
   localparam int unsigned LaneWidth = LaneBytes * 8;
   localparam int unsigned HeldLanes = 2 * LanesPerBeat - 1;

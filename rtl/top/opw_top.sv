@@ -605,7 +605,7 @@ module opw_top
       .err_o             (rd_err),
       .err_valid_o       (rd_err_valid),
       .err_ready_i       (rd_err_ready),
-      .job_kill_i        (job_kill),
+      .job_kill_next_i   (job_kill),
       .job_busy_o        (rd_busy),
       .beat_o            (rd_beat)
   );
@@ -677,7 +677,7 @@ module opw_top
       .err_o              (wr_err),
       .err_valid_o        (wr_err_valid),
       .err_ready_i        (wr_err_ready),
-      .job_kill_i         (job_kill),
+      .job_kill_next_i    (job_kill),
       .beat_o             (wr_beat)
   );
 
@@ -763,33 +763,33 @@ module opw_top
   opw_norm #(
       .Cfg(Cfg)
   ) u_norm (
-      .clk_i       (clk_i),
-      .rst_sync_ni (rst_n),
-      .cmd_i       (norm_cmd),
-      .cmd_valid_i (norm_cmd_valid),
-      .cmd_ready_o (norm_cmd_ready),
-      .done_o      (norm_done),
-      .done_valid_o(norm_done_valid),
-      .col_i       (norm_col),
-      .col_valid_i (norm_col_valid && !rec_raw),
-      .col_ready_o (norm_in_ready),
-      .rec_o       (norm_rec),
-      .rec_valid_o (norm_rec_valid),
-      .rec_ready_i (rec_ready && !rec_raw),
-      .job_kill_i  (job_kill)
+      .clk_i          (clk_i),
+      .rst_sync_ni    (rst_n),
+      .cmd_i          (norm_cmd),
+      .cmd_valid_i    (norm_cmd_valid),
+      .cmd_ready_o    (norm_cmd_ready),
+      .done_o         (norm_done),
+      .done_valid_o   (norm_done_valid),
+      .col_i          (norm_col),
+      .col_valid_i    (norm_col_valid && !rec_raw),
+      .col_ready_o    (norm_in_ready),
+      .rec_o          (norm_rec),
+      .rec_valid_o    (norm_rec_valid),
+      .rec_ready_i    (rec_ready && !rec_raw),
+      .job_kill_next_i(job_kill)
   );
 
   // Record scans of partitions bypass the normalizer
   opw_sched_records u_records (
-      .clk_i      (clk_i),
-      .rst_sync_ni(rst_n),
-      .col_i      (norm_col),
-      .col_valid_i(norm_col_valid && rec_raw),
-      .col_ready_o(raw_in_ready),
-      .rec_o      (raw_rec),
-      .rec_valid_o(raw_rec_valid),
-      .rec_ready_i(rec_ready && rec_raw),
-      .job_kill_i (job_kill)
+      .clk_i          (clk_i),
+      .rst_sync_ni    (rst_n),
+      .col_i          (norm_col),
+      .col_valid_i    (norm_col_valid && rec_raw),
+      .col_ready_o    (raw_in_ready),
+      .rec_o          (raw_rec),
+      .rec_valid_o    (raw_rec_valid),
+      .rec_ready_i    (rec_ready && rec_raw),
+      .job_kill_next_i(job_kill)
   );
 
   assign norm_col_ready = rec_raw ? raw_in_ready : norm_in_ready;
@@ -799,32 +799,32 @@ module opw_top
   opw_filt #(
       .Cfg(Cfg)
   ) u_filt (
-      .clk_i         (clk_i),
-      .rst_sync_ni   (rst_n),
-      .cmd_i         (filt_cmd),
-      .cmd_valid_i   (filt_cmd_valid),
-      .cmd_ready_o   (filt_cmd_ready),
-      .done_o        (filt_done),
-      .done_valid_o  (filt_done_valid),
-      .rd_req_o      (filt_rd_req),
-      .rd_req_valid_o(filt_rd_req_valid),
-      .rd_req_ready_i(filt_rd_req_ready),
-      .rd_rsp_i      (filt_rd_rsp),
-      .rd_rsp_valid_i(filt_rd_rsp_valid),
-      .rd_rsp_ready_o(filt_rd_rsp_ready),
-      .col_i         (col),
-      .col_valid_i   (col_valid),
-      .col_ready_o   (col_ready),
-      .col_o         (norm_col),
-      .col_valid_o   (norm_col_valid),
-      .col_ready_i   (norm_col_ready),
-      .rec_i         (rec),
-      .rec_valid_i   (rec_valid),
-      .rec_ready_o   (rec_ready),
-      .rec_o         (kept),
-      .rec_valid_o   (kept_valid),
-      .rec_ready_i   (kept_ready),
-      .job_kill_i    (job_kill)
+      .clk_i          (clk_i),
+      .rst_sync_ni    (rst_n),
+      .cmd_i          (filt_cmd),
+      .cmd_valid_i    (filt_cmd_valid),
+      .cmd_ready_o    (filt_cmd_ready),
+      .done_o         (filt_done),
+      .done_valid_o   (filt_done_valid),
+      .rd_req_o       (filt_rd_req),
+      .rd_req_valid_o (filt_rd_req_valid),
+      .rd_req_ready_i (filt_rd_req_ready),
+      .rd_rsp_i       (filt_rd_rsp),
+      .rd_rsp_valid_i (filt_rd_rsp_valid),
+      .rd_rsp_ready_o (filt_rd_rsp_ready),
+      .col_i          (col),
+      .col_valid_i    (col_valid),
+      .col_ready_o    (col_ready),
+      .col_o          (norm_col),
+      .col_valid_o    (norm_col_valid),
+      .col_ready_i    (norm_col_ready),
+      .rec_i          (rec),
+      .rec_valid_i    (rec_valid),
+      .rec_ready_o    (rec_ready),
+      .rec_o          (kept),
+      .rec_valid_o    (kept_valid),
+      .rec_ready_i    (kept_ready),
+      .job_kill_next_i(job_kill)
   );
 
   opw_sched_route u_route (
@@ -859,7 +859,7 @@ module opw_top
       .half_valid_o   (half_valid),
       .half_ready_i   (half_ready),
       .half_free_i    (half_free),
-      .job_kill_i     (job_kill)
+      .job_kill_next_i(job_kill)
   );
 
   // ===========================================================================
@@ -904,7 +904,7 @@ module opw_top
       .stream_o          (merge0_stream),
       .stream_valid_o    (merge0_stream_valid),
       .stream_ready_i    (stream_ready[StreamMerge0]),
-      .job_kill_i        (job_kill),
+      .job_kill_next_i   (job_kill),
       .leaf_position_o   (leaf_position[0]),
       .leaf_ways_o       (leaf_ways[0])
   );
@@ -949,7 +949,7 @@ module opw_top
       .stream_o          (merge1_stream),
       .stream_valid_o    (merge1_stream_valid),
       .stream_ready_i    (stream_ready[StreamMerge1]),
-      .job_kill_i        (job_kill),
+      .job_kill_next_i   (job_kill),
       .leaf_position_o   (leaf_position[1]),
       .leaf_ways_o       (leaf_ways[1])
   );
@@ -985,7 +985,7 @@ module opw_top
       .wr_w_o            (part_w),
       .wr_w_valid_o      (part_w_valid),
       .wr_w_ready_i      (part_w_ready),
-      .job_kill_i        (job_kill)
+      .job_kill_next_i   (job_kill)
   );
 
   opw_hjoin #(
@@ -1025,7 +1025,7 @@ module opw_top
       .chain_wr_rsp_i      (chain_wr_rsp),
       .chain_wr_rsp_valid_i(chain_wr_rsp_valid),
       .chain_wr_rsp_ready_o(chain_wr_rsp_ready),
-      .job_kill_i          (job_kill)
+      .job_kill_next_i     (job_kill)
   );
 
 endmodule

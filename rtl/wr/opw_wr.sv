@@ -64,7 +64,7 @@ module opw_wr
     output job_err_t                        err_o,
     output logic                            err_valid_o,
     input  logic                            err_ready_i,
-    input  job_mask_t                       job_kill_i,
+    input  job_mask_t                       job_kill_next_i,
     output logic                            beat_o
 );
 
@@ -90,30 +90,30 @@ module opw_wr
 
   for (genvar k = 0; k < NumStreams; k++) begin : g_stream
     opw_wr_stream u_stream (
-        .clk_i        (clk_i),
-        .rst_sync_ni  (rst_sync_ni),
-        .cfg_i        (stream_cfg_i[k]),
-        .cfg_valid_i  (stream_cfg_valid_i[k]),
-        .in_i         (stream_i[k]),
-        .in_valid_i   (stream_valid_i[k]),
-        .in_ready_o   (stream_ready_o[k]),
-        .kill_i       (job_kill_i[stream_job[k]]),
-        .burst_addr_o (stream_addr[k]),
-        .burst_beats_o(stream_beats[k]),
-        .burst_valid_o(stream_burst_valid[k]),
-        .burst_ready_i(stream_burst_take[k]),
-        .wdata_o      (stream_wdata[k]),
-        .wstrb_o      (stream_wstrb[k]),
-        .wvalid_o     (stream_wvalid[k]),
-        .wready_i     (stream_wtake[k]),
-        .b_done_i     (stream_b_done[k]),
-        .b_error_i    (b_error),
-        .status_o     (stream_status_o[k]),
-        .job_o        (stream_job[k]),
-        .load_job_o   (stream_load_job[k]),
-        .load_wait_o  (stream_load_wait[k]),
-        .pasid_o      (stream_pasid[k]),
-        .busy_o       (stream_busy[k])
+        .clk_i          (clk_i),
+        .rst_sync_ni    (rst_sync_ni),
+        .cfg_i          (stream_cfg_i[k]),
+        .cfg_valid_i    (stream_cfg_valid_i[k]),
+        .in_i           (stream_i[k]),
+        .in_valid_i     (stream_valid_i[k]),
+        .in_ready_o     (stream_ready_o[k]),
+        .job_kill_next_i(job_kill_next_i),
+        .burst_addr_o   (stream_addr[k]),
+        .burst_beats_o  (stream_beats[k]),
+        .burst_valid_o  (stream_burst_valid[k]),
+        .burst_ready_i  (stream_burst_take[k]),
+        .wdata_o        (stream_wdata[k]),
+        .wstrb_o        (stream_wstrb[k]),
+        .wvalid_o       (stream_wvalid[k]),
+        .wready_i       (stream_wtake[k]),
+        .b_done_i       (stream_b_done[k]),
+        .b_error_i      (b_error),
+        .status_o       (stream_status_o[k]),
+        .job_o          (stream_job[k]),
+        .load_job_o     (stream_load_job[k]),
+        .load_wait_o    (stream_load_wait[k]),
+        .pasid_o        (stream_pasid[k]),
+        .busy_o         (stream_busy[k])
     );
   end
 
@@ -314,7 +314,7 @@ module opw_wr
       .err_o               (err_o),
       .err_valid_o         (err_valid_o),
       .err_ready_i         (err_ready_i),
-      .job_kill_i          (job_kill_i),
+      .job_kill_next_i     (job_kill_next_i),
       .beat_o              (beat_o)
   );
 

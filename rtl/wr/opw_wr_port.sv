@@ -72,7 +72,7 @@ module opw_wr_port
     output job_err_t                               err_o,
     output logic                                   err_valid_o,
     input  logic                                   err_ready_i,
-    input  job_mask_t                              job_kill_i,
+    input  job_mask_t                              job_kill_next_i,
     output logic                                   beat_o
 );
 
@@ -83,6 +83,13 @@ module opw_wr_port
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  job_mask_t job_kill_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) job_kill_i <= '0;
+    else job_kill_i <= job_kill_next_i;
+  end
 
   // ===========================================================================
   // Parameters

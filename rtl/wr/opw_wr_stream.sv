@@ -17,7 +17,7 @@ module opw_wr_stream
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                 in_valid_i,
     output logic                 in_ready_o,
-    input  logic                 kill_i,
+    input  job_mask_t            job_kill_next_i,
     // bursts ready for AW
     output addr_t                burst_addr_o,
     output logic           [4:0] burst_beats_o,
@@ -46,6 +46,16 @@ module opw_wr_stream
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
+
+  // The kill mask is registered and indexed by the stream's own job, so a
+  // kill of the previous job never reaches a stream that was loaded again
+  job_mask_t job_kill_i;
+  logic      kill_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) job_kill_i <= '0;
+    else job_kill_i <= job_kill_next_i;
+  end
 
   localparam int unsigned DivSteps = 64;
   localparam int unsigned OutWidth = $clog2(2 * BeatDepth + 1);
@@ -546,6 +556,7 @@ module opw_wr_stream
   assign in_ready_o = (state_q == SRun && a_ready) || state_q == SKilled;
   assign busy_o = (state_q != SIdle) && (state_q != SDone);
   assign job_o = job_q;
+  assign kill_i = job_kill_i[job_q];
   assign load_job_o = load_job_q;
   assign load_wait_o = (state_q == SReload);
   assign pasid_o = pasid_q;

@@ -61,7 +61,7 @@ module tb_opw_bsort;
       .half_valid_o   (half_valid),
       .half_ready_i   (half_ready),
       .half_free_i    (half_free),
-      .job_kill_i     (job_kill)
+      .job_kill_next_i(job_kill)
   );
 
   // ===========================================================================

@@ -83,7 +83,7 @@ module tb_hjoin;
       .chain_wr_rsp_i      (chain_wr_rsp),
       .chain_wr_rsp_valid_i(chain_wr_rsp_valid),
       .chain_wr_rsp_ready_o(chain_wr_rsp_ready),
-      .job_kill_i          (job_kill)
+      .job_kill_next_i     (job_kill)
   );
 
   // ===========================================================================

@@ -100,7 +100,7 @@ module tb_merge;
       .stream_o          (stream),
       .stream_valid_o    (stream_valid),
       .stream_ready_i    (stream_ready),
-      .job_kill_i        (job_kill),
+      .job_kill_next_i   (job_kill),
       .leaf_position_o   (leaf_position),
       .leaf_ways_o       (leaf_ways)
   );

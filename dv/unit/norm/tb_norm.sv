@@ -27,20 +27,20 @@ module tb_norm;
   opw_norm #(
       .Cfg(OpwDefaultCfg)
   ) dut (
-      .clk_i       (clk),
-      .rst_sync_ni (rst_n),
-      .cmd_i       (cmd),
-      .cmd_valid_i (cmd_valid),
-      .cmd_ready_o (cmd_ready),
-      .done_o      (done),
-      .done_valid_o(done_valid),
-      .col_i       (col),
-      .col_valid_i (col_valid),
-      .col_ready_o (col_ready),
-      .rec_o       (rec),
-      .rec_valid_o (rec_valid),
-      .rec_ready_i (rec_ready),
-      .job_kill_i  (job_kill)
+      .clk_i          (clk),
+      .rst_sync_ni    (rst_n),
+      .cmd_i          (cmd),
+      .cmd_valid_i    (cmd_valid),
+      .cmd_ready_o    (cmd_ready),
+      .done_o         (done),
+      .done_valid_o   (done_valid),
+      .col_i          (col),
+      .col_valid_i    (col_valid),
+      .col_ready_o    (col_ready),
+      .rec_o          (rec),
+      .rec_valid_o    (rec_valid),
+      .rec_ready_i    (rec_ready),
+      .job_kill_next_i(job_kill)
   );
 
   longint cycle = 0;

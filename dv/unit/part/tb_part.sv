@@ -74,7 +74,7 @@ module tb_part;
       .wr_w_o            (wr_w),
       .wr_w_valid_o      (wr_w_valid),
       .wr_w_ready_i      (wr_w_ready),
-      .job_kill_i        (job_kill)
+      .job_kill_next_i   (job_kill)
   );
 
   // ===========================================================================

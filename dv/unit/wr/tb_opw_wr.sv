@@ -117,7 +117,7 @@ module tb_opw_wr;
       .err_o              (err),
       .err_valid_o        (err_valid),
       .err_ready_i        (err_ready),
-      .job_kill_i         (job_kill),
+      .job_kill_next_i    (job_kill),
       .beat_o             (beat)
   );
 
