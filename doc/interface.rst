@@ -124,10 +124,14 @@ sampled and all outputs change on the rising edge.
 ---------
 
 ``rst_ni`` is asserted asynchronously and released synchronously through a
-two-flop synchronizer inside the block. While ``rst_ni`` is low, and until the
-synchronized release reaches the logic, every valid and ready output of both
-AXI ports is low and ``irq_o`` is low, so no port accepts or issues a transfer
-while the logic behind it is in reset.
+two-flop synchronizer inside the block. The synchronized reset reaches the
+flops of every unit through a reset pipeline of two more flops in that unit.
+Each pipeline is asserted as soon as ``rst_ni`` is low and released through
+the same number of stages, so the whole block leaves reset on the fourth
+rising edge of ``clk_i`` after ``rst_ni`` rises, in the same cycle in every
+unit. While ``rst_ni`` is low, and until the release reaches the logic, every
+valid and ready output of both AXI ports is low and ``irq_o`` is low, so no
+port accepts or issues a transfer while the logic behind it is in reset.
 
 A reset has the following effects:
 
@@ -149,7 +153,7 @@ afterwards.
 
 An AXI4-Lite transfer presented in the first cycle after ``rst_ni`` rises is
 held by the master until the slave accepts it. The slave accepts it no earlier
-than the third rising edge of ``clk_i`` after the release and no later than
+than the fifth rising edge of ``clk_i`` after the release and no later than
 eight cycles after the release, and it then completes normally.
 
 =====================
@@ -1344,6 +1348,11 @@ been released, RD_INDEX is the index of the first packet that did not launch.
 A barrier packet in another queue that waits on a signal of an ended job reads
 a negative value and fails.
 
+An ended job keeps its engines until its end has reached the input register
+of each of them, which is at least two cycles after the job is ended. A job of
+another queue that starts on the same engines in the following cycles
+therefore runs as if the ended job had never used them.
+
 After an error the output region and scratch region of the ended jobs are
 undefined, except that nothing is written outside them. Software recovers by
 disabling the queue once its jobs in flight reach 0, setting RD_INDEX, enabling
@@ -1387,6 +1396,9 @@ Completion record and a waiting barrier's poll     The barrier reads the signal 
                                                    at the latest on that read
 Two passes of one job on the same memory           The reading pass starts after every write of the
                                                    writing pass has its B response
+An ended job and the next job on its engines       The next job gets the engines only after the end
+                                                   of the first has reached every engine, so none of
+                                                   its records, beats or scratchpad lines is dropped
 Two jobs writing the same memory                   The order is free, so each byte holds the value
                                                    written by one of the jobs
 Job reads of memory written by another job         The order is free unless a barrier or the barrier
