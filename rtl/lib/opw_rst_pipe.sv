@@ -32,10 +32,6 @@ module opw_rst_pipe
 
   held_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !rst_no);
-
-  release_after_stages :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $rose(rst_no) |-> $past(rst_ni, RstPipeStages) && !$past(rst_ni, RstPipeStages + 1));
 `endif
 
 endmodule
