@@ -1711,9 +1711,19 @@ Signal                          Source                                      Regi
 Merge flush                     ``opw_merge`` (command or kill)             Every merge layout unit
 Run generator flush, clear      ``opw_bsort_in`` (kill, drain or start)     The other run generator units
 and start
-Filter flush                    ``opw_filt_front`` (kill or command)        Every ``opw_filt_eval``
-Normalizer flush                ``opw_norm_tile`` (kill)                    ``opw_norm_key``, ``opw_norm_pack``
 ==============================  ==========================================  =========================================
+
+The flushes and kills that a layout unit derives for its neighbours inside
+the filter, the normalizer, the partitioner, the hash join and the scan of
+``opw_rd`` are not registered yet, and reach the neighbours in the cycle in
+which they are formed. Each is formed from the registered job mask inside
+its own unit, so its fanout starts at a unit boundary but is not cut there.
+Registering the normalizer flush in ``opw_norm_key`` and ``opw_norm_pack``
+was tried and failed the ``rec_only_when_active`` assertion of
+``opw_norm_tile`` in test_queue_abort_with_barrier_waiting and
+test_join_abort_at_chain_write, because the tile ends its pass in the cycle
+of the kill while the packer still offers a record in the next cycle. The
+filter flush was taken back with it before it had been run at the top level.
 
 The merge wrapper keeps its own flops in step with its units. It sends the
 units the flush of a new command or of a kill taken from the unregistered

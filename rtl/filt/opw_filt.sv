@@ -113,7 +113,7 @@ module opw_filt
     opw_filt_eval u_eval (
         .clk_i       (clk_i),
         .rst_sync_ni (rst_sync_ni),
-        .flush_next_i(flush),
+        .flush_i     (flush),
         .pred_i      (pred[p]),
         .beat_i      (eval_beat),
         .beat_valid_i(eval_valid[p]),

@@ -8,7 +8,7 @@ module opw_filt_eval
 (
     input  logic                           clk_i,
     input  logic                           rst_sync_ni,
-    input  logic                           flush_next_i,
+    input  logic                           flush_i,
     input  pred_t                          pred_i,
     input  eval_beat_t                     beat_i,
     input  logic                           beat_valid_i,
@@ -33,13 +33,6 @@ module opw_filt_eval
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
-
-  logic flush_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) flush_i <= 1'b0;
-    else flush_i <= flush_next_i;
-  end
 
   typedef logic [FiltLanes-1:0][63:0] lanes_t;
 

@@ -110,7 +110,7 @@ module opw_norm
   opw_norm_key u_key (
       .clk_i        (clk_i),
       .rst_sync_ni  (rst_sync_ni),
-      .flush_next_i (flush),
+      .flush_i      (flush),
       .slot_bytes_i (slot_bytes),
       .group_rows_i (group_rows),
       .valid_i      (stage_valid),
@@ -129,7 +129,7 @@ module opw_norm
   opw_norm_pack u_pack (
       .clk_i        (clk_i),
       .rst_sync_ni  (rst_sync_ni),
-      .flush_next_i (flush),
+      .flush_i      (flush),
       .group_i      (group),
       .group_valid_i(group_valid),
       .group_ready_o(group_ready),

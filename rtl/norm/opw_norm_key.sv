@@ -8,7 +8,7 @@ module opw_norm_key
 (
     input logic clk_i,
     input logic rst_sync_ni,
-    input logic flush_next_i,
+    input logic flush_i,
     // pass settings
     input logic [7:0] slot_bytes_i,
     input logic [2:0] group_rows_i,  // 4, 2 or 1
@@ -34,13 +34,6 @@ module opw_norm_key
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
-
-  logic flush_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) flush_i <= 1'b0;
-    else flush_i <= flush_next_i;
-  end
 
   // ===========================================================================
   // Key bytes of the rows

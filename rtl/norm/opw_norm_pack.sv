@@ -8,7 +8,7 @@ module opw_norm_pack
 (
     input  logic       clk_i,
     input  logic       rst_sync_ni,
-    input  logic       flush_next_i,
+    input  logic       flush_i,
     input  group_t     group_i,
     input  logic       group_valid_i,
     output logic       group_ready_o,
@@ -24,13 +24,6 @@ module opw_norm_pack
       .rst_ni(rst_sync_ni),
       .rst_no(rst_ni)
   );
-
-  logic flush_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) flush_i <= 1'b0;
-    else flush_i <= flush_next_i;
-  end
 
   localparam int unsigned BufferLanes = 2 * LanesPerBeat;
 
