@@ -1743,3 +1743,9 @@ engine from a killed job (``test_abort_engines_next_job`` and a monitor on
 every engine command), and ``opw_sched`` asserts that no completion record is
 requested while the kill of its job is still in the input register of
 ``opw_wr``.
+
+With the reset pipeline and the registered inputs, ``make synth-unit``
+gives 1,613 cells and +436.0 ps for ``opw_merge_out`` (1,606 cells and
++437.2 ps before) and 24,393 cells and +574.1 ps for ``opw_sched_table``
+(23,942 cells and +566.2 ps before). The other units of section 4.1.2 and
+the full-size design have not been synthesized again with these changes.
