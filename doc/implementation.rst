@@ -153,9 +153,10 @@ Exception                                               Where                   
 
 The second exception is removed by ``syn/reset_timing.tcl`` at the start of
 clock tree synthesis, so recovery and removal are timed and repaired from then
-on, and the final report includes them. Inside a unit ``rst_ni`` comes from the
-synchronizer in ``opw_top`` and is timed like any other input. Before placement
-the reset is therefore timed on data pins only.
+on, and the final report includes them. Inside a unit the reset input
+``rst_sync_ni`` comes from the synchronizer in ``opw_top`` and is timed like
+any other input. Before placement the reset is therefore timed on data pins
+only.
 
 =====================
 4. Results
@@ -248,10 +249,10 @@ mask of ``opw_sched_table`` through the flush of the ``opw_merge`` wrapper,
 which one cell drives into 680 loads in the merge layout units, and the 400
 worst endpoints all fail. Both are nets that cross the hierarchy with a high
 fanout. The layout flow buffers them after placement, but before that the
-design does not meet setup at full size. The design change that would time at
-synthesis is a registered copy of the reset and of each wrapper's flush inside
-every layout unit, which moves each such net into one unit's own netlist. It
-has not been made.
+design does not meet setup at full size. That run predates the reset pipelines
+and the registered flush and kill inputs of section 5.12, which move each such
+net into the netlist of one layout unit, and the full-size design has not been
+synthesized again since.
 
 Two earlier attempts were stopped. The first had no copy merge, so all 1,589
 modules would have been mapped. The second, with the merge and
@@ -1880,3 +1881,9 @@ write and grant in its cycle.
 * The port finds the grant through a prefix OR over the requests above the
   last grant and selects the line, data and flush of the granted bank as a
   one-hot mask.
+
+With the reset pipeline and the registered inputs, ``make synth-unit``
+gives 1,613 cells and +436.0 ps for ``opw_merge_out`` (1,606 cells and
++437.2 ps before) and 24,393 cells and +574.1 ps for ``opw_sched_table``
+(23,942 cells and +566.2 ps before). The other units of section 4.1.2 and
+the full-size design have not been synthesized again with these changes.

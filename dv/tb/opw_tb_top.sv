@@ -5,6 +5,7 @@
 `timescale 1ns / 100ps
 `include "dv/tb/opw_tb_stalls.sv"
 `include "dv/tb/opw_tb_progress.sv"
+`include "dv/tb/opw_tb_reset.sv"
 `ifdef OPW_TB_COVER
 `include "dv/tb/opw_tb_cover.sv"
 `endif
@@ -204,6 +205,20 @@ module opw_tb_top;
       .ecc_double_reads_i(tb_if.ecc_double_reads)
   );
 `endif
+
+  // ===========================================================================
+  // Reset release
+  // ===========================================================================
+
+  // Every unit pipeline must leave reset in the same cycle, two synchronizer
+  // stages and the pipeline stages after rst_ni rises
+  bind opw_rst_pipe opw_tb_reset #(
+      .Stages(2 + opw_pkg::RstPipeStages)
+  ) u_release_check (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_no)
+  );
 
   // ===========================================================================
   // Engine state report

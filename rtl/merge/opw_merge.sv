@@ -9,7 +9,7 @@ module opw_merge
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
     input  logic                clk_i,
-    input  logic                rst_ni,
+    input  logic                rst_sync_ni,
     input  merge_cmd_t          cmd_i,
     input  logic                cmd_valid_i,
     output logic                cmd_ready_o,
@@ -48,14 +48,23 @@ module opw_merge
     output slot_beat_t   stream_o,
     output logic         stream_valid_o,
     input  logic         stream_ready_i,
-    input  job_mask_t    job_kill_i,
+    input  job_mask_t    job_kill_next_i,
     // run positions of the emitted records, kept until the next command
     output tree_pos_t    leaf_position_o,
     output merge_ways_t  leaf_ways_o
 );
 
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
+
   typedef enum logic [1:0] {
     EngineIdle,
+    EngineLoad,
     EngineRun,
     EngineKill
   } engine_state_e;
@@ -77,12 +86,14 @@ module opw_merge
   engine_state_e engine_q;
   merge_cmd_t    cmd_q;
   logic          alive_q;
+  logic          flush_next;
   logic          flush;
   logic          from_memory;
   logic          to_spm;
   logic          long_keys;
   slot_lanes_t   slot_lanes;
   logic          killed;
+  job_mask_t     job_kill_i;
   logic          pass_done;
   logic          quiet;
 
@@ -97,8 +108,21 @@ module opw_merge
   assign slot_lanes  = slot_lanes_t'(cmd_q.shape.slot_bytes >> 4);
   assign killed      = job_kill_i[cmd_q.job];
 
+  // Every unit registers the flush at its input, so the wrapper keeps its own
+  // copy in step and runs a new pass only after the load flush has passed
   assign cmd_ready_o = alive_q && (engine_q == EngineIdle);
-  assign flush       = (cmd_valid_i && cmd_ready_o) || ((engine_q == EngineRun) && killed);
+  assign flush_next  = (cmd_valid_i && cmd_ready_o) ||
+      ((engine_q == EngineRun) && !killed && job_kill_next_i[cmd_q.job]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_kill_i <= '0;
+      flush      <= 1'b0;
+    end else begin
+      job_kill_i <= job_kill_next_i;
+      flush      <= flush_next;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -107,7 +131,8 @@ module opw_merge
     end else begin
       alive_q <= 1'b1;
       unique case (engine_q)
-        EngineIdle: if (cmd_valid_i && cmd_ready_o) engine_q <= EngineRun;
+        EngineIdle: if (cmd_valid_i && cmd_ready_o) engine_q <= EngineLoad;
+        EngineLoad: engine_q <= EngineRun;
         EngineRun: begin
           if (killed) engine_q <= EngineKill;
           else if (pass_done) engine_q <= EngineIdle;
@@ -419,8 +444,8 @@ module opw_merge
       .Cfg(Cfg)
   ) u_refill (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .flush_i           (flush),
+      .rst_sync_ni       (rst_sync_ni),
+      .flush_next_i      (flush_next),
       .job_i             (cmd_q.job),
       .pasid_i           (cmd_q.pasid),
       .pool_base_i       (cmd_q.pool_base),
@@ -451,8 +476,8 @@ module opw_merge
       .Cfg(Cfg)
   ) u_fetch (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .flush_i           (flush),
+      .rst_sync_ni       (rst_sync_ni),
+      .flush_next_i      (flush_next),
       .from_memory_i     (from_memory),
       .long_keys_i       (long_keys),
       .slot_lanes_i      (slot_lanes),
@@ -491,8 +516,8 @@ module opw_merge
       .Cfg(Cfg)
   ) u_tree (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (flush),
+      .rst_sync_ni    (rst_sync_ni),
+      .flush_next_i   (flush_next),
       .long_keys_i    (long_keys),
       .leaf_i         (leaf_elem),
       .leaf_valid_i   (leaf_elem_valid),
@@ -516,8 +541,8 @@ module opw_merge
       .Cfg(Cfg)
   ) u_root (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .flush_i         (flush),
+      .rst_sync_ni     (rst_sync_ni),
+      .flush_next_i    (flush_next),
       .slot_lanes_i    (slot_lanes),
       .release_o       (release_lines),
       .code_read_i     (code_read),
@@ -552,8 +577,8 @@ module opw_merge
       .Cfg(Cfg)
   ) u_lcode (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .flush_i           (flush),
+      .rst_sync_ni       (rst_sync_ni),
+      .flush_next_i      (flush_next),
       .slot_lanes_i      (slot_lanes),
       .narrow_i          (long_keys),
       .store_we_i        (store_we),
@@ -584,7 +609,7 @@ module opw_merge
       .Cfg(Cfg)
   ) u_leafpos (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_sync_ni     (rst_sync_ni),
       .load_i          (cmd_loaded_q),
       .track_i         (cmd_q.positions && from_memory && !to_spm),
       .region_bytes_i  (cmd_q.limit_bytes),
@@ -608,7 +633,7 @@ module opw_merge
         .Cfg(Cfg)
     ) u_store (
         .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
+        .rst_sync_ni(rst_sync_ni),
         .we_i       (store_we),
         .leaf_i     (store_leaf),
         .line_i     (store_line),
@@ -644,8 +669,8 @@ module opw_merge
       .Cfg(Cfg)
   ) u_pack (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .flush_i         (flush),
+      .rst_sync_ni     (rst_sync_ni),
+      .flush_next_i    (flush_next),
       .item_i          (item),
       .item_valid_i    (item_valid),
       .item_ready_o    (item_ready),
@@ -661,8 +686,8 @@ module opw_merge
       .Cfg(Cfg)
   ) u_out (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (flush),
+      .rst_sync_ni    (rst_sync_ni),
+      .flush_next_i   (flush_next),
       .to_spm_i       (to_spm),
       .slot_lanes_i   (slot_lanes),
       .job_i          (cmd_q.job),

@@ -12,8 +12,8 @@ module opw_merge_fetch
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                flush_i,
+    input  logic                                rst_sync_ni,
+    input  logic                                flush_next_i,
     input  logic                                from_memory_i,
     input  logic                                long_keys_i,
     input  slot_lanes_t                         slot_lanes_i,
@@ -81,8 +81,8 @@ module opw_merge_fetch
       .Cfg(Cfg)
   ) u_issue (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .flush_i           (flush_i),
+      .rst_sync_ni       (rst_sync_ni),
+      .flush_next_i      (flush_next_i),
       .from_memory_i     (from_memory_i),
       .long_keys_i       (long_keys_i),
       .job_i             (job_i),
@@ -141,8 +141,8 @@ module opw_merge_fetch
         .First(First)
     ) u_group (
         .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .flush_i      (flush_i),
+        .rst_sync_ni  (rst_sync_ni),
+        .flush_next_i (flush_next_i),
         .from_memory_i(from_memory_i),
         .long_keys_i  (long_keys_i),
         .slot_lanes_i (slot_lanes_i),

@@ -13,8 +13,8 @@ module opw_merge_fetch_group
     parameter int unsigned First = 0  // tree leaf of local leaf 0
 ) (
     input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  logic                                    flush_i,
+    input  logic                                    rst_sync_ni,
+    input  logic                                    flush_next_i,
     input  logic                                    from_memory_i,
     input  logic                                    long_keys_i,
     input  slot_lanes_t                             slot_lanes_i,
@@ -50,6 +50,21 @@ module opw_merge_fetch_group
     output logic        [FetchGroupLeaves-1:0]      elem_valid_o,
     input  logic        [FetchGroupLeaves-1:0]      elem_ready_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
+
+  logic flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_i <= 1'b0;
+    else flush_i <= flush_next_i;
+  end
 
   localparam int unsigned CodeCountWidth = $clog2(CodeDepth + 1);
   localparam int unsigned FrontDepth = 3;  // codes held in flops, from the head on

@@ -11,8 +11,8 @@ module opw_merge_tie
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 flush_i,
+    input  logic                                 rst_sync_ni,
+    input  logic                                 flush_next_i,
     input  slot_lanes_t                          slot_lanes_i,
     // compare requests
     input  tie_req_t                             tie_req_i,
@@ -32,6 +32,21 @@ module opw_merge_tie
     output code_t                                tie_code_o,
     output logic                                 busy_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
+
+  logic flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_i <= 1'b0;
+    else flush_i <= flush_next_i;
+  end
 
   localparam int unsigned TieStages = 5;
   localparam int unsigned WindowLanes = 2 * LanesPerBeat;

@@ -12,8 +12,8 @@ module opw_merge_tree
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     flush_i,
+    input  logic                     rst_sync_ni,
+    input  logic                     flush_next_i,
     input  logic                     long_keys_i,
     input  burst_t   [   Leaves-1:0] leaf_i,
     input  logic     [   Leaves-1:0] leaf_valid_i,
@@ -33,6 +33,21 @@ module opw_merge_tree
     input  logic                     tie_a_first_i,
     input  code_t                    tie_code_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
+
+  logic flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_i <= 1'b0;
+    else flush_i <= flush_next_i;
+  end
 
   localparam int unsigned TopNodes = Subtrees - 1;
   localparam int unsigned TieSources = Subtrees + TopNodes;
@@ -68,8 +83,8 @@ module opw_merge_tree
         .Root(Subtrees + s)
     ) u_subtree (
         .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .flush_i        (flush_i),
+        .rst_sync_ni    (rst_sync_ni),
+        .flush_next_i   (flush_next_i),
         .long_keys_i    (long_keys_i),
         .leaf_i         (leaf_i[s*SubtreeLeaves+:SubtreeLeaves]),
         .leaf_valid_i   (leaf_valid_i[s*SubtreeLeaves+:SubtreeLeaves]),
@@ -142,8 +157,8 @@ module opw_merge_tree
         .Width  (RootWidth)
     ) u_node (
         .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .flush_i        (flush_i),
+        .rst_sync_ni    (rst_sync_ni),
+        .flush_next_i   (flush_next_i),
         .narrow_i       (long_keys_i),
         .a_i            (a_elem),
         .a_mask_i       (a_mask),

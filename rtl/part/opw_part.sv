@@ -12,7 +12,7 @@ module opw_part
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic       clk_i,
-    input  logic       rst_ni,
+    input  logic       rst_sync_ni,
     input  part_cmd_t  cmd_i,
     input  logic       cmd_valid_i,
     output logic       cmd_ready_o,
@@ -35,7 +35,7 @@ module opw_part
     output wr_beat_t   wr_w_o,
     output logic       wr_w_valid_o,
     input  logic       wr_w_ready_i,
-    input  job_mask_t  job_kill_i
+    input  job_mask_t  job_kill_next_i
 );
 
   // The pass flag and the area size are read by the control alone
@@ -85,7 +85,7 @@ module opw_part
       .Cfg(Cfg)
   ) u_ctrl (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_sync_ni         (rst_sync_ni),
       .cmd_i               (cmd_i),
       .cmd_valid_i         (cmd_valid_i),
       .cmd_ready_o         (cmd_ready_o),
@@ -94,7 +94,7 @@ module opw_part
       .rec_i               (rec_i),
       .rec_valid_i         (rec_valid_i),
       .rec_ready_o         (rec_ready_o),
-      .job_kill_i          (job_kill_i),
+      .job_kill_next_i     (job_kill_next_i),
       .cmd_o               (cmd),
       .lanes_o             (lanes),
       .stage_shift_o       (stage_shift),
@@ -139,7 +139,7 @@ module opw_part
 
   opw_part_hash u_hash (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_sync_ni  (rst_sync_ni),
       .flush_i      (flush),
       .key_bytes_i  (cmd.shape.key_bytes),
       .lanes_i      (lanes),
@@ -165,7 +165,7 @@ module opw_part
 
   opw_part_hist u_hist (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_sync_ni  (rst_sync_ni),
       .flush_i      (flush),
       .bits_i       (cmd.bits),
       .lanes_i      (lanes),
@@ -201,7 +201,7 @@ module opw_part
 
   opw_part_scatter u_scatter (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .flush_i           (flush),
       .kill_i            (killed),
       .job_i             (cmd.job),
@@ -245,7 +245,7 @@ module opw_part
 
   opw_part_out u_out (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .flush_i           (flush),
       .kill_i            (killed),
       .job_i             (cmd.job),
@@ -284,7 +284,7 @@ module opw_part
 
 `ifndef SYNTHESIS
   scatter_only_when_run :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) scatter_part_pop |-> scatter_run);
+  assert property (@(posedge clk_i) disable iff (!rst_sync_ni) scatter_part_pop |-> scatter_run);
 `endif
 
 endmodule

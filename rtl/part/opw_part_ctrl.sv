@@ -12,7 +12,7 @@ module opw_part_ctrl
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                          rst_sync_ni,
     input  part_cmd_t                     cmd_i,
     input  logic                          cmd_valid_i,
     output logic                          cmd_ready_o,
@@ -21,7 +21,7 @@ module opw_part_ctrl
     input  slot_beat_t                    rec_i,
     input  logic                          rec_valid_i,
     output logic                          rec_ready_o,
-    input  job_mask_t                     job_kill_i,
+    input  job_mask_t                     job_kill_next_i,
     output part_cmd_t                     cmd_o,
     output lanes_t                        lanes_o,
     output logic        [            2:0] stage_shift_o,
@@ -59,6 +59,21 @@ module opw_part_ctrl
     input  logic                          out_idle_i,
     input  logic                          out_quiet_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
+
+  job_mask_t job_kill_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) job_kill_i <= '0;
+    else job_kill_i <= job_kill_next_i;
+  end
 
   localparam int unsigned GroupDepth = 8;
   localparam int unsigned GroupCountWidth = $clog2(GroupDepth + 1);
@@ -248,7 +263,7 @@ module opw_part_ctrl
 
   opw_part_align u_align (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_sync_ni  (rst_sync_ni),
       .flush_i      (flush),
       .enable_i     (run),
       .lanes_i      (lanes_q),

@@ -9,7 +9,7 @@ module opw_rd
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
     input  logic               clk_i,
-    input  logic               rst_ni,
+    input  logic               rst_sync_ni,
     // AXI4 read channels
     output axi_ax_t            ar_o,
     output logic               ar_valid_o,
@@ -65,7 +65,7 @@ module opw_rd
     output job_err_t           err_o,
     output logic               err_valid_o,
     input  logic               err_ready_i,
-    input  job_mask_t          job_kill_i,
+    input  job_mask_t          job_kill_next_i,
     output job_mask_t          job_busy_o,
     output logic               beat_o
 );
@@ -104,7 +104,7 @@ module opw_rd
   job_mask_t          errored_q;
   job_mask_t          dead_jobs;
 
-  assign dead_jobs = errored_q | job_kill_i;
+  assign dead_jobs = errored_q | job_kill_next_i;
 
   addr_t                    chain_addr;
   logic          [4:0]      chain_beats;
@@ -124,8 +124,8 @@ module opw_rd
       .meta_t(rd_bulk_meta_t)
   ) u_client (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .dead_jobs_i       (dead_jobs),
+      .rst_sync_ni       (rst_sync_ni),
+      .dead_jobs_next_i  (dead_jobs),
       .fetch_req_i       (fetch_req_i),
       .fetch_req_valid_i (fetch_req_valid_i),
       .fetch_req_ready_o (fetch_req_ready_o),
@@ -190,7 +190,7 @@ module opw_rd
 
   opw_rd_scan u_scan (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_sync_ni      (rst_sync_ni),
       .cmd_i            (scan_cmd_i),
       .cmd_valid_i      (scan_cmd_valid_i),
       .cmd_ready_o      (scan_cmd_ready_o),
@@ -224,7 +224,7 @@ module opw_rd
       .list_data_i      (rob_rdata[AxiDataWidth-1:0]),
       .list_data_valid_i(list_push),
       .drained_i        (scan_drained),
-      .job_kill_i       (job_kill_i),
+      .job_kill_next_i  (job_kill_next_i),
       .job_error_i      (errored_q)
   );
 
@@ -328,7 +328,7 @@ module opw_rd
       .issue_t   (rd_issue_t)
   ) u_ar (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_sync_ni      (rst_sync_ni),
       .ctrl_issue_i     (ctrl_issue),
       .ctrl_valid_i     ({chain_valid, ctrl_req_valid}),
       .ctrl_meta_ready_i(ctrl_meta_ready),
@@ -395,7 +395,7 @@ module opw_rd
       .issue_t    (rd_issue_t)
   ) u_track (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_sync_ni      (rst_sync_ni),
       .grant_ctrl_i     (grant_ctrl),
       .grant_bulk_i     (grant_bulk),
       .ctrl_pick_i      (ctrl_pick),
@@ -462,7 +462,7 @@ module opw_rd
       .rd_meta_t    (rd_read_meta_t)
   ) u_readout (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_sync_ni      (rst_sync_ni),
       .grant_i          (grant_bulk),
       .grant_queue_i    (bulk_pick[1:0]),
       .grant_id_i       (free_id),
@@ -512,21 +512,21 @@ module opw_rd
       .Depth      (RdChainRspDepth),
       .ctrl_meta_t(rd_ctrl_meta_t)
   ) u_chain (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .beat_i      (chain_beat),
-      .beat_last_i (chain_beat_last),
-      .beat_valid_i(chain_beat_valid),
-      .meta_i      (ctrl_meta[RdIdChain]),
-      .meta_valid_i(ctrl_meta_valid[RdIdChain]),
-      .meta_pop_o  (chain_meta_pop),
-      .dead_jobs_i (dead_jobs),
-      .job_kill_i  (job_kill_i),
-      .rsp_o       (chain_rsp_o),
-      .rsp_valid_o (chain_rsp_valid_o),
-      .rsp_ready_i (chain_rsp_ready_i),
-      .burst_end_o (chain_end),
-      .burst_job_o (chain_end_job)
+      .clk_i           (clk_i),
+      .rst_sync_ni     (rst_sync_ni),
+      .beat_i          (chain_beat),
+      .beat_last_i     (chain_beat_last),
+      .beat_valid_i    (chain_beat_valid),
+      .meta_i          (ctrl_meta[RdIdChain]),
+      .meta_valid_i    (ctrl_meta_valid[RdIdChain]),
+      .meta_pop_o      (chain_meta_pop),
+      .dead_jobs_next_i(dead_jobs),
+      .job_kill_next_i (job_kill_next_i),
+      .rsp_o           (chain_rsp_o),
+      .rsp_valid_o     (chain_rsp_valid_o),
+      .rsp_ready_i     (chain_rsp_ready_i),
+      .burst_end_o     (chain_end),
+      .burst_job_o     (chain_end_job)
   );
 
   // Job reads end at the delivery stage, dropped or not
@@ -548,13 +548,13 @@ module opw_rd
       .rd_meta_t    (rd_read_meta_t)
   ) u_deliver (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .rd2_valid_i       (rd2_valid_q),
       .rd2_i             (rd2_q),
       .rdata_i           (rob_rdata),
       .list_push_o       (list_push),
       .count_o           (rc_count),
-      .job_kill_i        (job_kill_i),
+      .job_kill_next_i   (job_kill_next_i),
       .errored_o         (errored_q),
       .err_o             (err_o),
       .err_valid_o       (err_valid_o),
@@ -578,11 +578,11 @@ module opw_rd
       .RspCountWidth(RdRspCountWidth)
   ) u_deliver_bulk (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .rsp_i             (bulk_rsp),
       .push_i            (bulk_push),
       .count_o           (bulk_count),
-      .job_kill_i        (job_kill_i),
+      .job_kill_next_i   (job_kill_next_i),
       .refill_rsp_o      (refill_rsp_o),
       .refill_rsp_valid_o(refill_rsp_valid_o),
       .refill_rsp_ready_i(refill_rsp_ready_i),
@@ -600,7 +600,7 @@ module opw_rd
 
 `ifndef SYNTHESIS
   ctrl_request_in_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_sync_ni)
       grant_ctrl && ctrl_pick != 3'(RdIdChain) |->
       grant_req.beats != 5'd0 && grant_req.beats <= 5'(RdSlotBeats) &&
       (7'(grant_req.addr[11:6]) + 7'(grant_req.beats)) <= 7'd64);

@@ -12,7 +12,7 @@ module opw_rd_deliver
     parameter type         rd_meta_t     = opw_rd_pkg::rd_read_meta_t
 ) (
     input  logic                                             clk_i,
-    input  logic                                             rst_ni,
+    input  logic                                             rst_sync_ni,
     // read data and its client
     input  logic                                             rd2_valid_i,
     input  rd_meta_t                                         rd2_i,
@@ -20,7 +20,7 @@ module opw_rd_deliver
     output logic                                             list_push_o,
     output logic         [     NumRc-1:0][RspCountWidth-1:0] count_o,
     // errors and kill
-    input  job_mask_t                                        job_kill_i,
+    input  job_mask_t                                        job_kill_next_i,
     output job_mask_t                                        errored_o,
     output job_err_t                                         err_o,
     output logic                                             err_valid_o,
@@ -39,6 +39,21 @@ module opw_rd_deliver
     output logic         [           2:0]                    bulk_push_o,
     input  logic         [           2:0][RspCountWidth-1:0] bulk_count_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
+
+  job_mask_t job_kill_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) job_kill_i <= '0;
+    else job_kill_i <= job_kill_next_i;
+  end
 
   localparam int unsigned IdFetch = 0;
   localparam int unsigned IdSignal = 1;

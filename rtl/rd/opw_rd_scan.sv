@@ -7,7 +7,7 @@ module opw_rd_scan
   import opw_rd_pkg::*;
 (
     input  logic                clk_i,
-    input  logic                rst_ni,
+    input  logic                rst_sync_ni,
     // command from opw_sched
     input  scan_cmd_t           cmd_i,
     input  logic                cmd_valid_i,
@@ -47,9 +47,24 @@ module opw_rd_scan
     input  beat_t               list_data_i,
     input  logic                list_data_valid_i,
     input  logic                drained_i,
-    input  job_mask_t           job_kill_i,
+    input  job_mask_t           job_kill_next_i,
     input  job_mask_t           job_error_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
+
+  job_mask_t job_kill_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) job_kill_i <= '0;
+    else job_kill_i <= job_kill_next_i;
+  end
 
   localparam int unsigned PopWidth = RdPopWidth;
   localparam int unsigned SegCountWidth = RdSegCountWidth;
@@ -171,7 +186,7 @@ module opw_rd_scan
       .segment_t    (rd_segment_t)
   ) u_seq (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .cmd_i             (cmd_i),
       .cmd_valid_i       (cmd_valid_i),
       .cmd_ready_o       (cmd_ready_o),
@@ -182,7 +197,7 @@ module opw_rd_scan
       .striped_o         (striped),
       .done_o            (done_o),
       .done_valid_o      (done_valid_o),
-      .job_kill_i        (job_kill_i),
+      .job_kill_next_i   (job_kill_next_i),
       .job_error_i       (scan_error),
       .drained_i         (drained_i),
       .col_taken_i       (col_taken),
@@ -286,13 +301,13 @@ module opw_rd_scan
   // ===========================================================================
 
   opw_rd_mul u_mul (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .start_i  (mul_start),
-      .a_i      (mul_a),
-      .b_i      (mul_b),
-      .busy_o   (mul_busy),
-      .product_o(mul_q)
+      .clk_i      (clk_i),
+      .rst_sync_ni(rst_sync_ni),
+      .start_i    (mul_start),
+      .a_i        (mul_a),
+      .b_i        (mul_b),
+      .busy_o     (mul_busy),
+      .product_o  (mul_q)
   );
 
   // ===========================================================================
@@ -305,7 +320,7 @@ module opw_rd_scan
       .desc_t  (rd_desc_t)
   ) u_walk (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_sync_ni       (rst_sync_ni),
       .start_cmd_i       (cmd_i),
       .accept_i          (accept),
       .cmd_i             (cmd_q),
@@ -377,7 +392,7 @@ module opw_rd_scan
       .desc_t  (rd_desc_t)
   ) u_tiles_issue (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_sync_ni  (rst_sync_ni),
       .flush_i      (flush),
       .start_i      (setup_done && striped),
       .num_columns_i(cmd_q.num_columns),
@@ -398,7 +413,7 @@ module opw_rd_scan
       .desc_t   (rd_desc_t)
   ) u_tiles_plan (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_sync_ni  (rst_sync_ni),
       .flush_i      (flush),
       .start_i      (setup_done && striped),
       .num_columns_i(cmd_q.num_columns),
@@ -423,7 +438,7 @@ module opw_rd_scan
       .item_t       (rd_item_t)
   ) u_issue (
       .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
+      .rst_sync_ni        (rst_sync_ni),
       .flush_i            (flush),
       .striped_i          (striped),
       .seg_beat_i         (seg.addr[63:6]),
@@ -454,7 +469,7 @@ module opw_rd_scan
       .chunk_t   (rd_chunk_t)
   ) u_extract (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_sync_ni  (rst_sync_ni),
       .flush_i      (flush),
       .chunk_i      (chunk),
       .chunk_valid_i(chunk_push),
@@ -477,7 +492,7 @@ module opw_rd_scan
       .chunk_t (rd_chunk_t)
   ) u_gather (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_sync_ni      (rst_sync_ni),
       .flush_i          (flush),
       .dead_i           (dead),
       .begin_i          (gather_begin),

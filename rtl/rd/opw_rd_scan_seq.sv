@@ -11,7 +11,7 @@ module opw_rd_scan_seq
     parameter type         segment_t     = opw_rd_pkg::rd_segment_t
 ) (
     input  logic                clk_i,
-    input  logic                rst_ni,
+    input  logic                rst_sync_ni,
     // command from opw_sched
     input  scan_cmd_t           cmd_i,
     input  logic                cmd_valid_i,
@@ -24,7 +24,7 @@ module opw_rd_scan_seq
     output engine_done_t        done_o,
     output logic                done_valid_o,
     // kill, error and drain
-    input  job_mask_t           job_kill_i,
+    input  job_mask_t           job_kill_next_i,
     input  job_mask_t           job_error_i,
     input  logic                drained_i,
     input  logic                col_taken_i,
@@ -110,6 +110,21 @@ module opw_rd_scan_seq
     input  logic                row_push_i,
     input  logic                last_row_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
+
+  job_mask_t job_kill_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) job_kill_i <= '0;
+    else job_kill_i <= job_kill_next_i;
+  end
 
   localparam int unsigned TileRows = 64;
 

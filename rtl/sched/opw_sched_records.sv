@@ -6,7 +6,7 @@ module opw_sched_records
   import opw_pkg::*;
 (
     input  logic       clk_i,
-    input  logic       rst_ni,
+    input  logic       rst_sync_ni,
     // Lanes carry no nulls or row numbers of their own
     /* verilator lint_off UNUSEDSIGNAL */
     input  col_beat_t  col_i,
@@ -16,8 +16,23 @@ module opw_sched_records
     output slot_beat_t rec_o,
     output logic       rec_valid_o,
     input  logic       rec_ready_i,
-    input  job_mask_t  job_kill_i
+    input  job_mask_t  job_kill_next_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
+
+  job_mask_t job_kill_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) job_kill_i <= '0;
+    else job_kill_i <= job_kill_next_i;
+  end
 
   localparam int unsigned LaneWidth = LaneBytes * 8;
   localparam int unsigned HeldLanes = 2 * LanesPerBeat - 1;

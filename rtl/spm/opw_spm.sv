@@ -8,7 +8,7 @@ module opw_spm
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
     input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                       rst_sync_ni,
     input  spm_req_t [NumSpmPorts-1:0] req_i,
     input  logic     [NumSpmPorts-1:0] req_valid_i,
     output logic     [NumSpmPorts-1:0] req_ready_o,
@@ -19,6 +19,14 @@ module opw_spm
     output logic                       err_valid_o,
     input  logic                       err_ready_i
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned PendingWidth = 8;
   localparam int unsigned HitCountWidth = $clog2(SpmBanks + 1);
@@ -78,7 +86,7 @@ module opw_spm
   for (genvar b = 0; b < SpmBanks; b++) begin : g_request
     opw_spm_request u_request (
         .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
+        .rst_sync_ni     (rst_sync_ni),
         .req_valid_i     (bank_valid[b]),
         .req_row_i       (port_row),
         .req_job_i       (port_job),
@@ -94,7 +102,7 @@ module opw_spm
         .Cfg(Cfg)
     ) u_bank (
         .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
+        .rst_sync_ni(rst_sync_ni),
         .req_i      (bank_req[b]),
         .req_valid_i(bank_req_valid[b]),
         .rsp_o      (bank_result[b]),
@@ -129,7 +137,7 @@ module opw_spm
           .Port(p)
       ) u_return (
           .clk_i           (clk_i),
-          .rst_ni          (rst_ni),
+          .rst_sync_ni     (rst_sync_ni),
           .bank_rsp_i      (bank_rsp),
           .bank_rsp_valid_i(bank_rsp_valid),
           .bank_rsp_port_i (bank_rsp_port),

@@ -9,12 +9,20 @@ module opw_spm_bank
     localparam int unsigned RowWidth = $clog2(Cfg.SpmBankLines)
 ) (
     input  logic          clk_i,
-    input  logic          rst_ni,
+    input  logic          rst_sync_ni,
     input  spm_bank_req_t req_i,
     input  logic          req_valid_i,
     output spm_bank_rsp_t rsp_o,
     output logic          rsp_valid_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   localparam int unsigned WordWidth = 32;
   localparam int unsigned CodeWidth = WordWidth + SpmEccWidth;

@@ -6,7 +6,7 @@ module opw_spm_request
   import opw_pkg::*;
 (
     input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input  logic                              rst_sync_ni,
     input  logic          [  NumSpmPorts-1:0] req_valid_i,
     input  spm_row_t      [  NumSpmPorts-1:0] req_row_i,
     input  job_id_t       [  NumSpmPorts-1:0] req_job_i,
@@ -15,6 +15,14 @@ module opw_spm_request
     output spm_bank_req_t                     bank_req_o,
     output logic                              bank_req_valid_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
 
   typedef struct packed {
     spm_row_t row;

@@ -8,7 +8,7 @@ module opw_wr_port
     parameter opw_cfg_t Cfg = OpwDefaultCfg
 ) (
     input  logic                                   clk_i,
-    input  logic                                   rst_ni,
+    input  logic                                   rst_sync_ni,
     // AXI4 write channels
     output axi_ax_t                                aw_o,
     output logic                                   aw_valid_o,
@@ -72,9 +72,24 @@ module opw_wr_port
     output job_err_t                               err_o,
     output logic                                   err_valid_o,
     input  logic                                   err_ready_i,
-    input  job_mask_t                              job_kill_i,
+    input  job_mask_t                              job_kill_next_i,
     output logic                                   beat_o
 );
+
+  logic rst_ni;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_ni),
+      .rst_no(rst_ni)
+  );
+
+  job_mask_t job_kill_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) job_kill_i <= '0;
+    else job_kill_i <= job_kill_next_i;
+  end
 
   // ===========================================================================
   // Parameters

@@ -51,7 +51,7 @@ module tb_hjoin;
       .Cfg(OpwDefaultCfg)
   ) dut (
       .clk_i               (clk),
-      .rst_ni              (rst_n),
+      .rst_sync_ni         (rst_n),
       .cmd_i               (cmd),
       .cmd_valid_i         (cmd_valid),
       .cmd_ready_o         (cmd_ready),
@@ -83,7 +83,7 @@ module tb_hjoin;
       .chain_wr_rsp_i      (chain_wr_rsp),
       .chain_wr_rsp_valid_i(chain_wr_rsp_valid),
       .chain_wr_rsp_ready_o(chain_wr_rsp_ready),
-      .job_kill_i          (job_kill)
+      .job_kill_next_i     (job_kill)
   );
 
   // ===========================================================================

@@ -66,7 +66,7 @@ module tb_merge;
       .Cfg(OpwDefaultCfg)
   ) dut (
       .clk_i             (clk),
-      .rst_ni            (rst_n),
+      .rst_sync_ni       (rst_n),
       .cmd_i             (cmd),
       .cmd_valid_i       (cmd_valid),
       .cmd_ready_o       (cmd_ready),
@@ -100,7 +100,7 @@ module tb_merge;
       .stream_o          (stream),
       .stream_valid_o    (stream_valid),
       .stream_ready_i    (stream_ready),
-      .job_kill_i        (job_kill),
+      .job_kill_next_i   (job_kill),
       .leaf_position_o   (leaf_position),
       .leaf_ways_o       (leaf_ways)
   );

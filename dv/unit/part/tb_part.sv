@@ -51,7 +51,7 @@ module tb_part;
       .Cfg(OpwDefaultCfg)
   ) u_dut (
       .clk_i             (clk),
-      .rst_ni            (rst_n),
+      .rst_sync_ni       (rst_n),
       .cmd_i             (cmd),
       .cmd_valid_i       (cmd_valid),
       .cmd_ready_o       (cmd_ready),
@@ -74,7 +74,7 @@ module tb_part;
       .wr_w_o            (wr_w),
       .wr_w_valid_o      (wr_w_valid),
       .wr_w_ready_i      (wr_w_ready),
-      .job_kill_i        (job_kill)
+      .job_kill_next_i   (job_kill)
   );
 
   // ===========================================================================

@@ -66,7 +66,7 @@ module tb_opw_wr;
       .Cfg(OpwDefaultCfg)
   ) dut (
       .clk_i              (clk),
-      .rst_ni             (rst_n),
+      .rst_sync_ni        (rst_n),
       .aw_o               (aw),
       .aw_valid_o         (aw_valid),
       .aw_ready_i         (aw_ready),
@@ -117,7 +117,7 @@ module tb_opw_wr;
       .err_o              (err),
       .err_valid_o        (err_valid),
       .err_ready_i        (err_ready),
-      .job_kill_i         (job_kill),
+      .job_kill_next_i    (job_kill),
       .beat_o             (beat)
   );
 
