@@ -339,6 +339,7 @@ module opw_hjoin
         .advance_i     (advance),
         .flush_i       (start_q),
         .half_buckets_i(layout_q.half_buckets),
+        .long_i        (long_keys),
         .area_base_i   (cmd_q.area_base),
         .in_i          (hash_in[l]),
         .word_i        (unpacked_word[l]),

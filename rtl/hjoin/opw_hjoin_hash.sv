@@ -11,6 +11,7 @@ module opw_hjoin_hash
     input  logic                        advance_i,
     input  logic                        flush_i,
     input  logic      [BucketWidth-1:0] half_buckets_i,
+    input  logic                        long_i,
     input  spm_line_t                   area_base_i,
     input  hj_rec_t                     in_i,
     input  logic      [           63:0] word_i,
@@ -26,6 +27,7 @@ module opw_hjoin_hash
   localparam int unsigned Chunks = 8;
 
   logic [Stages-1:0] valid_q;
+  logic [63:0] hash_q;
 
   assign busy_o = valid_q != '0;
   hj_rec_t [Stages-1:0] rec_q;
@@ -40,8 +42,19 @@ module opw_hjoin_hash
     end
   end
 
+  // A key over 8 bytes leaves the stage after the hash with H in place of
+  // its first key word, so slots and chain tags carry the fingerprint
+  localparam int unsigned PrintStage = 5;
+
+  hj_rec_t [Stages-1:0] rec_d;
+
+  always_comb begin
+    rec_d = {rec_q[Stages-2:0], in_i};
+    if (long_i) rec_d[PrintStage].key = hash_q;
+  end
+
   always_ff @(posedge clk_i) begin
-    if (advance_i) rec_q <= {rec_q[Stages-2:0], in_i};
+    if (advance_i) rec_q <= rec_d;
   end
 
   // ===========================================================================
@@ -63,10 +76,6 @@ module opw_hjoin_hash
   logic [Chunks-1:0][63:0] part_q;
   logic [3:0][63:0] pair_q;
   logic [1:0][63:0] quad_q;
-  // The top bits of H select the partition and are equal within a table
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [63:0] hash_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin

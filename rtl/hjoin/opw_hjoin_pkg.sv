@@ -41,10 +41,11 @@ package opw_hjoin_pkg;
   // ===========================================================================
 
   // A data slot holds the key (bytes 0 to 7) and the build row ID
-  // (bytes 8 to 15, little-endian). For keys longer than 8 bytes it holds key
-  // bytes 0 to 7 and the tuple-store index of the whole record instead. A row ID field of all-ones marks a slot
-  // that holds no tuple: it is empty when bit 63 is clear, and a chain link
-  // when bit 63 is set.
+  // (bytes 8 to 15, little-endian). For keys longer than 8 bytes it holds the
+  // 64-bit hash H of the whole key as its fingerprint and the tuple-store
+  // index of the whole record instead. A row ID field of all-ones marks a
+  // slot that holds no tuple: it is empty when bit 63 is clear, and a chain
+  // link when bit 63 is set.
   localparam logic [63:0] NoRow = '1;
   localparam slot_t EmptySlot = {NoRow, 64'd0};
   localparam line_t EmptyLine = {SlotsPerLine{EmptySlot}};

@@ -45,7 +45,7 @@ module opw_hjoin_probe_issue
   /* verilator lint_off PINCONNECTEMPTY */
 
   // The rest of each long probe key waits in a ring, in probe order, until its
-  // group reaches the window head. There every prefix match is sent to the
+  // group reaches the window head. There every fingerprint match is sent to the
   // full-key compare with its own copy of the key, and the group moves on to
   // the confirm queue, so the compares of many probes overlap. A group is
   // loaded for emission once the results of all its compares are back.

@@ -29,7 +29,7 @@ module opw_hjoin_unpack
     output logic                              drained_o
 );
 
-  localparam int unsigned BufLanes = 8;
+  localparam int unsigned BufLanes = 12;
   localparam int unsigned CountWidth = 4;
   localparam int unsigned LaneWidth = LaneBytes * 8;
 

@@ -146,8 +146,9 @@ module opw_hjoin_verify
   // Record select, then compare
   // ===========================================================================
 
-  // Word 0 of the key was equal in the slot, so words 1 to 8 are compared.
-  // Words past the key area hold the row ID or the next record and are masked.
+  // The slot matched on H, which is a bijection of the key fold, so equal
+  // words 1 to 8 leave only one word 0 and it is not compared. Words past
+  // the key area hold the row ID or the next record and are masked.
   logic [2*LineWidth-1:0] pair;
   wide_t record;
   wide_t record_q;

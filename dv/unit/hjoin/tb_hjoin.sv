@@ -96,6 +96,7 @@ module tb_hjoin;
   int unsigned in_gap_pct = 0;
   int unsigned mem_stall_pct = 0;
   int unsigned mem_latency = 40;
+  bit full_beats = 0;  // four lanes in every input beat
   int unsigned pass_count = 0;
   int unsigned failures = 0;
   int unsigned passes = 0;
@@ -475,7 +476,7 @@ module tb_hjoin;
       int unsigned want;
       beat = '0;
       n = 0;
-      want = (slot == 16) ? 4 : 1 + $urandom % 4;
+      want = (slot == 16 || full_beats) ? 4 : 1 + $urandom % 4;
       while (n < want && i < lanes.size()) begin
         beat.data[n*128+:128] = lanes[i];
         n++;
@@ -618,6 +619,36 @@ module tb_hjoin;
     return 1;
   endfunction
 
+  // Hash H of a normalized key of the given length
+  function automatic logic [63:0] key_hash(key_t key, int unsigned bytes);
+    /* verilator no_inline_task */
+    logic [63:0] x;
+    logic [63:0] word;
+    x = '0;
+    for (int unsigned j = 0; j < (bytes + 7) / 8; j++) begin
+      for (int b = 0; b < 8; b++) word[8*(7-b)+:8] = key[64*j+8*b+:8];
+      x = {x[58:0], x[63:59]} ^ word;
+    end
+    x = x ^ (x >> 31);
+    x = x * 64'h9E3779B97F4A7C15;
+    return x ^ (x >> 29);
+  endfunction
+
+  // Another key with the same fold, and so the same H, bucket and
+  // fingerprint: word 0 changes by d and word 1 by d rotated left by 5
+  function automatic key_t fold_twin(key_t key, logic [63:0] d);
+    /* verilator no_inline_task */
+    key_t twin;
+    logic [63:0] d1;
+    twin = key;
+    d1 = {d[58:0], d[63:59]};
+    for (int b = 0; b < 8; b++) begin
+      twin[8*b+:8] = twin[8*b+:8] ^ d[8*(7-b)+:8];
+      twin[64+8*b+:8] = twin[64+8*b+:8] ^ d1[8*(7-b)+:8];
+    end
+    return twin;
+  endfunction
+
   // Walk every bucket and chain in the scratchpad and chain memory models and
   // collect the stored tuples, which must be exactly the kept build rows. An
   // insert takes the lowest free slot, so no tuple sits above a free slot.
@@ -660,12 +691,12 @@ module tb_hjoin;
         if (hops > 100000) break;
       end
     end
-    // A long key leaves its prefix and its input position in the slot, and
-    // its whole record at that position of the tuple store
+    // A long key leaves its hash and its input position in the slot, and its
+    // whole record at that position of the tuple store
     foreach (build_rows[j]) begin
       if (!build_rows[j].is_null || kind == JoinRight) begin
         if (slot == 16) wanted.push_back({build_rows[j].row, build_rows[j].key[63:0]});
-        else wanted.push_back({64'(j), build_rows[j].key[63:0]});
+        else wanted.push_back({64'(j), key_hash(build_rows[j].key, key_bytes)});
       end
       if (slot > 16) begin
         logic [80*8-1:0] record;
@@ -1006,6 +1037,43 @@ module tb_hjoin;
     key_bytes = 8;
   endtask
 
+  // Distinct 64-byte keys that share their first 16 bytes, every probe key
+  // taken from the build side
+  task automatic long_prefix_rate_case(string name, int unsigned builds, int unsigned probes);
+    status_e status;
+    longint unsigned build_cycles;
+    longint unsigned probe_cycles;
+    string why;
+    string table_why;
+    bit table_ok;
+    real rate;
+    key_bytes = 64;
+    shared_prefix = 16;
+    build_rows.delete();
+    probe_rows.delete();
+    for (int unsigned i = 0; i < builds; i++) build_rows.push_back(make_row(64'(i), 64'(i), 0));
+    for (int unsigned i = 0; i < probes; i++) begin
+      probe_rows.push_back(make_row(64'($urandom % builds), 64'(i) + 64'h4000_0000, 0));
+    end
+    reference(JoinInner);
+    set_stalls(0);
+    full_beats = 1;
+    run_pass(make_cmd(HjoinBuild, JoinInner, builds, 16384, 64'h10_0000), status, build_cycles);
+    table_ok = table_holds_build(JoinInner, table_why);
+    check({name, "_table"}, status == StatusOk && table_ok, table_why);
+    out_records.delete();
+    eop_seen = 0;
+    run_pass(make_cmd(HjoinProbe, JoinInner, builds, 16384, 64'h10_0000), status, probe_cycles);
+    rate = real'(probes) / real'(probe_cycles);
+    $display("PERF %s build %0d tuples in %0d cycles, %0d probes in %0d cycles, %.2f probes a cycle",
+             name, builds, build_cycles, probes, probe_cycles, rate);
+    check(name, status == StatusOk && same_multiset(out_records, expected, why), why);
+    check({name, "_rate"}, rate >= 0.5, $sformatf("%.2f probes a cycle", rate));
+    full_beats = 0;
+    shared_prefix = 0;
+    key_bytes = 8;
+  endtask
+
   // Every build key equal, so each probe walks the whole chain. More than one
   // pair a cycle needs chain lines requested ahead and several pairs a beat.
   task automatic chain_rate_case(string name, int unsigned builds, int unsigned probes);
@@ -1331,6 +1399,35 @@ module tb_hjoin;
     end
     nullable = 0;
 
+    // Build keys come in pairs of equal H, so every probe finds a fingerprint
+    // match that the full-key compare must refuse. Some twins are duplicated
+    // to put them in chains on chip and in memory.
+    key_bytes = 24;
+    shared_prefix = 9;
+    foreach (kinds[k]) begin
+      int unsigned twins;
+      set_stalls(15);
+      fill(160, 200, 100);
+      twins = build_rows.size();
+      for (int unsigned i = 0; i < twins; i += 2) begin
+        build_rows[i].key = fold_twin(build_rows[i+1].key, {$urandom, $urandom} | 64'd1);
+      end
+      for (int unsigned i = 0; i < 60; i++) begin
+        row_t twin;
+        twin = build_rows[i%4];
+        twin.row = 64'(i) + 64'h8000;
+        build_rows.push_back(twin);
+      end
+      for (int unsigned i = 0; i < probe_rows.size(); i += 3) begin
+        probe_rows[i].key = fold_twin(probe_rows[i].key, 64'h0100_0000_0000_0001);
+      end
+      join_case($sformatf("long_fingerprint_twins_%s", kinds[k].name()), kinds[k], 200,
+                64'h10_0000, order_a);
+      check($sformatf("long_fingerprint_twins_%s_hash", kinds[k].name()),
+            key_hash(build_rows[0].key, 24) == key_hash(build_rows[1].key, 24) &&
+            build_rows[0].key != build_rows[1].key, "twin keys differ in H or are equal");
+    end
+
     // Long duplicate keys spill their chain to memory
     key_bytes = 40;
     shared_prefix = 32;
@@ -1437,6 +1534,8 @@ module tb_hjoin;
       rate_case("rate_uniform_small", 8192, 8192, 0);
       rate_case("rate_zipf_small", 8192, 8192, 1);
     end
+
+    long_prefix_rate_case("rate_long_64_prefix_16", 8192, 8192);
 
     $display("%0d passed, %0d failed", passes, failures);
     if (failures != 0) $fatal(1, "hjoin unit tests failed");
