@@ -1159,6 +1159,66 @@ chain are dropped. An error response on a chain line ends the job with
 MEMORY_ERROR only when the probe uses that line, and an error response on a
 dropped line has no effect.
 
+12.5 Hash table format
+----------------------
+
+The hash table of a JOIN pass is made of bucket lines and chain lines of 64
+bytes. Each line holds four slots of 16 bytes, slot s at bytes 16s to 16s + 15.
+Buckets and the chain lines of the on-chip overflow area stay in the
+scratchpad and can be seen only by a testbench of the hash-join unit. Chain
+lines in the scratch region are written to memory in the same format, and
+chain line n lies 64n bytes after the start of the chain area of its pass.
+
+The row field (bytes 8 to 15) of a slot decides what the slot holds, as listed
+below.
+
+========  ==========================  ==========================================
+Slot      Bytes 0 to 7                Bytes 8 to 15
+========  ==========================  ==========================================
+Data      Key field                   Build row ID, or the tuple index when
+                                      key_bytes > 8 (never all-ones)
+Empty     0                           All-ones
+Link      Link word, bit 63 set       All-ones
+========  ==========================  ==========================================
+
+The key field depends on the key length.
+
+* For key_bytes <= 8 it holds the normalized key, key byte i at slot byte i,
+  with zero padding up to byte 7.
+* For key_bytes > 8 it holds the fingerprint of the key, which is the hash H
+  of section 11.1 over the whole normalized key, as a little-endian 64-bit
+  value. The whole record, in the slot format of section 8.3, is kept in an
+  on-chip tuple store at the tuple index. The tuple index counts the records
+  of the build pass from 0 in input order, including records with a null key.
+
+A probe key longer than 8 bytes is compared in full with every build tuple
+whose fingerprint equals its own, and a pair is formed only when the two
+normalized keys are equal. Keys that differ only after a long common prefix
+therefore cost a full compare only when their hashes are equal. A fingerprint
+match alone never forms a pair.
+
+A bucket that has a chain holds the link in slot 3, and so does every chain
+line that is followed by another. The fields of the link word, taken as a
+little-endian 64-bit value, are given below.
+
+========  ==========  ==========================================================
+Bits      Field       Content
+========  ==========  ==========================================================
+63        link        1
+62        memory      1 when the next line is in the scratch region, 0 when it
+                      is in the on-chip overflow area
+61:48     reserved    0
+47:32     tags        Bit t is 1 when the chain holds a tuple with tag t
+31:0      line        Next chain line, the line number n in the scratch region
+                      or the scratchpad line in the overflow area
+========  ==========  ==========================================================
+
+The tag of a tuple is the XOR of the sixteen 4-bit groups of its key field.
+The tags of a bucket link cover every tuple of the chain behind it, so a probe
+follows the chain only when the tag of its own key field is set there. Data
+slots are filled from slot 0 up, so no data slot follows an empty one in a
+line.
+
 ======================
 13. Suspend and resume
 ======================
@@ -1471,6 +1531,8 @@ Sort, merge                Same job, one merge pass of 32 ways                  
 Sort, long keys            Same job with 64-byte string keys, merge pass                   >= 75 % of write port
 Join probe, uniform        64 Ki build and 256 Ki probe tuples, 8-byte keys                >= 2.5 probes/cycle
 Join probe, skewed         Same with probe keys at Zipf exponent 1.0                       >= 1.5 probes/cycle
+Join probe, long keys      64 Ki build and 256 Ki probe tuples, 64-byte string keys that   >= 0.5 probes/cycle
+                           share their first 16 bytes, over the cycles of the probe passes
 =========================  ==============================================================  ==================
 
 The dispatch time is counted from the later of the AW and W handshakes of the

@@ -26,7 +26,9 @@ def zipf_ranks(rng, rows, domain, exponent=1.0):
 
 # Group g shares exactly prefixes[g] bytes with the stem, a length of width
 # gives keys equal to the stem. Tail letters lie on both sides of the stem
-# letters, so the groups interleave in key order.
+# letters, so the groups interleave in key order. With pick "sequence" row r
+# takes dictionary word r, so a table no longer than the dictionary holds
+# distinct words.
 def shared_prefix_keys(rng, rows, width, spec):
     words = np.random.default_rng(spec.get("dict_seed", 1))
     stem = np.frombuffer(b"mnop", dtype=np.uint8)[words.integers(0, 4, size=width)]
@@ -39,6 +41,8 @@ def shared_prefix_keys(rng, rows, width, spec):
         group[:, :length] = stem[:length]
         groups.append(group)
     dictionary = np.concatenate(groups, axis=0)
+    if spec.get("pick") == "sequence":
+        return dictionary[np.arange(rows) % dictionary.shape[0]]
     return dictionary[rng.integers(0, dictionary.shape[0], size=rows)]
 
 
@@ -85,6 +89,16 @@ def hash_pair(width, stem_letter):
     return first, second
 
 
+# Another key of the same fold, so of the same hash H: word 0 changes by d
+# and word 1 by d rotated left by 5
+def fold_twin(key, d):
+    first = int.from_bytes(key[0:8], "big") ^ d
+    second = int.from_bytes(key[8:16], "big") ^ rotl5(d)
+    twin = first.to_bytes(8, "big") + second.to_bytes(8, "big") + bytes(key[16:])
+    assert key_hash(twin) == key_hash(bytes(key)) and twin != bytes(key)
+    return twin
+
+
 def dictionary_words(spec, width):
     words = np.random.default_rng(spec.get("dict_seed", 1))
     alphabet = np.frombuffer(b"abcdefgh", dtype=np.uint8)
@@ -108,6 +122,15 @@ def column_values(rng, rows, spec):
             count = spec["pair_rows"]
             data[:count] = pair.reshape(2, width)[np.arange(count) % 2]
             return data
+        if dist == "fold_twins":
+            # odd dictionary words are twins of the even words before them
+            words = dictionary_words(spec, width)
+            changes = np.random.default_rng(spec.get("dict_seed", 1) + 1)
+            for i in range(0, words.shape[0] - 1, 2):
+                d = int(changes.integers(1, 1 << 63))
+                twin = fold_twin(words[i].tobytes(), d)
+                words[i + 1] = np.frombuffer(twin, dtype=np.uint8)
+            return words[rng.integers(0, words.shape[0], size=rows)]
         if dist == "equal":
             data = np.full((rows, width), ord("k"), dtype=np.uint8)
         elif dist == "small":

@@ -33,6 +33,9 @@ interface opw_tb_if (
   longint                     watch_addr;
   longint                     fetch_cycle;
 
+  // Join probe measurement
+  longint                     probe_pass_cycles;
+
   // Scratchpad fault injection
   int                         ecc_flips_left;
   int                         ecc_flip_bits;

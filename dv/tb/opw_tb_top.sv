@@ -31,6 +31,7 @@ module opw_tb_top;
     clk = 1'b0;
     tb_if.rst_n = 1'b1;
     tb_if.cycle = 0;
+    tb_if.probe_pass_cycles = 0;
 
     // An edge on rst_ni is needed for the asynchronous reset to take hold
     #1;
@@ -318,6 +319,11 @@ module opw_tb_top;
   // ===========================================================================
   // Dispatch probe, watchdog and test
   // ===========================================================================
+
+  // Cycles in which the hash-join engine runs a probe pass
+  always_ff @(posedge clk) begin
+    if (u_dut.u_hjoin.u_probe.running_q) tb_if.probe_pass_cycles <= tb_if.probe_pass_cycles + 1;
+  end
 
   always_ff @(posedge clk) begin
     if (rst_n && m_axi_arvalid && m_axi_arid == '0 && tb_if.fetch_cycle < 0 &&

@@ -943,6 +943,7 @@
       "test_sort_long_equal":                  test_sort_long_equal();
       "test_sort_long_merge_resume":           test_sort_long_merge_resume();
       "test_join_long_prefix":                 test_join_long_prefix();
+      "test_join_long_fingerprint_twins":      test_join_long_fingerprint_twins();
       "test_partition_long_prefix":            test_partition_long_prefix();
       "test_filter_unsigned_ops":              test_filter_int_ops(0);
       "test_filter_signed_ops":                test_filter_int_ops(4);
@@ -980,6 +981,7 @@
       "perf_merge_skewed":                     perf_sort("perf_merge_skewed", "merge sorted input", 0);
       "perf_join_probe":                       perf_join("perf_join_probe_uniform", "probe uniform", 2.5);
       "perf_join_probe_zipf":                  perf_join("perf_join_probe_zipf", "probe Zipf 1.0", 1.5);
+      "perf_join_probe_long_prefix":           perf_join_long_prefix();
       default:                                 fail({"unknown test ", name});
     endcase
   endtask

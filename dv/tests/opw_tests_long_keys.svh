@@ -192,6 +192,16 @@
     drain();
   endtask
 
+  // Half the build keys have a twin of equal hash, so probes meet fingerprint
+  // matches that the full-key compare must refuse
+  task test_join_long_fingerprint_twins();
+    job_t jobs[$];
+    setup_queues(1, 4);
+    join_all_types(0, "join_twins_build", "join_twins_probe", 1 << 20, jobs);
+    foreach (jobs[i]) expect_done(0, jobs[i], 0);
+    drain();
+  endtask
+
   // Radix mode puts every 63-byte prefix key into one partition
   task test_partition_long_prefix();
     job_t  jobs [$];
@@ -210,5 +220,30 @@
     submit(0, job_packet(PktPartition, 0, job), 1, index);
     jobs.push_back(job);
     foreach (jobs[i]) expect_done(0, jobs[i], 0);
+    drain();
+  endtask
+
+  // The build side is above the on-chip limit, so the JOIN is partitioned and
+  // the rate is taken over the cycles in which a probe pass runs
+  task perf_join_long_prefix();
+    job_t   job;
+    int     index;
+    longint start;
+    longint probe_start;
+    longint probe_cycles;
+    longint probes;
+    real    rate;
+    setup_queues(1, 4);
+    prepare_join(0, "perf_join_long_build", "perf_join_long_probe", JoinInner, 64'd1 << 23, job);
+    probes = tb_host_read(ring_pasid[0], job.descriptor + 256, 8);
+    start = vif.cycle;
+    probe_start = vif.probe_pass_cycles;
+    submit(0, job_packet(PktJoin, 0, job), 1, index);
+    expect_signal(0, job, 0);
+    probe_cycles = vif.probe_pass_cycles - probe_start;
+    rate = real'(probes) / real'(probe_cycles);
+    $display("PERF probe 64-byte keys, 16-byte prefix: job %0d cycles, probe passes %0d cycles for %0d probes, %0.2f probes a cycle",
+             vif.cycle - start, probe_cycles, probes, rate);
+    if (rate < 0.5) fail("probe 64-byte keys, 16-byte prefix: probe passes below 0.5 probes a cycle");
     drain();
   endtask

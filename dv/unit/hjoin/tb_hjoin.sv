@@ -665,14 +665,24 @@ module tb_hjoin;
     for (int unsigned b = 0; b < 2 * half; b++) begin
       beat_t line;
       int unsigned hops;
+      logic [15:0] tags;
       line = spm_read(base + b);
       hops = 0;
+      tags = line[3*128+64+:64] == '1 ? line[3*128+32+:16] : '0;
       forever begin
         logic [127:0] last;
         bit gap;
         gap = 0;
         for (int s = 0; s < 4; s++) begin
           if (line[s*128+64+:64] != '1) begin
+            logic [3:0] tag;
+            tag = '0;
+            for (int n = 0; n < 16; n++) tag ^= line[s*128+4*n+:4];
+            if (hops != 0 && !tags[tag]) begin
+              why = $sformatf("bucket %0d hop %0d slot %0d has tag %0d missing from its link", b,
+                              hops, s, tag);
+              return 0;
+            end
             stored.push_back(line[s*128+:128]);
             if (gap) begin
               why = $sformatf("bucket %0d hop %0d has slot %0d filled above a free slot", b,
