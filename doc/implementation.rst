@@ -407,8 +407,10 @@ opw_hjoin_build_write     17,797    none                         +315.9 ps    sy
 opw_hjoin_store           15,316    none                         +766.7 ps    synth-unit
 opw_hjoin_bloom           21,698    none                         +521.2 ps    synth-unit (one of two halves,
                                                                               section 5.10)
-opw_hjoin_hash            16,238    none                         +208.7 ps    synth-unit
-opw_hjoin_unpack          21,490    none                         +279.2 ps    synth-unit
+opw_hjoin_hash            16,744    none                         +189.9 ps    synth-unit, with the fingerprint
+                                                                              (section 5.10.3)
+opw_hjoin_unpack          30,615    none                         +286.9 ps    synth-unit, with 12 lanes
+                                                                              (section 5.10.3)
 opw_hjoin_rowfetch        15,213    20 (32x46 register file)     +478.2 ps    synth-unit
 opw_hjoin_unmatched       19,290    22 (32x46 register file)     +243.6 ps    synth-unit
 ========================  ========  ===========================  ===========  ==================================
@@ -1617,6 +1619,53 @@ memory_chain_bursts 3,723 cycles (3,782) and memory_chain_rate 8,407 cycles,
 perf_join_probe takes 91,405 cycles for 262,144 probes (2.87 probes a cycle,
 against 1.87 before) and that of perf_join_probe_zipf 86,926 cycles (3.02,
 against 2.22), both from ``make -f dv/test.mk perf``.
+
+5.10.3 Long-key fingerprints
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A slot of a key longer than 8 bytes now holds the hash H of the whole key in
+its key field, where it held key bytes 0 to 7 (Opuwo-DBA Interface
+Specification, section 12.5). ``opw_hjoin_hash`` puts H in place of the first
+key word of the record in the stage after the hash, so the build, the bucket
+compare of the probe, the chain tags and the chain walks on chip and in memory
+all take the fingerprint from the record without a change of their own. The
+unmatched pass and the row fetch read only the tuple index and are unchanged.
+
+The full-key compare of ``opw_hjoin_verify`` still compares words 1 to 8 only.
+H is a bijection of the key fold, and the fold is a bijection of word 0 once
+the other words are fixed, so equal H and equal words 1 to 8 give equal keys.
+The fold of two different keys can still be equal, which is why the compare
+runs on every fingerprint match. Keys of equal H are made in the hash-join unit
+testbench (long_fingerprint_twins, every join type) and in
+test_join_long_fingerprint_twins, and a compare that skips word 1 fails all five
+unit cases.
+
+With a fingerprint match rare outside true matches, the record unpacker became
+the limit of a 64-byte key probe. It took a beat only with room for four lanes
+in its buffer of eight, so an 80-byte record of five lanes left every other
+cycle and the probe stayed at 0.44 probes a cycle. The buffer now holds 12
+lanes, and the records arrive at the 0.8 a cycle that four lanes a beat allow.
+The short-key runs of ``+perf_only`` give the same cycle counts as before
+(3,528 and 2,762 cycles), because the buffer only takes input earlier. The
+synthesis figures are in section 4.1.
+
+The new unit case rate_long_64_prefix_16 builds 8,192 distinct 64-byte keys
+that share their first 16 bytes and probes them with 8,192 keys of the build
+side, with four lanes in every input beat. Its figures are listed in the table
+below (``make -C dv/unit/hjoin test``).
+
+==========================  ====================  ====================
+Run                         Before                After
+==========================  ====================  ====================
+rate_long_64_prefix_16      65,620 cycles, 0.12   12,582 cycles, 0.65
+rate_long_9_nullable        110,015 cycles, 0.04  103,955 cycles, 0.04
+==========================  ====================  ====================
+
+The 9-byte case stays at 0.04 probes a cycle because its keys take only 256
+values, so every probe meets about eight duplicates and walks their chain one
+full-key compare at a time. In the 64-byte case 214 probes walk a chain, each
+walk taking about 18 cycles during which no probe is loaded for emission,
+about 3,800 of the 12,582 cycles.
 
 5.11 Partitioner scatter
 ------------------------
