@@ -1667,6 +1667,14 @@ full-key compare at a time. In the 64-byte case 214 probes walk a chain, each
 walk taking about 18 cycles during which no probe is loaded for emission,
 about 3,800 of the 12,582 cycles.
 
+At the top level, perf_join_probe_long_prefix of ``make -f dv/test.mk perf``
+joins 64 Ki build and 256 Ki probe rows of distinct 64-byte keys that share
+their first 16 bytes. The build side is above the on-chip limit of 13,107
+tuples, so the JOIN is partitioned, and the rate is taken over the cycles in
+which the hash-join engine runs a probe pass. The probe passes take 401,401
+cycles for 262,144 probes (0.65 probes a cycle, target 0.5), and the whole job
+takes 1,478,339 cycles with the two partitioning passes of each side.
+
 5.11 Partitioner scatter
 ------------------------
 
