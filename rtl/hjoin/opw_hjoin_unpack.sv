@@ -37,7 +37,7 @@ module opw_hjoin_unpack
       .rst_no(rst_ni)
   );
 
-  localparam int unsigned BufLanes = 8;
+  localparam int unsigned BufLanes = 12;
   localparam int unsigned CountWidth = 4;
   localparam int unsigned LaneWidth = LaneBytes * 8;
 
