@@ -5,6 +5,7 @@
 `timescale 1ns / 100ps
 `include "dv/tb/opw_tb_stalls.sv"
 `include "dv/tb/opw_tb_progress.sv"
+`include "dv/tb/opw_tb_stages.sv"
 
 module opw_tb_top;
 

@@ -44,6 +44,7 @@ module opw_bsort
 
   logic                                              stage_valid;
   logic                                              stage_high;
+  logic                                              stage_pair;
   net_row_t                                          stage_row;
   logic       [StoreRowWidth-1:0]                    stage_first_row;
   logic                                              stage_issue;
@@ -63,19 +64,19 @@ module opw_bsort
   logic                                              pass_done;
 
   logic                                              net_in_valid;
-  pass_e                                             net_in_tag;
+  net_tag_t                                          net_in_tag;
   net_row_t                                          net_in_data;
   logic                                              net_mid_valid;
-  pass_e                                             net_mid_tag;
+  net_tag_t                                          net_mid_tag;
   net_row_t                                          net_mid_data;
   logic                                              net_out_valid;
-  pass_e                                             net_out_tag;
+  net_tag_t                                          net_out_tag;
   net_row_t                                          net_out_data;
 
   group_row_t                                        merged;
   logic                                              merged_long;
+  logic                                              merged_again;
   logic       [StoreRowWidth-1:0]                    sort_first_row;
-  logic                                              refine_busy;
   logic                                              refine_issue_valid;
   logic                                              refine_issue_high;
   net_row_t                                          refine_issue_data;
@@ -116,6 +117,7 @@ module opw_bsort
       .group_lines_o    (group_lines),
       .stage_valid_o    (stage_valid),
       .stage_high_o     (stage_high),
+      .stage_pair_o     (stage_pair),
       .stage_row_o      (stage_row),
       .stage_first_row_o(stage_first_row),
       .stage_issue_i    (stage_issue),
@@ -145,6 +147,7 @@ module opw_bsort
       .long_i              (long_keys),
       .stage_valid_i       (stage_valid),
       .stage_high_i        (stage_high),
+      .stage_pair_i        (stage_pair),
       .stage_row_i         (stage_row),
       .stage_first_row_i   (stage_first_row),
       .stage_issue_o       (stage_issue),
@@ -156,8 +159,8 @@ module opw_bsort
       .net_data_i          (net_out_data),
       .merged_o            (merged),
       .merged_long_o       (merged_long),
+      .merged_again_o      (merged_again),
       .sort_first_row_o    (sort_first_row),
-      .refine_busy_i       (refine_busy),
       .refine_issue_valid_i(refine_issue_valid),
       .refine_issue_high_i (refine_issue_high),
       .refine_issue_data_i (refine_issue_data),
@@ -175,7 +178,7 @@ module opw_bsort
 
   opw_bsort_net_lo #(
       .T  (entry_t),
-      .Tag(pass_e)
+      .Tag(net_tag_t)
   ) u_net_lo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -190,7 +193,7 @@ module opw_bsort
 
   opw_bsort_net_hi #(
       .T  (entry_t),
-      .Tag(pass_e)
+      .Tag(net_tag_t)
   ) u_net_hi (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -216,7 +219,7 @@ module opw_bsort
       .first_row_i       (sort_first_row),
       .result_i          (merged),
       .result_valid_i    (merged_long),
-      .busy_o            (refine_busy),
+      .again_valid_i     (merged_again),
       .writer_read_i     (writer_read),
       .store_read_o      (refine_read),
       .store_row_o       (refine_row),

@@ -32,6 +32,7 @@ module opw_bsort_in
     // staged halves to the network
     output logic                                                stage_valid_o,
     output logic                                                stage_high_o,
+    output logic                                                stage_pair_o,
     output net_row_t                                            stage_row_o,
     output logic         [StoreRowWidth-1:0]                    stage_first_row_o,
     input  logic                                                stage_issue_i,
@@ -375,6 +376,7 @@ module opw_bsort_in
 
   assign stage_valid_o     = stage_busy_q[stage_next_q];
   assign stage_high_o      = stage_next_q;
+  assign stage_pair_o      = (stage_busy_q == 2'b11);
   assign stage_first_row_o = stage_first_row_q;
 
   logic [$clog2(GroupFifoDepth+1)-1:0] group_count;

@@ -39,6 +39,13 @@ package opw_bsort_pkg;
     PassOdd  = 2'd3   // odd ranks of both sorted halves
   } pass_e;
 
+  // Passes of the tie-break rounds travel with their own flag, so that their
+  // result goes back to the rounds and not to the queue of new groups
+  typedef struct packed {
+    logic  again;
+    pass_e pass;
+  } net_tag_t;
+
   typedef struct packed {
     logic [5:0]               records;    // 0 to 32, 0 only for the pass end marker
     logic                     run_last;

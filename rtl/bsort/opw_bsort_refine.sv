@@ -12,10 +12,10 @@ module opw_bsort_refine
     input  logic       [              2:0]                    lanes_per_record_i,
     input  logic       [              3:0]                    key_words_i,
     input  logic       [StoreRowWidth-1:0]                    first_row_i,
-    // merged group from the network
+    // merged groups from the network, new and re-sorted
     input  group_row_t                                        result_i,
     input  logic                                              result_valid_i,
-    output logic                                              busy_o,
+    input  logic                                              again_valid_i,
     // lane store reads, all replicas together
     input  logic                                              writer_read_i,
     output logic                                              store_read_o,
@@ -37,6 +37,14 @@ module opw_bsort_refine
 
   typedef logic [StoreRowWidth-1:0] row_t;
 
+  // A group that arrives while the rounds are busy keeps its order and its
+  // padding only. Its first key words are read again from the lane store.
+  typedef struct packed {
+    perm_t                   perm;
+    logic [GroupRecords-1:0] pad;
+    row_t                    first_row;
+  } held_t;
+
   typedef enum logic [2:0] {
     RefineIdle,
     RefineCheck,
@@ -52,31 +60,87 @@ module opw_bsort_refine
 
   // Records whose words so far are equal share a label, which is the rank of
   // the first record of their segment. The group is then sorted again on the
-  // next key word, read from the lane store, below that label.
+  // next key word, read from the lane store, below that label. A word that
+  // splits no segment leaves the order as it is, so that round skips the
+  // network and goes on to the next word.
   refine_state_e                    state_q;
   group_row_t                       group_q;
+  row_t                             row_q;
   logic          [             3:0] round_q;
+  logic                             unsorted_q;
   logic          [GroupRecords-1:0] boundary;
   logic          [GroupRecords-1:0] boundary_q;
+  logic          [GroupRecords-1:0] pad;
   logic                             tie;
+  logic                             split;
   logic                             final_round;
   logic                             issue;
 
   always_comb begin
     boundary[0] = 1'b1;
+    pad[0]      = group_q[0].pad;
     tie         = 1'b0;
     for (int i = 1; i < GroupRecords; i++) begin
       boundary[i] = {group_q[i].label, group_q[i].word} != {group_q[i-1].label, group_q[i-1].word};
+      pad[i]      = group_q[i].pad;
       if (!boundary[i] && !group_q[i].pad) tie = 1'b1;
     end
   end
 
-  assign final_round   = (state_q == RefineCheck) && (!tie || (round_q + 4'd1 >= key_words_i));
+  assign split = unsorted_q && ((boundary & ~boundary_q & ~pad) != '0);
+  assign final_round = (state_q == RefineCheck) && !split &&
+      (!tie || (round_q + 4'd1 >= key_words_i));
   assign issue_valid_o = (state_q == RefineIssueLow) || (state_q == RefineIssueHigh);
   assign issue_high_o  = (state_q == RefineIssueHigh);
   assign issue_data_o  = issue_high_o ? group_q[NetWays+:NetWays] : group_q[0+:NetWays];
   assign issue         = issue_valid_o && issue_ready_i;
-  assign busy_o        = (state_q != RefineIdle) && (state_q != RefineSort);
+
+  // ===========================================================================
+  // Groups waiting for the rounds
+  // ===========================================================================
+
+  held_t held_in;
+  held_t held;
+  logic  held_valid;
+  logic  held_in_ready;
+  logic  take;
+  logic  hold;
+  logic  load;
+
+  always_comb begin
+    held_in.first_row = first_row_i;
+    for (int i = 0; i < GroupRecords; i++) begin
+      held_in.perm[i] = result_i[i].pos;
+      held_in.pad[i]  = result_i[i].pad;
+    end
+  end
+
+  // The FIFO count is not needed: its ready covers the space check
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  // A new group goes straight into the rounds when they are free and no
+  // earlier group waits, so groups keep their order
+  assign take = result_valid_i && !held_valid && ((state_q == RefineIdle) || final_round);
+  assign hold = result_valid_i && !take;
+  assign load = (state_q == RefineIdle) && held_valid;
+
+  opw_fifo #(
+      .T    (held_t),
+      .Depth(PermDepth)
+  ) u_held_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_data_i  (held_in),
+      .in_valid_i (hold),
+      .in_ready_o (held_in_ready),
+      .out_data_o (held),
+      .out_valid_o(held_valid),
+      .out_ready_i(load),
+      .count_o    ()
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_comb begin
     for (int i = 0; i < GroupRecords; i++) perm_o[i] = group_q[i].pos;
@@ -105,7 +169,7 @@ module opw_bsort_refine
     for (int j = 0; j < Replicas; j++) begin
       source[j] = SourceLaneWidth'(group_q[batch_q[2:0]*Replicas+j].pos) *
           SourceLaneWidth'(lanes_per_record_i) + SourceLaneWidth'(round_q >> 1);
-      store_row_o[j] = first_row_i + row_t'(source[j] >> LaneSelWidth);
+      store_row_o[j] = row_q + row_t'(source[j] >> LaneSelWidth);
     end
   end
 
@@ -135,6 +199,7 @@ module opw_bsort_refine
     if (!rst_ni) begin
       state_q        <= RefineIdle;
       round_q        <= '0;
+      unsorted_q     <= 1'b0;
       boundary_q     <= '0;
       batch_q        <= '0;
       data_batch_q   <= '0;
@@ -144,6 +209,7 @@ module opw_bsort_refine
     end else if (flush_i) begin
       state_q        <= RefineIdle;
       round_q        <= '0;
+      unsorted_q     <= 1'b0;
       data_pending_q <= 1'b0;
     end else begin
       data_pending_q <= store_read_o;
@@ -154,16 +220,37 @@ module opw_bsort_refine
       end
 
       case (state_q)
-        RefineIdle, RefineSort: begin
-          if (result_valid_i) state_q <= RefineCheck;
+        RefineIdle: begin
+          if (take) begin
+            state_q    <= RefineCheck;
+            round_q    <= '0;
+            unsorted_q <= 1'b0;
+          end else if (load) begin
+            state_q       <= RefineRead;
+            round_q       <= '0;
+            unsorted_q    <= 1'b0;
+            boundary_q    <= GroupRecords'(1);
+            batch_q       <= '0;
+            label_carry_q <= '0;
+          end
+        end
+        RefineSort: begin
+          if (again_valid_i) state_q <= RefineCheck;
         end
         RefineCheck: begin
-          if (final_round) begin
+          if (split) begin
+            state_q    <= RefineIssueLow;
+            unsorted_q <= 1'b0;
+          end else if (final_round && take) begin
+            round_q    <= '0;
+            unsorted_q <= 1'b0;
+          end else if (final_round) begin
             state_q <= RefineIdle;
             round_q <= '0;
           end else begin
             state_q       <= RefineRead;
             round_q       <= round_q + 4'd1;
+            unsorted_q    <= 1'b1;
             boundary_q    <= boundary;
             batch_q       <= '0;
             label_carry_q <= '0;
@@ -171,7 +258,7 @@ module opw_bsort_refine
         end
         RefineRead: begin
           if (data_pending_q && data_batch_q == BatchWidth'(ReadBatches - 1)) begin
-            state_q <= RefineIssueLow;
+            state_q <= RefineCheck;
           end
         end
         RefineIssueLow: if (issue) state_q <= RefineIssueHigh;
@@ -183,10 +270,27 @@ module opw_bsort_refine
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_q <= '0;
+    end else if (take) begin
+      row_q <= first_row_i;
+    end else if (load) begin
+      row_q <= held.first_row;
+    end
+  end
+
   // Padding keeps its word of all ones and sorts last in every round
   always_ff @(posedge clk_i) begin
-    if (result_valid_i) begin
+    if (take || again_valid_i) begin
       group_q <= result_i;
+    end else if (load) begin
+      for (int i = 0; i < GroupRecords; i++) begin
+        group_q[i].pad   <= held.pad[i];
+        group_q[i].label <= '0;
+        group_q[i].word  <= '1;
+        group_q[i].pos   <= held.perm[i];
+      end
     end else if (data_pending_q) begin
       for (int j = 0; j < Replicas; j++) begin
         if (!group_q[data_batch_q[2:0]*Replicas+j].pad) begin
@@ -202,8 +306,11 @@ module opw_bsort_refine
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  one_group_at_a_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_i |-> !busy_o);
+  again_when_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) again_valid_i |-> state_q == RefineSort);
+
+  held_space :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold |-> held_in_ready);
 
   no_read_while_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_pending_q |-> state_q == RefineRead);

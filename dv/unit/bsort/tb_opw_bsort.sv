@@ -195,7 +195,17 @@ module tb_opw_bsort;
         1: value[i*8+:8] = 8'h5A;
         2: value[i*8+:8] = 8'($urandom_range(1));
         3: value[i*8+:8] = (i == key_bytes - 1) ? 8'($urandom_range(2)) : 8'hC3;
-        default: value[i*8+:8] = (i < 8) ? 8'($urandom_range(1)) : 8'($urandom);
+        4: value[i*8+:8] = (i < 8) ? 8'($urandom_range(1)) : 8'($urandom);
+        // every fourth row shares a prefix and differs later, every fourth
+        // row is one whole key, and the rest have prefixes of their own
+        5: begin
+          case (row % 4)
+            0: value[i*8+:8] = (i < 8) ? 8'h70 : 8'h61 + 8'($urandom_range(1));
+            1: value[i*8+:8] = 8'h70;
+            default: value[i*8+:8] = 8'($urandom);
+          endcase
+        end
+        default: value[i*8+:8] = (i < 32) ? 8'h61 : 8'h61 + 8'($urandom_range(7));
       endcase
     end
     value[(slot_bytes-8)*8+:64] = 64'(row) ^ 64'hA5A5_0000_0000_0000;
@@ -670,6 +680,10 @@ module tb_opw_bsort;
     test_bsort_wide_rate("test_bsort_rate_k20", 20, 0);
     test_bsort_wide_rate("test_bsort_rate_k64", 64, 0);
     test_bsort_wide_rate("test_bsort_rate_k64_equal", 64, 1);
+    test_case("test_bsort_mixed_prefix_k64", 900, 64, 5, 32768, 1, 1'b0);
+    test_case("test_bsort_mixed_prefix_k20", 1500, 20, 5, 1024, 1, 1'b0);
+    test_bsort_wide_rate("test_bsort_rate_k64_mixed", 64, 5);
+    test_bsort_wide_rate("test_bsort_rate_k64_prefix32", 64, 6);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
