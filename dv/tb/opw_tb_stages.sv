@@ -64,10 +64,10 @@ module opw_tb_stages_bsort (
       "other"
   };
 
-  longint net_q      [NetCauses];
-  longint refuse_q   [RefuseCauses];
+  longint net_q    [   NetCauses];
+  longint refuse_q [RefuseCauses];
   longint halves_q;
-  longint write_q    [3];
+  longint write_q  [           3];
   bit     report;
 
   initial begin
@@ -171,7 +171,7 @@ module opw_tb_stages_merge #(
       "leaves waiting for data"
   };
 
-  longint root_q   [RootCauses];
+  longint root_q    [RootCauses];
   longint records_q;
   bit     report;
   bit     merge0;

@@ -56,6 +56,7 @@ module opw_bsort
   logic                                              writer_read;
   logic       [     Replicas-1:0][StoreRowWidth-1:0] writer_row;
   logic                                              refine_read;
+  logic                                              refine_store_busy;
   logic       [     Replicas-1:0][StoreRowWidth-1:0] refine_row;
   beat_t      [     Replicas-1:0]                    store_data;
   logic                                              rows_free_valid;
@@ -224,6 +225,7 @@ module opw_bsort
       .store_read_o      (refine_read),
       .store_row_o       (refine_row),
       .store_data_i      (store_data),
+      .store_busy_o      (refine_store_busy),
       .issue_valid_o     (refine_issue_valid),
       .issue_high_o      (refine_issue_high),
       .issue_data_o      (refine_issue_data),
@@ -254,6 +256,7 @@ module opw_bsort
       .store_read_o      (writer_read),
       .store_row_o       (writer_row),
       .store_data_i      (store_data),
+      .store_busy_i      (refine_store_busy),
       .rows_free_valid_o (rows_free_valid),
       .rows_free_o       (rows_free),
       .spm_req_o         (spm_req_o),

@@ -26,6 +26,7 @@ module opw_bsort_out
     output logic                                            store_read_o,
     output logic       [   Replicas-1:0][StoreRowWidth-1:0] store_row_o,
     input  beat_t      [   Replicas-1:0]                    store_data_i,
+    input  logic                                            store_busy_i,
     output logic                                            rows_free_valid_o,
     output logic       [StoreRowWidth:0]                    rows_free_o,
     // scratchpad and merge0
@@ -190,8 +191,11 @@ module opw_bsort_out
   assign marker = group_valid_i && (group_i.records == '0);
   assign group_ready = group_valid_i && !marker && perm_valid_i;
 
-  // A half that completes needs the token register, so its last line waits
-  assign issue = group_ready && out_space && !(last_line && half_complete && !token_free);
+  // A half that completes needs the token register, so its last line waits.
+  // Lines also wait while the tie-break rounds read the lane store, because
+  // the rounds of the next group are what the writer waits for.
+  assign issue = group_ready && out_space && !store_busy_i &&
+      !(last_line && half_complete && !token_free);
   assign group_end = issue && last_line;
 
   // The pass end marker (no records) closes the current half on its own

@@ -21,6 +21,7 @@ module opw_bsort_refine
     output logic                                              store_read_o,
     output logic       [     Replicas-1:0][StoreRowWidth-1:0] store_row_o,
     input  beat_t      [     Replicas-1:0]                    store_data_i,
+    output logic                                              store_busy_o,
     // passes back into the network
     output logic                                              issue_valid_o,
     output logic                                              issue_high_o,
@@ -51,7 +52,8 @@ module opw_bsort_refine
     RefineRead,
     RefineIssueLow,
     RefineIssueHigh,
-    RefineSort
+    RefineSort,
+    RefineSpare
   } refine_state_e;
 
   // ===========================================================================
@@ -91,9 +93,9 @@ module opw_bsort_refine
   assign final_round = (state_q == RefineCheck) && !split &&
       (!tie || (round_q + 4'd1 >= key_words_i));
   assign issue_valid_o = (state_q == RefineIssueLow) || (state_q == RefineIssueHigh);
-  assign issue_high_o  = (state_q == RefineIssueHigh);
-  assign issue_data_o  = issue_high_o ? group_q[NetWays+:NetWays] : group_q[0+:NetWays];
-  assign issue         = issue_valid_o && issue_ready_i;
+  assign issue_high_o = (state_q == RefineIssueHigh);
+  assign issue_data_o = issue_high_o ? group_q[NetWays+:NetWays] : group_q[0+:NetWays];
+  assign issue = issue_valid_o && issue_ready_i;
 
   // ===========================================================================
   // Groups waiting for the rounds
@@ -152,18 +154,28 @@ module opw_bsort_refine
   // Word reads
   // ===========================================================================
 
-  logic [BatchWidth-1:0]                      batch_q;
-  logic [BatchWidth-1:0]                      data_batch_q;
-  logic                                       data_pending_q;
-  logic [  Replicas-1:0][   LaneSelWidth-1:0] data_sel_q;
-  logic [LabelWidth-1:0]                      label_carry_q;
-  logic [  Replicas-1:0][     LabelWidth-1:0] next_label;
-  logic [  Replicas-1:0][SourceLaneWidth-1:0] source;
-  logic [  Replicas-1:0][   KeyWordWidth-1:0] word;
+  logic [  BatchWidth-1:0]                      batch_q;
+  logic [  BatchWidth-1:0]                      data_batch_q;
+  logic                                         data_pending_q;
+  logic [    Replicas-1:0][   LaneSelWidth-1:0] data_sel_q;
+  logic [  LabelWidth-1:0]                      label_carry_q;
+  logic [    Replicas-1:0][     LabelWidth-1:0] next_label;
+  logic [    Replicas-1:0][SourceLaneWidth-1:0] source;
+  logic [    Replicas-1:0][   KeyWordWidth-1:0] word;
+  logic [    Replicas-1:0][   KeyWordWidth-1:0] odd_word;
 
-  // The writer owns the store read port whenever it wants it
+  // A read of an even word also keeps the odd word of the same lane, by
+  // rank. It serves the next round only if no sort has moved the ranks since.
+  logic [GroupRecords-1:0][   KeyWordWidth-1:0] spare_q;
+  logic                                         spare_valid_q;
+  logic                                         use_spare;
+  logic [GroupRecords-1:0][     LabelWidth-1:0] segment_label;
+
+  // The writer holds its line issue while the rounds read, and a writer read
+  // already under way still wins the port
   assign store_read_o = (state_q == RefineRead) && (batch_q != BatchWidth'(ReadBatches)) &&
       !writer_read_i;
+  assign store_busy_o = (state_q == RefineRead);
 
   always_comb begin
     for (int j = 0; j < Replicas; j++) begin
@@ -188,6 +200,21 @@ module opw_bsort_refine
     for (int j = 0; j < Replicas; j++) begin
       word[j] =
           byte_swap(store_data_i[j][data_sel_q[j]*LaneWidth+round_q[0]*KeyWordWidth+:KeyWordWidth]);
+      odd_word[j] = byte_swap(store_data_i[j][data_sel_q[j]*LaneWidth+KeyWordWidth+:KeyWordWidth]);
+    end
+  end
+
+  assign use_spare = spare_valid_q && !round_q[0];
+
+  // Labels of the whole group at once. The round read before a spare round
+  // may have been the first word of a waiting group, whose labels are still
+  // zero, so they are set again from the segments.
+  always_comb begin
+    logic [LabelWidth-1:0] start;
+    start = '0;
+    for (int i = 0; i < GroupRecords; i++) begin
+      if (boundary_q[i]) start = LabelWidth'(i);
+      segment_label[i] = start;
     end
   end
 
@@ -200,6 +227,7 @@ module opw_bsort_refine
       state_q        <= RefineIdle;
       round_q        <= '0;
       unsorted_q     <= 1'b0;
+      spare_valid_q  <= 1'b0;
       boundary_q     <= '0;
       batch_q        <= '0;
       data_batch_q   <= '0;
@@ -210,6 +238,7 @@ module opw_bsort_refine
       state_q        <= RefineIdle;
       round_q        <= '0;
       unsorted_q     <= 1'b0;
+      spare_valid_q  <= 1'b0;
       data_pending_q <= 1'b0;
     end else begin
       data_pending_q <= store_read_o;
@@ -221,6 +250,7 @@ module opw_bsort_refine
 
       case (state_q)
         RefineIdle: begin
+          spare_valid_q <= 1'b0;
           if (take) begin
             state_q    <= RefineCheck;
             round_q    <= '0;
@@ -239,18 +269,22 @@ module opw_bsort_refine
         end
         RefineCheck: begin
           if (split) begin
-            state_q    <= RefineIssueLow;
-            unsorted_q <= 1'b0;
+            state_q       <= RefineIssueLow;
+            unsorted_q    <= 1'b0;
+            spare_valid_q <= 1'b0;
           end else if (final_round && take) begin
-            round_q    <= '0;
-            unsorted_q <= 1'b0;
+            round_q       <= '0;
+            unsorted_q    <= 1'b0;
+            spare_valid_q <= 1'b0;
           end else if (final_round) begin
-            state_q <= RefineIdle;
-            round_q <= '0;
+            state_q       <= RefineIdle;
+            round_q       <= '0;
+            spare_valid_q <= 1'b0;
           end else begin
-            state_q       <= RefineRead;
+            state_q       <= use_spare ? RefineSpare : RefineRead;
             round_q       <= round_q + 4'd1;
             unsorted_q    <= 1'b1;
+            spare_valid_q <= 1'b0;
             boundary_q    <= boundary;
             batch_q       <= '0;
             label_carry_q <= '0;
@@ -258,9 +292,11 @@ module opw_bsort_refine
         end
         RefineRead: begin
           if (data_pending_q && data_batch_q == BatchWidth'(ReadBatches - 1)) begin
-            state_q <= RefineCheck;
+            state_q       <= RefineCheck;
+            spare_valid_q <= !round_q[0];
           end
         end
+        RefineSpare: state_q <= RefineCheck;
         RefineIssueLow: if (issue) state_q <= RefineIssueHigh;
         RefineIssueHigh: if (issue) state_q <= RefineSort;
         default: state_q <= RefineIdle;
@@ -280,6 +316,12 @@ module opw_bsort_refine
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (data_pending_q && !round_q[0]) begin
+      for (int j = 0; j < Replicas; j++) spare_q[data_batch_q[2:0]*Replicas+j] <= odd_word[j];
+    end
+  end
+
   // Padding keeps its word of all ones and sorts last in every round
   always_ff @(posedge clk_i) begin
     if (take || again_valid_i) begin
@@ -290,6 +332,13 @@ module opw_bsort_refine
         group_q[i].label <= '0;
         group_q[i].word  <= '1;
         group_q[i].pos   <= held.perm[i];
+      end
+    end else if (state_q == RefineSpare) begin
+      for (int i = 0; i < GroupRecords; i++) begin
+        if (!group_q[i].pad) begin
+          group_q[i].word  <= spare_q[i];
+          group_q[i].label <= segment_label[i];
+        end
       end
     end else if (data_pending_q) begin
       for (int j = 0; j < Replicas; j++) begin
@@ -311,6 +360,9 @@ module opw_bsort_refine
 
   held_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold |-> held_in_ready);
+
+  spare_for_odd_words :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == RefineSpare |-> round_q[0]);
 
   no_read_while_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_pending_q |-> state_q == RefineRead);
