@@ -1068,6 +1068,122 @@ stored, so ``opw_merge_fetch`` is unchanged. The worst path now runs from
 ``line_codes_o`` (depth 17, +208.2 ps at the slow corner), and the unit comes
 to 22,135 cells against 25,266 before.
 
+5.6.1 Long keys
+~~~~~~~~~~~~~~~
+
+A group of keys over 8 bytes takes the tie-break rounds only when two of its
+records share an 8-byte prefix. The merge layer hands every long group to
+``opw_bsort_refine``, which checks the prefixes of adjacent ranks in one cycle
+and sends the order of a group without ties straight to the order queue. Long
+groups follow each other through the network like short ones, so the network
+no longer holds one long group at a time. A pass of the rounds carries the
+``again`` bit of ``net_tag_t`` through the network, so that its result returns
+to the rounds and not to the group queue. The two halves of a long group are
+issued back to back once both are staged, because a pass of the rounds between
+them would overwrite the low hold.
+
+A group that leaves the merge layer while the rounds are busy, or while an
+earlier group waits, is queued with its order, its padding bits and its first
+lane-store row (eight entries, bounded by the group credits). When the rounds
+take it, they read the first key word of every record again from the lane
+store and check it for ties as above. The first store row of each group in the
+network is queued in ``opw_bsort_issue`` for the same reason, because several
+long groups can now be in the network at once.
+
+Three changes shorten the rounds themselves.
+
+* A round whose new word splits no segment leaves the order unchanged, so the
+  group goes on to the next word without a pass through the network. Only a
+  word that splits a segment is sorted.
+* A store read returns a whole 16-byte lane, so a round on an even word also
+  keeps the odd word of the same lane for every rank. The next round takes it
+  from there in one cycle, unless a sort has moved the ranks in between. The
+  labels of that round are set again from the segment starts.
+* The group writer holds its line issue while the rounds read the lane store,
+  because the rounds of the next group are what the writer waits for.
+
+The rates of the run generator for 80-byte slots before and after these
+changes are given in the table below (``make -C dv/unit/bsort test``).
+
+======================  ==============================  ======  =====
+Keys (64 bytes)         Test                            Before  After
+======================  ==============================  ======  =====
+Random                  test_bsort_rate_k64             0.78    0.76
+All equal               test_bsort_rate_k64_equal       0.11    0.39
+Mixed, see below        test_bsort_rate_k64_mixed       \-      0.39
+Common 32-byte prefix   test_bsort_rate_k64_prefix32    \-      0.44
+======================  ==============================  ======  =====
+
+The 32-byte slots of 20-byte random keys go from 1.20 to 1.81 records a cycle
+(``test_bsort_rate_k20``). In the mixed keys of
+``test_bsort_mixed_prefix_k64`` and ``test_bsort_mixed_prefix_k20`` every
+fourth row shares one prefix and differs later, every fourth row is one whole
+key, and the other rows have prefixes of their own, so every group holds both
+tied and distinct prefixes. Random 64-byte keys lose about 2 percent, because
+the low half of a long group now waits for its high half.
+
+Keys that share their first 32 bytes, as in perf_sort_long_keys, tie in every
+group, so every group still takes the rounds. Such a group reads three lanes of
+every record from the lane store (24 read cycles) and passes through the
+network once more, about 60 cycles in all, while the writer needs 40 read
+cycles of the same store port for the 40 lines of the group. The rounds handle
+one group at a time. Both the single store read port and the one group in the
+rounds bound the rate near 0.5 records a cycle for these keys. A second read
+port of the lane store for the rounds and a second group register, so that the
+reads of one group overlap the network pass of the next, would be needed to
+reach 75 percent of the write port.
+
+5.6.2 Stage counts of run generation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench binds a stage monitor (``dv/tb/opw_tb_stages.sv``) to
+``opw_bsort`` and to every ``opw_merge``. With ``+stage_counts`` it counts each
+cycle of an active run-generation pass at the input of the bitonic network and
+at the root output of merge0 by cause, and prints the counts at the end of the
+run. The monitor only reads signals, and perf_sort_1m and perf_merge_skewed
+give the same cycle counts with it as without it. The counts below were
+taken on the tree before the changes of section 5.6.1, with the command below
+for perf_sort_1m and the same command with ``+test=perf_merge_skewed``.
+
+::
+
+    build/verif/obj/Vopw_tb_top +test=perf_sort_1m +timeout=50000000 +stage_counts
+
+The cycles of each cause are given in the table below.
+
+=============================================  ============  =================
+Stage and cause                                perf_sort_1m  perf_merge_skewed
+=============================================  ============  =================
+Network input, a pass issued                   131,072       131,072
+Network input, waiting for a group             61,177        66,778
+Network input, writer held for a half          27,861        29,610
+Network input, writer refused by a bank        2,348         1,584
+Network input, order queue full                79,151        71,139
+Input refused, staging half busy               38,853        37,427
+Writer, lines written                          262,144       262,144
+Writer, line refused by a bank                 7,551         4,347
+Writer, line held until merge0 frees its half  31,333        33,111
+merge0 root, busy                              263,168       263,168
+merge0 root, output back-pressure              3,122         2,759
+merge0 root, waiting for a group               32,542        26,774
+merge0 root, start of a set                    3,105         7,554
+merge0 root, leaf reads refused by a bank      9             21
+merge0 root, leaves waiting for data           140           477
+Run generation (cycles)                        310,443       309,119
+=============================================  ============  =================
+
+The writer and the input of the run generator both move one line (four
+16-byte records) a cycle, and the input waits only when the writer waits, so
+every writer stall is a lost input cycle. The stalls of the writer (38,884 and
+37,458 cycles) match the refused input cycles. The largest cause is the wait
+for merge0 to free an area half, about 31 cycles a half, while merge0 in turn
+waits about 32 cycles a half for the token of the next half. The two halves of
+the area are therefore a loop with a period of about 295 cycles a half against
+the 256 cycles of one line a cycle. Bank refusals of the writer come second.
+The root of merge0 is busy for 257 cycles a half, at almost four records a
+cycle, so the tree is not the limit. About 9,000 cycles of each run follow the
+last input, while merge1 merges the last run.
+
 5.7 Filter
 ----------
 

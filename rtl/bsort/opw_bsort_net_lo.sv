@@ -6,7 +6,7 @@ module opw_bsort_net_lo
   import opw_bsort_pkg::*;
 #(
     parameter type T   = entry_t,
-    parameter type Tag = pass_e
+    parameter type Tag = net_tag_t
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,

@@ -6,7 +6,7 @@ module opw_bsort_ranks
   import opw_bsort_pkg::*;
 #(
     parameter type         T          = entry_t,
-    parameter type         Tag        = pass_e,
+    parameter type         Tag        = net_tag_t,
     parameter int unsigned FirstStage = 0,
     parameter int unsigned Stages     = 1
 ) (

@@ -6,7 +6,7 @@ module opw_bsort_stage
   import opw_bsort_pkg::*;
 #(
     parameter type         T        = entry_t,
-    parameter type         Tag      = pass_e,
+    parameter type         Tag      = net_tag_t,
     parameter int unsigned Block    = 2,
     parameter int unsigned Distance = 1
 ) (
