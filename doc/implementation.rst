@@ -936,6 +936,7 @@ Unit                    Content
 ``opw_bsort_net_hi``    The last five network stages (the last stage of level 3 and
                         level 4)
 ``opw_bsort_refine``    Tie-break rounds on the later key words
+``opw_bsort_held``      Queue of long groups waiting for the tie-break rounds
 ``opw_bsort_out``       Group writer and half tokens
 ======================  ==============================================================
 
@@ -1084,7 +1085,8 @@ them would overwrite the low hold.
 
 A group that leaves the merge layer while the rounds are busy, or while an
 earlier group waits, is queued with its order, its padding bits and its first
-lane-store row (eight entries, bounded by the group credits). When the rounds
+lane-store row in ``opw_bsort_held`` (eight entries, bounded by the group
+credits). When the rounds
 take it, they read the first key word of every record again from the lane
 store and check it for ties as above. The first store row of each group in the
 network is queued in ``opw_bsort_issue`` for the same reason, because several

@@ -80,6 +80,7 @@ rtl/bsort/opw_bsort_net_hi.sv
 rtl/bsort/opw_bsort_in.sv
 rtl/bsort/opw_bsort_issue.sv
 rtl/bsort/opw_bsort_refine.sv
+rtl/bsort/opw_bsort_held.sv
 rtl/bsort/opw_bsort_out.sv
 rtl/bsort/opw_bsort.sv
 rtl/merge/opw_merge_pkg.sv

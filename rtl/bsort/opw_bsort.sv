@@ -32,62 +32,69 @@ module opw_bsort
   // Connections
   // ===========================================================================
 
-  logic                                              flush;
-  logic                                              start;
-  logic                                              clear;
-  job_id_t                                           job;
-  logic                                              long_keys;
-  logic       [              2:0]                    lanes;
-  logic       [              3:0]                    key_words;
-  spm_line_t                                         group_base;
-  logic       [             15:0]                    group_lines;
+  logic                                               flush;
+  logic                                               start;
+  logic                                               clear;
+  job_id_t                                            job;
+  logic                                               long_keys;
+  logic        [              2:0]                    lanes;
+  logic        [              3:0]                    key_words;
+  spm_line_t                                          group_base;
+  logic        [             15:0]                    group_lines;
 
-  logic                                              stage_valid;
-  logic                                              stage_high;
-  logic                                              stage_pair;
-  net_row_t                                          stage_row;
-  logic       [StoreRowWidth-1:0]                    stage_first_row;
-  logic                                              stage_issue;
+  logic                                               stage_valid;
+  logic                                               stage_high;
+  logic                                               stage_pair;
+  net_row_t                                           stage_row;
+  logic        [StoreRowWidth-1:0]                    stage_first_row;
+  logic                                               stage_issue;
 
-  group_t                                            group;
-  logic                                              group_valid;
-  logic                                              group_ready;
+  group_t                                             group;
+  logic                                               group_valid;
+  logic                                               group_ready;
 
-  logic                                              writer_read;
-  logic       [     Replicas-1:0][StoreRowWidth-1:0] writer_row;
-  logic                                              refine_read;
-  logic                                              refine_store_busy;
-  logic       [     Replicas-1:0][StoreRowWidth-1:0] refine_row;
-  beat_t      [     Replicas-1:0]                    store_data;
-  logic                                              rows_free_valid;
-  logic       [  StoreRowWidth:0]                    rows_free;
-  logic                                              halves_free;
-  logic                                              pass_done;
+  logic                                               writer_read;
+  logic        [     Replicas-1:0][StoreRowWidth-1:0] writer_row;
+  logic                                               refine_read;
+  logic                                               refine_store_busy;
+  logic        [     Replicas-1:0][StoreRowWidth-1:0] refine_row;
+  beat_t       [     Replicas-1:0]                    store_data;
+  logic                                               rows_free_valid;
+  logic        [  StoreRowWidth:0]                    rows_free;
+  logic                                               halves_free;
+  logic                                               pass_done;
 
-  logic                                              net_in_valid;
-  net_tag_t                                          net_in_tag;
-  net_row_t                                          net_in_data;
-  logic                                              net_mid_valid;
-  net_tag_t                                          net_mid_tag;
-  net_row_t                                          net_mid_data;
-  logic                                              net_out_valid;
-  net_tag_t                                          net_out_tag;
-  net_row_t                                          net_out_data;
+  logic                                               net_in_valid;
+  net_tag_t                                           net_in_tag;
+  net_row_t                                           net_in_data;
+  logic                                               net_mid_valid;
+  net_tag_t                                           net_mid_tag;
+  net_row_t                                           net_mid_data;
+  logic                                               net_out_valid;
+  net_tag_t                                           net_out_tag;
+  net_row_t                                           net_out_data;
 
-  group_row_t                                        merged;
-  logic                                              merged_long;
-  logic                                              merged_again;
-  logic       [StoreRowWidth-1:0]                    sort_first_row;
-  logic                                              refine_issue_valid;
-  logic                                              refine_issue_high;
-  net_row_t                                          refine_issue_data;
-  logic                                              refine_issue_ready;
-  perm_t                                             refine_perm;
-  logic                                              refine_perm_valid;
+  group_row_t                                         merged;
+  logic                                               merged_long;
+  logic                                               merged_again;
+  logic        [StoreRowWidth-1:0]                    sort_first_row;
+  logic                                               refine_issue_valid;
+  logic                                               refine_issue_high;
+  net_row_t                                           refine_issue_data;
+  logic                                               refine_issue_ready;
+  perm_t                                              refine_perm;
+  logic                                               refine_perm_valid;
 
-  perm_t                                             perm;
-  logic                                              perm_valid;
-  logic                                              perm_ready;
+  held_group_t                                        hold;
+  logic                                               hold_valid;
+  logic                                               hold_ready;
+  held_group_t                                        held;
+  logic                                               held_valid;
+  logic                                               held_ready;
+
+  perm_t                                              perm;
+  logic                                               perm_valid;
+  logic                                               perm_ready;
 
   // ===========================================================================
   // Control, lane store and staging
@@ -226,12 +233,30 @@ module opw_bsort
       .store_row_o       (refine_row),
       .store_data_i      (store_data),
       .store_busy_o      (refine_store_busy),
+      .hold_o            (hold),
+      .hold_valid_o      (hold_valid),
+      .hold_ready_i      (hold_ready),
+      .held_i            (held),
+      .held_valid_i      (held_valid),
+      .held_ready_o      (held_ready),
       .issue_valid_o     (refine_issue_valid),
       .issue_high_o      (refine_issue_high),
       .issue_data_o      (refine_issue_data),
       .issue_ready_i     (refine_issue_ready),
       .perm_o            (refine_perm),
       .perm_valid_o      (refine_perm_valid)
+  );
+
+  opw_bsort_held u_held (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (clear),
+      .in_i       (hold),
+      .in_valid_i (hold_valid),
+      .in_ready_o (hold_ready),
+      .out_o      (held),
+      .out_valid_o(held_valid),
+      .out_ready_i(held_ready)
   );
 
   // ===========================================================================

@@ -56,6 +56,14 @@ package opw_bsort_pkg;
 
   typedef logic [GroupRecords-1:0][PosWidth-1:0] perm_t;
 
+  // A group that arrives while the tie-break rounds are busy keeps its order
+  // and its padding only. Its first key words are read again from the store.
+  typedef struct packed {
+    perm_t                    perm;
+    logic [GroupRecords-1:0]  pad;
+    logic [StoreRowWidth-1:0] first_row;
+  } held_group_t;
+
   function automatic logic [63:0] byte_swap(logic [63:0] value);
     logic [63:0] swapped;
     for (int i = 0; i < 8; i++) swapped[i*8+:8] = value[(7-i)*8+:8];

@@ -6,30 +6,37 @@ module opw_bsort_refine
   import opw_pkg::*;
   import opw_bsort_pkg::*;
 (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
-    input  logic                                              flush_i,
-    input  logic       [              2:0]                    lanes_per_record_i,
-    input  logic       [              3:0]                    key_words_i,
-    input  logic       [StoreRowWidth-1:0]                    first_row_i,
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               flush_i,
+    input  logic        [              2:0]                    lanes_per_record_i,
+    input  logic        [              3:0]                    key_words_i,
+    input  logic        [StoreRowWidth-1:0]                    first_row_i,
     // merged groups from the network, new and re-sorted
-    input  group_row_t                                        result_i,
-    input  logic                                              result_valid_i,
-    input  logic                                              again_valid_i,
+    input  group_row_t                                         result_i,
+    input  logic                                               result_valid_i,
+    input  logic                                               again_valid_i,
     // lane store reads, all replicas together
-    input  logic                                              writer_read_i,
-    output logic                                              store_read_o,
-    output logic       [     Replicas-1:0][StoreRowWidth-1:0] store_row_o,
-    input  beat_t      [     Replicas-1:0]                    store_data_i,
-    output logic                                              store_busy_o,
+    input  logic                                               writer_read_i,
+    output logic                                               store_read_o,
+    output logic        [     Replicas-1:0][StoreRowWidth-1:0] store_row_o,
+    input  beat_t       [     Replicas-1:0]                    store_data_i,
+    output logic                                               store_busy_o,
+    // groups waiting for the rounds
+    output held_group_t                                        hold_o,
+    output logic                                               hold_valid_o,
+    input  logic                                               hold_ready_i,
+    input  held_group_t                                        held_i,
+    input  logic                                               held_valid_i,
+    output logic                                               held_ready_o,
     // passes back into the network
-    output logic                                              issue_valid_o,
-    output logic                                              issue_high_o,
-    output net_row_t                                          issue_data_o,
-    input  logic                                              issue_ready_i,
+    output logic                                               issue_valid_o,
+    output logic                                               issue_high_o,
+    output net_row_t                                           issue_data_o,
+    input  logic                                               issue_ready_i,
     // final order
-    output perm_t                                             perm_o,
-    output logic                                              perm_valid_o
+    output perm_t                                              perm_o,
+    output logic                                               perm_valid_o
 );
 
   localparam int unsigned ReadBatches = GroupRecords / Replicas;
@@ -37,14 +44,6 @@ module opw_bsort_refine
   localparam int unsigned LaneSelWidth = 2;
 
   typedef logic [StoreRowWidth-1:0] row_t;
-
-  // A group that arrives while the rounds are busy keeps its order and its
-  // padding only. Its first key words are read again from the lane store.
-  typedef struct packed {
-    perm_t                   perm;
-    logic [GroupRecords-1:0] pad;
-    row_t                    first_row;
-  } held_t;
 
   typedef enum logic [2:0] {
     RefineIdle,
@@ -101,48 +100,31 @@ module opw_bsort_refine
   // Groups waiting for the rounds
   // ===========================================================================
 
-  held_t held_in;
-  held_t held;
-  logic  held_valid;
-  logic  held_in_ready;
-  logic  take;
-  logic  hold;
-  logic  load;
+  held_group_t held;
+  logic        held_valid;
+  logic        take;
+  logic        hold;
+  logic        load;
 
   always_comb begin
-    held_in.first_row = first_row_i;
+    hold_o.first_row = first_row_i;
     for (int i = 0; i < GroupRecords; i++) begin
-      held_in.perm[i] = result_i[i].pos;
-      held_in.pad[i]  = result_i[i].pad;
+      hold_o.perm[i] = result_i[i].pos;
+      hold_o.pad[i]  = result_i[i].pad;
     end
   end
 
-  // The FIFO count is not needed: its ready covers the space check
-  /* verilator lint_off PINCONNECTEMPTY */
+  assign held         = held_i;
+  assign held_valid   = held_valid_i;
 
   // A new group goes straight into the rounds when they are free and no
   // earlier group waits, so groups keep their order
-  assign take = result_valid_i && !held_valid && ((state_q == RefineIdle) || final_round);
-  assign hold = result_valid_i && !take;
-  assign load = (state_q == RefineIdle) && held_valid;
+  assign take         = result_valid_i && !held_valid && ((state_q == RefineIdle) || final_round);
+  assign hold         = result_valid_i && !take;
+  assign load         = (state_q == RefineIdle) && held_valid;
 
-  opw_fifo #(
-      .T    (held_t),
-      .Depth(PermDepth)
-  ) u_held_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .in_data_i  (held_in),
-      .in_valid_i (hold),
-      .in_ready_o (held_in_ready),
-      .out_data_o (held),
-      .out_valid_o(held_valid),
-      .out_ready_i(load),
-      .count_o    ()
-  );
-
-  /* verilator lint_on PINCONNECTEMPTY */
+  assign hold_valid_o = hold;
+  assign held_ready_o = load;
 
   always_comb begin
     for (int i = 0; i < GroupRecords; i++) perm_o[i] = group_q[i].pos;
@@ -359,7 +341,7 @@ module opw_bsort_refine
   assert property (@(posedge clk_i) disable iff (!rst_ni) again_valid_i |-> state_q == RefineSort);
 
   held_space :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold |-> held_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold |-> hold_ready_i);
 
   spare_for_odd_words :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == RefineSpare |-> round_q[0]);

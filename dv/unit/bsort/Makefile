@@ -15,6 +15,7 @@ SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/opw_lib.f)) \
            $(ROOT)/rtl/bsort/opw_bsort_in.sv \
            $(ROOT)/rtl/bsort/opw_bsort_issue.sv \
            $(ROOT)/rtl/bsort/opw_bsort_refine.sv \
+           $(ROOT)/rtl/bsort/opw_bsort_held.sv \
            $(ROOT)/rtl/bsort/opw_bsort_out.sv \
            $(ROOT)/rtl/bsort/opw_bsort.sv \
            $(ROOT)/dv/unit/bsort/tb_opw_bsort.sv
