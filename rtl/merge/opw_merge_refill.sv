@@ -46,26 +46,25 @@ module opw_merge_refill
   localparam int unsigned InflightDepth = 64;
   localparam int unsigned BeatDepth = 4;
 
-  logic                      issue;
-  leaf_t                     issue_leaf;
-  logic     [           4:0] issue_beats;
-  logic                      issue_first;
-  logic     [           1:0] issue_first_lane;
-  logic     [    Leaves-1:0] wants;
-  logic     [    Leaves-1:0] key_clear;
-  logic                      pop_frees;
-  leaf_t                     pop_leaf;
-  logic     [ChunkWidth-1:0] free_head;
-  logic                      free_valid;
-  logic                      lists_ready;
-  logic                      inflight_room;
-  logic                      inflight_valid;
-  logic                      favored_load;
-  leaf_t                     favored_next;
-  logic                      land;
-  logic     [ChunkWidth-1:0] land_chunk;
-  logic                      run_accept;
-  mem_run_t                  next_run;
+  logic                  issue;
+  leaf_t                 issue_leaf;
+  logic [           4:0] issue_beats;
+  logic                  issue_first;
+  logic [           1:0] issue_first_lane;
+  logic [    Leaves-1:0] wants;
+  logic [    Leaves-1:0] key_clear;
+  logic                  pop_frees;
+  logic [ChunkWidth-1:0] free_head;
+  logic                  free_valid;
+  logic                  lists_ready;
+  logic                  inflight_room;
+  logic                  inflight_valid;
+  logic                  favored_load;
+  leaf_t                 favored_next;
+  logic                  land;
+  logic [ChunkWidth-1:0] land_chunk;
+  logic                  run_accept;
+  mem_run_t              next_run;
 
   // ===========================================================================
   // Leaf runs and burst choice
@@ -95,7 +94,7 @@ module opw_merge_refill
       .lists_ready_i     (lists_ready),
       .inflight_room_i   (inflight_room),
       .pop_frees_i       (pop_frees),
-      .pool_pop_leaf_i   (pop_leaf),
+      .pool_pop_leaf_i   (pool_pop_leaf_i),
       .favored_load_i    (favored_load),
       .favored_next_i    (favored_next),
       .issue_o           (issue),
@@ -138,7 +137,6 @@ module opw_merge_refill
       .free_valid_o   (free_valid),
       .ready_o        (lists_ready),
       .pop_frees_o    (pop_frees),
-      .pop_leaf_o     (pop_leaf),
       .land_i         (land),
       .land_chunk_i   (land_chunk),
       .pool_avail_o   (pool_avail_o),

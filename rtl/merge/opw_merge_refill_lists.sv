@@ -8,33 +8,32 @@ module opw_merge_refill_lists
 #(
     // Every unit module takes the configuration, whether or not it reads a field
     /* verilator lint_off UNUSEDPARAM */
-    parameter  opw_cfg_t    Cfg        = OpwDefaultCfg,
+    parameter opw_cfg_t    Cfg        = OpwDefaultCfg,
     /* verilator lint_on UNUSEDPARAM */
-    parameter  int unsigned Chunks     = 128,
+    parameter int unsigned Chunks     = 128,
     localparam int unsigned ChunkWidth = $clog2(Chunks)
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       flush_i,
-    input  spm_line_t                  pool_base_i,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                flush_i,
+    input  spm_line_t                           pool_base_i,
     // issued burst
-    input  logic                       issue_i,
-    input  leaf_t                      issue_leaf_i,
-    input  logic      [           4:0] issue_beats_i,
+    input  logic                                issue_i,
+    input  leaf_t                               issue_leaf_i,
+    input  logic         [                 4:0] issue_beats_i,
     // chunk and list room
-    output logic      [ChunkWidth-1:0] free_head_o,
-    output logic                       free_valid_o,
-    output logic                       ready_o,
-    output logic                       pop_frees_o,
-    output leaf_t                      pop_leaf_o,
+    output logic         [ChunkWidth-1:0]       free_head_o,
+    output logic                                free_valid_o,
+    output logic                                ready_o,
+    output logic                                pop_frees_o,
     // landed chunk
-    input  logic                       land_i,
-    input  logic      [ChunkWidth-1:0] land_chunk_i,
+    input  logic                                land_i,
+    input  logic         [ChunkWidth-1:0]       land_chunk_i,
     // pool lines to the fetch
-    output logic      [    Leaves-1:0] pool_avail_o,
-    output spm_line_t [    Leaves-1:0] pool_line_o,
-    input  logic                       pool_pop_i,
-    input  leaf_t                      pool_pop_leaf_i
+    output logic         [      Leaves-1:0]     pool_avail_o,
+    output spm_line_t    [      Leaves-1:0]     pool_line_o,
+    input  logic                                pool_pop_i,
+    input  leaf_t                               pool_pop_leaf_i
 );
 
   localparam int unsigned HeldWidth = ChunkWidth + 1;
@@ -56,8 +55,8 @@ module opw_merge_refill_lists
   // pop that frees a head chunk loads the new head's count without a second
   // chunk read behind the first
   chunk_t                             chunk_next_q   [Chunks];
-  logic   [       4:0]                next_lines_q   [Chunks];
-  logic   [Chunks-1:0]                chunk_landed_q;
+  logic   [          4:0]             next_lines_q   [Chunks];
+  logic   [   Chunks-1:0]             chunk_landed_q;
 
   logic                               init_q;
   chunk_t                             init_chunk_q;
@@ -67,8 +66,6 @@ module opw_merge_refill_lists
   logic                               free_valid;
   logic                               pop_frees;
   chunk_t                             pop_chunk;
-  logic                               pop_q;
-  leaf_t                              pop_leaf_q;
 
   // ===========================================================================
   // Free chunks
@@ -109,28 +106,10 @@ module opw_merge_refill_lists
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign free_head_o  = free_head;
-  assign free_valid_o = free_valid;
-  assign ready_o      = !init_q;
-  assign pop_frees_o  = pop_frees;
-  assign pop_leaf_o   = pop_leaf_q;
-
-  // ===========================================================================
-  // Pop register
-  // ===========================================================================
-
-  // The pop of the fetch pick is applied to the lists one cycle late, because
-  // the pick, the pop and the list update do not fit one cycle. In the cycle
-  // after a pop the outputs of the popped leaf show its next line instead.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pop_q      <= 1'b0;
-      pop_leaf_q <= '0;
-    end else begin
-      pop_q      <= pool_pop_i && !flush_i;
-      pop_leaf_q <= pool_pop_leaf_i;
-    end
-  end
+  assign free_head_o   = free_head;
+  assign free_valid_o  = free_valid;
+  assign ready_o       = !init_q;
+  assign pop_frees_o   = pop_frees;
 
   // ===========================================================================
   // Per-leaf chunk lists
@@ -141,27 +120,14 @@ module opw_merge_refill_lists
   logic [4:0] next_lines;
 
   // The last line of every head chunk is flagged ahead of the pop
-  assign pop_chunk  = head_q[pop_leaf_q];
-  assign pop_frees  = pop_q && head_end_q[pop_leaf_q];
+  assign pop_chunk  = head_q[pool_pop_leaf_i];
+  assign pop_frees  = pool_pop_i && head_end_q[pool_pop_leaf_i];
   assign next_head  = chunk_next_q[pop_chunk];
   assign next_lines = next_lines_q[pop_chunk];
 
-  logic      popped_avail;
-  spm_line_t popped_line;
-
-  assign popped_avail = head_end_q[pop_leaf_q] ?
-      (listed_q[pop_leaf_q] > HeldWidth'(1)) && chunk_landed_q[next_head] : 1'b1;
-  assign popped_line = pool_base_i + (head_end_q[pop_leaf_q] ?
-      spm_line_t'({next_head, 4'd0}) :
-      spm_line_t'({pop_chunk, head_offset_q[pop_leaf_q] + 4'd1}));
-
   for (genvar l = 0; l < Leaves; l++) begin : g_avail
-    logic popped;
-    assign popped = pop_q && (pop_leaf_q == leaf_t'(l));
-    assign pool_avail_o[l] = popped ? popped_avail :
-        (listed_q[l] != '0) && chunk_landed_q[head_q[l]];
-    assign pool_line_o[l]  = popped ? popped_line :
-        pool_base_i + spm_line_t'({head_q[l], head_offset_q[l]});
+    assign pool_avail_o[l] = (listed_q[l] != '0) && chunk_landed_q[head_q[l]];
+    assign pool_line_o[l]  = pool_base_i + spm_line_t'({head_q[l], head_offset_q[l]});
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -180,15 +146,15 @@ module opw_merge_refill_lists
       chunk_landed_q <= '0;
     end else begin
       for (int l = 0; l < Leaves; l++) begin
-        logic                 took;
-        logic                 popped;
-        logic                 freed;
+        logic took;
+        logic popped;
+        logic freed;
         logic [HeldWidth-1:0] listed;
-        logic [          3:0] offset;
-        logic [          4:0] lines;
-        logic                 last;
+        logic [3:0] offset;
+        logic [4:0] lines;
+        logic       last;
         took   = issue_i && issue_leaf_i == leaf_t'(l);
-        popped = pop_q && pop_leaf_q == leaf_t'(l);
+        popped = pool_pop_i && pool_pop_leaf_i == leaf_t'(l);
         freed  = popped && head_end_q[l];
         listed = listed_q[l];
         offset = head_offset_q[l];
@@ -225,7 +191,7 @@ module opw_merge_refill_lists
   always_ff @(posedge clk_i) begin
     if (issue_i) begin
       if (listed_q[issue_leaf_i] != '0 &&
-          !(pop_q && pop_frees && pop_leaf_q == issue_leaf_i &&
+          !(pool_pop_i && pop_frees && pool_pop_leaf_i == issue_leaf_i &&
             listed_q[issue_leaf_i] == HeldWidth'(1))) begin
         chunk_next_q[tail_q[issue_leaf_i]] <= free_head;
         next_lines_q[tail_q[issue_leaf_i]] <= issue_beats_i;
@@ -258,11 +224,6 @@ module opw_merge_refill_lists
   pop_is_staged :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pool_pop_i |-> pool_avail_o[pool_pop_leaf_i]);
-
-  // A head that is not the last line of its chunk is landed with the chunk
-  popped_in_chunk :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pop_q && !head_end_q[pop_leaf_q] |-> (listed_q[pop_leaf_q] != '0) && chunk_landed_q[pop_chunk]);
 `endif
 
 endmodule
