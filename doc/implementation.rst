@@ -1124,8 +1124,13 @@ key, and the other rows have prefixes of their own, so every group holds both
 tied and distinct prefixes. Random 64-byte keys lose about 2 percent, because
 the low half of a long group now waits for its high half.
 
-Keys that share their first 32 bytes, as in perf_sort_long_keys, tie in every
-group, so every group still takes the rounds. Such a group reads three lanes of
+At the top level, run generation of perf_sort_long_keys takes 450,041 cycles
+against 1,124,516 before (0.44 records a cycle, 49.1 percent of the write port
+at 72-byte records, ``build/verif/obj/Vopw_tb_top +test=perf_sort_long_keys
++timeout=50000000``), and its merge pass 267,706 cycles (82.6 percent). The
+target of 75 percent is missed. Keys that share their first 32 bytes, as in
+perf_sort_long_keys, tie in every group, so every group still takes the
+rounds. Such a group reads three lanes of
 every record from the lane store (24 read cycles) and passes through the
 network once more, about 60 cycles in all, while the writer needs 40 read
 cycles of the same store port for the 40 lines of the group. The rounds handle
