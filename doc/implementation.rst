@@ -374,7 +374,7 @@ opw_norm_pack             10,831    none                         +929.9 ps    sy
 opw_norm_tile             15,985    40 (32 128x64, 8 64x64)      +319.4 ps    synth-unit
 opw_norm_key              23,315    none                         +1,066.7 ps  synth-unit
 opw_bsort_net_lo          32,480    none                         +1,129.8 ps  synth-unit, five stages
-opw_bsort_refine          19,447    none                         +307.6 ps    synth-unit, before the long-key path
+opw_bsort_refine          33,962    none                         +331.8 ps    synth-unit
 opw_bsort_out             21,308    none                         +497.2 ps    synth-unit
 opw_bsort_net_hi          32,653    none                         +853.6 ps    synth-unit, five stages
 opw_bsort_in              27,066    32 (128x64 register file)    +128.8 ps    synth-unit
@@ -1107,8 +1107,9 @@ Three changes shorten the rounds themselves.
 With the queue of waiting groups and the kept odd words inside it,
 ``opw_bsort_refine`` came to 42,470 cells (+375.9 ps at the slow corner, ``make
 synth-unit UNIT=opw_bsort_refine``), over the limit of the layout units, so the
-queue moved into its own unit ``opw_bsort_held``. The synthesis of the unit
-after the move has not been run to its end. ``opw_bsort_issue`` comes to 34,007
+queue moved into its own unit ``opw_bsort_held``. After the move the unit comes
+to 33,962 cells (+331.8 ps). ``opw_bsort_held`` itself has not been
+synthesized. ``opw_bsort_issue`` comes to 34,007
 cells (+466.0 ps) and ``opw_bsort_out`` to 21,308 cells (+497.2 ps).
 
 The rates of the run generator for 80-byte slots before and after these
