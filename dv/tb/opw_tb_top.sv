@@ -6,6 +6,7 @@
 `include "dv/tb/opw_tb_stalls.sv"
 `include "dv/tb/opw_tb_progress.sv"
 `include "dv/tb/opw_tb_reset.sv"
+`include "dv/tb/opw_tb_stages.sv"
 `ifdef OPW_TB_COVER
 `include "dv/tb/opw_tb_cover.sv"
 `endif

@@ -32,60 +32,69 @@ module opw_bsort
   // Connections
   // ===========================================================================
 
-  logic                                              flush;
-  logic                                              start;
-  logic                                              clear;
-  job_id_t                                           job;
-  logic                                              long_keys;
-  logic       [              2:0]                    lanes;
-  logic       [              3:0]                    key_words;
-  spm_line_t                                         group_base;
-  logic       [             15:0]                    group_lines;
+  logic                                               flush;
+  logic                                               start;
+  logic                                               clear;
+  job_id_t                                            job;
+  logic                                               long_keys;
+  logic        [              2:0]                    lanes;
+  logic        [              3:0]                    key_words;
+  spm_line_t                                          group_base;
+  logic        [             15:0]                    group_lines;
 
-  logic                                              stage_valid;
-  logic                                              stage_high;
-  net_row_t                                          stage_row;
-  logic       [StoreRowWidth-1:0]                    stage_first_row;
-  logic                                              stage_issue;
+  logic                                               stage_valid;
+  logic                                               stage_high;
+  logic                                               stage_pair;
+  net_row_t                                           stage_row;
+  logic        [StoreRowWidth-1:0]                    stage_first_row;
+  logic                                               stage_issue;
 
-  group_t                                            group;
-  logic                                              group_valid;
-  logic                                              group_ready;
+  group_t                                             group;
+  logic                                               group_valid;
+  logic                                               group_ready;
 
-  logic                                              writer_read;
-  logic       [     Replicas-1:0][StoreRowWidth-1:0] writer_row;
-  logic                                              refine_read;
-  logic       [     Replicas-1:0][StoreRowWidth-1:0] refine_row;
-  beat_t      [     Replicas-1:0]                    store_data;
-  logic                                              rows_free_valid;
-  logic       [  StoreRowWidth:0]                    rows_free;
-  logic                                              halves_free;
-  logic                                              pass_done;
+  logic                                               writer_read;
+  logic        [     Replicas-1:0][StoreRowWidth-1:0] writer_row;
+  logic                                               refine_read;
+  logic                                               refine_store_busy;
+  logic        [     Replicas-1:0][StoreRowWidth-1:0] refine_row;
+  beat_t       [     Replicas-1:0]                    store_data;
+  logic                                               rows_free_valid;
+  logic        [  StoreRowWidth:0]                    rows_free;
+  logic                                               halves_free;
+  logic                                               pass_done;
 
-  logic                                              net_in_valid;
-  pass_e                                             net_in_tag;
-  net_row_t                                          net_in_data;
-  logic                                              net_mid_valid;
-  pass_e                                             net_mid_tag;
-  net_row_t                                          net_mid_data;
-  logic                                              net_out_valid;
-  pass_e                                             net_out_tag;
-  net_row_t                                          net_out_data;
+  logic                                               net_in_valid;
+  net_tag_t                                           net_in_tag;
+  net_row_t                                           net_in_data;
+  logic                                               net_mid_valid;
+  net_tag_t                                           net_mid_tag;
+  net_row_t                                           net_mid_data;
+  logic                                               net_out_valid;
+  net_tag_t                                           net_out_tag;
+  net_row_t                                           net_out_data;
 
-  group_row_t                                        merged;
-  logic                                              merged_long;
-  logic       [StoreRowWidth-1:0]                    sort_first_row;
-  logic                                              refine_busy;
-  logic                                              refine_issue_valid;
-  logic                                              refine_issue_high;
-  net_row_t                                          refine_issue_data;
-  logic                                              refine_issue_ready;
-  perm_t                                             refine_perm;
-  logic                                              refine_perm_valid;
+  group_row_t                                         merged;
+  logic                                               merged_long;
+  logic                                               merged_again;
+  logic        [StoreRowWidth-1:0]                    sort_first_row;
+  logic                                               refine_issue_valid;
+  logic                                               refine_issue_high;
+  net_row_t                                           refine_issue_data;
+  logic                                               refine_issue_ready;
+  perm_t                                              refine_perm;
+  logic                                               refine_perm_valid;
 
-  perm_t                                             perm;
-  logic                                              perm_valid;
-  logic                                              perm_ready;
+  held_group_t                                        hold;
+  logic                                               hold_valid;
+  logic                                               hold_ready;
+  held_group_t                                        held;
+  logic                                               held_valid;
+  logic                                               held_ready;
+
+  perm_t                                              perm;
+  logic                                               perm_valid;
+  logic                                               perm_ready;
 
   // ===========================================================================
   // Control, lane store and staging
@@ -116,6 +125,7 @@ module opw_bsort
       .group_lines_o    (group_lines),
       .stage_valid_o    (stage_valid),
       .stage_high_o     (stage_high),
+      .stage_pair_o     (stage_pair),
       .stage_row_o      (stage_row),
       .stage_first_row_o(stage_first_row),
       .stage_issue_i    (stage_issue),
@@ -145,6 +155,7 @@ module opw_bsort
       .long_i              (long_keys),
       .stage_valid_i       (stage_valid),
       .stage_high_i        (stage_high),
+      .stage_pair_i        (stage_pair),
       .stage_row_i         (stage_row),
       .stage_first_row_i   (stage_first_row),
       .stage_issue_o       (stage_issue),
@@ -156,8 +167,8 @@ module opw_bsort
       .net_data_i          (net_out_data),
       .merged_o            (merged),
       .merged_long_o       (merged_long),
+      .merged_again_o      (merged_again),
       .sort_first_row_o    (sort_first_row),
-      .refine_busy_i       (refine_busy),
       .refine_issue_valid_i(refine_issue_valid),
       .refine_issue_high_i (refine_issue_high),
       .refine_issue_data_i (refine_issue_data),
@@ -175,7 +186,7 @@ module opw_bsort
 
   opw_bsort_net_lo #(
       .T  (entry_t),
-      .Tag(pass_e)
+      .Tag(net_tag_t)
   ) u_net_lo (
       .clk_i       (clk_i),
       .rst_sync_ni (rst_sync_ni),
@@ -190,7 +201,7 @@ module opw_bsort
 
   opw_bsort_net_hi #(
       .T  (entry_t),
-      .Tag(pass_e)
+      .Tag(net_tag_t)
   ) u_net_hi (
       .clk_i       (clk_i),
       .rst_sync_ni (rst_sync_ni),
@@ -216,17 +227,36 @@ module opw_bsort
       .first_row_i       (sort_first_row),
       .result_i          (merged),
       .result_valid_i    (merged_long),
-      .busy_o            (refine_busy),
+      .again_valid_i     (merged_again),
       .writer_read_i     (writer_read),
       .store_read_o      (refine_read),
       .store_row_o       (refine_row),
       .store_data_i      (store_data),
+      .store_busy_o      (refine_store_busy),
+      .hold_o            (hold),
+      .hold_valid_o      (hold_valid),
+      .hold_ready_i      (hold_ready),
+      .held_i            (held),
+      .held_valid_i      (held_valid),
+      .held_ready_o      (held_ready),
       .issue_valid_o     (refine_issue_valid),
       .issue_high_o      (refine_issue_high),
       .issue_data_o      (refine_issue_data),
       .issue_ready_i     (refine_issue_ready),
       .perm_o            (refine_perm),
       .perm_valid_o      (refine_perm_valid)
+  );
+
+  opw_bsort_held u_held (
+      .clk_i       (clk_i),
+      .rst_sync_ni (rst_sync_ni),
+      .flush_next_i(clear),
+      .in_i        (hold),
+      .in_valid_i  (hold_valid),
+      .in_ready_o  (hold_ready),
+      .out_o       (held),
+      .out_valid_o (held_valid),
+      .out_ready_i (held_ready)
   );
 
   // ===========================================================================
@@ -251,6 +281,7 @@ module opw_bsort
       .store_read_o      (writer_read),
       .store_row_o       (writer_row),
       .store_data_i      (store_data),
+      .store_busy_i      (refine_store_busy),
       .rows_free_valid_o (rows_free_valid),
       .rows_free_o       (rows_free),
       .spm_req_o         (spm_req_o),

@@ -39,6 +39,13 @@ package opw_bsort_pkg;
     PassOdd  = 2'd3   // odd ranks of both sorted halves
   } pass_e;
 
+  // Passes of the tie-break rounds travel with their own flag, so that their
+  // result goes back to the rounds and not to the queue of new groups
+  typedef struct packed {
+    logic  again;
+    pass_e pass;
+  } net_tag_t;
+
   typedef struct packed {
     logic [5:0]               records;    // 0 to 32, 0 only for the pass end marker
     logic                     run_last;
@@ -48,6 +55,14 @@ package opw_bsort_pkg;
   } group_t;
 
   typedef logic [GroupRecords-1:0][PosWidth-1:0] perm_t;
+
+  // A group that arrives while the tie-break rounds are busy keeps its order
+  // and its padding only. Its first key words are read again from the store.
+  typedef struct packed {
+    perm_t                    perm;
+    logic [GroupRecords-1:0]  pad;
+    logic [StoreRowWidth-1:0] first_row;
+  } held_group_t;
 
   function automatic logic [63:0] byte_swap(logic [63:0] value);
     logic [63:0] swapped;
