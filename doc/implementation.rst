@@ -2070,6 +2070,78 @@ write and grant in its cycle.
   last grant and selects the line, data and flush of the granted bank as a
   one-hot mask.
 
+5.12 Reset and flush distribution
+---------------------------------
+
+The full-size run of section 4.1.1 failed on two nets that leave one module
+and reach thousands of flops in others: the reset of ``opw_rst_sync`` and the
+flush of the ``opw_merge`` wrapper. Before placement such a net is driven by
+one small cell across the module boundary. Both now end at a register inside
+each layout unit, so the high fanout stays inside one unit's own netlist,
+where ``make synth-unit`` already times it.
+
+Every layout unit, and every wrapper that holds flops of its own, takes the
+synchronized reset on ``rst_sync_ni`` and passes it through ``opw_rst_pipe``.
+The pipeline has ``RstPipeStages`` flops (2, set in ``opw_pkg``) with an
+asynchronous clear, and its output is also gated by its input, so every unit
+is held in reset as soon as the block reset is asserted. The pipeline output
+keeps the name ``rst_ni`` inside the unit, so the flops of the unit and the
+library parts it instantiates are unchanged. A wrapper without flops passes
+``rst_sync_ni`` through, and the submodules of a layout unit take the unit's
+own ``rst_ni``. Every pipeline sees the same input and has the same depth, so
+the whole block leaves reset in one cycle. The top-level testbench binds a
+check to every ``opw_rst_pipe`` that compares its output with the release
+that the Opuwo-DBA Interface Specification, section 3.2, gives.
+
+A flush or kill that crosses a unit boundary arrives on a port with the
+suffix ``_next_i`` and is registered once at the unit input, under its old
+name, so the unit applies it one cycle after its source. The table below
+lists the signals that are distributed this way.
+
+==============================  ==========================================  =========================================
+Signal                          Source                                      Registered in
+==============================  ==========================================  =========================================
+``job_kill`` (job mask)         ``opw_sched_table``                         Every unit that reads it, the wrappers
+                                                                            ``opw_merge`` and ``opw_hjoin``, and
+                                                                            each write stream, which indexes it by
+                                                                            its own job
+``dead_jobs`` (job mask)        ``opw_rd`` (errored jobs or killed jobs)    ``opw_rd_client``, ``opw_rd_chain``
+Merge flush                     ``opw_merge`` (command or kill)             Every merge layout unit
+Run generator flush, clear      ``opw_bsort_in`` (kill, drain or start)     The other run generator units
+and start
+==============================  ==========================================  =========================================
+
+The flushes and kills that a layout unit derives for its neighbours inside
+the filter, the normalizer, the partitioner, the hash join and the scan of
+``opw_rd`` are not registered yet, and reach the neighbours in the cycle in
+which they are formed. Each is formed from the registered job mask inside
+its own unit, so its fanout starts at a unit boundary but is not cut there.
+Registering the normalizer flush in ``opw_norm_key`` and ``opw_norm_pack``
+was tried and failed the ``rec_only_when_active`` assertion of
+``opw_norm_tile`` in test_queue_abort_with_barrier_waiting and
+test_join_abort_at_chain_write, because the tile ends its pass in the cycle
+of the kill while the packer still offers a record in the next cycle. The
+filter flush was taken back with it before it had been run at the top level.
+
+The merge wrapper keeps its own flops in step with its units. It sends the
+units the flush of a new command or of a kill taken from the unregistered
+job mask, applies its own copy of that flush a cycle later, and passes a
+load state between the command and the first cycle of the pass, so that no
+set, leaf or fetch run reaches a unit in the cycle in which the unit applies
+the flush of the command.
+
+A kill carries the index of the job it ends, because the job mask is
+registered whole and each unit selects the bit of the job it works on. A unit
+therefore never applies the kill of one job to the next job that it takes. In
+addition ``opw_sched_table`` keeps a killed job in its running or pass-done
+phase until its kill has been on ``job_kill_o`` for a cycle, so the engines
+of that job are given to another job only after the kill has passed their
+input register. The scheduler unit testbench checks every hand-over of an
+engine from a killed job (``test_abort_engines_next_job`` and a monitor on
+every engine command), and ``opw_sched`` asserts that no completion record is
+requested while the kill of its job is still in the input register of
+``opw_wr``.
+
 With the reset pipeline and the registered inputs, ``make synth-unit``
 gives 1,613 cells and +436.0 ps for ``opw_merge_out`` (1,606 cells and
 +437.2 ps before) and 24,393 cells and +574.1 ps for ``opw_sched_table``
