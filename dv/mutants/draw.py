@@ -109,7 +109,8 @@ def main():
 
     existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
     taken = {(r.split("\t")[2], r.split("\t")[3]) for r in existing}
-    next_id = len(existing) + 1
+    # Ids of removed rows are never reused, so count on from the highest id
+    next_id = max((int(r.split("\t")[0][1:]) for r in existing), default=0) + 1
 
     pool = shuffled(candidates(args.units), args.seed)
     picked = {"control": [], "data": []}
