@@ -658,7 +658,7 @@ module opw_csr_tb;
     test_queue_words(50);
 
     if (errors == 0 && checks > 1000) begin
-      $display("PASS opw_csr_tb: %0d checks", checks);
+      $display("PASS opw_csr_tb: %0d checks in %0d cycles", checks, cycle);
     end else begin
       $display("FAIL opw_csr_tb: %0d errors in %0d checks", errors, checks);
     end
@@ -669,6 +669,17 @@ module opw_csr_tb;
     #5ms;
     $display("FAIL opw_csr_tb: time-out");
     $finish;
+  end
+
+  // A handshake that never completes would run on to the 5 ms time-out, far
+  // past the wall-clock limit of a mutant row, so a stuck access fails here.
+  localparam int WatchdogCycles = 100000;
+
+  always @(posedge clk) begin
+    if (cycle == WatchdogCycles) begin
+      $display("FAIL opw_csr_tb: watchdog after %0d cycles", cycle);
+      $finish;
+    end
   end
 
 endmodule
