@@ -455,6 +455,60 @@ class opw_cmdq_tests extends opw_cmdq_host;
     end_test();
   endtask
 
+  // A disable that waits for its queue's fetch holds back only that queue,
+  // so another queue fetches its INVALID slot again on time meanwhile
+  static task automatic test_backoff_beside_disable();
+    beat_t packet;
+    logic [31:0] value;
+    bit error;
+    int fetched_at[$];
+    int disabled_at;
+    begin_test("backoff_beside_disable");
+    backoff = 20;
+    read_latency_min = 150;
+    read_latency_max = 150;
+    setup_queue(0, 2);
+    setup_queue(1, 2);
+    packet = command_beat(1, 0, PktSort, 0);
+    write_body(1, 0, packet);
+    submit(0, 0, command_beat(0, 0, PktSort, 0));
+
+    fork
+      begin
+        ring(1, 1);
+        tick(100);
+        ring(0, 1);
+        tick(10);
+        qreg_write(0, 6, 2);
+        qreg_access(1, 0, 6, 0, value, error);
+        check(!error, "disable of the aborted queue refused");
+        disabled_at = cycle;
+      end
+      begin
+        while (fetched_at.size() < 2) begin
+          @(posedge clk);
+          if (fetch_req_valid && fetch_req_ready && fetch_req.addr == slot_addr(1, 0)) begin
+            fetched_at.push_back(cycle);
+          end
+        end
+      end
+    join
+    check(fetched_at[1] < disabled_at, "disable finished before the re-fetch");
+
+    // The response returns 150 cycles after the fetch, plus one for the handshake
+    $display("  INVALID slot fetched again after %0d cycles beside a held disable",
+             fetched_at[1] - fetched_at[0]);
+    check(fetched_at[1] - fetched_at[0] <= 151 + 20 + 16, $sformatf(
+          "re-fetch %0d cycles after the first fetch", fetched_at[1] - fetched_at[0]));
+
+    write_header(1, 0, packet);
+    wait_launches(1);
+    wait_idle();
+    check(launched.size() == 1, "aborted queue launched");
+    check_launch(0, 1, 0, packet);
+    end_test();
+  endtask
+
   static task automatic test_register_rules();
     begin_test("register_rules");
     sched_auto_retire = 1'b0;
@@ -914,6 +968,7 @@ class opw_cmdq_tests extends opw_cmdq_host;
       20: test_doorbell_log_latency();
       21: test_job_error_address();
       22: test_record_error_entries();
+      23: test_backoff_beside_disable();
       default: ;
     endcase
   endtask
