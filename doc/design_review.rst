@@ -86,11 +86,22 @@ R12   The scratchpad crossbar, ECC and            Critical  The bank slice and t
       beyond one layout run in 24 GB, and the
       256 KiB setting only shrinks bank depth.
 R13   A random gather holds every unreserved      Critical  Two fetch, two signal, one job-control and  test_rd_stalled_gather of the
-      read ID while a barrier signal read holds             one chain burst are kept for their IDs,     rd unit testbench
-      the one ID of opw_cmdq. A doorbell on an              fetches go first at the AR pick, and a
+      read ID while a barrier signal read holds             one chain burst are kept for their IDs,     rd unit testbench,
+      the one ID of opw_cmdq. A doorbell on an              fetches go first at the AR pick, and a      test_dispatch_under_gather
       idle queue then waits about 300 cycles                gather borrows at most 56 IDs, only from
       for an ID, against 16.                                bursts that no control ID uses
                                                             (section 16.2).
+R14   An abort ends job A at cycle t and job B    Critical  Every unit registers the job mask of a      test_abort_engine_reuse,
+      starts on A's engines at t+1, when each               kill at its input and applies the bit of    test_abort_engines_next_job
+      engine applies A's kill from its input                its own job. The scheduler hands a killed   of the scheduler unit
+      register and clears B's first beat.                   job's engines to another job only after     testbench
+                                                            the kill has passed those registers
+                                                            (sections 14.2 and 15.1).
+R15   A SORT of 64-byte string keys with a        Major     A compare on a beat of one long value       rate_string64 of the filter
+      compare predicate on the key passes 0.5               takes the whole 64 bytes in one cycle.      unit testbench (0.87 rows a
+      rows a cycle at 8 bytes a cycle, below                IN and RANGE on long strings still          cycle against 0.9),
+      the port's one row a cycle.                           compare 8 bytes a cycle.                    test_filter_long_string_rate
+                                                                                                        (known issue)
 ====  ==========================================  ========  ==========================================  ==============================
 
 =====================

@@ -69,6 +69,7 @@ The features below run end to end in the top-level tests (`make test`).
 | Suspend on a full output region and RESUME, also three times in one merge pass of all-equal keys | test_sort_suspend_resume, test_sort_suspend_merge, test_sort_merge_resume_equal |
 | Descriptor checks, memory error responses                 | test_invalid_descriptor, test_memory_error |
 | Reset alone, in mid-traffic and with an access in the first cycle after it | test_reset_idle, test_reset_mid_traffic, test_access_first_cycle_after_reset |
+| Reset taken by every layout unit through its own reset pipeline and released in one cycle in every unit, and a job on the engines of an aborted job in the cycles after the abort | test_reset_idle, test_reset_mid_traffic, test_access_first_cycle_after_reset (each with a bound release check), test_abort_engine_reuse |
 | Filter programs on SORT, PARTITION and both sides of an on-chip or partitioned JOIN, with the program checks and filters that reject every row | test_sort_filter, test_filter_all_none_tree, test_filter_malformed, test_partition_filter, test_join_filter, test_join_filter_partitioned, test_join_filter_rejects_all |
 | Every filter operator on integers of every width, dates, binary32, binary64 and strings of 8 to 64 bytes, nullable columns, in-lists of 1, 2, 15 and 16 constants, rows rejected at the edges of a beat, and eight predicates under several tree shapes on every command | test_filter_unsigned_ops, test_filter_signed_ops, test_filter_float_string_ops, test_filter_in_lists, test_filter_beat_edges, test_filter_trees, test_filter_commands |
 | PARTITION in radix and hash mode with p from 0 to 10, the region check with RESUME, write errors, empty and single-row inputs at p = 10, NaN, -0.0, +0.0 and nulls under every ordering | test_partition_modes, test_partition_bits, test_partition_region_small, test_partition_one_bucket, test_partition_empty, test_partition_write_error, test_partition_p10_empty_single, test_partition_float_special_orders |
@@ -84,6 +85,8 @@ The features below run end to end in the top-level tests (`make test`).
 | RESUME of a SORT many times, after an abort of another queue, and with a corrupted continuation. A merge pass resumes every run at the position saved in the continuation, and saved positions past the end of a run are refused | test_sort_resume_chain, test_sort_resume_after_abort, test_resume_bad_continuation, test_sort_resume_leaf_traffic, test_resume_leaf_past_end |
 | RESUME of a JOIN five times, of a partitioned JOIN in its second and last partition without reading its tables again, after an abort of another queue, and with corrupted partition fields in the continuation | test_join_resume_chain, test_join_resume_partitions, test_join_resume_after_abort, test_join_resume_bad_continuation |
 | SORT, JOIN and PARTITION of 64-byte string keys that share prefixes of 8, 9, 32 and 63 bytes or are all equal, also with a merge pass suspended four times while another queue is aborted | test_sort_long_prefix, test_sort_long_equal, test_sort_long_merge_resume, test_join_long_prefix, test_partition_long_prefix, test_random_mix_7 |
+| SORT of 64-byte keys whose groups of 16 mix tied and distinct 8-byte prefixes over three runs, in both directions, and JOIN of long keys confirmed after a match of their 64-bit hash fingerprint, with build keys of equal hash | test_sort_long_mixed_prefix, test_join_long_fingerprint_twins |
+| All 64 queues and 16 jobs in flight at once, with barriers of one to five signals and every fence scope, and a doorbell served within 16 cycles while a random gather holds its read IDs | test_all_queues_in_flight, test_dispatch_under_gather |
 | Random mix of SORT, PARTITION, JOIN, barriers, RESUME, errors and aborts over many queues | test_random_mix_1 to test_random_mix_7, test_random_mix_suspend_abort |
 | Performance counters, interrupt and error-log addresses of job errors, a job error followed by an error on its completion record write, and the address of a failing filter program burst | test_counters_irq, test_errlog_addresses, test_errlog_job_and_record, test_errlog_program_burst |
 | SECDED correction and uncorrectable errors in the scratchpad | test_ecc_corrected, test_ecc_uncorrectable |
@@ -148,11 +151,11 @@ in doc/implementation.rst.
 
 Continuous integration runs the command below from the repository root. Lint,
 the tests and elaboration are independent, so they run side by side, and each
-prints its output when it ends. The mutant rows follow on their own, because
-with their testbench builds beside the top-level build and elaboration the
-machine ran out of memory.
+prints its output when it ends. The proofs and the mutant rows follow on their
+own, because with the mutant testbench builds beside the top-level build and
+elaboration the machine ran out of memory.
 
-    make -j3 -O lint test elab && make mutants
+    make -j3 -O lint test elab && make formal && make mutants
 
 `make test` builds the top-level Verilator model once, generates the test tables
 with NumPy, and runs every test of dv/tests/tests.list and every unit testbench
@@ -172,6 +175,9 @@ The other test targets are listed below.
 | Command                                   | Runs                                                   |
 |-------------------------------------------|--------------------------------------------------------|
 | `make -f dv/test.mk perf`                 | Performance runs and long tests of dv/tests/perf.list  |
+| `make formal`                             | SymbiYosys proofs of dv/formal and the same properties as SVA under Verilator |
+| `make coverage`                           | Functional coverage of dv/tests/tests.list (`JOBS=`, `LIST=`), outside CI |
+| `make layout-table`                       | The results of every finished layout run as one table  |
 | `make -f dv/test.mk sim`                  | Builds the simulator only (build/verif/obj)            |
 | `build/verif/obj/Vopw_tb_top +test=NAME`  | One test; `+seed=`, `+stall=`, `+rd_latency=`, `+timeout=` and `+trace_axi` change the run, `+progress=N` prints the AXI traffic every N cycles, and `+idle=N` fails a run whose AXI port is quiet for N cycles |
 
