@@ -46,8 +46,8 @@ module fv_wr_port
 
   // Deep enough for every accepted burst and every write on the port
   localparam int unsigned QueueDepth = 3;
-  localparam int unsigned SlaveDepth = Outstanding + 2;
-  localparam int unsigned CountWidth = 4;
+  localparam int unsigned SlaveDepth = Outstanding;
+  localparam int unsigned CountWidth = 3;
 
   axi_ax_t                    aw;
   logic                       aw_valid;
@@ -235,8 +235,8 @@ module fv_wr_port
   // Reference count of unanswered burst writes a job
   // ===========================================================================
 
-  logic [MaxJobs-1:0][CountWidth-1:0] pending_q;
-  logic                               burst_b;
+  logic [Cfg.NumJobs-1:0][CountWidth-1:0] pending_q;
+  logic                                   burst_b;
 
   assign burst_b = b_take && slave_id_q[0] == IdBurst;
 
@@ -244,7 +244,7 @@ module fv_wr_port
     if (!rst_ni) begin
       pending_q <= '0;
     end else begin
-      for (int j = 0; j < MaxJobs; j++) begin
+      for (int j = 0; j < Cfg.NumJobs; j++) begin
         pending_q[j] <= pending_q[j]
             + CountWidth'(burst_accept_i && burst_accept_job_i == job_id_t'(j))
             - CountWidth'(burst_b && slave_job_q[0] == job_id_t'(j));
