@@ -57,7 +57,7 @@ module fv_cmdq
       .Cfg(Cfg)
   ) u_dut (
       .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
+      .rst_sync_ni        (rst_ni),
       .enable_i           (enable_i),
       .backoff_i          (backoff_i),
       .poll_interval_i    (poll_interval_i),

@@ -73,7 +73,7 @@ module fv_wr_port
       .Cfg(Cfg)
   ) u_dut (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_sync_ni         (rst_ni),
       .aw_o                (aw),
       .aw_valid_o          (aw_valid),
       .aw_ready_i          (aw_ready_i),
@@ -131,7 +131,7 @@ module fv_wr_port
       .err_o               (),
       .err_valid_o         (),
       .err_ready_i         (err_ready_i),
-      .job_kill_i          (job_kill_i),
+      .job_kill_next_i     (job_kill_i),
       .beat_o              ()
   );
 
