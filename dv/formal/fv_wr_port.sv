@@ -24,6 +24,16 @@ module fv_wr_port
     input job_mask_t       job_kill_i
 );
 
+  // The port leaves reset through its own pipeline, so the model follows the
+  // same release
+  logic rst_unit_n;
+
+  opw_rst_pipe u_rst_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_unit_n)
+  );
+
   localparam opw_cfg_t Cfg = '{
       NumQueues: 2,
       NumJobs: 2,
@@ -149,8 +159,8 @@ module fv_wr_port
     burst_head.job = client_q[0];
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       client_count_q <= '0;
     end else begin
       client_count_q <= client_count_q + CountWidth'(burst_accept_i) - CountWidth'(burst_pop);
@@ -179,8 +189,8 @@ module fv_wr_port
   assign b_take  = b_valid_i && b_ready;
   assign aw_job  = (aw.id == IdCmpl) ? record_q[0] : burst_job_q[0];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       slave_count_q <= '0;
     end else begin
       slave_count_q <= slave_count_q + CountWidth'(aw_take) - CountWidth'(b_take);
@@ -212,8 +222,8 @@ module fv_wr_port
   assign record_aw = aw_take && aw.id == IdCmpl;
   assign record_in = cmpl_req_valid_i && cmpl_req_ready;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       burst_count_q  <= '0;
       record_count_q <= '0;
     end else begin
@@ -240,8 +250,8 @@ module fv_wr_port
 
   assign burst_b = b_take && slave_id_q[0] == IdBurst;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_unit_n) begin
+    if (!rst_unit_n) begin
       pending_q <= '0;
     end else begin
       for (int j = 0; j < Cfg.NumJobs; j++) begin
@@ -276,7 +286,7 @@ module fv_wr_port
   end
 
   always_comb begin
-    if (rst_ni && !first_q) begin
+    if (rst_unit_n && !first_q) begin
       assume (!burst_accept_i || 32'(client_count_q) < QueueDepth - 1);
       assume (!b_valid_i || slave_count_q != '0);
       assume (burst_head_i.beats != '0 && burst_head_i.beats <= 5'd16);
@@ -290,17 +300,17 @@ module fv_wr_port
   end
 
   always_comb begin
-    if (rst_ni && !first_q) begin
+    if (rst_unit_n && !first_q) begin
       record_fenced : assert (!(aw_valid && aw.id == IdCmpl) || pending_q[record_q[0]] == '0);
       record_known : assert (!(aw_valid && aw.id == IdCmpl) || record_held);
     end
   end
 `else
   record_fenced :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_unit_n)
       !(aw_valid && aw.id == IdCmpl) || pending_q[record_q[0]] == '0);
   record_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_unit_n)
       !(aw_valid && aw.id == IdCmpl) || record_held);
 `endif
 
