@@ -121,7 +121,7 @@ of the targets says so.
 | Filter, 16-byte records, one to eight predicates on one column | 4 rows a cycle | 3.91 rows a cycle for each count | `make -C dv/unit/filt test` |
 | Filter, two predicates on the key and another column, and eight predicates on the key and seven 1-byte columns | 4 rows a cycle | 3.88 and 3.86 rows a cycle | `make -C dv/unit/filt test` |
 | Filter, compare on a 64-byte string column beside an 8-byte key | 0.9 rows a cycle | 0.87 rows a cycle (0.49 before), where the test's own scan allows 0.889 | `make -C dv/unit/filt test` (rate_string64) |
-| The same at the top level, LT on a 64-byte string key | 0.9 rows a cycle | 0.170 rows a cycle, before the filter change | `make test` (test_filter_long_string_rate) |
+| The same at the top level, LT on a 64-byte string key | 0.9 rows a cycle | 0.788 rows a cycle (0.170 before the filter change) | `make test` (test_filter_long_string_rate) |
 | Partitioner, 16-byte records, histogram and scatter passes, p = 1 to 10 | 3.6 records a cycle for the scatter | histogram 4.00, scatter 3.67 to 4.00 (3.85 at p = 10, 3.73 at p = 6, 4.00 at p = 1, skewed keys 3.69 at p = 10) | `make -C dv/unit/part test` |
 | Partition scatter of 1 Mi 16-byte records, hash mode, p = 1 and p = 10 | 3.6 records a cycle | 3.71 and 3.35 records a cycle (282,731 and 312,839 cycles), on the tree of the scatter change | `make -f dv/test.mk perf` (perf_partition_p1, perf_partition_p10) |
 | Scan of one dense 8-byte column, and of two 1-byte columns | 1 beat a cycle   | 0.92 and 0.91 beats a cycle | `make -C dv/unit/rd`                   |
@@ -217,7 +217,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | Join probe at 2.38 probes a cycle in the 8,192-probe run of the hash-join unit testbench against 2.5 (the top level gives 2.87 with perf_join_probe), and 0.04 probes a cycle for 9-byte nullable keys with about eight duplicates for each probe (rate_long_9_nullable, 103,955 cycles) | One walker takes one chain walk at a time, about 10.6 cycles each, and it is busy for 2,453 of the 3,436 cycles of the uniform run. Groups wait for 1,098 cycles at the limit of 48 probes behind a walk that has not ended (Opuwo-DBA Implementation, section 5.10.2). The keys of rate_long_9_nullable take 256 values, so every probe meets its duplicates and checks them one full-key compare at a time |
 | Chain matches leave at up to three pairs a beat, and right outer joins and long keys at one | Pairs of different chain lines are not packed into one beat |
 | perf_partition_p10 scatters 3.35 records a cycle against 3.6 (perf_partition_p1 gives 3.71) | At p = 10 the scheduler's staging area gives each partition one 1 KiB burst, so the ring has no second burst and a partition's next line likely waits for the read of its flush behind up to 31 others. The unit case with one burst a partition gives 3.37. The cause has not been counted at the top level |
-| A compare on a 64-byte string column reaches 0.87 rows a cycle in rate_string64 against 0.9, and test_filter_long_string_rate measured 0.170 rows a cycle at the top level before the filter change and has not been measured after it. IN and RANGE predicates on strings over 8 bytes, and beats that hold several long values, still compare 8 bytes a cycle | Each 64-row tile of rate_string64 carries 72 beats, so the test allows at most 0.889. Only a compare on a beat of one long value takes the whole value in one cycle, because RANGE would need a slot select for each lane to reach its second constant |
+| A compare on a 64-byte string column reaches 0.87 rows a cycle in rate_string64 against 0.9, and test_filter_long_string_rate reaches 0.788 rows a cycle at the top level (0.170 before the filter change). IN and RANGE predicates on strings over 8 bytes, and beats that hold several long values, still compare 8 bytes a cycle | Each 64-row tile of rate_string64 carries 72 beats, so the test allows at most 0.889. Only a compare on a beat of one long value takes the whole value in one cycle, because RANGE would need a slot select for each lane to reach its second constant |
 | Run generation of the 1 Mi-record sort reaches 3.38 records a cycle against 3.4 (perf_sort_1m, 310,443 cycles), and sorted input 3.39 (perf_merge_skewed, 309,119 cycles) | The stage monitor of the testbench (`+stage_counts`) shows that every stall of the group writer is a lost input cycle: 38,884 writer stalls against 38,853 refused input cycles in perf_merge_skewed. The writer waits 31,333 cycles for merge0 to free an area half, while merge0 waits 32,542 cycles for the token of the next half, so the two halves form a loop of about 295 cycles a half against 256. Bank refusals of the writer come second with 7,551 cycles, and the root of merge0 is busy 257 cycles a half (Opuwo-DBA Implementation, section 5.6.2). A change that frees each group's area as soon as its leaf is fetched, or bank-disjoint halves, was not built. An earlier trial with a third group area also gave 3.38 |
 | Merge of four key values at 0.81 records a cycle in the merge unit testbench | Few-key input changes leaf often |
 | Run generation of 64-byte keys that tie in their 8-byte prefix in every group reaches 0.44 records a cycle, 49.1 % of the write port against 75 % (perf_sort_long_keys, whose keys share their first 32 bytes), and all-equal 64-byte keys 0.39 in the bsort unit testbench | Groups whose prefixes are all distinct now pass the network at full rate, but the tie-break rounds share the one read port of the lane store with the group writer and take one group at a time (Opuwo-DBA Implementation, section 5.6.1). Random 64-byte keys lost about 2 % because the low half of a long group waits for its high half |
@@ -237,5 +237,6 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | The layout units take the block reset on a port named rst_sync_ni and drive a local rst_ni from their reset pipeline, against the house rule that the reset port is rst_ni | It kept the change to the port and one instance in every unit (Opuwo-DBA Implementation, section 5.12) |
 | A chain walk of a long key holds up emission for about 18 cycles, so the long-key probe reaches 0.65 probes a cycle against the 0.8 that full input beats allow | The walk waits for one full-key compare result at a time |
 | Mutant M34 of opw_hjoin is waived as equivalent on an argument, not proved, and M31 and M35 are killed only by testbench checks of internal flags during reset | A dsec proof of M34 needs opw_hjoin_probe, and the RAM cut of dv/mutants/prove leaves read data of its walk row buffer undriven there, so the proof could not be run. The faults of M31 and M35 cannot be seen at the ports of their units, and their proofs were not decided (dv/mutants/README.rst, section 4) |
+| Mutant rows M56 (opw_sched_rdmux) and M58 (opw_bsort_in) survive their unit testbenches and are listed as known survivors | Both set a flag high out of reset. dsec shows each fault visible at the ports of its module, and no directed check of the first cycles after reset has been written (dv/mutants/survivors.tsv) |
 | `.ci/run` took 64 minutes on 2 cores, over the aim of 60 minutes | Measured on a clean clone pinned to 2 cores (`taskset -c 0,1`, so `BUILD_JOBS=2` and `JOBS=2`) while other simulations and a synthesis run shared those cores. The run took 3,829 s of wall time and 5,796 s of CPU time, so it needs at least 48 minutes on 2 idle cores. `make -j3 -O lint test elab` took 3,159 s, in which the top-level build took about 11 minutes, the 102 top-level tests 26.5 minutes and the unit testbenches 13.5 minutes, and `make mutants` took 669 s for its 41 rows (25 s to 48 s for each merge row). The top-level tests take most of the time. On the tree with 114 top-level tests, `.ci/run` on a clean clone took 17 minutes on 8 cores with the machine otherwise idle: 825 s for `make -j3 -O lint test elab` and 201 s for `make mutants`, with 5,725 s of user and 276 s of system time in all, so 2 idle cores would need at least 50 minutes |
 | `make formal` proves the FIFO, the round-robin arbiter, SECDED, the ownership check of opw_cmdq (one and two queues) and the release fence of opw_wr_port (burst client and completion source, with the stream and control clients tied idle). The merge refill credit and the order of the read reorder buffer have no proof. `make coverage` (functional coverage) is built into the testbench but has never completed a run, so no bin figure exists, and there is no code coverage target | The refill credit proof on opw_merge_refill_issue was undecided after 300 s at the fixed 32 leaves, and the reorder proof was not written. The coverage build did not finish on a machine loaded with other builds |
