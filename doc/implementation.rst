@@ -518,7 +518,19 @@ figures include reset removal.
 Unit              Cells     WC setup     WC hold      BC setup     BC hold      DRC
 ================  ========  ===========  ===========  ===========  ===========  =====
 opw_lib_layout    2,240     +581.7 ps    +30.0 ps     +848.6 ps    +20.7 ps     0
+opw_cmdq_fetch    26,380    +296.9 ps    +15.8 ps     +713.8 ps    +15.1 ps     0
 ================  ========  ===========  ===========  ===========  ===========  =====
+
+``opw_cmdq_fetch``, the largest layout unit of ``opw_cmdq``, was taken through
+every stage with ``make pnr UNIT=opw_cmdq_fetch`` on the tree before the reset
+pipelines were added (commit 5ee6aff). Its core is used to 40.9 percent
+(9,042.9 um2). The detailed router of the first run was ended by the kernel's
+out-of-memory killer at 70 percent of its first iteration, when simulator
+builds filled the machine, and the same command finished the run from the
+saved global route. ``make layout-table`` reads ``final_summary.txt`` of every
+unit that has been laid out and prints the rows of this table. The other
+units of section 4.1.2 have not been laid out, apart from the bank slice
+below.
 
 The first seven runs of ``make pnr UNIT=opw_spm_bank`` took the earlier bank
 slice, which held the bank arbiter and had a request port for every engine

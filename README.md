@@ -130,6 +130,7 @@ of the targets says so.
 | Doorbell handshake to fetch ARVALID while a random gather holds 16 to 20 bulk reads and barriers poll signals | 16 cycles or less | 9 cycles, before the gather change | `make test` (test_dispatch_under_gather) |
 | Row-ID gather SORT and narrow 8-column scan at the top level | port-limited | 0.050 and 1.745 rows a cycle | `make -f dv/test.mk perf` (perf_scan_rates) |
 | Chain line writes, 1,000 lines at consecutive addresses, 300 cycles of write-response latency | none stated | 0.595 lines a cycle (63 bursts) | `make -C dv/unit/wr run` (test_wr_chain_bursts) |
+| Layout of opw_cmdq_fetch (26,380 cells) at the layout configuration, on the tree before the reset pipelines | routed, no DRC violation, no negative slack | routed, 0 router DRC violations, WC setup +296.9 ps and hold +15.8 ps, BC setup +713.8 ps and hold +15.1 ps | `make pnr UNIT=opw_cmdq_fetch`, `make layout-table` |
 | Partitioned JOIN of 100,000 equal 8-byte build keys, 21,043 memory chain lines | none stated | ends after about 315,000 cycles (3 ms at the testbench's 10 ns clock, against about 600,000 with single-line chain writes) | `make -f dv/test.mk perf` (test_join_dup_key_chain_area) |
 | Memory chain walk of one key, six probes of 996 memory lines, 300 cycles of latency | none stated | 0.703 lines a cycle | `make -C dv/unit/hjoin test` (memory_chain_rate) |
 | Queue protocol model                                | no error         | no error, 2,402,267 states | `make model`                                   |
