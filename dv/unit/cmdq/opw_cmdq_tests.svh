@@ -686,7 +686,8 @@ class opw_cmdq_tests extends opw_cmdq_host;
     tick(2);
     launched.delete();
     rst_n <= 1'b1;
-    // request in the first cycle after the reset ends
+    // request in the first cycle after the reset pipelines release
+    tick(opw_pkg::RstPipeStages);
     qreg_access(0, 0, 8, 0, value, error);
     check(value == 0 && !error, "WR_INDEX after reset");
     expect_status(0, 0, StatusOk);

@@ -52,6 +52,11 @@ module tb_opw_rd;
   logic               err_valid;
   logic               err_ready;
   job_mask_t          job_kill;
+  job_mask_t          job_kill_q;
+
+  // The block registers a kill at its input, so a beat may still leave in the
+  // cycle in which the kill is first seen
+  always @(posedge clk) job_kill_q <= job_kill;
   job_mask_t          job_busy;
   logic               beat;
 
@@ -383,7 +388,7 @@ module tb_opw_rd;
           bulk_req_valid[k] <= 1'b1;
         end
         if (bulk_rsp_valid[k] && bulk_rsp_ready[k]) begin
-          if (job_kill[bulk_rsp[k].job]) fail($sformatf("bulk %0d: data of a killed job", k));
+          if (job_kill_q[bulk_rsp[k].job]) fail($sformatf("bulk %0d: data of a killed job", k));
           if (bulk_exp[k].size() == 0) begin
             fail($sformatf("bulk %0d: response without request", k));
           end else if (bulk_drop_check) begin
@@ -539,7 +544,7 @@ module tb_opw_rd;
       col_ready <= 1'b0;
     end else begin
       if (col_valid && col_ready && !scan_check) begin
-        if (job_kill[col.job]) fail("column beat of a killed job");
+        if (job_kill_q[col.job]) fail("column beat of a killed job");
       end else if (col_valid && col_ready) begin
         scan_beats_seen++;
         if (scan_exp.size() == 0) begin

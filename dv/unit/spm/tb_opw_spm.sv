@@ -120,8 +120,10 @@ module tb_opw_spm;
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int p = 0; p < Ports; p++) expected[p].delete();
-      if (req_ready != '0) fail("ready asserted in reset");
-      if (rsp_valid != '0 || err_valid || corrected) fail("output valid in reset");
+      // A reset pipeline that starts low gives its unit no reset edge, so the
+      // flops of the unit take their reset value at the first clock edge
+      if (cycle != 0 && req_ready != '0) fail("ready asserted in reset");
+      if (cycle != 0 && (rsp_valid != '0 || err_valid || corrected)) fail("output valid in reset");
     end else if (check_enable) begin
       // Accepted requests, applied in bank grant order
       for (int p = 0; p < Ports; p++) begin
@@ -275,6 +277,8 @@ module tb_opw_spm;
     idle(cycles);
     @(negedge clk);
     rst_n = 1'b1;
+    // The units leave reset through their reset pipelines
+    repeat (opw_pkg::RstPipeStages) @(negedge clk);
   endtask
 
   // ===========================================================================
@@ -466,8 +470,10 @@ module tb_opw_spm;
       idle(500 + $urandom_range(500));
       // Lines written just errors_at_start the reset may or may not have landed
       #($urandom_range(9));
-      reset_block(3 + $urandom_range(5));
+      // The drivers stop before the reset, so that none of them issues while
+      // the units are still held by their reset pipelines
       traffic = 1'b0;
+      reset_block(3 + $urandom_range(5));
       image.delete();
       fault.delete();
 
@@ -521,6 +527,7 @@ module tb_opw_spm;
     idle(3);
     @(negedge clk);
     rst_n = 1'b1;
+    repeat (opw_pkg::RstPipeStages) @(negedge clk);
     idle(2);
 
     test_spm_stream_rate();

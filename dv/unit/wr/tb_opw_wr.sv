@@ -815,6 +815,8 @@ module tb_opw_wr;
     err_seen.delete();
     @(negedge clk);
     rst_n = 1'b1;
+    // The units leave reset through their reset pipelines
+    repeat (opw_pkg::RstPipeStages) @(negedge clk);
   endtask
 
   task automatic run_passes(int count, int max_records);

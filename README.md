@@ -236,6 +236,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | The opw_cmdq pipeline model took 1,339 s, over the 5-minute limit of `make model` | The context read stage added for the RAM-based queue contexts grew the model by 16 percent. The run was made on a loaded machine and was not repeated after the split of opw_cmdq |
 | opw_spm_return takes the responses of every bank (8,821 pins), and opw_spm_request has 3,367 pins. Neither has been through layout | The response side was not split like the request side |
 | The layout units take the block reset on a port named rst_sync_ni and drive a local rst_ni from their reset pipeline, against the house rule that the reset port is rst_ni | It kept the change to the port and one instance in every unit (Opuwo-DBA Implementation, section 5.12) |
+| The unit testbenches of opw_rd, opw_wr, opw_cmdq and opw_spm were adapted to the reset pipelines and the registered kill: their first access waits for the pipelines to release, a kill stops a job's data one cycle after it is first seen, and the scratchpad testbench does not check its outputs at the first clock edge of a reset | A reset pipeline that starts low in simulation gives its unit no reset edge, so the flops of the unit take their reset value at the first clock edge rather than at time zero. The top-level tests were not changed |
 | A chain walk of a long key holds up emission for about 18 cycles, so the long-key probe reaches 0.65 probes a cycle against the 0.8 that full input beats allow | The walk waits for one full-key compare result at a time |
 | Mutant M34 of opw_hjoin is waived as equivalent on an argument, not proved, and M31 and M35 are killed only by testbench checks of internal flags during reset | A dsec proof of M34 needs opw_hjoin_probe, and the RAM cut of dv/mutants/prove leaves read data of its walk row buffer undriven there, so the proof could not be run. The faults of M31 and M35 cannot be seen at the ports of their units, and their proofs were not decided (dv/mutants/README.rst, section 4) |
 | Mutant rows M56 (opw_sched_rdmux) and M58 (opw_bsort_in) survive their unit testbenches and are listed as known survivors | Both set a flag high out of reset. dsec shows each fault visible at the ports of its module, and no directed check of the first cycles after reset has been written (dv/mutants/survivors.tsv) |
