@@ -127,7 +127,7 @@ of the targets says so.
 | Scan of one dense 8-byte column, and of two 1-byte columns | 1 beat a cycle   | 0.92 and 0.91 beats a cycle | `make -C dv/unit/rd`                   |
 | Row-ID gather, 8-byte column, random and increasing row IDs, 300 cycles of latency | 0.18 rows a cycle for random row IDs | 0.174 and 0.587 rows a cycle (0.063 before for random row IDs) | `make -C dv/unit/rd run` (perf_rd_gather_rate) |
 | Ordered gather of every row of one 8-byte column against the scan of that column, 32,768 rows | within 10 % of the scan | 0.708 against 6.593 rows a cycle | `make -C dv/unit/rd run` (perf_rd_gather_rate) |
-| Doorbell handshake to fetch ARVALID while a random gather holds 16 to 20 bulk reads and barriers poll signals | 16 cycles or less | 9 cycles, before the gather change | `make test` (test_dispatch_under_gather) |
+| Doorbell handshake to fetch ARVALID while a random gather holds up to 56 bulk reads and barriers poll two signals | 16 cycles or less | 9 cycles over 8 doorbells | `make test` (test_dispatch_under_gather) |
 | Row-ID gather SORT and narrow 8-column scan at the top level | port-limited | 0.050 and 1.745 rows a cycle | `make -f dv/test.mk perf` (perf_scan_rates) |
 | Chain line writes, 1,000 lines at consecutive addresses, 300 cycles of write-response latency | none stated | 0.595 lines a cycle (63 bursts) | `make -C dv/unit/wr run` (test_wr_chain_bursts) |
 | Layout of opw_cmdq_fetch (26,380 cells) at the layout configuration, on the tree before the reset pipelines | routed, no DRC violation, no negative slack | routed, 0 router DRC violations, WC setup +296.9 ps and hold +15.8 ps, BC setup +713.8 ps and hold +15.1 ps | `make pnr UNIT=opw_cmdq_fetch`, `make layout-table` |
