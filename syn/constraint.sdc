@@ -19,12 +19,14 @@ set_clock_uncertainty -hold  10 [get_clocks core_clock]
 # Port delays
 # =============================================================================
 
-# Every unit port faces a flop in the neighbouring unit, which gets the other
-# 80 percent of the cycle
-set input_delay_max   [expr {0.20 * $clock_period}]
+# A path between two units is split at the port. The sender's output delay and
+# the receiver's input delay add up to the cycle, so the two halves together
+# fit in one cycle whatever logic sits on either side. For hold, the sender
+# keeps its outputs stable for as long as the receiver assumes.
+set input_delay_max   [expr {0.50 * $clock_period}]
 set input_delay_min   40
-set output_delay_max  [expr {0.20 * $clock_period}]
-set output_delay_min  0
+set output_delay_max  [expr {$clock_period - $input_delay_max}]
+set output_delay_min  [expr {-$input_delay_min}]
 
 set data_inputs  [all_inputs -no_clocks]
 set data_outputs [all_outputs]
