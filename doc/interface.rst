@@ -212,7 +212,9 @@ CONFIG reads 0x00101040 in the layout configuration. STATUS.BUSY is 1 while any
 job or barrier is in flight, any packet fetch is outstanding or any AXI4
 transaction is outstanding. Clearing CTRL.ENABLE stops new fetches and
 launches, but jobs and barriers in flight continue, and doorbells are still
-checked and recorded.
+checked and recorded. A fetch that the block issued before the write took
+effect can still be presented after its B response, and STATUS.BUSY reads 1
+until it has returned.
 
 The performance counters are 32 bits wide (PERF_CYCLES 64 bits) and wrap. A
 write of any value to any of them clears all seven. PERF_CYCLES_HI is not
@@ -264,7 +266,9 @@ Word   Name             Access  Content
 Jobs in flight counts the launched jobs and executing barrier packets of the
 queue, including RESUME jobs submitted through it. The error code is the status
 code (section 6.4) that put the queue into the error state, and is 0 in the
-other states.
+other states. HELD and the jobs in flight count of STATUS change when a packet
+retires, a few cycles after the B response of its completion record, so
+software reads STATUS until no job is in flight before it disables the queue.
 
 A write to a RWD word while the queue is active or in the error state returns
 SLVERR and changes nothing. Writes to CTRL have the outcomes below. A write with
@@ -377,11 +381,15 @@ The fetched header decides what happens to the slot:
   discarded and the same slot is fetched again FETCH_BACKOFF cycles after the
   read data returned. The fetch index does not advance.
 * A slot of type 1 to 6 is owned by the block. It is kept in the queue's packet
-  buffer until it launches, and the fetch index advances.
+  buffer, and the fetch index advances.
 * A slot of any other type holds a malformed packet (section 14).
 
 No field of a slot is used before the block has seen its header valid. A
 packet is fetched as valid and launched at most once.
+
+The packet buffer of each queue holds one packet. A command packet leaves it
+when it launches, and a barrier packet keeps it until the barrier completes,
+so the next packet of that queue is fetched only then.
 
 5.4 Header release and read-index write-back
 --------------------------------------------
@@ -402,11 +410,10 @@ header from the previous packet, and no packet is executed twice.
 
 A command packet launches when it takes a job-table entry, and a barrier packet
 when it starts to wait on its signals. Packets of one queue launch in
-packet-index order. A packet without the barrier bit launches when it is at the
-head of the queue's packet buffer and, for a command packet, a job-table entry
-is free. Packets of different queues launch
-in any order. At most 16 jobs are in flight in the whole block. Barrier packets
-do not take a job-table entry.
+packet-index order. A packet without the barrier bit launches when it is in the
+queue's packet buffer and, for a command packet, a job-table entry is free.
+Packets of different queues launch in any order. At most 16 jobs are in flight
+in the whole block. Barrier packets do not take a job-table entry.
 
 A packet with the barrier bit set launches only when its queue has no job or
 barrier in flight and the queue's HELD count is 0 or less. Jobs of one queue may
@@ -420,11 +427,11 @@ zero address is skipped. From its launch until it completes, the queue launches
 nothing after it. Each signal is a signed 64-bit value at a 64-byte aligned
 address, normally the signal field of a completion record.
 
-The block reads the signals of every waiting barrier with read ID 1, in
-round-robin order over the waiting barriers, once every SIGNAL_POLL cycles. It
-also reads them again when it writes a completion record to one of their
-addresses (section 15). After each complete set of reads the barrier is
-evaluated as follows:
+A barrier reads its signals with read ID 1 when it launches, and every
+SIGNAL_POLL cycles each waiting barrier is read once, in round-robin order over
+the waiting barriers. The block also reads the signals of a waiting barrier
+again when it writes a completion record to one of their addresses (section
+15). After each complete set of reads the barrier is evaluated as follows:
 
 * If any signal is negative, the barrier fails. Its completion record gets
   BARRIER_FAILED and its queue enters the error state.
@@ -486,7 +493,11 @@ descriptor_addr, output_base or continuation_addr ends the job with
 INVALID_DESCRIPTOR. A job writes only its scratch region, the first
 bytes_written bytes of its output region, its continuation record and its
 completion record. The continuation record is written only when the job
-suspends. For a RESUME packet, descriptor_addr names the descriptor of the
+suspends. The block reads only ring slots, the signals of barrier packets and,
+for each job, its descriptor, filter program, continuation record and row-ID
+list, the lines of each column and null bitmap from its first row read to its
+last (section 8.1), and its scratch region. Every read covers whole 64-byte
+lines. For a RESUME packet, descriptor_addr names the descriptor of the
 suspended job, output_base and output_size give the new output region, and
 continuation_addr names the continuation written by the suspended job.
 
@@ -586,9 +597,9 @@ Offset  Size  Field             Content
 A SORT that suspends in its last merge pass (section 10.1) writes pass_kind 1,
 leaf_count equal to the number of runs that pass merges, and one
 leaf_position for each of those runs. Run i of that pass holds the surviving
-rows with input positions from i L to (i + 1) L - 1, where L is the run length
-of the pass, and leaf_position[i] counts how many of its records are among the
-first emitted records of the sorted output. The positions therefore add up to
+rows i L to (i + 1) L - 1, counted in input order, where L is the run length of
+the pass. Each leaf_position[i] counts how many records of run i are among the
+first emitted records of the sorted output, so the positions add up to
 emitted. Positions at and above leaf_count are written as 0. Every other
 suspended pass writes leaf_count 0 and all positions 0.
 
@@ -767,6 +778,10 @@ When has_nulls is 1, bit (x mod 8) of the byte at null_bitmap + floor(x / 8)
 is 1 when the value of row index x is null. When has_nulls is 0 no value of the
 column is null and null_bitmap is not read.
 
+A column scan reads every 64-byte line from the value of its first row to that
+of its last. A column whose stride exceeds 64 bytes therefore costs about
+stride / 64 beats a row.
+
 The row ID of a record is r for a scan and the row-ID list entry for a gather.
 The input position of a record is r in both cases.
 
@@ -944,7 +959,8 @@ A SORT reads table 0, filters its rows and writes the records in ascending
 normalized-key order to the output region. Records with equal keys keep their
 input order, so the output is a stable permutation of the surviving rows.
 
-The sort runs in passes. Run generation sorts runs of up to R records, where
+The sort runs in passes. Run generation cuts the surviving rows, in input
+order, into runs of R records, the last possibly fewer, and sorts each run.
 R = 1024 B and B = min(32, floor(M / (4096 S))) with M the scratchpad size in
 bytes. With the 2 MiB scratchpad R is 32,768 for S = 16 and 6,144 for S = 80.
 A block built with a smaller scratchpad sorts shorter runs (R = 4,096 for
@@ -952,13 +968,15 @@ S = 16 with 256 KiB), and a SORT whose B is 0 ends with SCRATCH_OVERFLOW.
 Merge passes of up to 32 ways then reduce the runs to one. A merge pass merges
 each group of 32 consecutive runs into one run, so the runs read by merge level
 k hold R 32^k records, the last of them possibly fewer. The last merge pass is
-the one whose input has at most 32 runs. With N the row_count of table 0 before
-filtering and n = ceil(N / R), the job needs the scratch region listed below.
+the one whose input has at most 32 runs. The runs and the merge levels thus
+follow from the surviving rows, but the scratch region follows from the rows
+before filtering. With N the row_count of table 0 before filtering and
+n = ceil(N / R), the job needs the scratch region listed below.
 A SORT with n of 2 or more writes its runs to the scratch region and always
 ends with a merge pass, also when the filter leaves a single run.
 
 =============  ======================================================
-Runs n         Scratch region needed (bytes)
+n              Scratch region needed (bytes)
 =============  ======================================================
 0 or 1         0, the single run is written to the output region
 2 to 32        N S
@@ -1035,7 +1053,8 @@ D                          see below   Partition 0, then partition 1 and so on
 Partition 0 starts at D, and partition j starts at offset[j - 1] +
 roundup64(count[j - 1] S), so an empty partition takes no bytes. Each partition
 holds its records in slot format, in input order, so the partitioning is
-stable. Padding bytes between partitions are not written.
+stable. Padding bytes, after each partition and between the offset table and
+D, are not written.
 
 The required size of the region is D + sum over j of roundup64(count[j] S). On
 completion, rows_written is the number of records and bytes_written is the
@@ -1322,14 +1341,15 @@ This is counted in the HELD register of the queue:
 
 * When a SORT, PARTITION or JOIN completes with SUSPENDED, HELD of its queue is
   incremented.
-* When a RESUME completes with any status other than SUSPENDED, HELD of the
-  origin queue named in its continuation record is decremented. HELD is a
-  signed count and may read -1 (0xFFFFFFFF), because software can submit the
-  RESUME as soon as it sees SUSPENDED in the completion record, and the RESUME
-  can then complete before the suspended job has retired.
-* A RESUME that completes with SUSPENDED leaves every HELD unchanged.
-* A RESUME whose continuation fails check 12 of section 7.5, or a rule of
-  section 13.2, changes no HELD count.
+* When a RESUME completes with OK, HELD of the origin queue named in its
+  continuation record is decremented. HELD is a signed count and may read -1
+  (0xFFFFFFFF), because software can submit the RESUME as soon as it sees
+  SUSPENDED in the completion record, and the RESUME can then complete before
+  the suspended job has retired.
+* A RESUME that ends with any other status changes no HELD count, because the
+  suspended work can still be resumed.
+
+Each change takes effect when the packet retires (section 4.2).
 
 A barrier-bit packet launches only when HELD of its queue is 0 or less (section 5.5).
 A RESUME that sits in the same queue behind such a packet can therefore never
@@ -1372,13 +1392,18 @@ Output region full                      SUSPENDED           Not an error, no log
 ======================================  ==================  ========================================
 
 The entry of a doorbell error is in the error log at most 4 cycles after the
-B response of the doorbell write.
+B response of the doorbell write. When a job or barrier has an error of its
+own, its queue enters the error state within the window given in section
+15.1.
 
 A job or barrier that ends with an error code still writes its completion record
 with that code, after all of its writes have their B responses. An error
 response to the completion record write itself is logged as MEMORY_ERROR with
-the record's address and puts the queue into the error state. Errors in the
-header release or the read-index write-back are handled the same way.
+the record's address and puts the queue into the error state. An error in a
+header release is handled the same way. An error in a read-index write-back is
+logged with the index that the failed write carried, which is one past the
+last packet it releases, and with the write's 64-byte aligned address, and
+RD_INDEX takes that index.
 
 A job that ended with an error of its own and then gets an error response on
 its completion record write has two entries, both with its packet index. The
@@ -1442,6 +1467,11 @@ Abort and launch of the next packet                Either the packet launched be
                                                    and stays in the ring, and which one is free
 Abort and a job that is completing                 A job whose completion record was already issued
                                                    keeps its status, every other one gets ABORTED
+Job or barrier error and a request of its queue    The queue enters the error state at some cycle
+                                                   from the error to the retire of that packet
+                                                   (section 4.2). A launch, doorbell or abort of the
+                                                   queue in between finds it active or in the error
+                                                   state, and which one is free
 Header release and read-index write-back           The read-index write is issued only after the B
                                                    response of every header release it covers
 Fetch and header release of one slot               A slot is released only after its fetch returned
@@ -1507,7 +1537,7 @@ that are kept for it.
 ARID      Client           Outstanding  Kept  Use
 ========  ===============  ===========  ====  ==========================================================
 0         Packet fetch     16           2     Single-beat slot reads
-1         Signal reads     4            2     Barrier signal polls
+1         Signal reads     4            2     Barrier signals, at launch and at each poll
 2         Job control      4            1     Descriptors, filter programs, continuation records
 3         Chain reader     21           1     Hash-join overflow chains, in request order
 4 to 63   Bulk             1 per ID     0     Column scans, gathers, record scans and merge refills
@@ -1565,6 +1595,8 @@ Join probe, long keys      64 Ki build and 256 Ki probe tuples, 64-byte string k
                            share their first 16 bytes, over the cycles of the probe passes
 =========================  ==============================================================  ==================
 
+A queue is idle when none of its packets is being fetched, is buffered or is
+in flight, and no header release or read-index write-back of it is pending.
 The dispatch time is counted from the later of the AW and W handshakes of the
 doorbell write to ARVALID of the fetch. The figure holds whenever fewer than 16
 packet fetches are in flight, also while other jobs load the port, and whenever
