@@ -1592,7 +1592,8 @@ Sort, long keys            Same job with 64-byte string keys, merge pass        
 Join probe, uniform        64 Ki build and 256 Ki probe tuples, 8-byte keys                >= 2.5 probes/cycle
 Join probe, skewed         Same with probe keys at Zipf exponent 1.0                       >= 1.5 probes/cycle
 Join probe, long keys      64 Ki build and 256 Ki probe tuples, 64-byte string keys that   >= 0.5 probes/cycle
-                           share their first 16 bytes, over the cycles of the probe passes
+                           share their first 16 bytes, over the cycles of the probe
+                           passes
 =========================  ==============================================================  ==================
 
 A queue is idle when none of its packets is being fetched, is buffered or is
