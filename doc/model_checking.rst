@@ -191,9 +191,12 @@ each of them.
   retired, and a barrier-bit packet launches when jobs in flight are 0 and
   HELD is 0 or less.
 * A disable with no job in flight is held until the queue's fetch, header
-  releases and read-index writes have finished, and fetching from that queue
-  stops meanwhile. This keeps a late fetch response or release from landing
-  in a re-enabled queue.
+  releases and read-index writes have finished, and fetching and launching
+  from that queue stop meanwhile. This keeps a late fetch response or release
+  from landing in a re-enabled queue, and a returned packet from launching on
+  a queue that the disable then leaves disabled. The pipeline model does not
+  hold the launch, because it disables a queue only in the error state, where
+  nothing launches.
 * abort_queue of a queue is not sent while a packet of that queue is in the
   launch stages, so opw_sched sees the launch first and ends that job too.
 * A failed header release leaves the read index where it was, because the
