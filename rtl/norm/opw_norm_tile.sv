@@ -157,7 +157,7 @@ module opw_norm_tile
   logic [MaxKeyCols-1:0][ 6:0]               col_beats_q;
   logic [MaxKeyCols-1:0][ 6:0]               col_rows_q;
   logic [MaxKeyCols-1:0]                     col_done_q;
-  logic [           2:0]                     id_beats_q;
+  logic [           3:0]                     id_beats_q;
   logic                                      row0_set_q;
   logic                                      tile_open_q;
   logic [           1:0]                     half_release;
@@ -219,7 +219,7 @@ module opw_norm_tile
             if (col_i.tile_last) col_done_q[k] <= 1'b1;
           end
         end
-        if (id_hit) id_beats_q <= id_beats_q + 3'd1;
+        if (id_hit) id_beats_q <= id_beats_q + 4'd1;
 
         // The reader may still use the other half, so a half's flags are
         // set by the first beat of its tile
@@ -294,7 +294,7 @@ module opw_norm_tile
   ) u_row_id_ram (
       .clk_i  (clk_i),
       .we_i   (col_take && id_hit),
-      .waddr_i({write_half_q, id_beats_q}),
+      .waddr_i({write_half_q, id_beats_q[2:0]}),
       .wdata_i(col_i.data),
       .re_i   (id_re),
       .raddr_i(id_raddr),
@@ -444,14 +444,19 @@ module opw_norm_tile
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  tile_rows_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      col_take && (|col_hit) |-> 32'(col_rows_q[0]) + 32'(col_i.count) <= TileRows ||
-      !col_hit[0]);
+  for (genvar k = 0; k < MaxKeyCols; k++) begin : g_column_bounds
+    tile_rows_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        col_take && col_hit[k] |-> 32'(col_rows_q[k]) + 32'(col_i.count) <= TileRows);
 
-  column_beats_bound :
+    column_beats_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        col_take && col_hit[k] |-> 32'(col_beats_q[k]) < TileBeats);
+  end
+
+  row_id_beats_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      col_take |-> 32'(col_beats_q[0]) < TileBeats && 32'(id_beats_q) < RowIdBeats);
+      col_take && id_hit |-> 32'(id_beats_q) < RowIdBeats);
 
   rec_only_when_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid_i |-> active_q);

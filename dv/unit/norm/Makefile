@@ -22,7 +22,7 @@ run:
 	  > $(BUILD)/build.log 2>&1 || { cat $(BUILD)/build.log; exit 1; }
 	@for seed in $(SEEDS); do \
 	  $(BUILD)/obj/sim +seed=$$seed > $(BUILD)/seed$$seed.log 2>&1; status=$$?; \
-	  grep -E '^(PASS|FAIL|ERROR|RATE)|passed, ' $(BUILD)/seed$$seed.log | sed "s/^/seed $$seed: /"; \
+	  grep -E '^(PASS|FAIL|ERROR|RATE)|passed, |%Error' $(BUILD)/seed$$seed.log | sed "s/^/seed $$seed: /"; \
 	  test $$status -eq 0 || exit 1; \
 	done
 

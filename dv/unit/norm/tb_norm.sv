@@ -442,6 +442,7 @@ module tb_norm;
   initial begin
     pass_t p;
     int    seed;
+    int    long_widths[3] = '{33, 40, 64};
     cmd_valid = 1'b0;
     col_valid = 1'b0;
     job_kill  = '0;
@@ -484,6 +485,24 @@ module tb_norm;
     p.width    = '{16, 16, 16, 16};
     p.nullable = '{1, 1, 1, 1};
     run_pass("four_strings_68_bytes", p);
+
+    // A string of 33 to 64 bytes fills every beat of its tile half, and the
+    // next key column still has beats to write
+    foreach (long_widths[i]) begin
+      int width;
+      width      = long_widths[i];
+      p          = integer_pass(64, width, KeyString);
+      p.num_keys = 2;
+      p.kind     = '{KeyString, KeyUint, KeyUint, KeyUint};
+      p.width    = '{width, 4, 1, 1};
+      run_pass($sformatf("string%0d_then_uint4_full_tile", width), p);
+    end
+    p          = integer_pass(200, 40, KeyString);
+    p.num_keys = 2;
+    p.kind     = '{KeyString, KeyUint, KeyUint, KeyUint};
+    p.width    = '{40, 4, 1, 1};
+    p.gather   = 1'b1;
+    run_pass("string40_then_uint4_gather", p);
 
     // Random shapes with stalls on both sides
     for (int i = 0; i < 40; i++) begin
