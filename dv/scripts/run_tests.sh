@@ -17,28 +17,40 @@ passed=0
 failed=0
 known_failed=0
 
-is_known() {
-  grep -qE "^$1[[:space:]]" "$known" 2>/dev/null
-}
-
 report() {
   local name=$1 status=$2 detail=$3
-  if [ "$status" = PASS ]; then
-    passed=$((passed + 1))
-  elif is_known "$name"; then
-    known_failed=$((known_failed + 1))
-    status="KNOWN"
-  else
-    failed=$((failed + 1))
-  fi
+  case $status in
+    PASS) passed=$((passed + 1)) ;;
+    KNOWN) known_failed=$((known_failed + 1)) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
   printf '%-44s %-5s %s\n' "$name" "$status" "$detail"
+}
+
+# Pattern of a test's entry in the known-issue list: name /pattern/ reason
+known_pattern() {
+  local entry
+  entry=$(grep -m1 -E "^$1[[:space:]]" "$known" 2>/dev/null)
+  [[ $entry =~ ^[^[:space:]]+[[:space:]]+/([^/]+)/ ]] && echo "${BASH_REMATCH[1]}"
+}
+
+# A failure is the known one only when the test reached its verdict, the
+# scoreboard found no error and every FAIL line of the log matches the pattern
+known_failure() {
+  local name=$1 log=$2 rc=$3 pattern
+  pattern=$(known_pattern "$name") || return 1
+  [ "$rc" -eq 0 ] && grep -q "^RESULT $name FAIL" "$log" || return 1
+  grep -q 'scoreboard errors: 0$' "$log" || return 1
+  grep -q -E 'SCOREBOARD ERROR|%Error' "$log" && return 1
+  grep -E '^FAIL' "$log" | grep -q -E "$pattern" || return 1
+  ! grep -E '^FAIL' "$log" | grep -q -v -E "$pattern"
 }
 
 # One top-level test; its verdict goes to a file read back in list order
 run_one() {
   local name=$1 seconds=$2 plusargs=$3
   local log="$log_dir/$name.log" verdict="$log_dir/$name.verdict"
-  local start rc elapsed figure reason
+  local start rc elapsed figure reason pattern
   start=$(date +%s)
   # shellcheck disable=SC2086
   timeout "$seconds" "$sim" +test="$name" +verilator+rand+reset+2 +verilator+seed+7 \
@@ -50,8 +62,14 @@ run_one() {
     echo "FAIL time-out after ${seconds}s" >"$verdict"
   elif grep -q "^RESULT $name PASS" "$log" && [ $rc -eq 0 ]; then
     echo "PASS ${elapsed}s $figure" >"$verdict"
+  elif known_failure "$name" "$log" "$rc"; then
+    reason=$(grep -m1 -E '^FAIL' "$log" | cut -c1-110)
+    echo "KNOWN $reason" >"$verdict"
   else
-    reason=$(grep -m1 -E 'FAIL|ERROR|Error|Assertion' "$log" | cut -c1-110)
+    # Lines of the known failure are skipped, so the reason is the other one
+    pattern=$(known_pattern "$name") || pattern='^$'
+    reason=$(grep -E 'FAIL|ERROR|Error|Assertion' "$log" | grep -v -E "$pattern" | head -1 |
+      cut -c1-110)
     echo "FAIL ${reason:-exit code $rc}" >"$verdict"
   fi
 }

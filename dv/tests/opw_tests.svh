@@ -664,10 +664,17 @@
     $display("PERF %s: merge %0d cycles, %0.2f records a cycle, %0.1f%% of the write port",
              label, merge_cycles, merge_rate, 100.0 * port_share);
     if (long_keys) begin
-      if (port_share < 0.75) fail($sformatf("%s: merge below 75%% of the write port", label));
+      if (port_share < 0.75) begin
+        fail($sformatf("%s: merge at %0.1f%% of the write port, below 75%%", label,
+                       100.0 * port_share));
+      end
     end else begin
-      if (rungen_rate < 3.4) fail($sformatf("%s: run generation below 3.4 records a cycle", label));
-      if (merge_rate < 3.4) fail($sformatf("%s: merge below 3.4 records a cycle", label));
+      if (rungen_rate < 3.4) begin
+        fail($sformatf("%s: run generation %0.3f records a cycle, below 3.4", label, rungen_rate));
+      end
+      if (merge_rate < 3.4) begin
+        fail($sformatf("%s: merge %0.3f records a cycle, below 3.4", label, merge_rate));
+      end
     end
     drain();
   endtask
@@ -857,7 +864,9 @@
     rate   = real'(table_value.rows) / real'(cycles);
     $display("PERF partition p=%0d: scatter %0d cycles for %0d records, %0.2f records a cycle",
              bits, cycles, table_value.rows, rate);
-    if (rate < 3.6) fail($sformatf("partition p=%0d: scatter below 3.6 records a cycle", bits));
+    if (rate < 3.6) begin
+      fail($sformatf("partition p=%0d: scatter %0.3f records a cycle, below 3.6", bits, rate));
+    end
     drain();
   endtask
 
@@ -884,7 +893,9 @@
     rate = real'(probes) / real'(probe_cycles);
     $display("PERF %s: job %0d cycles, probe phase %0d cycles for %0d probes, %0.2f probes a cycle",
              label, vif.cycle - start, probe_cycles, probes, rate);
-    if (rate < target) fail($sformatf("%s: probe phase below %0.1f probes a cycle", label, target));
+    if (rate < target) begin
+      fail($sformatf("%s: probe phase %0.3f probes a cycle, below %0.1f", label, rate, target));
+    end
     drain();
   endtask
 

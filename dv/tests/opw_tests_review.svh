@@ -291,7 +291,9 @@
       $display("PERF filter on a 64-byte string: %0d rows in %0d cycles, %0.3f rows a cycle, %0d kept",
                table_value.rows, scan_cycles, rate, tb_host_read(pasid, job.completion + 16, 8));
       if (tb_watch_beats(0, 0) < table_value.rows) fail("the key column was not read whole");
-      if (rate < 0.9) fail("filter below 0.9 rows a cycle on a 64-byte string");
+      if (rate < 0.9) begin
+        fail($sformatf("filter on a 64-byte string: %0.3f rows a cycle, below 0.9", rate));
+      end
     end
     drain();
   endtask

@@ -162,9 +162,12 @@ elaboration the machine ran out of memory.
 with NumPy, and runs every test of dv/tests/tests.list and every unit testbench
 under dv/unit/ in one pool, the tests with the longest time limits first. It
 prints one line per test in list order and closes with a line of the form
-`N passed, N failed`. Tests listed in dv/tests/known_issues.list are run and
-reported as KNOWN, and they do not fail the target. A missing tool or file, a
-crash or a time-out counts as a failure.
+`N passed, N failed`. A failed test that is listed in dv/tests/known_issues.list
+is reported as KNOWN, and does not fail the target, only when it ran to its
+verdict without a scoreboard error or an assertion and every FAIL line it
+printed matches the pattern of its entry, which names the rate check and its
+figure. Any other failure of a listed test fails the target. A missing tool or
+file, a crash or a time-out counts as a failure.
 
 Every Verilator build of the make targets goes through ccache when it is
 installed, with its cache in build/ccache. The unit testbenches are built
