@@ -1322,14 +1322,13 @@ This is counted in the HELD register of the queue:
 
 * When a SORT, PARTITION or JOIN completes with SUSPENDED, HELD of its queue is
   incremented.
-* When a RESUME completes with any status other than SUSPENDED, HELD of the
-  origin queue named in its continuation record is decremented. HELD is a
-  signed count and may read -1 (0xFFFFFFFF), because software can submit the
-  RESUME as soon as it sees SUSPENDED in the completion record, and the RESUME
-  can then complete before the suspended job has retired.
-* A RESUME that completes with SUSPENDED leaves every HELD unchanged.
-* A RESUME whose continuation fails check 12 of section 7.5, or a rule of
-  section 13.2, changes no HELD count.
+* When a RESUME completes with OK, HELD of the origin queue named in its
+  continuation record is decremented. HELD is a signed count and may read -1
+  (0xFFFFFFFF), because software can submit the RESUME as soon as it sees
+  SUSPENDED in the completion record, and the RESUME can then complete before
+  the suspended job has retired.
+* A RESUME that ends with any other status changes no HELD count, because the
+  suspended work can still be resumed.
 
 A barrier-bit packet launches only when HELD of its queue is 0 or less (section 5.5).
 A RESUME that sits in the same queue behind such a packet can therefore never

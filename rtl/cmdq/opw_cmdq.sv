@@ -91,6 +91,7 @@ module opw_cmdq
   logic            [   NumQueues-1:0] hold_ok;
   logic            [   NumQueues-1:0] held_barrier;
   logic            [   NumQueues-1:0] disable_pending;
+  logic            [   NumQueues-1:0] abort_pending;
   logic            [   NumQueues-1:0] queue_aborted;
   logic            [   NumQueues-1:0] queue_busy;
   queue_id_t                          fetch_ctx_queue;
@@ -205,6 +206,7 @@ module opw_cmdq
       .hold_ok_o                  (hold_ok),
       .held_barrier_o             (held_barrier),
       .disable_pending_o          (disable_pending),
+      .abort_pending_o            (abort_pending),
       .aborted_o                  (queue_aborted),
       .busy_o                     (queue_busy),
       .fetch_ctx_queue_i          (fetch_ctx_queue),
@@ -423,6 +425,7 @@ module opw_cmdq
       .poll_interval_i   (poll_interval_i),
       .state_i           (state),
       .aborted_i         (queue_aborted),
+      .abort_pending_i   (abort_pending),
       .start_queue_i     (launch_done_queue),
       .start_valid_i     (barrier_start),
       .start_packet_i    (barrier_packet),

@@ -72,7 +72,8 @@ module opw_cmdq_access
     output logic                      qreg_abort_o,
     output logic                      qreg_enable_o,
     output logic                      qreg_disable_o,
-    output logic      [NumQueues-1:0] disable_pending_o
+    output logic      [NumQueues-1:0] disable_pending_o,
+    output logic      [NumQueues-1:0] abort_pending_o
 );
 
   logic rst_ni;
@@ -393,6 +394,7 @@ module opw_cmdq_access
           WordRdIndex: begin
             qreg_error = !qreg_disabled;
           end
+          WordStatus, WordWrIndex, WordFetch, WordHeld: ;
           WordCtrl: begin
             if (qreg_q.wdata[1]) begin
               qreg_abort = state_i[qreg_queue] == QueueActive;
@@ -494,6 +496,8 @@ module opw_cmdq_access
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
       disable_pending_o[q] = qreg_valid_q && qreg_queue == queue_id_t'(q);
+      abort_pending_o[q]   = disable_pending_o[q] && qreg_write && qreg_q.word == WordCtrl
+                           && qreg_q.wdata[1];
     end
   end
 

@@ -14,6 +14,7 @@ module opw_cmdq_barrier
 
     input queue_state_e [NumQueues-1:0] state_i,
     input logic         [NumQueues-1:0] aborted_i,
+    input logic         [NumQueues-1:0] abort_pending_i,
 
     // start from the launch stage
     input queue_id_t       start_queue_i,
@@ -323,6 +324,7 @@ module opw_cmdq_barrier
   signal_mask_t zero_next;
   logic    round_done;
   logic    satisfied;
+  logic    head_live;
 
   opw_fifo #(
       .T    (flight_t),
@@ -352,10 +354,15 @@ module opw_cmdq_barrier
   assign satisfied    = any_q[flight_head.queue_id] ? zero_next != '0
                                                  : zero_next == live_q[flight_head.queue_id];
 
+  // A read that returns once its queue has left the active state, or while
+  // an abort of the queue is being applied, decides nothing. The barrier then
+  // ends with the queue, so an abort is never overtaken by its own barrier.
+  assign head_live = state_i[flight_head.queue_id] == QueueActive
+                   && !abort_pending_i[flight_head.queue_id];
+
   // A failing read ends the barrier at once, because one negative signal
   // decides the outcome whatever the others read.
-  assign fail_valid_o = response_taken && value_failed
-                      && state_i[flight_head.queue_id] == QueueActive;
+  assign fail_valid_o = response_taken && value_failed && head_live;
   assign fail_queue_o = flight_head.queue_id;
   assign fail_code_o = signal_rsp_i.error ? StatusMemoryError : StatusBarrierFailed;
 
@@ -424,8 +431,8 @@ module opw_cmdq_barrier
           due_q[q]    <= 1'b0;
         end
 
-        // queue ended from elsewhere
-        if (wait_q[q] && !done_q[q] && !reading_q[q] && state_i[q] != QueueActive) begin
+        // queue ended from elsewhere, also with a read in flight
+        if (wait_q[q] && !done_q[q] && state_i[q] != QueueActive) begin
           done_q[q]   <= 1'b1;
           status_q[q] <= aborted_i[q] ? code_t'(StatusAborted) : code_t'(StatusQueueError);
         end
@@ -442,11 +449,11 @@ module opw_cmdq_barrier
       if (response_taken) begin
         reading_q[flight_head.queue_id] <= 1'b0;
         zero_q[flight_head.queue_id]    <= zero_next;
-        if (value_failed) begin
+        if (head_live && value_failed) begin
           done_q[flight_head.queue_id] <= 1'b1;
           status_q[flight_head.queue_id] <= signal_rsp_i.error ? code_t'(StatusMemoryError)
                                                             : code_t'(StatusBarrierFailed);
-        end else if (round_done && satisfied) begin
+        end else if (head_live && round_done && satisfied) begin
           done_q[flight_head.queue_id]   <= 1'b1;
           status_q[flight_head.queue_id] <= code_t'(StatusOk);
         end

@@ -296,12 +296,15 @@ module opw_cmdq_core
   assign launch_busy_queue_o = launch_busy_queue;
   assign launch_busy_valid_o = launch_busy_valid;
 
+  // A held register request of a queue stops its fetch and launch, so a
+  // disable never meets a pick of the packet that it discards.
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
       eligible[q]   = enable_i && state[q] == QueueActive && !in_flight[q] && !held_packet[q]
                     && !launching[q] && !barrier_wait[q] && !backoff[q]
                     && ahead[q] && !disable_pending[q];
-      launchable[q] = enable_i && state[q] == QueueActive && held_packet[q] && hold_ok[q];
+      launchable[q] = enable_i && state[q] == QueueActive && held_packet[q] && hold_ok[q]
+                    && !disable_pending[q];
     end
   end
 

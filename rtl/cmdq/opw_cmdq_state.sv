@@ -229,6 +229,24 @@ module opw_cmdq_state
   end
 
   // ===========================================================================
+  // Packets dropped by a state change
+  // ===========================================================================
+
+  // A queue that leaves the active state drops its held packet and one that
+  // returns in the same cycle. A packet picked for launch in that cycle goes
+  // on, and the abort note waits for it.
+  logic [NumQueues-1:0] discard;
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      discard[q] = (buffer_q[q] == BufferHeld
+                    || (fetch_done_valid_i && fetch_done_owned_i
+                        && fetch_done_queue_i == queue_id_t'(q)))
+                 && !(launch_pick_valid_i && launch_pick_queue_i == queue_id_t'(q));
+    end
+  end
+
+  // ===========================================================================
   // Table update
   // ===========================================================================
 
@@ -292,12 +310,14 @@ module opw_cmdq_state
       read_writes_q <= read_writes_next;
 
       // HELD is signed, because the RESUME of a suspended packet can retire
-      // before that packet's own retire arrives.
+      // before that packet's own retire arrives. Only a RESUME that completes
+      // OK ends the suspended work, since any other outcome can be resumed
+      // again from the same continuation.
       if (retire_valid_i) begin
         if (!retire_i.resume && retire_i.status == StatusSuspended) begin
           held_q[retire_i.queue_id] <= held_q[retire_i.queue_id] + 1'b1;
         end
-        if (retire_i.resume && retire_i.status != StatusSuspended) begin
+        if (retire_i.resume && retire_i.status == StatusOk) begin
           held_q[retire_i.origin_queue] <= held_q[retire_i.origin_queue] - 1'b1;
         end
       end
@@ -318,8 +338,7 @@ module opw_cmdq_state
           state_q[q]      <= QueueError;
           code_q[q]       <= code_t'(fail_code_i[q]);
           abort_note_q[q] <= 1'b1;
-          if (buffer_q[q] == BufferHeld && !(launch_pick_valid_i
-                                              && launch_pick_queue_i == queue_id_t'(q))) begin
+          if (discard[q]) begin
             buffer_q[q] <= BufferEmpty;
           end
         end
@@ -328,8 +347,7 @@ module opw_cmdq_state
         state_q[door_queue_i]      <= QueueError;
         code_q[door_queue_i]       <= code_t'(StatusBadDoorbell);
         abort_note_q[door_queue_i] <= 1'b1;
-        if (buffer_q[door_queue_i] == BufferHeld
-            && !(launch_pick_valid_i && launch_pick_queue_i == door_queue_i)) begin
+        if (discard[door_queue_i]) begin
           buffer_q[door_queue_i] <= BufferEmpty;
         end
       end
@@ -342,8 +360,7 @@ module opw_cmdq_state
         state_q[qreg_queue_i]      <= QueueError;
         code_q[qreg_queue_i]       <= code_t'(StatusAborted);
         abort_note_q[qreg_queue_i] <= 1'b1;
-        if (buffer_q[qreg_queue_i] == BufferHeld
-            && !(launch_pick_valid_i && launch_pick_queue_i == qreg_queue_i)) begin
+        if (discard[qreg_queue_i]) begin
           buffer_q[qreg_queue_i] <= BufferEmpty;
         end
       end
@@ -357,7 +374,7 @@ module opw_cmdq_state
       if (qreg_disable_i) begin
         state_q[qreg_queue_i] <= QueueDisabled;
         code_q[qreg_queue_i]  <= code_t'(StatusOk);
-        if (buffer_q[qreg_queue_i] == BufferHeld) begin
+        if (discard[qreg_queue_i]) begin
           buffer_q[qreg_queue_i] <= BufferEmpty;
         end
       end
@@ -434,6 +451,18 @@ module opw_cmdq_state
   door_write_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     door_write_i || door_fail_i |-> state_q[door_queue_i] == QueueActive);
+
+  // The launch stage picks nothing of a queue with a register request held,
+  // so the packet that a disable discards never launches.
+  disable_apart_from_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    qreg_disable_i |-> !(launch_pick_valid_i && launch_pick_queue_i == qreg_queue_i));
+
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_buffer_checks
+    held_while_active :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      buffer_q[q] == BufferHeld |-> state_q[q] == QueueActive);
+  end
 
   enable_from_disabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

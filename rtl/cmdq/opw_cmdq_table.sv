@@ -41,6 +41,7 @@ module opw_cmdq_table
     output logic         [NumQueues-1:0] hold_ok_o,
     output logic         [NumQueues-1:0] held_barrier_o,
     output logic         [NumQueues-1:0] disable_pending_o,
+    output logic         [NumQueues-1:0] abort_pending_o,
     output logic         [NumQueues-1:0] aborted_o,
     output logic         [NumQueues-1:0] busy_o,
 
@@ -194,7 +195,8 @@ module opw_cmdq_table
       .qreg_abort_o         (qreg_abort),
       .qreg_enable_o        (qreg_enable),
       .qreg_disable_o       (qreg_disable),
-      .disable_pending_o    (disable_pending_o)
+      .disable_pending_o    (disable_pending_o),
+      .abort_pending_o      (abort_pending_o)
   );
 
   // ===========================================================================

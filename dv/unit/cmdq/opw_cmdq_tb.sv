@@ -23,7 +23,7 @@ module opw_cmdq_tb;
   localparam int TbQueues = 8;
   localparam int TestWatchdog = 100000;
   localparam int Never = 32'h7FFF_FFFF;
-  localparam int NumTests = 24;
+  localparam int NumTests = 28;
   localparam int RingBase = 32'h0010_0000;
   localparam int ReadBase = 32'h0080_0000;
   localparam int SignalBase = 32'h0090_0000;
@@ -325,6 +325,7 @@ module opw_cmdq_tb;
   int      abort_seen    [$];
   retire_t retire_queue  [$];
   bit      software_abort[int];
+  status_e abort_cause   [int];  // queues whose abort may meet an error of their own
   int      retire_stalls;
 
   // Completion signal as software reads it
@@ -382,8 +383,12 @@ module opw_cmdq_tb;
       // every job of an aborted queue ends, ABORTED for a software abort
       if (abort_valid && abort_ready) begin
         abort_seen.push_back(int'(abort_queue));
-        check(abort_code == (software_abort.exists(int'(abort_queue)) ? StatusAborted :
-                             StatusQueueError), "abort carries its cause");
+        if (abort_cause.exists(int'(abort_queue))) begin
+          abort_cause[int'(abort_queue)] = abort_code;
+        end else begin
+          check(abort_code == (software_abort.exists(int'(abort_queue)) ? StatusAborted :
+                               StatusQueueError), "abort carries its cause");
+        end
         foreach (jobs_running[m]) begin
           if (jobs_running[m].info.queue_id == abort_queue) begin
             jobs_running[m].status = software_abort.exists(int'(abort_queue)) ? StatusAborted :
@@ -616,6 +621,7 @@ module opw_cmdq_tb;
       logged_cycle.delete();
       retire_queue.delete();
       software_abort.delete();
+      abort_cause.delete();
       retire_stalls = 0;
       fetch_accept_cycle.delete();
       record_writes = 0;

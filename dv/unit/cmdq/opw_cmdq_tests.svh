@@ -944,6 +944,307 @@ class opw_cmdq_tests extends opw_cmdq_host;
     end_test();
   endtask
 
+  // ===========================================================================
+  // Queue state changes that meet a fetch, a signal read or a retire
+  // ===========================================================================
+
+  // A disable of a queue with 2 slots and one SORT packet, started at a range
+  // of delays after the doorbell, so that it meets the outstanding fetch, the
+  // returned packet and its launch. An OKAY disable must leave the packet in
+  // the ring unlaunched, and a disable after the launch must answer SLVERR.
+  static task automatic test_disable_meets_fetch();
+    beat_t packet;
+    logic [31:0] value;
+    bit error;
+    int launched_count;
+    int okay = 0;
+    int refused = 0;
+    begin_test("disable_meets_fetch");
+    sched_auto_retire = 1'b0;
+    read_latency_min = 12;
+    read_latency_max = 12;
+    setup_queue(0, 1);
+    for (int i = 0; i < 12; i++) begin
+      int delay = 2 * i;
+      packet = command_beat(0, i, PktSort, 0);
+      submit(0, i, packet);
+      launched_count = launched.size();
+      ring(0, i + 1);
+      tick(delay);
+      qreg_access(1, 0, 6, 0, value, error);
+      tick(30);
+      if (!error) begin
+        okay++;
+        check(launched.size() == launched_count, $sformatf(
+              "delay %0d: packet launched on a queue disabled with OKAY", delay));
+        if (launched.size() != launched_count) begin
+          retire_queue.push_back('{queue_id: 0, origin_queue: 0, resume: 0, packet_index: i,
+                                 job: 0, status: StatusOk, err_addr: '0, cmpl_error: 1'b0,
+                                 cmpl_addr: '0});
+          wait_idle();
+          break;
+        end
+        expect_status(0, 0, StatusOk);
+        expect_jobs(0, 0);
+        check(read_word32(slot_addr(0, i)) [7:0] == 8'(PktSort), "discarded packet left the ring");
+        qreg_read(0, 9, value);
+        check(value == i, $sformatf("delay %0d: RD_INDEX %0d after the disable", delay, value));
+        qreg_write(0, 6, 1);
+        ring(0, i + 1);
+        wait_launches(launched_count + 1);
+      end else begin
+        refused++;
+        check(launched.size() == launched_count + 1, $sformatf(
+              "delay %0d: disable refused with no job in flight", delay));
+        expect_status(0, 1, StatusOk);
+      end
+      check_launch(launched_count, 0, i, packet);
+      retire_queue.push_back('{queue_id: 0, origin_queue: 0, resume: 0, packet_index: i, job: 0,
+                             status: StatusOk, err_addr: '0, cmpl_error: 1'b0, cmpl_addr: '0});
+      wait_idle();
+      check(launched.size() == launched_count + 1, "packet launched twice");
+    end
+    $display("  disables answered OKAY %0d, SLVERR %0d", okay, refused);
+    check(okay > 0 && refused > 0, "delays did not reach both outcomes");
+    end_test();
+  endtask
+
+  static task automatic wait_signal_read(addr_t addr);
+    int start = cycle;
+    while (!(signal_req_valid && signal_req_ready && signal_req.addr == addr)
+           && cycle - start < 2000) begin
+      @(posedge clk);
+    end
+    check(cycle - start < 2000, "no signal read issued");
+  endtask
+
+  // Each barrier is aborted while its signal read is in flight, after the
+  // signal took the value that would end it. Both must end ABORTED. A barrier
+  // whose outcome was taken before the abort keeps it.
+  static task automatic test_abort_meets_signal_read();
+    addr_t signal_and = addr_t'(SignalBase + 32'h400);
+    addr_t signal_or = addr_t'(SignalBase + 32'h440);
+    addr_t signal_ok = addr_t'(SignalBase + 32'h480);
+    addr_t signal_fail = addr_t'(SignalBase + 32'h4C0);
+    addr_t record_and = addr_t'(RecordBase + 32'h4_0000);
+    addr_t record_or = addr_t'(RecordBase + 32'h4_0040);
+    addr_t record_ok = addr_t'(RecordBase + 32'h4_0080);
+    addr_t record_fail = addr_t'(RecordBase + 32'h4_00C0);
+    begin_test("abort_meets_signal_read");
+    poll_interval = 8;
+    read_latency_min = 20;
+    read_latency_max = 20;
+    for (int q = 1; q < 5; q++) setup_queue(q, 3);
+
+    // BARRIER_AND whose signal turns negative
+    set_signal(signal_and, 1);
+    submit(1, 0, barrier_beat(PktBarrierAnd, signal_and, 0, 0, record_and));
+    ring(1, 1);
+    wait_signal_read(signal_and);
+    set_signal(signal_and, 64'hFFFF_FFFF_FFFF_FFFD);
+    qreg_write(1, 6, 2);
+    wait_record(record_and);
+    wait_idle();
+    check_record(record_and, StatusAborted, 1, 0);
+    expect_status(1, 2, StatusAborted);
+    check(count_logged(1, StatusBarrierFailed) == 0, "BARRIER_FAILED logged after the abort");
+    check(count_logged(1, StatusAborted) == 1, "abort not logged once");
+
+    // BARRIER_OR whose signal turns 0
+    set_signal(signal_or, 1);
+    submit(2, 0, barrier_beat(PktBarrierOr, signal_or, 0, 0, record_or));
+    ring(2, 1);
+    wait_signal_read(signal_or);
+    set_signal(signal_or, 0);
+    qreg_write(2, 6, 2);
+    wait_record(record_or);
+    wait_idle();
+    check_record(record_or, StatusAborted, 2, 0);
+    expect_status(2, 2, StatusAborted);
+
+    // outcome OK taken before the abort
+    set_signal(signal_ok, 1);
+    submit(3, 0, barrier_beat(PktBarrierOr, signal_ok, 0, 0, record_ok));
+    ring(3, 1);
+    wait_signal_read(signal_ok);
+    set_signal(signal_ok, 0);
+    while (!(signal_rsp_valid && signal_rsp_ready)) @(posedge clk);
+    qreg_write(3, 6, 2);
+    wait_record(record_ok);
+    wait_idle();
+    check_record(record_ok, StatusOk, 3, 0);
+    expect_status(3, 2, StatusAborted);
+
+    // BARRIER_FAILED taken before the abort
+    set_signal(signal_fail, 64'hFFFF_FFFF_FFFF_FFFB);
+    submit(4, 0, barrier_beat(PktBarrierAnd, signal_fail, 0, 0, record_fail));
+    ring(4, 1);
+    wait_signal_read(signal_fail);
+    while (!aborted(4)) @(posedge clk);
+    qreg_write(4, 6, 2);
+    wait_record(record_fail);
+    wait_idle();
+    check_record(record_fail, StatusBarrierFailed, 4, 0);
+    expect_status(4, 2, StatusBarrierFailed);
+    check(count_logged(4, StatusBarrierFailed) == 1 && count_logged(4, StatusAborted) == 0,
+          "log of a barrier failed before the abort");
+
+    // The abort of queue 5 starts at every offset from the signal read, so
+    // that the read returns before, beside and after the abort. The record,
+    // the queue code, the log and the abort note must name one outcome.
+    read_latency_min = 6;
+    read_latency_max = 6;
+    setup_queue(5, 3);
+    for (int i = 0; i < 12; i++) begin
+      addr_t signal = addr_t'(SignalBase + 32'h500);
+      addr_t record = addr_t'(RecordBase + 32'h4_0100 + i * 64);
+      logic [31:0] status;
+      completion_t ended;
+      status_e outcome;
+      int logs_failed = count_logged(5, StatusBarrierFailed);
+      int logs_aborted = count_logged(5, StatusAborted);
+      abort_cause[5] = StatusOk;
+      set_signal(signal, 1);
+      submit(5, i, barrier_beat(PktBarrierAnd, signal, 0, 0, record));
+      ring(5, i + 1);
+      wait_signal_read(signal);
+      set_signal(signal, 64'hFFFF_FFFF_FFFF_FFFD);
+      tick(i);
+      qreg_write(5, 6, 2);
+      wait_record(record);
+      wait_idle();
+      ended   = completion_t'(read_beat(record));
+      outcome = ended.status;
+      check(outcome inside {StatusAborted, StatusBarrierFailed}, $sformatf(
+            "offset %0d: barrier ended with %0d", i, outcome));
+      check_record(record, outcome, 5, i);
+      expect_status(5, 2, outcome);
+      check(count_logged(5, StatusBarrierFailed) - logs_failed == (outcome == StatusBarrierFailed)
+            && count_logged(5, StatusAborted) - logs_aborted == (outcome == StatusAborted),
+            $sformatf("offset %0d: log entries of a barrier ended with %0d", i, outcome));
+      check(abort_cause[5] == (outcome == StatusAborted ? StatusAborted : StatusQueueError),
+            $sformatf("offset %0d: abort note %0d", i, abort_cause[5]));
+      qreg_write(5, 6, 0);
+      qreg_read(5, 9, status);
+      check(status == i + 1, "barrier not released");
+      qreg_write(5, 6, 1);
+    end
+    end_test();
+  endtask
+
+  // Writes to the RO words answer OKAY and change nothing, in the active and
+  // the disabled state. The reserved words answer SLVERR.
+  static task automatic test_read_only_words();
+    int words[4] = '{7, 8, 10, 11};
+    logic [31:0] saved[4];
+    logic [31:0] value;
+    bit error;
+    begin_test("read_only_words");
+    sched_auto_retire = 1'b0;
+    setup_queue(5, 2);
+    submit(5, 0, command_beat(5, 0, PktSort, 0));
+    submit(5, 1, command_beat(5, 1, PktSort, 0));
+    ring(5, 2);
+    wait_launches(2);
+    retire_queue.push_back('{queue_id: 5, origin_queue: 5, resume: 0, packet_index: 0, job: 0,
+                           status: StatusSuspended, err_addr: '0, cmpl_error: 1'b0,
+                           cmpl_addr: '0});
+    tick(40);
+
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int n = 0; n < 4; n++) qreg_read(5, words[n], saved[n]);
+      check(pass == 1 || (saved[0][15:8] == 1 && saved[1] == 2 && saved[2] == 2 &&
+                          saved[3] == 1), "queue words before the writes");
+      for (int n = 0; n < 4; n++) begin
+        qreg_access(1, 5, words[n], 32'h1234, value, error);
+        check(!error, $sformatf("pass %0d: write to RO word %0d answered SLVERR", pass, words[n]));
+      end
+      for (int n = 0; n < 4; n++) begin
+        qreg_read(5, words[n], value);
+        check(value == saved[n], $sformatf(
+              "pass %0d: word %0d reads 0x%08h after a write, was 0x%08h",
+              pass, words[n], value, saved[n]));
+      end
+      for (int w = 12; w < 16; w++) begin
+        qreg_access(1, 5, w, 32'h1234, value, error);
+        check(error, $sformatf("write to reserved word %0d answered OKAY", w));
+        qreg_access(0, 5, w, 0, value, error);
+        check(error && value == 0, $sformatf("read of reserved word %0d", w));
+      end
+
+      // disabled queue in the second pass
+      if (pass == 0) begin
+        retire_queue.push_back('{queue_id: 5, origin_queue: 5, resume: 0, packet_index: 1, job: 0,
+                               status: StatusOk, err_addr: '0, cmpl_error: 1'b0, cmpl_addr: '0});
+        wait_idle();
+        qreg_write(5, 6, 0);
+        expect_status(5, 0, StatusOk);
+      end
+    end
+    end_test();
+  endtask
+
+  static task automatic expect_held(int queue, int held);
+    logic [31:0] value;
+    qreg_read(queue, 11, value);
+    check($signed(value) == held, $sformatf(
+          "queue %0d HELD %0d, expected %0d", queue, $signed(value), held));
+  endtask
+
+  static task automatic retire_resume(int queue, int origin, status_e status);
+    retire_queue.push_back('{queue_id: queue_id_t'(queue), origin_queue: queue_id_t'(origin),
+                           resume: 1, packet_index: 0, job: 1, status: status, err_addr: '0,
+                           cmpl_error: 1'b0, cmpl_addr: '0});
+  endtask
+
+  // A SORT of queue 0 suspends, with a barrier-bit packet behind it. RESUME
+  // packets on queues 1 to 3 end ABORTED, INVALID_DESCRIPTOR and SUSPENDED
+  // and leave every HELD count alone. The RESUME on queue 4 completes OK,
+  // which returns HELD of queue 0 to 0 and lets the barrier-bit packet go.
+  static task automatic test_held_ok_resume_only();
+    status_e ends[3] = '{StatusAborted, StatusInvalidDescriptor, StatusSuspended};
+    begin_test("held_ok_resume_only");
+    sched_auto_retire = 1'b0;
+    for (int q = 0; q < 5; q++) setup_queue(q, 3);
+    submit(0, 0, command_beat(0, 0, PktSort, 0));
+    submit(0, 1, command_beat(0, 1, PktSort, 1));
+    ring(0, 2);
+    wait_launches(1);
+    retire_queue.push_back('{queue_id: 0, origin_queue: 0, resume: 0, packet_index: 0, job: 0,
+                           status: StatusSuspended, err_addr: '0, cmpl_error: 1'b0,
+                           cmpl_addr: '0});
+    tick(20);
+    expect_held(0, 1);
+
+    for (int q = 1; q < 4; q++) begin
+      submit(q, 0, command_beat(q, 0, PktResume, 0));
+      ring(q, 1);
+      wait_launches(q + 1);
+      if (ends[q-1] == StatusAborted) qreg_write(q, 6, 2);
+      retire_resume(q, 0, ends[q-1]);
+      tick(40);
+      expect_held(0, 1);
+      expect_held(q, 0);
+      check(launched.size() == q + 1, $sformatf(
+            "barrier-bit packet launched after a RESUME that ended with %0d", ends[q-1]));
+      if (launched.size() != q + 1) break;
+    end
+
+    if (errors != 0) begin
+      end_test();
+      return;
+    end
+    submit(4, 0, command_beat(4, 0, PktResume, 0));
+    ring(4, 1);
+    wait_launches(5);
+    retire_resume(4, 0, StatusOk);
+    wait_launches(6);
+    expect_held(0, 0);
+    expect_held(4, 0);
+    check_launch(5, 0, 1, command_beat(0, 1, PktSort, 1));
+    end_test();
+  endtask
+
   static task automatic run_test(int test);
     case (test)
       0: test_launch_order_and_release();
@@ -970,6 +1271,10 @@ class opw_cmdq_tests extends opw_cmdq_host;
       21: test_job_error_address();
       22: test_record_error_entries();
       23: test_backoff_beside_disable();
+      24: test_disable_meets_fetch();
+      25: test_abort_meets_signal_read();
+      26: test_read_only_words();
+      27: test_held_ok_resume_only();
       default: ;
     endcase
   endtask
