@@ -357,8 +357,15 @@ module opw_cmdq_barrier
   // A read that returns once its queue has left the active state, or while
   // an abort of the queue is being applied, decides nothing. The barrier then
   // ends with the queue, so an abort is never overtaken by its own barrier.
-  assign head_live = state_i[flight_head.queue_id] == QueueActive
-                   && !abort_pending_i[flight_head.queue_id];
+  logic [NumQueues-1:0] live;
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      live[q] = state_i[q] == QueueActive && !abort_pending_i[q];
+    end
+  end
+
+  assign head_live = live[flight_head.queue_id];
 
   // A failing read ends the barrier at once, because one negative signal
   // decides the outcome whatever the others read.
