@@ -397,9 +397,11 @@ module opw_cmdq_access
           WordStatus, WordWrIndex, WordFetch, WordHeld: ;
           WordCtrl: begin
             if (qreg_q.wdata[1]) begin
+              // An abort takes effect from the second cycle of the request
+              // on, so the barrier engine sees it pending from a flop first.
               qreg_abort = state_i[qreg_queue] == QueueActive;
               qreg_log   = qreg_abort;
-              qreg_done  = !qreg_abort || log_free;
+              qreg_done  = !qreg_abort || (log_free && !qreg_first_q);
             end else if (qreg_q.wdata[0]) begin
               if (qreg_disabled) begin
                 qreg_error  = qreg_context.size_log2 == '0
@@ -580,6 +582,11 @@ module opw_cmdq_access
   writeback_context_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     writeback_ctx_read_i |-> writeback_ctx_grant_o && context_set_q[writeback_ctx_queue_i]);
+
+  // The barrier engine takes its registered copy of a pending abort as the
+  // abort, so an abort never takes effect in the first cycle of its request.
+  abort_after_first_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) qreg_abort_o |-> !qreg_first_q);
 
   index_ports_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(door_read_valid_q && qreg_valid_q));

@@ -357,15 +357,21 @@ module opw_cmdq_barrier
   // A read that returns once its queue has left the active state, or while
   // an abort of the queue is being applied, decides nothing. The barrier then
   // ends with the queue, so an abort is never overtaken by its own barrier.
-  logic [NumQueues-1:0] live;
+  // An abort takes effect one cycle after it is first pending at the earliest,
+  // so the registered copy covers every cycle in which it can take effect and
+  // keeps the port off the fail path.
+  logic [NumQueues-1:0] abort_seen_q;
 
-  always_comb begin
-    for (int q = 0; q < NumQueues; q++) begin
-      live[q] = state_i[q] == QueueActive && !abort_pending_i[q];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_seen_q <= '0;
+    end else begin
+      abort_seen_q <= abort_pending_i;
     end
   end
 
-  assign head_live = live[flight_head.queue_id];
+  assign head_live = state_i[flight_head.queue_id] == QueueActive
+                   && !abort_seen_q[flight_head.queue_id];
 
   // A failing read ends the barrier at once, because one negative signal
   // decides the outcome whatever the others read.
