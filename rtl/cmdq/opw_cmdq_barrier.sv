@@ -325,6 +325,7 @@ module opw_cmdq_barrier
   logic    round_done;
   logic    satisfied;
   logic    head_live;
+  logic    head_open;
 
   opw_fifo #(
       .T    (flight_t),
@@ -358,8 +359,7 @@ module opw_cmdq_barrier
   // an abort of the queue is being applied, decides nothing. The barrier then
   // ends with the queue, so an abort is never overtaken by its own barrier.
   // An abort takes effect one cycle after it is first pending at the earliest,
-  // so the registered copy covers every cycle in which it can take effect and
-  // keeps the port off the fail path.
+  // so the registered copy covers every cycle in which it can take effect.
   logic [NumQueues-1:0] abort_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -370,6 +370,10 @@ module opw_cmdq_barrier
     end
   end
 
+  // The outcome of a read is kept only for an open barrier with no abort
+  // pending. The queue state is left to the ended-queue branch below, so it
+  // stays off the update of the barrier tables.
+  assign head_open = !done_q[flight_head.queue_id] && !abort_seen_q[flight_head.queue_id];
   assign head_live = state_i[flight_head.queue_id] == QueueActive
                    && !abort_seen_q[flight_head.queue_id];
 
@@ -388,7 +392,11 @@ module opw_cmdq_barrier
         log_valid_q <= 1'b0;
       end
       if (fail_valid_o) begin
-        log_valid_q        <= 1'b1;
+        log_valid_q <= 1'b1;
+      end
+      // A response is taken only while the log is free, so the entry loads
+      // with every response and the fail term drives just the valid flop.
+      if (response_taken) begin
         log_q.queue_id     <= flight_head.queue_id;
         log_q.packet_index <= flight_head.index;
         log_q.code         <= fail_code_o;
@@ -443,12 +451,6 @@ module opw_cmdq_barrier
           zero_q[q]   <= '0;
           due_q[q]    <= 1'b0;
         end
-
-        // queue ended from elsewhere, also with a read in flight
-        if (wait_q[q] && !done_q[q] && state_i[q] != QueueActive) begin
-          done_q[q]   <= 1'b1;
-          status_q[q] <= aborted_i[q] ? code_t'(StatusAborted) : code_t'(StatusQueueError);
-        end
       end
 
       if (pick_read) begin
@@ -462,13 +464,22 @@ module opw_cmdq_barrier
       if (response_taken) begin
         reading_q[flight_head.queue_id] <= 1'b0;
         zero_q[flight_head.queue_id]    <= zero_next;
-        if (head_live && value_failed) begin
+        if (head_open && value_failed) begin
           done_q[flight_head.queue_id] <= 1'b1;
           status_q[flight_head.queue_id] <= signal_rsp_i.error ? code_t'(StatusMemoryError)
                                                             : code_t'(StatusBarrierFailed);
-        end else if (head_live && round_done && satisfied) begin
+        end else if (head_open && round_done && satisfied) begin
           done_q[flight_head.queue_id]   <= 1'b1;
           status_q[flight_head.queue_id] <= code_t'(StatusOk);
+        end
+      end
+
+      // A queue ended from elsewhere ends its barrier, also with a read in
+      // flight, and overrides the outcome of a read taken in the same cycle.
+      for (int q = 0; q < NumQueues; q++) begin
+        if (wait_q[q] && !done_q[q] && state_i[q] != QueueActive) begin
+          done_q[q]   <= 1'b1;
+          status_q[q] <= aborted_i[q] ? code_t'(StatusAborted) : code_t'(StatusQueueError);
         end
       end
 
