@@ -236,7 +236,7 @@ module opw_sched_table
         PhReady: service[j] = killed_q[j] || (startable && !blocked);
         PhSuspend: service[j] = !wr_mbox_i;
         PhHeadWait: service[j] = killed_q[j] || !wr_busy_i[j];
-        PhComplete: service[j] = !cmpl_mbox_i && !rd_busy_i[j];
+        PhComplete: service[j] = !cmpl_mbox_i && !rd_busy_i[j] && !wr_busy_i[j];
         PhRetire: service[j] = !retire_mbox_i;
         default: service[j] = 1'b0;
       endcase
@@ -396,7 +396,9 @@ module opw_sched_table
         if (seq_status_we_i && sel_i == job_id_t'(j) && !killed_q[j]) status_q[j] <= seq_status_i;
 
         // A job waiting for its completion record still takes the error,
-        // unless the record is being built in this cycle
+        // unless the record is being built in this cycle. The record is built
+        // only once every write of the job has its B response and its error
+        // report was taken, so no later event can change its status.
         if (kill[j] && valid[j] && !killed_q[j] && (!finishing[j] || phase_q[j] == PhComplete &&
             !(record_build_i && sel_i == job_id_t'(j)))) begin
           killed_q[j]   <= 1'b1;

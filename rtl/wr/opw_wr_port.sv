@@ -256,6 +256,7 @@ module opw_wr_port
 
   logic      [MaxJobs-1:0][PendWidth-1:0] job_pending_q;
   job_mask_t                              stream_jobs;
+  job_mask_t                              report_open;
 
   always_comb begin
     stream_jobs = '0;
@@ -264,11 +265,12 @@ module opw_wr_port
       if (stream_load_wait[k]) stream_jobs[stream_load_job[k]] = 1'b1;
     end
     for (int j = 0; j < MaxJobs; j++) begin
-      job_busy_o[j] = (job_pending_q[j] != '0) || stream_jobs[j];
+      job_busy_o[j] = (job_pending_q[j] != '0) || stream_jobs[j] || report_open[j];
     end
   end
 
   // The record waits until every earlier write of its job has its B response
+  // and the error report of any of them was taken
   assign cmpl_ok = cmpl_valid_q && !job_busy_o[cmpl_q.job];
 
   // ===========================================================================
@@ -547,9 +549,12 @@ module opw_wr_port
       .stream_job_i     (stream_job),
       .burst_job_i      (bmeta_head),
       .ctrl_meta_i      (cm_head),
+      .release_i        (cmpl_issue),
+      .release_job_i    (cmpl_q.job),
       .err_o            (err_o),
       .err_valid_o      (err_valid_o),
       .err_ready_i      (err_ready_i),
+      .report_open_o    (report_open),
       .job_kill_i       (job_kill_i)
   );
 

@@ -22,10 +22,14 @@ module opw_wr_port_err
     input  job_id_t       [  NumStreams-1:0] stream_job_i,
     input  job_id_t                          burst_job_i,
     input  wr_ctrl_meta_t [     NumCtrl-1:0] ctrl_meta_i,
+    // completion record issue of a job
+    input  logic                             release_i,
+    input  job_id_t                          release_job_i,
     // error reports
     output job_err_t                         err_o,
     output logic                             err_valid_o,
     input  logic                             err_ready_i,
+    output job_mask_t                        report_open_o,
     input  job_mask_t                        job_kill_i
 );
 
@@ -89,11 +93,14 @@ module opw_wr_port_err
   );
 
   // ===========================================================================
-  // Error report, one a job until the job is killed
+  // Error report, one a job until the job is killed or its record is issued
   // ===========================================================================
 
   job_mask_t reported_q;
   job_mask_t kill_q;
+  job_mask_t open_q;
+  job_mask_t released;
+  job_mask_t taken;
   logic      b_report;
   job_id_t   b_job;
   logic      report_q;
@@ -116,19 +123,33 @@ module opw_wr_port_err
     end
   end
 
+  // The record is the last write of a job, so its issue ends the job's mark
+  // even when the error never killed the job
+  assign released = release_i ? job_mask_t'(1) << release_job_i : '0;
+  assign taken    = (err_valid_o && err_ready_i) ? job_mask_t'(1) << err_o.job : '0;
+
   // The address comes from the ring a cycle after the B, so the report follows
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reported_q <= '0;
       kill_q     <= '0;
+      open_q     <= '0;
       report_q   <= 1'b0;
     end else begin
       kill_q     <= job_kill_i;
-      reported_q <= reported_q & ~(kill_q & ~job_kill_i);
+      reported_q <= reported_q & ~(kill_q & ~job_kill_i) & ~released;
+      open_q     <= open_q & ~taken;
       report_q   <= b_report && !reported_q[b_job];
-      if (b_report && !reported_q[b_job]) reported_q[b_job] <= 1'b1;
+      if (b_report && !reported_q[b_job]) begin
+        reported_q[b_job] <= 1'b1;
+        open_q[b_job]     <= 1'b1;
+      end
     end
   end
+
+  // A report on its way keeps the job busy, so that its completion record
+  // is built only after the scheduler has taken the error
+  assign report_open_o = open_q;
 
   always_ff @(posedge clk_i) begin
     if (b_report) report_job_q <= b_job;
@@ -144,5 +165,18 @@ module opw_wr_port_err
       .err_valid_o(err_valid_o),
       .err_ready_i(err_ready_i)
   );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  no_release_with_report_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_i |-> !open_q[release_job_i]);
+
+  report_taken_when_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      err_valid_o && err_ready_i |-> open_q[err_o.job]);
+`endif
 
 endmodule

@@ -657,8 +657,12 @@ module tb_sched;
 
   assign stream_status[3] = '0;
 
-  // Write busy: raised while a stream of the job runs and for a while after
+  // Write busy: raised while a stream of the job runs and for a while after.
+  // write_tail keeps it up longer without reads, as B responses that return
+  // late after the last beat of every read.
   int busy_timer[16];
+  int tail_timer[16];
+  int write_tail = 0;
   always_ff @(posedge clk) begin
     for (int j = 0; j < 16; j++) begin
       logic streaming;
@@ -673,16 +677,19 @@ module tb_sched;
       end
       if (!rst_n) begin
         busy_timer[j] <= 0;
+        tail_timer[j] <= 0;
       end else if (streaming) begin
         busy_timer[j] <= busy_hold.exists(job_id_t'(j)) ? busy_hold[job_id_t'(j)] : 0;
-      end else if (busy_timer[j] > 0) begin
-        busy_timer[j] <= busy_timer[j] - 1;
+        tail_timer[j] <= write_tail;
+      end else begin
+        if (busy_timer[j] > 0) busy_timer[j] <= busy_timer[j] - 1;
+        if (tail_timer[j] > 0) tail_timer[j] <= tail_timer[j] - 1;
       end
     end
   end
 
   always_comb begin
-    for (int j = 0; j < 16; j++) wr_busy[j] = (busy_timer[j] > 0);
+    for (int j = 0; j < 16; j++) wr_busy[j] = (busy_timer[j] > 0) || (tail_timer[j] > 0);
   end
 
   // Reads of a job stay on the port for a random time after its engines stop
@@ -691,7 +698,7 @@ module tb_sched;
   always_ff @(posedge clk) begin
     for (int j = 0; j < 16; j++) begin
       if (!rst_n) read_timer[j] <= 0;
-      else if (wr_busy[j]) read_timer[j] <= 1 + int'($urandom % 40);
+      else if (busy_timer[j] > 0) read_timer[j] <= 1 + int'($urandom % 40);
       else if (read_timer[j] > 0) read_timer[j] <= read_timer[j] - 1;
     end
   end

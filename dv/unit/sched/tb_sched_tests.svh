@@ -1285,6 +1285,69 @@ task automatic test_completion_error();
   finish_test("test_completion_error", start_errors);
 endtask
 
+// ---------------------------------------------------------------------------
+// A write error or an abort after the last pass of a job, while B responses
+// of its writes are still out, sets the status of its completion record
+// ---------------------------------------------------------------------------
+task automatic late_job_event(pkt_type_e op, logic abort, queue_id_t queue, int index,
+                              longint desc, longint cmpl);
+  int      guard;
+  job_id_t job;
+  status_e expected;
+  clear_logs();
+  write_tail = 300;
+  if (op == PktPartition) begin
+    put_partition(desc, 4, 0);
+    part_required = 1024 + 100 * 16 + 16 * 64;
+  end else begin
+    put_descriptor(desc, plain_sort(100));
+  end
+  for (int j = 0; j < 16; j++) total_rows[j] = 100;
+  send_launch(op, queue, index, desc, 64'hE300_0000, 64'h100000, 0, cmpl);
+
+  // The last pass has ended 50 cycles ago and its writes are still out
+  guard = 0;
+  while ((scan_log.size() == 0 || !(tail_timer[scan_log[$].job] inside {[1 : write_tail - 50]})) &&
+         guard < 20000) begin
+    @(posedge clk);
+    guard++;
+  end
+  check(guard < 20000, "last pass ends");
+  job = scan_log[$].job;
+  if (abort) begin
+    abort_queue <= queue;
+    abort_code  <= StatusAborted;
+    abort_valid <= 1'b1;
+  end else begin
+    wr_err       <= '{job: job, code: StatusMemoryError, addr: 64'hE300_0440};
+    wr_err_valid <= 1'b1;
+  end
+  @(posedge clk);
+  abort_valid  <= 1'b0;
+  wr_err_valid <= 1'b0;
+  wait_retires(1);
+
+  // The next job may take the same entry, so its tail starts from zero
+  repeat (write_tail) @(posedge clk);
+  write_tail = 0;
+  expected   = abort ? StatusAborted : StatusMemoryError;
+  check_completion(expected, 0, 0, queue, index, cmpl);
+  if (!abort) begin
+    check(retire_log.size() != 0 && retire_log[$].err_addr == 64'hE300_0440,
+          "late write error logs the burst address");
+  end
+endtask
+
+task automatic test_late_write_error();
+  int start_errors;
+  start_errors = errors;
+  late_job_event(PktPartition, 1'b0, 6'd30, 1, 64'hC2000, 64'hC6C0);
+  late_job_event(PktPartition, 1'b1, 6'd31, 2, 64'hC3000, 64'hC700);
+  late_job_event(PktSort, 1'b0, 6'd32, 3, 64'hC4000, 64'hC740);
+  late_job_event(PktSort, 1'b1, 6'd33, 4, 64'hC5000, 64'hC780);
+  finish_test("test_late_write_error", start_errors);
+endtask
+
 task automatic run_tests();
   test_single_run();
   test_two_runs_fence();
@@ -1313,5 +1376,6 @@ task automatic run_tests();
   test_join_probe_suspend();
   test_filter_check();
   test_filter_recount();
+  test_late_write_error();
   test_reset_mid_job();
 endtask

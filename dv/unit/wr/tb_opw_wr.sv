@@ -1123,6 +1123,50 @@ module tb_opw_wr;
     finish_test();
   endtask
 
+  // Job 13 gets an error response in each of two rounds, and no kill follows
+  // either. Its record is written after each round, so the second round runs
+  // as a new job on the same entry and must report its own error. The job
+  // stays busy until the scheduler has taken its report.
+  task automatic test_error_each_job();
+    addr_t base;
+    addr_t bad;
+    int seen;
+    current = "test_wr_error_each_job";
+    do_reset();
+    burst_exp.delete();
+    for (int round = 0; round < 2; round++) begin
+      base = 64'h94_0000_0000 + longint'(round) * 64'h10_0000;
+      bad  = base + 2 * 4096;
+      err_lo = bad;
+      err_hi = bad + 256;
+      for (int i = 0; i < 4; i++) queue_burst(13, base + longint'(i) * 4096, 4);
+      while (burst_todo.size() != 0 || burst_beat_todo.size() != 0) @(negedge clk);
+      do @(negedge clk); while (job_busy[13]);
+      seen = 0;
+      foreach (err_seen[i]) begin
+        if (err_seen[i].job == 4'd13 && err_seen[i].code == StatusMemoryError &&
+            err_seen[i].addr == bad) begin
+          seen++;
+        end else begin
+          fail($sformatf(
+               "unexpected error report for job %0d at %h", err_seen[i].job, err_seen[i].addr));
+        end
+      end
+      if (seen != 1) fail($sformatf("round %0d: %0d error reports when job 13 left busy", round, seen));
+      wait_cycles(30);
+      seen = 0;
+      foreach (err_seen[i]) if (err_seen[i].job == 4'd13) seen++;
+      if (seen != 1) fail($sformatf("round %0d: %0d error reports in all", round, seen));
+      complete(13, 64'h30_0000_0200 + longint'(round) * 64);
+      err_seen.delete();
+    end
+    wait_bursts_done(20000);
+    check_bursts();
+    err_lo = 0;
+    err_hi = 0;
+    finish_test();
+  endtask
+
   task automatic test_kill();
     stream_cfg_t c;
     pass_t p;
@@ -1306,6 +1350,7 @@ module tb_opw_wr;
     test_burst_client();
     test_burst_fence();
     test_burst_error();
+    test_error_each_job();
     test_kill();
     test_kill_reload();
     test_reset_mid_traffic();
