@@ -224,9 +224,10 @@ package opw_sched_pkg;
     logic [5:0]               blocks;
     logic [63:0]              runs;
     logic [63:0]              area_bytes;
-    logic                     wide_rungen;  // run generation needs the larger allocation
-    logic                     split;        // JOIN build side above C
-    logic [31:0]              capacity;     // C of a JOIN
+    logic                     wide_rungen;   // run generation needs the larger allocation
+    logic                     split;         // JOIN build side above C
+    logic [31:0]              capacity;      // C of a JOIN
+    logic                     cont_refused;  // pass_kind of a RESUME refused
   } plan_t;
 
   // Leaf generator start

@@ -273,7 +273,8 @@ module opw_sched_plan
             PktPartition: begin
               plan_o.seg_class <= partition_class;
               if (resume_i && cont_pass_i != ContPassPartition) begin
-                plan_o.status <= StatusInvalidDescriptor;
+                plan_o.status       <= StatusInvalidDescriptor;
+                plan_o.cont_refused <= 1'b1;
               end
             end
 
@@ -288,7 +289,8 @@ module opw_sched_plan
                 plan_o.status <= StatusScratchOverflow;
               end
               if (resume_i && !(cont_pass_i inside {ContPassProbe, ContPassUnmatched})) begin
-                plan_o.status <= StatusInvalidDescriptor;
+                plan_o.status       <= StatusInvalidDescriptor;
+                plan_o.cont_refused <= 1'b1;
               end
             end
 
@@ -305,14 +307,19 @@ module opw_sched_plan
               end
               if (resume_i) begin
                 if (cont_pass_i == ContPassRunGen) begin
-                  if (runs_q > 64'd1) plan_o.status <= StatusInvalidDescriptor;
+                  if (runs_q > 64'd1) begin
+                    plan_o.status       <= StatusInvalidDescriptor;
+                    plan_o.cont_refused <= 1'b1;
+                  end
                 end else if (cont_pass_i == ContPassMerge) begin
                   // A filtered SORT can be left with one run to merge
                   if (level_runs == '0 || level_runs > 64'd32 || level_shift >= 8'd64) begin
-                    plan_o.status <= StatusInvalidDescriptor;
+                    plan_o.status       <= StatusInvalidDescriptor;
+                    plan_o.cont_refused <= 1'b1;
                   end
                 end else begin
-                  plan_o.status <= StatusInvalidDescriptor;
+                  plan_o.status       <= StatusInvalidDescriptor;
+                  plan_o.cont_refused <= 1'b1;
                 end
               end
             end

@@ -218,12 +218,15 @@ module opw_sched_seq
   assign cont_push_o     = (seq_q == SeqSuspend) && !killed_i[sel_q] &&
       (ctx_q.continuation_addr != '0) && (!wr_mbox_i || wr_req_ready_i);
 
-  // A refused resume leaves the HELD counts as they are
+  // A refused resume leaves the HELD counts as they are. The continuation
+  // counts as accepted only in the cycle its fields are loaded, never for a
+  // job that was killed or whose continuation failed its check.
   logic merge_refused;
   assign merge_refused = (cont_kind_o == ContPassMerge) && leaves_refused_i[tree_sel_q];
   assign cont_refused_o = (seq_q == SeqPassDone) && !killed_i[sel_q] && out_pass_i[sel_q] &&
       (stage_job.op == PktSort) && merge_refused ||
-      (seq_q == SeqJoinWait) && join_done_i && join_step_i.refused;
+      (seq_q == SeqJoinWait) && join_done_i && join_step_i.refused ||
+      (seq_q == SeqPlan) && plan_done_i && plan_i.cont_refused;
 
   // Run positions of a merge pass that suspends
   assign leaf_hold_o = (seq_q == SeqPassDone) && !killed_i[sel_q] && (stage_job.op == PktSort) &&
@@ -661,7 +664,7 @@ module opw_sched_seq
   assign status_o          = seq_status;
   assign pass_we_o         = seq_pass_we;
   assign pass_o            = seq_pass;
-  assign cont_checked_o    = (seq_q == SeqCont) && cont_good;
+  assign cont_checked_o    = cont_accept_o;
   assign cont_accept_o     = (seq_q == SeqCont) && fetch_cmd_valid && fetch_cmd_ready_i;
   assign cont_merge_o      = (job_beat_i[95:64] == ContPassMerge);
   assign plan_write_o      = (seq_q == SeqPlan) && plan_done_i;

@@ -1348,6 +1348,89 @@ task automatic test_late_write_error();
   finish_test("test_late_write_error", start_errors);
 endtask
 
+// ---------------------------------------------------------------------------
+// A RESUME retires with resume set only when its continuation was loaded and
+// accepted, and then names the origin queue of the continuation
+// ---------------------------------------------------------------------------
+task automatic test_resume_not_accepted();
+  int    start_errors;
+  sort_t s;
+  beat_t cont;
+  beat_t saved;
+  start_errors = errors;
+
+  // SORT suspends on queue 40
+  clear_logs();
+  s = plain_sort(1000);
+  put_descriptor(64'hC6000, s);
+  for (int j = 0; j < 16; j++) total_rows[j] = 1000;
+  send_launch(PktSort, 6'd40, 1, 64'hC6000, 64'hE400_0000, 300 * 16, 64'hCD00, 64'hC7C0);
+  wait_retires(1);
+  check_completion(StatusSuspended, 300, 4800, 6'd40, 1, 64'hC7C0);
+  saved = mem_read(64'hCD00);
+
+  // pass_kind of a probe, refused by the SORT plan
+  cont = saved;
+  cont[95:64] = 32'd2;
+  memory[64'hCD00>>6] = cont;
+  clear_logs();
+  send_launch(PktResume, 6'd41, 1, 64'hC6000, 64'hE500_0000, 64'h100000, 64'hCD00, 64'hC800);
+  wait_retires(1);
+  check_completion(StatusInvalidDescriptor, 0, 0, 6'd41, 1, 64'hC800);
+  check(retire_log.size() != 0 && !retire_log[$].resume, "pass_kind refused in the plan");
+
+  // Error response on the continuation read
+  memory[64'hCD00>>6] = saved;
+  error_addr_lo = 64'hCD00;
+  error_addr_hi = 64'hCD40;
+  clear_logs();
+  send_launch(PktResume, 6'd42, 1, 64'hC6000, 64'hE500_0000, 64'h100000, 64'hCD00, 64'hC840);
+  wait_retires(1);
+  error_addr_lo = '1;
+  error_addr_hi = '0;
+  check_completion(StatusMemoryError, 0, 0, 6'd42, 1, 64'hC840);
+  check(retire_log.size() != 0 && !retire_log[$].resume, "continuation read failed");
+
+  // Abort while the continuation is read
+  clear_logs();
+  send_launch(PktResume, 6'd43, 1, 64'hC6000, 64'hE500_0000, 64'h100000, 64'hCD00, 64'hC880);
+  abort_queue <= 6'd43;
+  abort_code  <= StatusAborted;
+  abort_valid <= 1'b1;
+  @(posedge clk);
+  abort_valid <= 1'b0;
+  wait_retires(1);
+  check_completion(StatusAborted, 0, 0, 6'd43, 1, 64'hC880);
+  check(retire_log.size() != 0 && !retire_log[$].resume, "aborted before the continuation");
+
+  // The accepted RESUME completes and names queue 40
+  clear_logs();
+  send_launch(PktResume, 6'd44, 1, 64'hC6000, 64'hE500_0000, 64'h100000, 64'hCD00, 64'hC8C0);
+  wait_retires(1);
+  check_completion(StatusOk, 700, 700 * 16, 6'd44, 1, 64'hC8C0);
+  check(retire_log.size() != 0 && retire_log[$].resume && retire_log[$].origin_queue == 40,
+        "accepted resume names its origin");
+
+  // An inner JOIN suspends, and pass_kind 1 is refused by the JOIN plan
+  clear_logs();
+  s              = plain_sort(2000);
+  s.scratch_size = 2000 * 16;
+  put_join_descriptor(64'hC7000, s, 3000, 1'b0, JoinInner);
+  probe_records = 5000;
+  send_launch(PktJoin, 6'd45, 1, 64'hC7000, 64'hE600_0000, 2000 * 16, 64'hCD40, 64'hC900);
+  wait_retires(1);
+  check_completion(StatusSuspended, 2000, 2000 * 16, 6'd45, 1, 64'hC900);
+  cont = mem_read(64'hCD40);
+  cont[95:64] = 32'd1;
+  memory[64'hCD40>>6] = cont;
+  clear_logs();
+  send_launch(PktResume, 6'd46, 1, 64'hC7000, 64'hE700_0000, 64'h100000, 64'hCD40, 64'hC940);
+  wait_retires(1);
+  check_completion(StatusInvalidDescriptor, 0, 0, 6'd46, 1, 64'hC940);
+  check(retire_log.size() != 0 && !retire_log[$].resume, "JOIN pass_kind refused in the plan");
+  finish_test("test_resume_not_accepted", start_errors);
+endtask
+
 task automatic run_tests();
   test_single_run();
   test_two_runs_fence();
@@ -1377,5 +1460,6 @@ task automatic run_tests();
   test_filter_check();
   test_filter_recount();
   test_late_write_error();
+  test_resume_not_accepted();
   test_reset_mid_job();
 endtask
