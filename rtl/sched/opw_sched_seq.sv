@@ -222,6 +222,8 @@ module opw_sched_seq
   // counts as accepted only in the cycle its fields are loaded, never for a
   // job that was killed or whose continuation failed its check.
   logic merge_refused;
+  logic cont_loaded;
+  assign cont_loaded = (seq_q == SeqCont) && cont_good && !killed_i[sel_q] && fetch_cmd_ready_i;
   assign merge_refused = (cont_kind_o == ContPassMerge) && leaves_refused_i[tree_sel_q];
   assign cont_refused_o = (seq_q == SeqPassDone) && !killed_i[sel_q] && out_pass_i[sel_q] &&
       (stage_job.op == PktSort) && merge_refused ||
@@ -664,7 +666,7 @@ module opw_sched_seq
   assign status_o          = seq_status;
   assign pass_we_o         = seq_pass_we;
   assign pass_o            = seq_pass;
-  assign cont_checked_o    = cont_accept_o;
+  assign cont_checked_o    = cont_loaded;
   assign cont_accept_o     = (seq_q == SeqCont) && fetch_cmd_valid && fetch_cmd_ready_i;
   assign cont_merge_o      = (job_beat_i[95:64] == ContPassMerge);
   assign plan_write_o      = (seq_q == SeqPlan) && plan_done_i;
