@@ -220,9 +220,12 @@ module opw_sched_seq
 
   // A refused resume leaves the HELD counts as they are. The continuation
   // counts as accepted only in the cycle its fields are loaded, never for a
-  // job that was killed or whose continuation failed its check.
+  // job that was killed or whose continuation failed its check. The job
+  // table takes the flag a cycle later, while sel_o still names the job,
+  // so that the check of the continuation beat ends at a flop.
   logic merge_refused;
   logic cont_loaded;
+  logic cont_loaded_q;
   assign cont_loaded = (seq_q == SeqCont) && cont_good && !killed_i[sel_q] && fetch_cmd_ready_i;
   assign merge_refused = (cont_kind_o == ContPassMerge) && leaves_refused_i[tree_sel_q];
   assign cont_refused_o = (seq_q == SeqPassDone) && !killed_i[sel_q] && out_pass_i[sel_q] &&
@@ -300,7 +303,9 @@ module opw_sched_seq
       rec_dest_q    <= RecToBsort;
       rec_raw_q     <= 1'b0;
       join_event_q  <= JoinBegin;
+      cont_loaded_q <= 1'b0;
     end else begin
+      cont_loaded_q <= cont_loaded;
       seq_phase_we  <= 1'b0;
       seq_status_we <= 1'b0;
       seq_pass_we   <= 1'b0;
@@ -666,7 +671,7 @@ module opw_sched_seq
   assign status_o          = seq_status;
   assign pass_we_o         = seq_pass_we;
   assign pass_o            = seq_pass;
-  assign cont_checked_o    = cont_loaded;
+  assign cont_checked_o    = cont_loaded_q;
   assign cont_accept_o     = (seq_q == SeqCont) && fetch_cmd_valid && fetch_cmd_ready_i;
   assign cont_merge_o      = (job_beat_i[95:64] == ContPassMerge);
   assign plan_write_o      = (seq_q == SeqPlan) && plan_done_i;
@@ -701,6 +706,13 @@ module opw_sched_seq
   launch_settles :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       launch_take_o |=> seq_q == SeqSettle && !settle_q);
+
+  // The accepted continuation is flagged for the job that loaded it
+  continuation_flag_of_loaded_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cont_loaded |=> seq_q == SeqWrite && $stable(
+      sel_q
+  ));
 
   load_of_picked_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_re |-> $onehot(
