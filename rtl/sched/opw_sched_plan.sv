@@ -220,13 +220,37 @@ module opw_sched_plan
   assign level_round     = (64'd1 << level_shift) - 64'd1;
   assign level_runs      = (runs_q + level_round) >> level_shift;
 
+  // pass_kind checks of a RESUME, registered a state ahead of their use
+  // because the level shift would otherwise end on the status flops
+  logic refused;
+  logic refused_q;
+
+  always_comb begin
+    unique case (job_i.op)
+      PktPartition: refused = (cont_pass_i != ContPassPartition);
+      PktJoin:      refused = !(cont_pass_i inside {ContPassProbe, ContPassUnmatched});
+      default: begin
+        if (cont_pass_i == ContPassRunGen) begin
+          refused = (runs_q > 64'd1);
+        end else if (cont_pass_i == ContPassMerge) begin
+          // A filtered SORT can be left with one run to merge
+          refused = (level_runs == '0 || level_runs > 64'd32 || level_shift >= 8'd64);
+        end else begin
+          refused = 1'b1;
+        end
+      end
+    endcase
+    refused &= resume_i;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= PlanIdle;
-      plan_o  <= '0;
-      done_o  <= 1'b0;
-      step_q  <= '0;
-      runs_q  <= '0;
+      state_q   <= PlanIdle;
+      plan_o    <= '0;
+      done_o    <= 1'b0;
+      step_q    <= '0;
+      runs_q    <= '0;
+      refused_q <= 1'b0;
     end else begin
       done_o <= 1'b0;
       unique case (state_q)
@@ -266,16 +290,15 @@ module opw_sched_plan
           state_q <= recount_i ? PlanDone : PlanWeight;
         end
 
-        PlanWeight: state_q <= PlanResume;
+        PlanWeight: begin
+          refused_q <= refused;
+          state_q   <= PlanResume;
+        end
 
         PlanResume: begin
           unique case (job_i.op)
             PktPartition: begin
               plan_o.seg_class <= partition_class;
-              if (resume_i && cont_pass_i != ContPassPartition) begin
-                plan_o.status       <= StatusInvalidDescriptor;
-                plan_o.cont_refused <= 1'b1;
-              end
             end
 
             // A build side above C is partitioned in the scratch region
@@ -287,10 +310,6 @@ module opw_sched_plan
                 if (split_q > job_i.scratch_size) plan_o.status <= StatusScratchOverflow;
               end else if (required_q > job_i.scratch_size) begin
                 plan_o.status <= StatusScratchOverflow;
-              end
-              if (resume_i && !(cont_pass_i inside {ContPassProbe, ContPassUnmatched})) begin
-                plan_o.status       <= StatusInvalidDescriptor;
-                plan_o.cont_refused <= 1'b1;
               end
             end
 
@@ -305,25 +324,14 @@ module opw_sched_plan
                   TotalSegments) begin
                 plan_o.status <= StatusScratchOverflow;
               end
-              if (resume_i) begin
-                if (cont_pass_i == ContPassRunGen) begin
-                  if (runs_q > 64'd1) begin
-                    plan_o.status       <= StatusInvalidDescriptor;
-                    plan_o.cont_refused <= 1'b1;
-                  end
-                end else if (cont_pass_i == ContPassMerge) begin
-                  // A filtered SORT can be left with one run to merge
-                  if (level_runs == '0 || level_runs > 64'd32 || level_shift >= 8'd64) begin
-                    plan_o.status       <= StatusInvalidDescriptor;
-                    plan_o.cont_refused <= 1'b1;
-                  end
-                end else begin
-                  plan_o.status       <= StatusInvalidDescriptor;
-                  plan_o.cont_refused <= 1'b1;
-                end
-              end
             end
           endcase
+
+          // A refused continuation ends the RESUME whatever else was found
+          if (refused_q) begin
+            plan_o.status       <= StatusInvalidDescriptor;
+            plan_o.cont_refused <= 1'b1;
+          end
           state_q <= PlanDone;
         end
 
