@@ -1285,6 +1285,152 @@ task automatic test_completion_error();
   finish_test("test_completion_error", start_errors);
 endtask
 
+// ---------------------------------------------------------------------------
+// A write error or an abort after the last pass of a job, while B responses
+// of its writes are still out, sets the status of its completion record
+// ---------------------------------------------------------------------------
+task automatic late_job_event(pkt_type_e op, logic abort, queue_id_t queue, int index,
+                              longint desc, longint cmpl);
+  int      guard;
+  job_id_t job;
+  status_e expected;
+  clear_logs();
+  write_tail = 300;
+  if (op == PktPartition) begin
+    put_partition(desc, 4, 0);
+    part_required = 1024 + 100 * 16 + 16 * 64;
+  end else begin
+    put_descriptor(desc, plain_sort(100));
+  end
+  for (int j = 0; j < 16; j++) total_rows[j] = 100;
+  send_launch(op, queue, index, desc, 64'hE300_0000, 64'h100000, 0, cmpl);
+
+  // The last pass has ended 50 cycles ago and its writes are still out
+  guard = 0;
+  while ((scan_log.size() == 0 || !(tail_timer[scan_log[$].job] inside {[1 : write_tail - 50]})) &&
+         guard < 20000) begin
+    @(posedge clk);
+    guard++;
+  end
+  check(guard < 20000, "last pass ends");
+  job = scan_log[$].job;
+  if (abort) begin
+    abort_queue <= queue;
+    abort_code  <= StatusAborted;
+    abort_valid <= 1'b1;
+  end else begin
+    wr_err       <= '{job: job, code: StatusMemoryError, addr: 64'hE300_0440};
+    wr_err_valid <= 1'b1;
+  end
+  @(posedge clk);
+  abort_valid  <= 1'b0;
+  wr_err_valid <= 1'b0;
+  wait_retires(1);
+
+  // The next job may take the same entry, so its tail starts from zero
+  repeat (write_tail) @(posedge clk);
+  write_tail = 0;
+  expected   = abort ? StatusAborted : StatusMemoryError;
+  check_completion(expected, 0, 0, queue, index, cmpl);
+  if (!abort) begin
+    check(retire_log.size() != 0 && retire_log[$].err_addr == 64'hE300_0440,
+          "late write error logs the burst address");
+  end
+endtask
+
+task automatic test_late_write_error();
+  int start_errors;
+  start_errors = errors;
+  late_job_event(PktPartition, 1'b0, 6'd30, 1, 64'hC2000, 64'hC6C0);
+  late_job_event(PktPartition, 1'b1, 6'd31, 2, 64'hC3000, 64'hC700);
+  late_job_event(PktSort, 1'b0, 6'd32, 3, 64'hC4000, 64'hC740);
+  late_job_event(PktSort, 1'b1, 6'd33, 4, 64'hC5000, 64'hC780);
+  finish_test("test_late_write_error", start_errors);
+endtask
+
+// ---------------------------------------------------------------------------
+// A RESUME retires with resume set only when its continuation was loaded and
+// accepted, and then names the origin queue of the continuation
+// ---------------------------------------------------------------------------
+task automatic test_resume_not_accepted();
+  int    start_errors;
+  sort_t s;
+  beat_t cont;
+  beat_t saved;
+  start_errors = errors;
+
+  // SORT suspends on queue 40
+  clear_logs();
+  s = plain_sort(1000);
+  put_descriptor(64'hC6000, s);
+  for (int j = 0; j < 16; j++) total_rows[j] = 1000;
+  send_launch(PktSort, 6'd40, 1, 64'hC6000, 64'hE400_0000, 300 * 16, 64'hCD00, 64'hC7C0);
+  wait_retires(1);
+  check_completion(StatusSuspended, 300, 4800, 6'd40, 1, 64'hC7C0);
+  saved = mem_read(64'hCD00);
+
+  // pass_kind of a probe, refused by the SORT plan
+  cont = saved;
+  cont[95:64] = 32'd2;
+  memory[64'hCD00>>6] = cont;
+  clear_logs();
+  send_launch(PktResume, 6'd41, 1, 64'hC6000, 64'hE500_0000, 64'h100000, 64'hCD00, 64'hC800);
+  wait_retires(1);
+  check_completion(StatusInvalidDescriptor, 0, 0, 6'd41, 1, 64'hC800);
+  check(retire_log.size() != 0 && !retire_log[$].resume, "pass_kind refused in the plan");
+
+  // Error response on the continuation read
+  memory[64'hCD00>>6] = saved;
+  error_addr_lo = 64'hCD00;
+  error_addr_hi = 64'hCD40;
+  clear_logs();
+  send_launch(PktResume, 6'd42, 1, 64'hC6000, 64'hE500_0000, 64'h100000, 64'hCD00, 64'hC840);
+  wait_retires(1);
+  error_addr_lo = '1;
+  error_addr_hi = '0;
+  check_completion(StatusMemoryError, 0, 0, 6'd42, 1, 64'hC840);
+  check(retire_log.size() != 0 && !retire_log[$].resume, "continuation read failed");
+
+  // Abort while the continuation is read
+  clear_logs();
+  send_launch(PktResume, 6'd43, 1, 64'hC6000, 64'hE500_0000, 64'h100000, 64'hCD00, 64'hC880);
+  abort_queue <= 6'd43;
+  abort_code  <= StatusAborted;
+  abort_valid <= 1'b1;
+  @(posedge clk);
+  abort_valid <= 1'b0;
+  wait_retires(1);
+  check_completion(StatusAborted, 0, 0, 6'd43, 1, 64'hC880);
+  check(retire_log.size() != 0 && !retire_log[$].resume, "aborted before the continuation");
+
+  // The accepted RESUME completes and names queue 40
+  clear_logs();
+  send_launch(PktResume, 6'd44, 1, 64'hC6000, 64'hE500_0000, 64'h100000, 64'hCD00, 64'hC8C0);
+  wait_retires(1);
+  check_completion(StatusOk, 700, 700 * 16, 6'd44, 1, 64'hC8C0);
+  check(retire_log.size() != 0 && retire_log[$].resume && retire_log[$].origin_queue == 40,
+        "accepted resume names its origin");
+
+  // An inner JOIN suspends, and pass_kind 1 is refused by the JOIN plan
+  clear_logs();
+  s              = plain_sort(2000);
+  s.scratch_size = 2000 * 16;
+  put_join_descriptor(64'hC7000, s, 3000, 1'b0, JoinInner);
+  probe_records = 5000;
+  send_launch(PktJoin, 6'd45, 1, 64'hC7000, 64'hE600_0000, 2000 * 16, 64'hCD40, 64'hC900);
+  wait_retires(1);
+  check_completion(StatusSuspended, 2000, 2000 * 16, 6'd45, 1, 64'hC900);
+  cont = mem_read(64'hCD40);
+  cont[95:64] = 32'd1;
+  memory[64'hCD40>>6] = cont;
+  clear_logs();
+  send_launch(PktResume, 6'd46, 1, 64'hC7000, 64'hE700_0000, 64'h100000, 64'hCD40, 64'hC940);
+  wait_retires(1);
+  check_completion(StatusInvalidDescriptor, 0, 0, 6'd46, 1, 64'hC940);
+  check(retire_log.size() != 0 && !retire_log[$].resume, "JOIN pass_kind refused in the plan");
+  finish_test("test_resume_not_accepted", start_errors);
+endtask
+
 task automatic run_tests();
   test_single_run();
   test_two_runs_fence();
@@ -1313,5 +1459,7 @@ task automatic run_tests();
   test_join_probe_suspend();
   test_filter_check();
   test_filter_recount();
+  test_late_write_error();
+  test_resume_not_accepted();
   test_reset_mid_job();
 endtask
