@@ -728,6 +728,8 @@ static int         model_ready;
 int                opw_model_verbose;
 
 static void queue_error(int q, int code);
+static int  own_error(int status);
+static int  barrier_outcome(const mjob_t *job);
 
 static void clear_remainders(void) {
   int i;
@@ -838,6 +840,18 @@ static void end_queue_jobs(int q, int status) {
     if (job->resolved) {
       job->unaborted = job->e;
       job->has_unaborted = 1;
+    }
+
+    /* A barrier that failed on signals already in memory may have put its
+       queue into the error state before the abort took effect */
+    if (!job->resolved && status == OPW_ST_ABORTED && job->e.kind >= OPW_PKT_BARRIER_AND) {
+      int outcome = barrier_outcome(job);
+      if (outcome > OPW_ST_OK) {
+        job->unaborted = job->e;
+        job->has_unaborted = 1;
+        job->unaborted.status = outcome;
+        job->unaborted.signal = -(int64_t)outcome;
+      }
     }
     job->resolved = 1;
     set_error(job, status);
@@ -1171,7 +1185,7 @@ static remainder_t *find_remainder(uint32_t pasid, uint64_t cont_addr) {
 }
 
 static void run_join(mjob_t *job, desc_t *d, const opw_key_t *build_keys, const opw_key_t *probe_keys,
-                     int kb, uint64_t skip, uint64_t cont_addr) {
+                     int kb, uint64_t skip, uint64_t cont_addr, const uint8_t *cont) {
   uint32_t pasid = job->e.pasid;
   scan_t build;
   scan_t probe;
@@ -1190,6 +1204,16 @@ static void run_join(mjob_t *job, desc_t *d, const opw_key_t *build_keys, const 
   if (d->scratch_size < required) {
     set_error(job, OPW_ST_SCRATCH_OVERFLOW);
     return;
+  }
+
+  /* Pass kind of a JOIN continuation, the other rules are not modelled */
+  if (cont) {
+    uint64_t pass_kind = get_le(cont + 8, 4);
+    if (pass_kind != 2 && !(pass_kind == 3 && d->join_type == OPW_JOIN_RIGHT)) {
+      set_error(job, OPW_ST_INVALID_DESCRIPTOR);
+      job->e.origin_queue = -1;
+      return;
+    }
   }
   if (!scan_ranges_ok(pasid, &d->table[0]) || !scan_ranges_ok(pasid, &d->table[1])) {
     set_error(job, OPW_ST_MEMORY_ERROR);
@@ -1246,7 +1270,7 @@ static void run_command(mjob_t *job, const uint8_t *packet) {
     return;
   }
   if (!opw_range_ok(pasid, desc_addr, 512) ||
-      (job->e.kind == OPW_PKT_RESUME && !opw_range_ok(pasid, cont_addr, 64))) {
+      (job->e.kind == OPW_PKT_RESUME && !opw_range_ok(pasid, cont_addr, OPW_CONT_BYTES))) {
     set_error(job, OPW_ST_MEMORY_ERROR);
     return;
   }
@@ -1279,7 +1303,8 @@ static void run_command(mjob_t *job, const uint8_t *packet) {
   else if (d.op == OPW_PKT_PARTITION)
     run_partition(job, &d, keys0, kb0);
   else
-    run_join(job, &d, keys0, keys1, kb0, skip, cont_addr);
+    run_join(job, &d, keys0, keys1, kb0, skip, cont_addr,
+             job->e.kind == OPW_PKT_RESUME ? cont : NULL);
   if (!job->out) job->out = (uint8_t *)malloc(1);
 
   if (job->e.check_data && job->e.bytes && !opw_range_ok(pasid, job->e.out_base, job->e.bytes))
@@ -1292,21 +1317,15 @@ static void run_command(mjob_t *job, const uint8_t *packet) {
   }
 }
 
-/* Returns 1 when the barrier has an outcome */
-static int evaluate_barrier(mjob_t *job) {
+/* Outcome of a barrier on the signals in memory now, -1 while it waits */
+static int barrier_outcome(const mjob_t *job) {
   int any_zero = 0;
   int all_zero = 1;
   int present = 0;
   int i;
-  for (i = 0; i < 5; i++) {
-    if (job->signal_addr[i] && !opw_range_ok(job->e.pasid, job->signal_addr[i], 8)) {
-      job->resolved = 1;
-      set_error(job, OPW_ST_MEMORY_ERROR);
-      queue_error(job->e.queue, OPW_ST_MEMORY_ERROR);
-      set_error(job, OPW_ST_MEMORY_ERROR);
-      return 1;
-    }
-  }
+  for (i = 0; i < 5; i++)
+    if (job->signal_addr[i] && !opw_range_ok(job->e.pasid, job->signal_addr[i], 8))
+      return OPW_ST_MEMORY_ERROR;
   for (i = 0; i < 5; i++) {
     uint8_t raw[8];
     int64_t value;
@@ -1314,25 +1333,30 @@ static int evaluate_barrier(mjob_t *job) {
     present = 1;
     vread(job->e.pasid, job->signal_addr[i], raw, 8);
     value = (int64_t)get_le(raw, 8);
-    if (value < 0) {
-      job->resolved = 1;
-      set_error(job, OPW_ST_BARRIER_FAILED);
-      queue_error(job->e.queue, OPW_ST_BARRIER_FAILED);
-      set_error(job, OPW_ST_BARRIER_FAILED);
-      return 1;
-    }
+    if (value < 0) return OPW_ST_BARRIER_FAILED;
     if (value == 0)
       any_zero = 1;
     else
       all_zero = 0;
   }
-  if (!present || (job->e.kind == OPW_PKT_BARRIER_AND ? all_zero : any_zero)) {
-    job->resolved = 1;
+  if (!present || (job->e.kind == OPW_PKT_BARRIER_AND ? all_zero : any_zero)) return OPW_ST_OK;
+  return -1;
+}
+
+/* Returns 1 when the barrier has an outcome */
+static int evaluate_barrier(mjob_t *job) {
+  int outcome = barrier_outcome(job);
+  if (outcome < 0) return 0;
+  job->resolved = 1;
+  if (outcome == OPW_ST_OK) {
     job->e.status = OPW_ST_OK;
     job->e.signal = 0;
     return 1;
   }
-  return 0;
+  set_error(job, outcome);
+  queue_error(job->e.queue, outcome);
+  set_error(job, outcome);
+  return 1;
 }
 
 static int slot_malformed(const uint8_t *slot, int kind) {
@@ -1465,6 +1489,10 @@ int opw_model_use_unaborted(int j) {
   if (!jobs[j].used || !jobs[j].has_unaborted) return 0;
   jobs[j].e = jobs[j].unaborted;
   jobs[j].has_unaborted = 0;
+
+  /* The failed barrier, not the abort, then gave its queue the error code */
+  if (jobs[j].e.kind >= OPW_PKT_BARRIER_AND && own_error(jobs[j].e.status))
+    queues[jobs[j].e.queue].error = jobs[j].e.status;
   return 1;
 }
 
@@ -1550,6 +1578,23 @@ int opw_model_unlaunch(int q, uint32_t rd_index) {
   return dropped;
 }
 
+int opw_model_disable(int q, uint32_t rd_index) {
+  int dropped = 0;
+  int j;
+  for (j = 0; j < MAX_MODEL_JOBS; j++) {
+    mjob_t *job = &jobs[j];
+    if (!job->used || job->e.queue != q || (int32_t)(job->e.index - rd_index) < 0) continue;
+    queues[q].inflight--;
+    if (queues[q].barrier_job == j) queues[q].barrier_job = -1;
+    free(job->out);
+    memset(job, 0, sizeof(*job));
+    dropped++;
+  }
+  queues[q].rd = rd_index;
+  opw_model_queue_enable(q, 0);
+  return dropped;
+}
+
 /* Error log of retired jobs */
 static void log_push(int queue, int code, uint32_t index, uint64_t addr) {
   if (log_count == MAX_LOG_ENTRIES) return;
@@ -1596,9 +1641,9 @@ static void retire_job(int j, int record_ok) {
   mq->inflight--;
   if (mq->barrier_job == j) mq->barrier_job = -1;
   if (job->e.status == OPW_ST_SUSPENDED && job->e.kind != OPW_PKT_RESUME) mq->held++;
-  /* HELD is signed, so a RESUME that retires first takes it to -1 */
-  if (job->e.kind == OPW_PKT_RESUME && job->e.status != OPW_ST_SUSPENDED &&
-      job->e.origin_queue >= 0)
+  /* Only a RESUME that finished the suspended work releases HELD of its
+     origin. HELD is signed, so a RESUME that retires first takes it to -1. */
+  if (job->e.kind == OPW_PKT_RESUME && job->e.status == OPW_ST_OK && job->e.origin_queue >= 0)
     queues[job->e.origin_queue].held--;
 
   /* The job error is logged ahead of the error on its completion record */

@@ -238,6 +238,10 @@ void     opw_model_set_remainder(int job, const uint8_t *data, uint64_t len);
 
 /* Drop ended packets at or after the design's read index; returns the count */
 int      opw_model_unlaunch(int queue, uint32_t rd_index);
+
+/* A disable that met no job in flight: packets launched by the model at or
+   after rd_index stay in the ring. Returns the count. */
+int      opw_model_disable(int queue, uint32_t rd_index);
 int      opw_model_queue_inflight(int queue);
 
 /* Launch and compare log, printed on a mismatch */

@@ -445,10 +445,9 @@ void tb_abort(int q) {
 
 void tb_model_step(void) { opw_model_step(); }
 
-/* After an abort: packets the design left in the ring are not owed */
-int tb_unlaunched(int q, int rd_index) {
+/* The model takes the ring and the read index as the design left them */
+static void take_ring(int q) {
   ring_t *ring = &rings[q];
-  int dropped = opw_model_unlaunch(q, (uint32_t)rd_index);
   uint8_t block[4096];
   uint64_t done = 0;
   while (ring->slots && done < ring->ring_bytes) {
@@ -461,6 +460,24 @@ int tb_unlaunched(int q, int rd_index) {
     opw_image_read(&dut_image, ring->rdidx_pa, block, 4);
     opw_image_write(&opw_model_image, ring->rdidx_pa, block, 4);
   }
+}
+
+/* After an abort: packets the design left in the ring are not owed */
+int tb_unlaunched(int q, int rd_index) {
+  int dropped = opw_model_unlaunch(q, (uint32_t)rd_index);
+  take_ring(q);
+  return dropped;
+}
+
+/* After a disable answered OKAY: the packets from rd_index on were discarded
+   unlaunched, so their next valid fetch is their first */
+int tb_disabled(int q, int rd_index) {
+  ring_t *ring = &rings[q];
+  int dropped = opw_model_disable(q, (uint32_t)rd_index);
+  uint32_t index;
+  for (index = (uint32_t)rd_index; index < ring->tracked; index++)
+    if (!ring->completions[index]) ring->valid_reads[index] = 0;
+  take_ring(q);
   return dropped;
 }
 

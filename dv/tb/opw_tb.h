@@ -36,6 +36,7 @@ void    tb_doorbell(int q, int index);
 void    tb_abort(int q);
 void    tb_model_step(void);
 int     tb_unlaunched(int q, int rd_index);
+int     tb_disabled(int q, int rd_index);
 int     tb_model_queue(int q, int what);
 int     tb_model_pending(void);
 void    tb_block_reset(void);

@@ -102,6 +102,10 @@ package opw_tb_pkg;
     input int q,
     input int rd_index
   );
+  import "DPI-C" function int tb_disabled(
+    input int q,
+    input int rd_index
+  );
   import "DPI-C" function int tb_model_queue(
     input int q,
     input int what

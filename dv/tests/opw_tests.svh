@@ -897,6 +897,7 @@
   `include "opw_tests_filter.svh"
   `include "opw_tests_chain.svh"
   `include "opw_tests_chain_corner.svh"
+  `include "opw_tests_queue_rules.svh"
 
   // =============================================================================
   // Dispatch by name
@@ -1023,6 +1024,15 @@
       "test_join_abort_at_build":              test_join_abort_point(0);
       "test_join_abort_at_chain_write":        test_join_abort_point(1);
       "test_join_abort_at_chain_walk":         test_join_abort_point(2);
+      "test_queue_disable_meets_fetch":        test_queue_disable_meets_fetch();
+      "test_queue_ro_word_writes":             test_queue_ro_word_writes();
+      "test_partition_late_write_error":       test_partition_late_write_error();
+      "test_partition_abort_after_reads":      test_partition_abort_after_reads();
+      "test_held_resume_abort_retry":          test_held_resume_abort_retry();
+      "test_held_join_bad_pass_kind":          test_held_join_bad_pass_kind();
+      "test_held_resume_early_failure":        test_held_resume_early_failure();
+      "test_barrier_abort_signal_in_flight":   test_barrier_abort_signal_in_flight();
+      "test_sort_join_string_int_keys":        test_sort_join_string_int_keys();
       "perf_scan_rates":                       perf_scan_rates();
       "perf_sort_1m":                          perf_sort("perf_sort_1m", "sort 1 Mi records", 0);
       "perf_sort_long_keys":                   perf_sort("perf_sort_long_keys", "sort 64-byte keys", 1);
