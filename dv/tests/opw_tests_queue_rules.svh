@@ -116,6 +116,33 @@
     if (status[15:8] != 0) fail($sformatf("queue %0d never became idle", q));
   endtask
 
+  // Software abort of queue q. RD_INDEX is read on both sides of it, because
+  // the abort's log entry carries RD_INDEX at the abort.
+  task abort_queue(input int q, output int rd_first, output int rd_last);
+    logic [31:0] value;
+    reg_read(queue_reg(q, QwRdIndex), value);
+    rd_first = int'(value);
+    tb_abort(q);
+    reg_write(queue_reg(q, QwCtrl), 2);
+    reg_read(queue_reg(q, QwRdIndex), value);
+    rd_last = int'(value);
+  endtask
+
+  task expect_abort_log(input int q, input int rd_first, input int rd_last);
+    int found = -1;
+    foreach (log_entries[i]) if (found < 0 && log_entries[i].queue == q) found = i;
+    if (found < 0) begin
+      fail($sformatf("no error log entry for the abort of queue %0d", q));
+      return;
+    end
+    expect_equal($sformatf("queue %0d log code", q), log_entries[found].code, CodeAborted);
+    expect_equal($sformatf("queue %0d log address", q), log_entries[found].addr, 0);
+    if (log_entries[found].index < rd_first || log_entries[found].index > rd_last)
+      fail($sformatf("queue %0d log packet index %0d, RD_INDEX was %0d to %0d at the abort", q,
+                     log_entries[found].index, rd_first, rd_last));
+    log_entries.delete(found);
+  endtask
+
   task expect_no_more_log(input string when);
     if (log_entries.size() != 0)
       fail($sformatf("%0d unexpected error log entries %s, the first of queue %0d code %0d",
@@ -127,7 +154,7 @@
   // Disable against an outstanding fetch
   // =============================================================================
 
-  // A 2-slot queue gets one SORT, and the disable follows the doorbell's B
+  // A 2-slot queue gets one SORT of 1,000 rows, and the disable follows the doorbell's B
   // response by 0 to 60 cycles while the fetch is outstanding or just back.
   // An OKAY leaves the packet unlaunched in the ring, a SLVERR finds it
   // launched. Either way the queue is enabled at the same RD_INDEX and rung
@@ -144,10 +171,11 @@
     int          pasid;
     int          left_in_ring = 0;
     int          refused = 0;
+    void'($urandom(seed));
     setup_queues(1, 1);
     pasid = ring_pasid[0];
     tb_set_latency(5, 5, 0);
-    load_table("sort_random_small", pasid, table_value, keys, num_keys);
+    random_key_table(pasid, 1000, table_value, keys, num_keys);
 
     for (int delay = 0; delay <= 60; delay += 3) begin
       prepare_sort(pasid, table_value, keys, num_keys, table_value.rows * 16, job);
@@ -271,7 +299,7 @@
                  table_value.rows, bits[b], mode, line, lines);
         submit(q, job_packet(PktPartition, 0, job), 1, index);
         expect_signal(q, job, -CodeMemoryError);
-        wait_cycles(32);
+        wait_queue_idle(q, -1);
         collect_log();
         expect_log_entry(q, CodeMemoryError, 0, -1);
         expect_no_more_log($sformatf("after the partition of queue %0d", q));
@@ -287,7 +315,7 @@
       sort_job.push_back(job);
     end
     foreach (sort_job[i]) expect_signal(q + i, sort_job[i], -CodeMemoryError);
-    wait_cycles(32);
+    foreach (sort_job[i]) wait_queue_idle(q + i, -1);
     collect_log();
     foreach (sort_job[i]) expect_log_entry(q + i, CodeMemoryError, 0, -1);
     expect_no_more_log("after the sorts");
@@ -351,6 +379,8 @@
     job_t resumed;
     job_t behind;
     int   index;
+    int   rd_first;
+    int   rd_last;
     int   pasid = 1;
     setup_queues(3, 4, 1);
     sort_case("sort_suspend", 0, 1000, 0, first, index);
@@ -361,8 +391,7 @@
     watch_input(0, pasid, first);
     resume_job(1, 0, first, 3000 * 16, aborted, index);
     wait_watch(0, 0, "the scan of the RESUME");
-    tb_abort(1);
-    reg_write(queue_reg(1, QwCtrl), 2);
+    abort_queue(1, rd_first, rd_last);
     expect_signal(1, aborted, -CodeAborted);
     expect_held("after the aborted RESUME", '{1, 0, 0});
     if (failures != 0) return;
@@ -391,7 +420,7 @@
     if (failures != 0) return;
     drain();
     collect_log();
-    expect_log_entry(1, CodeAborted, 1, 0);
+    expect_abort_log(1, rd_first, rd_last);
     expect_no_more_log("at the end");
   endtask
 
@@ -449,6 +478,8 @@
     job_t   good;
     longint control_reads;
     longint guard;
+    int     rd_first[6];
+    int     rd_last [6];
     int     index;
     int     pasid = 1;
     setup_queues(7, 4, 1);
@@ -474,8 +505,7 @@
         step();
         guard++;
       end
-      tb_abort(2 + read);
-      reg_write(queue_reg(2 + read, QwCtrl), 2);
+      abort_queue(2 + read, rd_first[2 + read], rd_last[2 + read]);
       expect_signal(2 + read, failed[1 + read], -CodeAborted);
     end
     expect_held("after the aborts at the control reads", '{1, 0, 0, 0, 0, 0, 0});
@@ -484,8 +514,7 @@
     watch_input(0, pasid, suspended);
     resume_job(5, 0, suspended, 3000 * 16, failed[4], index);
     wait_watch(0, 0, "the scan of the RESUME");
-    tb_abort(5);
-    reg_write(queue_reg(5, QwCtrl), 2);
+    abort_queue(5, rd_first[5], rd_last[5]);
     expect_signal(5, failed[4], -CodeAborted);
     expect_held("after the abort in the scan", '{1, 0, 0, 0, 0, 0, 0});
     if (failures != 0) return;
@@ -498,7 +527,7 @@
     collect_log();
     expect_log_entry(1, CodeMemoryError, 0, -1);
     expect_log_entry(2, CodeMemoryError, 0, -1);
-    for (int q = 3; q <= 5; q++) expect_log_entry(q, CodeAborted, 1, 0);
+    for (int q = 3; q <= 5; q++) expect_abort_log(q, rd_first[q], rd_last[q]);
     expect_no_more_log("at the end");
   endtask
 
@@ -518,6 +547,8 @@
     longint      value;
     logic [31:0] status;
     int          index;
+    int          rd_first;
+    int          rd_last;
     int          q = 0;
     int          pasid = 1;
     int          aborted = 0;
@@ -535,17 +566,16 @@
         wait_cycles(3 * latencies[l] + $urandom_range(0, 7));
         tb_host_write(pasid, signal, -3, 8);
         wait_cycles(delay);
-        tb_abort(q);
-        reg_write(queue_reg(q, QwCtrl), 2);
+        abort_queue(q, rd_first, rd_last);
         wait_signal(pasid, record, value);
-        wait_cycles(32);
+        wait_queue_idle(q, -1);
         reg_read(queue_reg(q, QwStatus), status);
         collect_log();
         if (value == -CodeAborted) begin
           aborted++;
           expect_equal($sformatf("queue %0d code after an ABORTED barrier", q), status[31:16],
                        CodeAborted);
-          expect_log_entry(q, CodeAborted, 1, 0);
+          expect_abort_log(q, rd_first, rd_last);
         end else if (value == -CodeBarrierFailed) begin
           failed_first++;
           expect_equal($sformatf("queue %0d code after a BARRIER_FAILED record", q),
