@@ -30,7 +30,6 @@ rtl/sched/opw_sched_plan.sv
 rtl/sched/opw_sched_res.sv
 rtl/sched/opw_sched_table.sv
 rtl/sched/opw_sched_rdmux.sv
-rtl/sched/opw_sched_route.sv
 rtl/sched/opw_sched_join.sv
 rtl/sched/opw_sched_seq.sv
 rtl/sched/opw_sched_stage.sv

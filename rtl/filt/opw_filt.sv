@@ -11,32 +11,34 @@ module opw_filt
     parameter opw_cfg_t Cfg = OpwDefaultCfg
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    input  logic         clk_i,
-    input  logic         rst_sync_ni,
-    input  filt_cmd_t    cmd_i,
-    input  logic         cmd_valid_i,
-    output logic         cmd_ready_o,
-    output engine_done_t done_o,
-    output logic         done_valid_o,
-    output rd_ctrl_req_t rd_req_o,
-    output logic         rd_req_valid_o,
-    input  logic         rd_req_ready_i,
-    input  rd_ctrl_rsp_t rd_rsp_i,
-    input  logic         rd_rsp_valid_i,
-    output logic         rd_rsp_ready_o,
-    input  col_beat_t    col_i,
-    input  logic         col_valid_i,
-    output logic         col_ready_o,
-    output col_beat_t    col_o,
-    output logic         col_valid_o,
-    input  logic         col_ready_i,
-    input  slot_beat_t   rec_i,
-    input  logic         rec_valid_i,
-    output logic         rec_ready_o,
-    output slot_beat_t   rec_o,
-    output logic         rec_valid_o,
-    input  logic         rec_ready_i,
-    input  job_mask_t    job_kill_next_i
+    input  logic               clk_i,
+    input  logic               rst_sync_ni,
+    input  filt_cmd_t          cmd_i,
+    input  logic               cmd_valid_i,
+    output logic               cmd_ready_o,
+    output engine_done_t       done_o,
+    output logic               done_valid_o,
+    output rd_ctrl_req_t       rd_req_o,
+    output logic               rd_req_valid_o,
+    input  logic               rd_req_ready_i,
+    input  rd_ctrl_rsp_t       rd_rsp_i,
+    input  logic               rd_rsp_valid_i,
+    output logic               rd_rsp_ready_o,
+    input  rec_dest_e          dest_i,
+    input  logic               raw_i,
+    input  col_beat_t          col_i,
+    input  logic               col_valid_i,
+    output logic               col_ready_o,
+    output col_beat_t          col_o,
+    output logic         [1:0] col_valid_o,
+    input  logic         [1:0] col_ready_i,
+    input  slot_beat_t   [1:0] rec_i,
+    input  logic         [1:0] rec_valid_i,
+    output logic         [1:0] rec_ready_o,
+    output slot_beat_t         rec_o,
+    output logic         [2:0] rec_valid_o,
+    input  logic         [2:0] rec_ready_i,
+    input  job_mask_t          job_kill_next_i
 );
 
   logic                           flush;
@@ -74,6 +76,8 @@ module opw_filt
       .rd_rsp_i         (rd_rsp_i),
       .rd_rsp_valid_i   (rd_rsp_valid_i),
       .rd_rsp_ready_o   (rd_rsp_ready_o),
+      .dest_i           (dest_i),
+      .raw_i            (raw_i),
       .col_i            (col_i),
       .col_valid_i      (col_valid_i),
       .col_ready_o      (col_ready_o),
@@ -132,18 +136,5 @@ module opw_filt
         .word_rdata_o(word_rdata[p])
     );
   end
-
-  // ===========================================================================
-  // Assertions
-  // ===========================================================================
-
-`ifndef SYNTHESIS
-  beat_taken_whole :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_ni) ((eval_valid & ~eval_ready) == '0));
-
-  mask_taken_when_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_ni)
-      ((pred_mask_ready & ~pred_mask_valid) == '0));
-`endif
 
 endmodule

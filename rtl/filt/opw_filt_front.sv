@@ -24,18 +24,20 @@ module opw_filt_front
     input  rd_ctrl_rsp_t                     rd_rsp_i,
     input  logic                             rd_rsp_valid_i,
     output logic                             rd_rsp_ready_o,
+    input  rec_dest_e                        dest_i,
+    input  logic                             raw_i,
     input  col_beat_t                        col_i,
     input  logic                             col_valid_i,
     output logic                             col_ready_o,
     output col_beat_t                        col_o,
-    output logic                             col_valid_o,
-    input  logic                             col_ready_i,
-    input  slot_beat_t                       rec_i,
-    input  logic                             rec_valid_i,
-    output logic                             rec_ready_o,
+    output logic         [              1:0] col_valid_o,
+    input  logic         [              1:0] col_ready_i,
+    input  slot_beat_t   [              1:0] rec_i,
+    input  logic         [              1:0] rec_valid_i,
+    output logic         [              1:0] rec_ready_o,
     output slot_beat_t                       rec_o,
-    output logic                             rec_valid_o,
-    input  logic                             rec_ready_i,
+    output logic         [              2:0] rec_valid_o,
+    input  logic         [              2:0] rec_ready_i,
     input  job_mask_t                        job_kill_next_i,
     output logic                             flush_o,
     output pred_t        [MaxPredicates-1:0] pred_o,
@@ -70,6 +72,22 @@ module opw_filt_front
     else job_kill_i <= job_kill_next_i;
   end
 
+  // Destination and source of the record path
+  rec_dest_e dest_q;
+  logic      raw_q;
+
+  // The scheduler holds both for the whole pass, so a copy a cycle late
+  // keeps its flops off the record and column handshakes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dest_q <= RecToBsort;
+      raw_q  <= 1'b0;
+    end else begin
+      dest_q <= dest_i;
+      raw_q  <= raw_i;
+    end
+  end
+
   typedef enum logic [1:0] {
     SIdle,
     SLoad,
@@ -102,6 +120,10 @@ module opw_filt_front
   logic      [   MaxColumns-1:0][MaxPredicates-1:0] column_preds;
   logic      [   MaxColumns-1:0][              3:0] column_layout;
   logic      [   MaxColumns-1:0][              6:0] column_width;
+  col_beat_t                                        col;
+  logic                                             col_valid;
+  logic                                             col_pop;
+  logic                                             col_drop;
 
   assign cmd_ready_o = ready_q && (state_q == SIdle);
   assign cmd_take    = cmd_valid_i && cmd_ready_o;
@@ -191,7 +213,7 @@ module opw_filt_front
         end
 
         SPass: begin
-          if (col_valid_i && col_ready_o && col_i.scan_last && col_i.job == cmd_q.job) begin
+          if (col_pop && !col_drop && col.scan_last && col.job == cmd_q.job) begin
             column_open_q <= 1'b0;
           end
           if (pass_end) begin
@@ -262,23 +284,69 @@ module opw_filt_front
   // Column stream
   // ===========================================================================
 
+  // Every column beat is registered on entry and then offered to the
+  // normalizer or the record packer and to its evaluators, each of which takes
+  // it in its own cycle. The beat leaves once every target has it, so no ready
+  // reaches another target's valid or the scan. No beat enters while the
+  // program loads, as none could leave before the pass opens.
   logic [MaxPredicates-1:0] targets;
-  logic                     all_ready;
-  logic                     col_drop;
+  logic [MaxPredicates-1:0] eval_need;
+  logic [MaxPredicates-1:0] eval_sent_q;
+  logic [MaxPredicates-1:0] eval_take;
+  logic                     down_sent_q;
+  logic                     down_ready;
+  logic                     down_take;
   logic                     col_ours;
   logic                     col_eval;
-  logic                     col_pass;
+  logic                     col_in_ready;
 
-  assign targets = col_i.column[3] ? '0 : column_preds[col_i.column[2:0]];
-  assign all_ready = ((targets & ~eval_ready_i) == '0);
-  assign col_drop = job_kill_i[col_i.job];
-  assign col_ours = (state_q == SPass) && column_open_q && (col_i.job == cmd_q.job) && !col_drop;
+  /* verilator lint_off PINCONNECTEMPTY */
+  opw_fifo #(
+      .T    (col_beat_t),
+      .Depth(2)
+  ) u_col_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (col_i),
+      .in_valid_i (col_valid_i && state_q != SLoad),
+      .in_ready_o (col_in_ready),
+      .out_data_o (col),
+      .out_valid_o(col_valid),
+      .out_ready_i(col_pop),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign col_ready_o = col_in_ready && (state_q != SLoad);
+  assign targets = col.column[3] ? '0 : column_preds[col.column[2:0]];
+  assign col_drop = job_kill_i[col.job];
+  assign col_ours = (state_q == SPass) && column_open_q && (col.job == cmd_q.job) && !col_drop;
   assign col_eval = !pass_all_q && !reject_all_q && (targets != '0);
-  assign col_pass = col_ours && (!col_eval || all_ready);
+  assign eval_need = col_eval ? targets : '0;
 
-  assign col_o = col_i;
-  assign col_valid_o = col_valid_i && col_pass;
-  assign col_ready_o = ready_q && (col_drop || (col_pass && col_ready_i));
+  assign col_o = col;
+  assign col_valid_o[0] = col_valid && col_ours && !down_sent_q && !raw_q;
+  assign col_valid_o[1] = col_valid && col_ours && !down_sent_q && raw_q;
+  assign down_ready = raw_q ? col_ready_i[1] : col_ready_i[0];
+  assign down_take = (col_valid_o != '0) && down_ready;
+  assign eval_take = eval_valid_o & eval_ready_i;
+
+  assign col_pop = col_valid && (col_drop || (col_ours && (down_sent_q || down_take) &&
+      ((eval_need & ~(eval_sent_q | eval_take)) == '0)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      down_sent_q <= 1'b0;
+      eval_sent_q <= '0;
+    end else if (col_pop || flush) begin
+      down_sent_q <= 1'b0;
+      eval_sent_q <= '0;
+    end else begin
+      down_sent_q <= down_sent_q || down_take;
+      eval_sent_q <= eval_sent_q | eval_take;
+    end
+  end
 
   // ===========================================================================
   // Evaluator ports
@@ -293,28 +361,27 @@ module opw_filt_front
 
   // A long value alone in its beat is compared whole, so the bytes after it
   // are cleared here once rather than in every evaluator
-  assign value_width = column_width[col_i.column[2:0]];
+  assign value_width = column_width[col.column[2:0]];
 
   always_comb begin
-    eval_data = col_i.data;
-    if (value_width > 7'd8 && col_i.count == 7'd1) begin
+    eval_data = col.data;
+    if (value_width > 7'd8 && col.count == 7'd1) begin
       for (int b = 0; b < 64; b++) if (7'(b) >= value_width) eval_data[8*b+:8] = '0;
     end
   end
 
   // Values are placed lane by lane once here rather than in every evaluator
   assign eval_beat = '{
-          lanes: lane_major(eval_data, column_layout[col_i.column[2:0]]),
-          nulls: col_i.nulls,
-          count: col_i.count,
-          tile_last: col_i.tile_last,
-          scan_last: col_i.scan_last
+          lanes: lane_major(eval_data, column_layout[col.column[2:0]]),
+          nulls: col.nulls,
+          count: col.count,
+          tile_last: col.tile_last,
+          scan_last: col.scan_last
       };
 
   always_comb begin
     for (int p = 0; p < MaxPredicates; p++) begin
-      eval_valid_o[p] = col_valid_i && col_ours && col_eval && col_ready_i && all_ready && targets[p];
-      pred_mask_ready_o[p] = tile_fire && present[p];
+      eval_valid_o[p] = col_valid && col_ours && eval_need[p] && !eval_sent_q[p];
       row_we_o[p] = row_we && (row_waddr == PredIdWidth'(p));
       word_we_o[p] = load_word_we && (load_word_waddr[9:7] == PredIdWidth'(p));
       load_re_o[p] = load_word_re && (load_word_raddr[9:7] == PredIdWidth'(p));
@@ -369,14 +436,42 @@ module opw_filt_front
   tile_mask_t                     mask;
   logic                           mask_valid;
 
+  // Masks are registered on entry, so that the join of the evaluators'
+  // masks is formed from flops and no evaluator's valid reaches another's ready
+  tile_mask_t [MaxPredicates-1:0] pred_mask;
+  logic       [MaxPredicates-1:0] pred_mask_valid;
+  logic       [MaxPredicates-1:0] pred_mask_pop;
+
+  for (genvar p = 0; p < MaxPredicates; p++) begin : g_mask_in
+    /* verilator lint_off PINCONNECTEMPTY */
+    opw_fifo #(
+        .T    (tile_mask_t),
+        .Depth(2)
+    ) u_mask_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (flush),
+        .in_data_i  (pred_mask_i[p]),
+        .in_valid_i (pred_mask_valid_i[p]),
+        .in_ready_o (pred_mask_ready_o[p]),
+        .out_data_o (pred_mask[p]),
+        .out_valid_o(pred_mask_valid[p]),
+        .out_ready_i(pred_mask_pop[p]),
+        .count_o    ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
+
+  assign pred_mask_pop = tile_fire ? present : '0;
+
   // Every present predicate has the mask of the same tile at its head
-  assign tile_valid = (present != '0) && ((present & ~pred_mask_valid_i) == '0);
+  assign tile_valid = (present != '0) && ((present & ~pred_mask_valid) == '0);
 
   always_comb begin
     tile_rows = '0;
-    for (int p = MaxPredicates - 1; p >= 0; p--) if (present[p]) tile_rows = pred_mask_i[p].rows;
+    for (int p = MaxPredicates - 1; p >= 0; p--) if (present[p]) tile_rows = pred_mask[p].rows;
     for (int p = 0; p < MaxPredicates; p++)
-    leaf[p] = '{rows: pred_mask_i[p].bits, absent: !present[p]};
+    leaf[p] = '{rows: pred_mask[p].bits, absent: !present[p]};
     for (int n = 0; n < 4; n++) level1[n] = combine(leaf[2*n], leaf[2*n+1], cmd_q.tree[n]);
     for (int n = 0; n < 2; n++) level2[n] = combine(level1[2*n], level1[2*n+1], cmd_q.tree[4+n]);
     root = combine(level2[0], level2[1], cmd_q.tree[6]);
@@ -421,6 +516,18 @@ module opw_filt_front
   logic       rec_queue_ready;
 
   /* verilator lint_off PINCONNECTEMPTY */
+  slot_beat_t rec_in;
+  logic       rec_in_valid;
+  logic       rec_in_ready;
+  slot_beat_t rec_out;
+  logic       rec_out_valid;
+  logic       rec_out_ready;
+
+  // Records come from the normalizer, or from the record packer on a record
+  // scan of partitions
+  assign rec_in       = raw_q ? rec_i[1] : rec_i[0];
+  assign rec_in_valid = rec_valid_i[raw_q];
+
   opw_fifo #(
       .T    (slot_beat_t),
       .Depth(RecordDepth)
@@ -428,8 +535,8 @@ module opw_filt_front
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush),
-      .in_data_i  (rec_i),
-      .in_valid_i (rec_valid_i),
+      .in_data_i  (rec_in),
+      .in_valid_i (rec_in_valid),
       .in_ready_o (rec_queue_ready),
       .out_data_o (queued_rec),
       .out_valid_o(queued_rec_valid),
@@ -452,14 +559,32 @@ module opw_filt_front
       .rec_i         (queued_rec),
       .rec_valid_i   (queued_rec_valid),
       .rec_ready_o   (pack_ready),
-      .rec_o         (rec_o),
-      .rec_valid_o   (rec_valid_o),
-      .rec_ready_i   (rec_ready_i),
+      .rec_o         (rec_out),
+      .rec_valid_o   (rec_out_valid),
+      .rec_ready_i   (rec_out_ready),
       .pass_end_o    (pass_end)
   );
 
   // Records of a killed pass are taken and dropped until the pass closes
-  assign rec_ready_o = ready_q && (kill || (rec_queue_ready && state_q == SPass));
+  assign rec_in_ready = ready_q && (kill || (rec_queue_ready && state_q == SPass));
+  assign rec_ready_o = {rec_in_ready && raw_q, rec_in_ready && !raw_q};
+
+  // ===========================================================================
+  // Engine select
+  // ===========================================================================
+
+  assign rec_o = rec_out;
+
+  always_comb begin
+    rec_valid_o   = '0;
+    rec_out_ready = 1'b0;
+    for (int d = 0; d < 3; d++) begin
+      if (dest_q == rec_dest_e'(d)) begin
+        rec_valid_o[d] = rec_out_valid;
+        rec_out_ready  = rec_ready_i[d];
+      end
+    end
+  end
 
   // ===========================================================================
   // Assertions
@@ -472,13 +597,37 @@ module opw_filt_front
 
   column_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      col_valid_o && !col_ready_i |=> col_valid_o || job_kill_i[col_i.job] || kill);
+      col_valid_o != '0 && !down_ready |=> col_valid_o != '0 || job_kill_i[col.job] || kill);
+
+  evaluator_beat_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (eval_valid_o & ~eval_ready_i) != '0 && !flush |=> kill ||
+      (eval_valid_o & $past(
+      eval_valid_o & ~eval_ready_i
+  )) == $past(
+      eval_valid_o & ~eval_ready_i
+  ) && $stable(
+      eval_beat_o
+  ));
 
   no_column_while_loading :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == SLoad |-> !col_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == SLoad |-> col_valid_o == '0 && eval_valid_o == '0);
 
   records_in_pass :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid_o |-> state_q == SPass);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid_o != '0 |-> state_q == SPass);
+
+  // The copies of the pass routing are a cycle late, which is safe only
+  // while no beat is offered across a change
+  record_route_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_out_valid |-> dest_i == dest_q);
+
+  column_route_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      col_valid_o != '0 || rec_in_valid |-> raw_i == raw_q);
+
+  one_engine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rec_valid_o));
 
   tile_has_predicate :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tile_fire |-> !root.absent);

@@ -199,9 +199,6 @@ module opw_top
   col_beat_t                        col;
   logic                             col_valid;
   logic                             col_ready;
-  slot_beat_t                       rec;
-  logic                             rec_valid;
-  logic                             rec_ready;
   set_token_t                       half;
   logic                             half_valid;
   logic                             half_ready;
@@ -270,19 +267,13 @@ module opw_top
   logic                             filt_rd_rsp_valid;
   logic                             filt_rd_rsp_ready;
   col_beat_t                        norm_col;
-  logic                             norm_col_valid;
-  logic                             norm_col_ready;
-  slot_beat_t                       kept;
-  logic                             kept_valid;
-  logic                             kept_ready;
+  logic           [            1:0] norm_col_valid;
+  logic           [            1:0] norm_col_ready;
+  slot_beat_t     [            1:0] norm_rec;
+  logic           [            1:0] norm_rec_valid;
+  logic           [            1:0] norm_rec_ready;
   rec_dest_e                        rec_dest;
   logic                             rec_raw;
-  logic                             norm_in_ready;
-  slot_beat_t                       norm_rec;
-  logic                             norm_rec_valid;
-  logic                             raw_in_ready;
-  slot_beat_t                       raw_rec;
-  logic                             raw_rec_valid;
   slot_beat_t                       engine_rec;
   logic           [            2:0] engine_rec_valid;
   logic           [            2:0] engine_rec_ready;
@@ -771,11 +762,11 @@ module opw_top
       .done_o         (norm_done),
       .done_valid_o   (norm_done_valid),
       .col_i          (norm_col),
-      .col_valid_i    (norm_col_valid && !rec_raw),
-      .col_ready_o    (norm_in_ready),
-      .rec_o          (norm_rec),
-      .rec_valid_o    (norm_rec_valid),
-      .rec_ready_i    (rec_ready && !rec_raw),
+      .col_valid_i    (norm_col_valid[0]),
+      .col_ready_o    (norm_col_ready[0]),
+      .rec_o          (norm_rec[0]),
+      .rec_valid_o    (norm_rec_valid[0]),
+      .rec_ready_i    (norm_rec_ready[0]),
       .job_kill_next_i(job_kill)
   );
 
@@ -784,17 +775,13 @@ module opw_top
       .clk_i          (clk_i),
       .rst_sync_ni    (rst_n),
       .col_i          (norm_col),
-      .col_valid_i    (norm_col_valid && rec_raw),
-      .col_ready_o    (raw_in_ready),
-      .rec_o          (raw_rec),
-      .rec_valid_o    (raw_rec_valid),
-      .rec_ready_i    (rec_ready && rec_raw),
+      .col_valid_i    (norm_col_valid[1]),
+      .col_ready_o    (norm_col_ready[1]),
+      .rec_o          (norm_rec[1]),
+      .rec_valid_o    (norm_rec_valid[1]),
+      .rec_ready_i    (norm_rec_ready[1]),
       .job_kill_next_i(job_kill)
   );
-
-  assign norm_col_ready = rec_raw ? raw_in_ready : norm_in_ready;
-  assign rec            = rec_raw ? raw_rec : norm_rec;
-  assign rec_valid      = rec_raw ? raw_rec_valid : norm_rec_valid;
 
   opw_filt #(
       .Cfg(Cfg)
@@ -812,31 +799,21 @@ module opw_top
       .rd_rsp_i       (filt_rd_rsp),
       .rd_rsp_valid_i (filt_rd_rsp_valid),
       .rd_rsp_ready_o (filt_rd_rsp_ready),
+      .dest_i         (rec_dest),
+      .raw_i          (rec_raw),
       .col_i          (col),
       .col_valid_i    (col_valid),
       .col_ready_o    (col_ready),
       .col_o          (norm_col),
       .col_valid_o    (norm_col_valid),
       .col_ready_i    (norm_col_ready),
-      .rec_i          (rec),
-      .rec_valid_i    (rec_valid),
-      .rec_ready_o    (rec_ready),
-      .rec_o          (kept),
-      .rec_valid_o    (kept_valid),
-      .rec_ready_i    (kept_ready),
+      .rec_i          (norm_rec),
+      .rec_valid_i    (norm_rec_valid),
+      .rec_ready_o    (norm_rec_ready),
+      .rec_o          (engine_rec),
+      .rec_valid_o    (engine_rec_valid),
+      .rec_ready_i    (engine_rec_ready),
       .job_kill_next_i(job_kill)
-  );
-
-  opw_sched_route u_route (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .dest_i     (rec_dest),
-      .rec_i      (kept),
-      .rec_valid_i(kept_valid),
-      .rec_ready_o(kept_ready),
-      .rec_o      (engine_rec),
-      .rec_valid_o(engine_rec_valid),
-      .rec_ready_i(engine_rec_ready)
   );
 
   opw_bsort #(

@@ -17,35 +17,44 @@ module tb_filt;
   // Device and record source
   // ===========================================================================
 
-  filt_cmd_t    filt_cmd;
-  logic         filt_cmd_valid;
-  logic         filt_cmd_ready;
-  engine_done_t filt_done;
-  logic         filt_done_valid;
-  rd_ctrl_req_t rd_req;
-  logic         rd_req_valid;
-  logic         rd_req_ready;
-  rd_ctrl_rsp_t rd_rsp;
-  logic         rd_rsp_valid;
-  logic         rd_rsp_ready;
-  col_beat_t    col;
-  logic         col_valid;
-  logic         col_ready;
-  col_beat_t    norm_col;
-  logic         norm_col_valid;
-  logic         norm_col_ready;
-  slot_beat_t   norm_rec;
-  logic         norm_rec_valid;
-  logic         norm_rec_ready;
-  slot_beat_t   rec;
-  logic         rec_valid;
-  logic         rec_ready;
-  job_mask_t    job_kill;
-  norm_cmd_t    norm_cmd;
-  logic         norm_cmd_valid;
-  logic         norm_cmd_ready;
-  engine_done_t norm_done;
-  logic         norm_done_valid;
+  filt_cmd_t          filt_cmd;
+  logic               filt_cmd_valid;
+  logic               filt_cmd_ready;
+  engine_done_t       filt_done;
+  logic               filt_done_valid;
+  rd_ctrl_req_t       rd_req;
+  logic               rd_req_valid;
+  logic               rd_req_ready;
+  rd_ctrl_rsp_t       rd_rsp;
+  logic               rd_rsp_valid;
+  logic               rd_rsp_ready;
+  col_beat_t          col;
+  logic               col_valid;
+  logic               col_ready;
+  col_beat_t          norm_col;
+  logic               norm_col_valid;
+  logic               norm_col_ready;
+  slot_beat_t         norm_rec;
+  logic               norm_rec_valid;
+  logic               norm_rec_ready;
+  slot_beat_t         rec;
+  logic               rec_valid;
+  logic               rec_ready;
+  job_mask_t          job_kill;
+  norm_cmd_t          norm_cmd;
+  logic               norm_cmd_valid;
+  logic               norm_cmd_ready;
+  engine_done_t       norm_done;
+  logic               norm_done_valid;
+
+  // The testbench takes the record path of run generation
+  logic         [1:0] filt_col_valid;
+  logic         [1:0] filt_rec_ready;
+  logic         [2:0] engine_rec_valid;
+
+  assign norm_col_valid = filt_col_valid[0];
+  assign norm_rec_ready = filt_rec_ready[0];
+  assign rec_valid      = engine_rec_valid[RecToBsort];
 
   opw_filt #(
       .Cfg(OpwDefaultCfg)
@@ -63,18 +72,20 @@ module tb_filt;
       .rd_rsp_i       (rd_rsp),
       .rd_rsp_valid_i (rd_rsp_valid),
       .rd_rsp_ready_o (rd_rsp_ready),
+      .dest_i         (RecToBsort),
+      .raw_i          (1'b0),
       .col_i          (col),
       .col_valid_i    (col_valid),
       .col_ready_o    (col_ready),
       .col_o          (norm_col),
-      .col_valid_o    (norm_col_valid),
-      .col_ready_i    (norm_col_ready),
-      .rec_i          (norm_rec),
-      .rec_valid_i    (norm_rec_valid),
-      .rec_ready_o    (norm_rec_ready),
+      .col_valid_o    (filt_col_valid),
+      .col_ready_i    ({1'b0, norm_col_ready}),
+      .rec_i          ({slot_beat_t'(0), norm_rec}),
+      .rec_valid_i    ({1'b0, norm_rec_valid}),
+      .rec_ready_o    (filt_rec_ready),
       .rec_o          (rec),
-      .rec_valid_o    (rec_valid),
-      .rec_ready_i    (rec_ready),
+      .rec_valid_o    (engine_rec_valid),
+      .rec_ready_i    ({2'b0, rec_ready} << RecToBsort),
       .job_kill_next_i(job_kill)
   );
 
@@ -1013,8 +1024,8 @@ module tb_filt;
     end
     bound = 8.0 / real'(p.num_columns[0]);
     if (bound > 4.0) bound = 4.0;
-    add($sformatf("rate_%0d_predicates_%s", k, same_column ? "same_column" : "own_columns"), p,
-        0, SpecialNone, 0.9 * bound, 1'b1);
+    add($sformatf("rate_%0d_predicates_%s", k, same_column ? "same_column" : "own_columns"), p, 0,
+        SpecialNone, 0.9 * bound, 1'b1);
   endfunction
 
   function automatic void build_list();
@@ -1331,7 +1342,8 @@ module tb_filt;
     foreach (tests[n]) run_pass(tests[n]);
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
-    if (tests_failed != 0 || errors + monitor_errors + read_errors != 0) $fatal(1, "filter tests failed");
+    if (tests_failed != 0 || errors + monitor_errors + read_errors != 0)
+      $fatal(1, "filter tests failed");
     $finish;
   end
 
