@@ -30,7 +30,7 @@ UNIT_SV    = $(filter-out $(shell cat $(LIB_LIST)), \
                $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(UNIT)/*.sv))))
 
 .PHONY: lint lint-default lint-layout lint-macros lint-unit elab test coverage model mutants formal synth \
-        synth-unit pnr pnr-report layout-table
+        synth-unit sweep pnr pnr-report layout-table
 
 # =============================================================================
 # Lint
@@ -97,5 +97,5 @@ mutants:
 formal:
 	dv/formal/run
 
-synth synth-unit pnr pnr-report layout-table:
+synth synth-unit sweep pnr pnr-report layout-table:
 	$(MAKE) -f syn/syn.mk $@
