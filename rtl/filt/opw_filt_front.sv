@@ -242,16 +242,40 @@ module opw_filt_front
   // Program load
   // ===========================================================================
 
-  logic                      load_word_we;
-  logic  [WordAddrWidth-1:0] load_word_waddr;
-  word_t                     load_word_wdata;
-  logic                      load_word_re;
-  logic  [WordAddrWidth-1:0] load_word_raddr;
-  word_t                     load_word_rdata;
-  logic  [  PredIdWidth-1:0] load_read_pred_q;
-  logic                      row_we;
-  logic  [  PredIdWidth-1:0] row_waddr;
-  logic  [      InSlots-1:0] row_slots;
+  logic                             load_word_we;
+  logic         [WordAddrWidth-1:0] load_word_waddr;
+  word_t                            load_word_wdata;
+  logic                             load_word_re;
+  logic         [WordAddrWidth-1:0] load_word_raddr;
+  word_t                            load_word_rdata;
+  logic         [  PredIdWidth-1:0] load_read_pred_q;
+  logic                             row_we;
+  logic         [  PredIdWidth-1:0] row_waddr;
+  logic         [      InSlots-1:0] row_slots;
+
+  rd_ctrl_rsp_t                     load_rsp;
+  logic                             load_rsp_valid;
+  logic                             load_rsp_ready;
+
+  // Program words go from the response straight to the evaluator RAMs, so
+  // the response is registered on entry
+  /* verilator lint_off PINCONNECTEMPTY */
+  opw_fifo #(
+      .T    (rd_ctrl_rsp_t),
+      .Depth(2)
+  ) u_rsp_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (rd_rsp_i),
+      .in_valid_i (rd_rsp_valid_i),
+      .in_ready_o (rd_rsp_ready_o),
+      .out_data_o (load_rsp),
+      .out_valid_o(load_rsp_valid),
+      .out_ready_i(load_rsp_ready),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   opw_filt_load u_load (
       .clk_i         (clk_i),
@@ -266,9 +290,9 @@ module opw_filt_front
       .rd_req_o      (rd_req_o),
       .rd_req_valid_o(rd_req_valid_o),
       .rd_req_ready_i(rd_req_ready_i),
-      .rd_rsp_i      (rd_rsp_i),
-      .rd_rsp_valid_i(rd_rsp_valid_i),
-      .rd_rsp_ready_o(rd_rsp_ready_o),
+      .rd_rsp_i      (load_rsp),
+      .rd_rsp_valid_i(load_rsp_valid),
+      .rd_rsp_ready_o(load_rsp_ready),
       .word_we_o     (load_word_we),
       .word_waddr_o  (load_word_waddr),
       .word_wdata_o  (load_word_wdata),
@@ -284,21 +308,25 @@ module opw_filt_front
   // Column stream
   // ===========================================================================
 
-  // Every column beat is registered on entry and then offered to the
-  // normalizer or the record packer and to its evaluators, each of which takes
-  // it in its own cycle. The beat leaves once every target has it, so no ready
-  // reaches another target's valid or the scan. No beat enters while the
-  // program loads, as none could leave before the pass opens.
-  logic [MaxPredicates-1:0] targets;
-  logic [MaxPredicates-1:0] eval_need;
-  logic [MaxPredicates-1:0] eval_sent_q;
-  logic [MaxPredicates-1:0] eval_take;
-  logic                     down_sent_q;
-  logic                     down_ready;
-  logic                     down_take;
-  logic                     col_ours;
-  logic                     col_eval;
-  logic                     col_in_ready;
+  // Every column beat is registered on entry and then goes to the normalizer
+  // or the record packer and, placed in lanes, to a stage register of its
+  // evaluators, each of which takes it from there in its own cycle. The beat
+  // leaves once both sides have it, so no ready reaches another target's
+  // valid or the scan. No beat enters while the program loads, as none could
+  // leave before the pass opens.
+  logic       [MaxPredicates-1:0] targets;
+  logic       [MaxPredicates-1:0] eval_need;
+  logic       [MaxPredicates-1:0] stage_valid_q;
+  eval_beat_t                     stage_beat_q;
+  logic                           stage_free;
+  logic                           stage_sent_q;
+  logic                           stage_load;
+  logic                           down_sent_q;
+  logic                           down_ready;
+  logic                           down_take;
+  logic                           col_ours;
+  logic                           col_eval;
+  logic                           col_in_ready;
 
   /* verilator lint_off PINCONNECTEMPTY */
   opw_fifo #(
@@ -330,21 +358,25 @@ module opw_filt_front
   assign col_valid_o[1] = col_valid && col_ours && !down_sent_q && raw_q;
   assign down_ready = raw_q ? col_ready_i[1] : col_ready_i[0];
   assign down_take = (col_valid_o != '0) && down_ready;
-  assign eval_take = eval_valid_o & eval_ready_i;
+
+  // The stage takes the next beat in the cycle in which its last evaluator
+  // takes the current one
+  assign stage_free = ((stage_valid_q & ~eval_ready_i) == '0);
+  assign stage_load = col_valid && col_ours && col_eval && !stage_sent_q && stage_free;
 
   assign col_pop = col_valid && (col_drop || (col_ours && (down_sent_q || down_take) &&
-      ((eval_need & ~(eval_sent_q | eval_take)) == '0)));
+      (!col_eval || stage_sent_q || stage_load)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      down_sent_q <= 1'b0;
-      eval_sent_q <= '0;
+      down_sent_q  <= 1'b0;
+      stage_sent_q <= 1'b0;
     end else if (col_pop || flush) begin
-      down_sent_q <= 1'b0;
-      eval_sent_q <= '0;
+      down_sent_q  <= 1'b0;
+      stage_sent_q <= 1'b0;
     end else begin
-      down_sent_q <= down_sent_q || down_take;
-      eval_sent_q <= eval_sent_q | eval_take;
+      down_sent_q  <= down_sent_q || down_take;
+      stage_sent_q <= stage_sent_q || stage_load;
     end
   end
 
@@ -379,10 +411,25 @@ module opw_filt_front
           scan_last: col.scan_last
       };
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+    end else if (flush) begin
+      stage_valid_q <= '0;
+    end else if (stage_load) begin
+      stage_valid_q <= eval_need;
+    end else begin
+      stage_valid_q <= stage_valid_q & ~eval_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_load) stage_beat_q <= eval_beat;
+  end
+
   always_comb begin
     for (int p = 0; p < MaxPredicates; p++) begin
-      eval_valid_o[p] = col_valid && col_ours && eval_need[p] && !eval_sent_q[p];
-      row_we_o[p] = row_we && (row_waddr == PredIdWidth'(p));
+      row_we_o[p]  = row_we && (row_waddr == PredIdWidth'(p));
       word_we_o[p] = load_word_we && (load_word_waddr[9:7] == PredIdWidth'(p));
       load_re_o[p] = load_word_re && (load_word_raddr[9:7] == PredIdWidth'(p));
     end
@@ -390,7 +437,8 @@ module opw_filt_front
 
   assign flush_o      = flush;
   assign pred_o       = pred;
-  assign eval_beat_o  = eval_beat;
+  assign eval_beat_o  = stage_beat_q;
+  assign eval_valid_o = stage_valid_q;
   assign row_slots_o  = row_slots;
   assign word_waddr_o = load_word_waddr[PredWordWidth-1:0];
   assign word_wdata_o = load_word_wdata;
@@ -562,26 +610,51 @@ module opw_filt_front
       .rec_o         (rec_out),
       .rec_valid_o   (rec_out_valid),
       .rec_ready_i   (rec_out_ready),
-      .pass_end_o    (pass_end)
+      .pass_end_o    ()
   );
 
   // Records of a killed pass are taken and dropped until the pass closes
   assign rec_in_ready = ready_q && (kill || (rec_queue_ready && state_q == SPass));
-  assign rec_ready_o = {rec_in_ready && raw_q, rec_in_ready && !raw_q};
+  assign rec_ready_o  = {rec_in_ready && raw_q, rec_in_ready && !raw_q};
 
   // ===========================================================================
   // Engine select
   // ===========================================================================
 
-  assign rec_o = rec_out;
+  // Kept records wait in a two-entry queue, so that an engine's ready only
+  // reaches the queue and not the packer
+  slot_beat_t kept;
+  logic       kept_valid;
+  logic       kept_ready;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  opw_fifo #(
+      .T    (slot_beat_t),
+      .Depth(2)
+  ) u_kept_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush),
+      .in_data_i  (rec_out),
+      .in_valid_i (rec_out_valid),
+      .in_ready_o (rec_out_ready),
+      .out_data_o (kept),
+      .out_valid_o(kept_valid),
+      .out_ready_i(kept_ready),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign rec_o    = kept;
+  assign pass_end = kept_valid && kept_ready && kept.eop;
 
   always_comb begin
-    rec_valid_o   = '0;
-    rec_out_ready = 1'b0;
+    rec_valid_o = '0;
+    kept_ready  = 1'b0;
     for (int d = 0; d < 3; d++) begin
       if (dest_q == rec_dest_e'(d)) begin
-        rec_valid_o[d] = rec_out_valid;
-        rec_out_ready  = rec_ready_i[d];
+        rec_valid_o[d] = kept_valid;
+        kept_ready     = rec_ready_i[d];
       end
     end
   end
@@ -601,7 +674,7 @@ module opw_filt_front
 
   evaluator_beat_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (eval_valid_o & ~eval_ready_i) != '0 && !flush |=> kill ||
+      (eval_valid_o & ~eval_ready_i) != '0 && !flush |=>
       (eval_valid_o & $past(
       eval_valid_o & ~eval_ready_i
   )) == $past(
@@ -620,7 +693,7 @@ module opw_filt_front
   // The copies of the pass routing are a cycle late, which is safe only
   // while no beat is offered across a change
   record_route_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_out_valid |-> dest_i == dest_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kept_valid |-> dest_i == dest_q);
 
   column_route_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

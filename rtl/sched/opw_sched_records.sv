@@ -57,7 +57,6 @@ module opw_sched_records
   logic    [          3:0] merged_count;
   logic    [          2:0] in_count;
   logic                    take;
-  logic                    emit;
 
   assign kill = job_kill_i[job_q];
   assign in_count = (col_i.count > 7'(LanesPerBeat)) ? 3'(LanesPerBeat) : col_i.count[2:0];
@@ -70,61 +69,84 @@ module opw_sched_records
     merged_count = 4'(count_q) + 4'(in_count);
   end
 
-  assign col_ready_o = ready_q && !tail_q && (job_kill_i[col_i.job] || !rec_valid_o || rec_ready_i);
+  // A beat is taken only with room in the output queue, so the consumer's
+  // ready reaches no port of this unit
+  slot_beat_t out_data;
+  logic       out_push;
+  logic       out_space;
+  logic       tail_emit;
+
+  assign col_ready_o = ready_q && !tail_q && out_space;
   assign take = col_valid_i && col_ready_o && !job_kill_i[col_i.job];
-  assign emit = rec_valid_o && rec_ready_i;
+  assign tail_emit = !kill && tail_q && out_space;
+  assign out_push = tail_emit || (take && (merged_count >= 4'(LanesPerBeat) || col_i.scan_last));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q     <= 1'b0;
-      count_q     <= '0;
-      tail_q      <= 1'b0;
-      job_q       <= '0;
-      rec_valid_o <= 1'b0;
+      ready_q <= 1'b0;
+      count_q <= '0;
+      tail_q  <= 1'b0;
+      job_q   <= '0;
     end else begin
       ready_q <= 1'b1;
-      if (emit) rec_valid_o <= 1'b0;
       if (kill) begin
-        count_q     <= '0;
-        tail_q      <= 1'b0;
-        rec_valid_o <= 1'b0;
-      end else if (tail_q && (!rec_valid_o || rec_ready_i)) begin
-        count_q     <= '0;
-        tail_q      <= 1'b0;
-        rec_valid_o <= 1'b1;
+        count_q <= '0;
+        tail_q  <= 1'b0;
+      end else if (tail_emit) begin
+        count_q <= '0;
+        tail_q  <= 1'b0;
       end else if (take) begin
         job_q <= col_i.job;
         if (merged_count >= 4'(LanesPerBeat)) begin
-          count_q     <= 3'(merged_count - 4'(LanesPerBeat));
-          rec_valid_o <= 1'b1;
-          tail_q      <= col_i.scan_last && (merged_count != 4'(LanesPerBeat));
+          count_q <= 3'(merged_count - 4'(LanesPerBeat));
+          tail_q  <= col_i.scan_last && (merged_count != 4'(LanesPerBeat));
         end else begin
-          count_q     <= 3'(merged_count);
-          rec_valid_o <= col_i.scan_last;
-          if (col_i.scan_last) count_q <= '0;
+          count_q <= col_i.scan_last ? '0 : 3'(merged_count);
         end
       end
     end
   end
 
   // Output beat and the lanes kept back
+  always_comb begin
+    out_data = '0;
+    if (tail_emit) begin
+      out_data.data  = beat_t'(held_q[LanesPerBeat-1:0]);
+      out_data.lanes = count_q;
+      out_data.eop   = 1'b1;
+    end else begin
+      out_data.data  = beat_t'(merged[LanesPerBeat-1:0]);
+      out_data.lanes = (merged_count >= 4'(LanesPerBeat)) ? 3'(LanesPerBeat) : 3'(merged_count);
+      out_data.eop   = col_i.scan_last && (merged_count <= 4'(LanesPerBeat));
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (!kill && tail_q && (!rec_valid_o || rec_ready_i)) begin
-      rec_o.data  <= beat_t'(held_q[LanesPerBeat-1:0]);
-      rec_o.lanes <= count_q;
-      rec_o.eos   <= 1'b0;
-      rec_o.eop   <= 1'b1;
-    end else if (take) begin
-      rec_o.data  <= beat_t'(merged[LanesPerBeat-1:0]);
-      rec_o.eos   <= 1'b0;
-      rec_o.lanes <= (merged_count >= 4'(LanesPerBeat)) ? 3'(LanesPerBeat) : 3'(merged_count);
-      rec_o.eop   <= col_i.scan_last && (merged_count <= 4'(LanesPerBeat));
+    if (take) begin
       for (int i = 0; i < HeldLanes; i++) begin
         held_q[i] <= (merged_count >= 4'(LanesPerBeat)) ?
             ((i + LanesPerBeat < HeldLanes) ? merged[i+LanesPerBeat] : '0) : merged[i];
       end
     end
   end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  opw_fifo #(
+      .T    (slot_beat_t),
+      .Depth(2)
+  ) u_out_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (kill),
+      .in_data_i  (out_data),
+      .in_valid_i (out_push),
+      .in_ready_o (out_space),
+      .out_data_o (rec_o),
+      .out_valid_o(rec_valid_o),
+      .out_ready_i(rec_ready_i),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ===========================================================================
   // Assertions
