@@ -110,6 +110,7 @@ module opw_filt_front
   logic                                             kill;
   logic                                             flush;
   logic                                             pass_end;
+  logic                                             flush_q;
   logic                                             load_start;
   logic                                             load_pending_q;
   logic                                             load_busy;
@@ -129,9 +130,17 @@ module opw_filt_front
   assign cmd_take    = cmd_valid_i && cmd_ready_o;
   assign kill        = (state_q != SIdle) && job_kill_i[cmd_q.job];
   assign flush       = kill || cmd_take;
+
+  // The evaluators apply the flush a cycle after the front, so a mask that
+  // they offer in that cycle is ignored
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_q <= 1'b0;
+    else flush_q <= flush;
+  end
+
   // The load starts a cycle after the command, from the held copy, which
   // keeps the command port off the paths into the constant RAMs
-  assign load_start  = load_pending_q && (state_q == SLoad) && !kill;
+  assign load_start = load_pending_q && (state_q == SLoad) && !kill;
 
   // Presence only changes between passes, so it is held in flops to keep
   // the command copy off the column paths
@@ -258,11 +267,12 @@ module opw_filt_front
   logic                             load_rsp_ready;
 
   // Program words go from the response straight to the evaluator RAMs, so
-  // the response is registered on entry
+  // the response is registered on entry. One entry passes a beat every second
+  // cycle, which is enough for a load that precedes the pass.
   /* verilator lint_off PINCONNECTEMPTY */
   opw_fifo #(
       .T    (rd_ctrl_rsp_t),
-      .Depth(2)
+      .Depth(1)
   ) u_rsp_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -435,7 +445,7 @@ module opw_filt_front
     end
   end
 
-  assign flush_o      = flush;
+  assign flush_o      = flush_q;
   assign pred_o       = pred;
   assign eval_beat_o  = stage_beat_q;
   assign eval_valid_o = stage_valid_q;
@@ -485,7 +495,8 @@ module opw_filt_front
   logic                           mask_valid;
 
   // Masks are registered on entry, so that the join of the evaluators'
-  // masks is formed from flops and no evaluator's valid reaches another's ready
+  // masks is formed from flops and no evaluator's valid reaches another's
+  // ready. A tile takes at least 16 cycles, so one entry is enough.
   tile_mask_t [MaxPredicates-1:0] pred_mask;
   logic       [MaxPredicates-1:0] pred_mask_valid;
   logic       [MaxPredicates-1:0] pred_mask_pop;
@@ -494,13 +505,13 @@ module opw_filt_front
     /* verilator lint_off PINCONNECTEMPTY */
     opw_fifo #(
         .T    (tile_mask_t),
-        .Depth(2)
+        .Depth(1)
     ) u_mask_fifo (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (flush),
         .in_data_i  (pred_mask_i[p]),
-        .in_valid_i (pred_mask_valid_i[p]),
+        .in_valid_i (pred_mask_valid_i[p] && !flush_q),
         .in_ready_o (pred_mask_ready_o[p]),
         .out_data_o (pred_mask[p]),
         .out_valid_o(pred_mask_valid[p]),

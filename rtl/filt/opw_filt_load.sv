@@ -92,6 +92,7 @@ module opw_filt_load
   logic         [              3:0] table_columns;
   logic         [              4:0] constants;
   logic         [              3:0] chunks;
+  logic         [              3:0] chunks_q;
   logic         [              7:0] words;
   logic                             entry_ok;
   logic                             req_take;
@@ -183,7 +184,9 @@ module opw_filt_load
   assign word_waddr_o = {pred_q, word_q};
   assign word_wdata_o = word & low_bytes(word_bytes);
   assign word_re_o    = word_valid && (op == OpIn) && (const_q != '0);
-  assign word_raddr_o = {pred_q, word_q - 7'(chunks)};
+  // The chunk count is held for the predicate, so the entry lookup stays off
+  // the read address port
+  assign word_raddr_o = {pred_q, word_q - 7'(chunks_q)};
 
   assign row_we_o     = word_valid && (row_slots != '0);
   assign row_waddr_o  = pred_q;
@@ -210,6 +213,7 @@ module opw_filt_load
       words_left_q <= '0;
       const_q      <= '0;
       chunk_q      <= '0;
+      chunks_q     <= '0;
       word_q       <= '0;
       rem_q        <= '0;
       check_q      <= 1'b0;
@@ -294,6 +298,7 @@ module opw_filt_load
             req_left_q <= 5'((9'(entry.offset[5:3]) + 9'(words) + 9'd7) >> 3);
             const_q <= '0;
             chunk_q <= '0;
+            chunks_q <= chunks;
             word_q <= '0;
             rem_q <= column.width[6:0];
             state_q <= SAddr;
@@ -391,6 +396,9 @@ module opw_filt_load
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  held_chunks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) word_re_o |-> chunks_q == chunks);
+
   request_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
