@@ -176,10 +176,11 @@ module opw_norm_tile
     end
   end
 
-  // Beats of a killed job are taken and dropped so that the scan can finish
+  // The filter front drops the beats of a killed job itself, so the ready
+  // leaves the beat's job alone and stays off the column port. A beat of a
+  // killed job that is still taken is dropped.
   assign col_drop = job_kill_i[col_i.job];
-  assign col_ready_o = ready_q && (col_drop ||
-      (active_q && !input_done_q && !half_full_q[write_half_q]));
+  assign col_ready_o = ready_q && active_q && !input_done_q && !half_full_q[write_half_q];
   assign col_take = col_valid_i && col_ready_o && !col_drop && !kill;
   assign id_hit = (col_i.column == RowIdColumn);
   assign tile_end    = col_take && (col_i.scan_last ||
