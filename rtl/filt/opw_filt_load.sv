@@ -93,6 +93,7 @@ module opw_filt_load
   logic         [              4:0] constants;
   logic         [              3:0] chunks;
   logic         [              3:0] chunks_q;
+  pred_op_e                         op_q;
   logic         [              7:0] words;
   logic                             entry_ok;
   logic                             req_take;
@@ -169,13 +170,15 @@ module opw_filt_load
 
   assign rd_rsp_ready_o = rsp_take;
 
-  // Short constants and the chunks of a long compare also go to the row
+  // Short constants and the chunks of a long compare also go to the row. The
+  // operator and chunk count are held for the predicate, so the entry lookup
+  // stays off the ports to the evaluators.
   always_comb begin
     row_slots = '0;
-    if (chunks == 4'd1) begin
-      if (op == OpIn) row_slots = InSlots'(1) << const_q;
+    if (chunks_q == 4'd1) begin
+      if (op_q == OpIn) row_slots = InSlots'(1) << const_q;
       else row_slots = (const_q == 4'd0) ? EvenSlots : OddSlots;
-    end else if (op != OpIn && op != OpRange) begin
+    end else if (op_q != OpIn && op_q != OpRange) begin
       row_slots = InSlots'(1) << chunk_q;
     end
   end
@@ -183,9 +186,7 @@ module opw_filt_load
   assign word_we_o    = word_valid;
   assign word_waddr_o = {pred_q, word_q};
   assign word_wdata_o = word & low_bytes(word_bytes);
-  assign word_re_o    = word_valid && (op == OpIn) && (const_q != '0);
-  // The chunk count is held for the predicate, so the entry lookup stays off
-  // the read address port
+  assign word_re_o    = word_valid && (op_q == OpIn) && (const_q != '0);
   assign word_raddr_o = {pred_q, word_q - 7'(chunks_q)};
 
   assign row_we_o     = word_valid && (row_slots != '0);
@@ -214,6 +215,7 @@ module opw_filt_load
       const_q      <= '0;
       chunk_q      <= '0;
       chunks_q     <= '0;
+      op_q         <= OpEq;
       word_q       <= '0;
       rem_q        <= '0;
       check_q      <= 1'b0;
@@ -299,6 +301,7 @@ module opw_filt_load
             const_q <= '0;
             chunk_q <= '0;
             chunks_q <= chunks;
+            op_q <= op;
             word_q <= '0;
             rem_q <= column.width[6:0];
             state_q <= SAddr;
@@ -396,8 +399,9 @@ module opw_filt_load
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  held_chunks :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) word_re_o |-> chunks_q == chunks);
+  held_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      word_valid |-> chunks_q == chunks && op_q == op);
 
   request_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
