@@ -27,13 +27,14 @@ run can hold on a 24 GB machine. Every run uses the one configuration file
 ``syn/config.mk`` and the one constraint file ``syn/constraint.sdc``.
 
 The targets are defined in ``syn/syn.mk`` and are listed in the table below.
-The top Makefile calls the first and third as ``make synth`` and ``make pnr``.
+The top Makefile calls each of them except ``clean-unit`` as ``make <target>``.
 
 ==========================  ============  ==============  =========================================
 Target                      Design        Configuration   Result
 ==========================  ============  ==============  =========================================
 ``synth``                   opw_top       default         Netlist, cells, area, worst slacks
 ``synth-unit UNIT=<name>``  one unit      layout          Netlist, cells, area, worst slacks
+``sweep``                   every unit    default         Port budget slacks of every layout unit
 ``pnr UNIT=<name>``         one unit      layout          Routed database, router DRC, final STA
 ``clean-unit UNIT=<name>``  one unit      layout          Removes the unit's work folder
 ==========================  ============  ==============  =========================================
@@ -113,18 +114,24 @@ reach synthesis as macros through ``opw_ram_sp`` or ``opw_ram_1r1w``.
 -------------------
 
 The clock ``core_clock`` is defined on ``clk_i`` with a period of 1876 ps, a
-setup uncertainty of 50 ps and a hold uncertainty of 10 ps. Every other port
-has its own minimum and maximum delay, given in the table below. A unit's
-ports face flops in the neighbouring unit, which take the other 80 percent of
-the cycle. Inputs are driven by ``BUFx2_ASAP7_75t_R`` and every output carries
-4 fF.
+setup uncertainty of 50 ps and a hold uncertainty of 10 ps. Inputs are driven
+by ``BUFx2_ASAP7_75t_R`` and every output carries 4 fF.
 
-==============  ===========  ===========
-Delay           Maximum      Minimum
-==============  ===========  ===========
-Input delay     375.2 ps     40 ps
-Output delay    375.2 ps     0 ps
-==============  ===========  ===========
+A path between two layout units is split at the port. The sender's output
+delay and the receiver's input delay add up to the cycle, so the logic from a
+flop to an output port and the logic from an input port to a flop each have
+half the cycle less the setup uncertainty, 888 ps. A path from an input port
+to an output port of one unit has no budget and fails by its own delay plus
+the uncertainty, so every such path must be registered in one of the units it
+joins or moved into one of them. For hold, the sender keeps its outputs for
+as long as the receiver assumes. The port delays are given in the table below.
+
+==============  ============================  ===========
+Delay           Maximum                       Minimum
+==============  ============================  ===========
+Input delay     938 ps (half the cycle)       40 ps
+Output delay    938 ps (the other half)       -40 ps
+==============  ============================  ===========
 
 The port delays are given relative to the clock pin of one flop of the unit
 (``-reference_pin``), not to ``clk_i``. Before clock tree synthesis the two are
@@ -132,9 +139,23 @@ the same. After it the port delays include the insertion delay that a flop of
 the neighbouring unit sees, about 130 ps at the fast corner and 210 ps at the
 slow corner for the library unit. Taken from ``clk_i``, every input that
 reaches a flop or a macro directly failed hold by that whole delay, and the
-hold repair ran out of buffers. A unit without flops, such as the record
-demultiplexer ``opw_sched_route``, has only port-to-port paths, and its port
-delays are given relative to ``clk_i``.
+hold repair ran out of buffers. A design without flops has only port-to-port
+paths, and its port delays are given relative to ``clk_i``.
+
+The budgets are checked on the netlist of ``make synth`` by ``make sweep``
+(``syn/sweep.tcl``), which runs in the OpenSTA binary of the ORFS
+installation because OpenROAD links only one design in a session. A layout
+unit is a module that instantiates its own ``opw_rst_pipe``. For every kept
+module of the netlist that is a layout unit, or a copy of one, the script
+links the module as top, reads ``syn/constraint.sdc`` and the slow-corner
+libraries, and writes the worst setup slack of four kinds of path: input to
+register, register to output, input to output and register to register. RAM
+macros count as registers. The slacks are taken as synthesized, with ideal
+clocks, no wires and no buffering, and every failing path is listed with the
+largest fanout it drives, so that a failure caused by one unbuffered net can
+be told from one caused by logic depth. ``SWEEP_NETLIST`` and ``SWEEP_UNITS``
+select another netlist or a subset of the units. The results are in section
+4.1.3.
 
 3.2 Exceptions
 --------------
@@ -269,7 +290,10 @@ target as ``make -f syn/syn.mk synth-unit``). The slack is the worst setup
 slack at the slow corner (WC) as synthesized, with ideal clocks, no wires and
 no buffering of high fanout nets, so a negative figure that comes from one
 unbuffered net can change after placement. The run column names the RTL that
-was run where it predates the tree.
+was run where it predates the tree. Rows marked "split budgets" were run with
+the port delays of section 3.1, and the other rows with an input and output
+delay of 20 percent of the cycle on every port, which section 4.1.3 replaces
+for the units it lists.
 
 ========================  ========  ===========================  ===========  ==================================
 Module                    Cells     Macros                       WC slack     Run
@@ -296,8 +320,7 @@ opw_sched_res             11,643    none                         +548.0 ps    sy
 opw_sched_fetch           2,933     8                            +954.5 ps    synth-unit
 opw_sched_positions       5,060     5 (64x64 register file)      +853.7 ps    synth-unit
 opw_sched_rdmux           2,733     none                         +783.4 ps    synth-unit
-opw_sched_records         9,887     none                         +779.4 ps    synth-unit
-opw_sched_route           526       none                         +962.1 ps    synth-unit, delays from the clock
+opw_sched_records         13,946    none                         +395.4 ps    synth-unit, split budgets
                                                                               (section 3.1)
 opw_rd                    211,378   90                           -2,621.4 ps  synth-unit with the hierarchy kept,
                                                                               before the scan split and the
@@ -365,14 +388,14 @@ opw_part_dispatch         16,589    none                         +577.1 ps    sy
 opw_part_align            7,112     none                         +288.7 ps    synth-unit
 opw_part_port             6,142     none                         +613.3 ps    synth-unit
 opw_part_out              33,702    12                           +350.0 ps    synth-unit
-opw_filt_front            32,275    12                           +59.8 ps     synth-unit
+opw_filt_front            50,074    12                           +33.1 ps     synth-unit, split budgets
 opw_filt_eval             23,534    19                           +252.8 ps    synth-unit (one of eight)
 opw_filt_beats            458       16                           +688.4 ps    synth-unit (inside every
                                                                               evaluator), before the long-value
                                                                               lane layout
 opw_norm_col              35,864    none                         +566.7 ps    synth-unit (one of four)
 opw_norm_pack             10,831    none                         +929.9 ps    synth-unit
-opw_norm_tile             15,985    40 (32 128x64, 8 64x64)      +319.4 ps    synth-unit
+opw_norm_tile             15,596    40 (32 128x64, 8 64x64)      +53.0 ps     synth-unit, split budgets
 opw_norm_key              23,315    none                         +1,066.7 ps  synth-unit
 opw_bsort_net_lo          32,480    none                         +1,129.8 ps  synth-unit, five stages
 opw_bsort_refine          33,962    none                         +331.8 ps    synth-unit
@@ -505,6 +528,24 @@ use flops reach the data pins of the table register files and fail hold by
 8.3 ps at the fast corner before placement. In ``opw_wr_stream`` a strobe flop
 reaches the data pin of a beat register file and fails hold by 3.8 ps at the
 fast corner before placement.
+
+4.1.3 Port budgets
+~~~~~~~~~~~~~~~~~~
+
+The sweep of section 3.1 has been run on the netlists of single units, each
+from ``make synth-unit UNIT=<module>`` followed by ``make sweep
+SWEEP_NETLIST=<netlist of that run> SWEEP_UNITS=<module>``, and not yet on a
+full-size netlist. The units were chosen as those most likely to fail the
+split budgets: the units changed for them, the units with the lowest slack in
+section 4.1.2 and the units with valid or ready outputs formed in the same
+cycle. Their worst setup slacks at the slow corner are listed in the table
+below, in ps, where a dash means that the unit has no path of that kind.
+
+SWEEP_TABLE
+
+The failing paths are listed below with the largest fanout that each drives.
+
+SWEEP_FAILS
 
 4.2 Layout
 ----------
@@ -1337,13 +1378,14 @@ last input, while merge1 merges the last run.
 5.7 Filter
 ----------
 
-The filter comes to about 213,600 cells, against the 90,000 cells that the
-architecture sets for it. The front end has 32,275 cells and each of the eight
-evaluators 23,534 (``make synth-unit UNIT=opw_filt_front`` and
-``UNIT=opw_filt_eval``). Before the changes below the filter came to about
-231,500 cells, with 35,905 cells in the front end and 24,455 in each
-evaluator. Both units meet setup, and the figures of the runs are listed in
-the table below.
+The filter comes to about 238,300 cells, against the 90,000 cells that the
+architecture sets for it, with 50,074 cells in the front end and 23,534 in
+each of the eight evaluators (``make synth-unit UNIT=opw_filt_front`` and
+``UNIT=opw_filt_eval``). The registers of the front end described below took
+it from 32,275 cells to 50,074, over the 40,000 cells of a layout unit, so the
+front end must be split before its layout run. The figures of the runs are listed in
+the table below. The first three rows predate the split port budgets of
+section 3.1.
 
 ================  ==========  ===========  ======================
 Unit              Cells       Macros       Setup slack (WC)
@@ -1351,15 +1393,55 @@ Unit              Cells       Macros       Setup slack (WC)
 opw_filt_front    32,275      12           +59.8 ps
 opw_filt_eval     23,534      19           +252.8 ps
 opw_filt          213,552     164          -184.1 ps
+opw_filt_front    50,074      12           +33.1 ps, split budgets
 ================  ==========  ===========  ======================
 
 The whole filter (``make synth-unit UNIT=opw_filt``) maps to fewer cells than
 the sum of its units, 213,552 against 220,547, because logic is optimized
-across the unit ports. Its worst path runs from ``col_i`` through the column
-match of the front end into the beat queue count of an evaluator. That path
-crosses the unit boundary without a register, the unit runs time each half
-against the port budget, and in the whole run it fails by 184.1 ps. It is not
-yet fixed.
+across the unit ports. That run failed by 184.1 ps, from ``col_i`` through the
+column match of the front end into the beat queue count of an evaluator,
+because the column beat crossed the front end from port to port. The front end
+has since been changed so that none of its paths runs from an input port to an
+output port, and the whole filter has not been synthesized again.
+
+Every port of the front end that faces another layout unit now ends at a
+register. A column beat from the scan enters a two-entry queue and is then
+offered to the normalizer, or to the record packer of a record scan, and,
+placed in lanes, to a stage register of its evaluators. Each side takes the
+beat in its own cycle, and the beat leaves the queue once both have it. No
+beat enters the queue while the program loads. The masks of the evaluators
+enter a one-entry register each before the AND/OR tree, the program responses
+enter a one-entry register before the load, and kept records leave through a
+two-entry queue. A pass ends when its last record leaves that queue. The
+selects of the record path, which engine takes the records and whether they
+come from the normalizer or the record packer, moved into the front end from
+``opw_top`` and from the record demultiplexer ``opw_sched_route``, which is
+gone. The front end copies both selects from the scheduler a cycle late, which
+is safe because they change only between passes, and two assertions check
+that no beat is offered across a change. The evaluators take the flush a cycle
+after the front end, and the front end ignores their masks in that cycle. The
+program load holds the operator and chunk count of the predicate that it
+loads, so that the entry lookup no longer reaches the evaluator RAM ports.
+
+The changes add one cycle to the column path and one to the record path, and
+the rate tests of the unit testbench lose 1 to 4 cycles of about 1,050. The
+rates before and after are listed in the table below (``make -C dv/unit/filt
+test``, 343 passed before and after).
+
+==================================  ==========  ==========
+Rate test (rows a cycle)            Before      After
+==================================  ==========  ==========
+rate_1_predicates_same_column       3.91        3.90
+rate_2_predicates_own_columns       3.88        3.86
+rate_4_predicates_own_columns       1.97        1.97
+rate_8_predicates_same_column       3.91        3.90
+rate_8_predicates_own_columns       0.99        0.99
+rate_8_predicates_narrow_columns    3.86        3.84
+rate_no_filter                      3.93        3.93
+rate_one_predicate                  3.91        3.89
+rate_two_predicates                 3.88        3.86
+rate_string64                       0.87        0.87
+==================================  ==========  ==========
 
 The front end places the values of every evaluated beat lane by lane, once for
 all predicates, from the width held for the beat's column. Value 4g+i of a

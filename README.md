@@ -118,8 +118,8 @@ of the targets says so.
 | Join probe, 8,192 probes of 8-byte keys, uniform and Zipf-like | 2.5 and 1.5 probes a cycle | 2.38 and 2.95 probes a cycle (3,436 and 2,778 cycles) | `make -C dv/unit/hjoin test` (rate_uniform_small, rate_zipf_small) |
 | Join probe, 64 Ki build and 256 Ki probe rows of 64-byte keys that share their first 16 bytes | 0.5 probes a cycle | 0.65 probes a cycle over the probe passes (401,401 cycles), on the tree of the fingerprint change | `make -f dv/test.mk perf` (perf_join_probe_long_prefix) |
 | Join probe, 8,192 64-byte keys that share their first 16 bytes | 0.5 probes a cycle | 0.65 probes a cycle (12,582 cycles, 0.12 before) | `make -C dv/unit/hjoin test` (rate_long_64_prefix_16) |
-| Filter, 16-byte records, one to eight predicates on one column | 4 rows a cycle | 3.91 rows a cycle for each count | `make -C dv/unit/filt test` |
-| Filter, two predicates on the key and another column, and eight predicates on the key and seven 1-byte columns | 4 rows a cycle | 3.88 and 3.86 rows a cycle | `make -C dv/unit/filt test` |
+| Filter, 16-byte records, one to eight predicates on one column | 4 rows a cycle | 3.90 rows a cycle for each count | `make -C dv/unit/filt test` |
+| Filter, two predicates on the key and another column, and eight predicates on the key and seven 1-byte columns | 4 rows a cycle | 3.86 and 3.84 rows a cycle | `make -C dv/unit/filt test` |
 | Filter, compare on a 64-byte string column beside an 8-byte key | 0.9 rows a cycle | 0.87 rows a cycle (0.49 before), where the test's own scan allows 0.889 | `make -C dv/unit/filt test` (rate_string64) |
 | The same at the top level, LT on a 64-byte string key | 0.9 rows a cycle | 0.788 rows a cycle (0.170 before the filter change) | `make test` (test_filter_long_string_rate) |
 | Partitioner, 16-byte records, histogram and scatter passes, p = 1 to 10 | 3.6 records a cycle for the scatter | histogram 4.00, scatter 3.67 to 4.00 (3.85 at p = 10, 3.73 at p = 6, 4.00 at p = 1, skewed keys 3.69 at p = 10) | `make -C dv/unit/part test` |
@@ -224,10 +224,10 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | Run generation of 64-byte keys that tie in their 8-byte prefix in every group reaches 0.44 records a cycle, 49.1 % of the write port against 75 % (perf_sort_long_keys, whose keys share their first 32 bytes), and all-equal 64-byte keys 0.39 in the bsort unit testbench | Groups whose prefixes are all distinct now pass the network at full rate, but the tie-break rounds share the one read port of the lane store with the group writer and take one group at a time (Opuwo-DBA Implementation, section 5.6.1). Random 64-byte keys lost about 2 % because the low half of a long group waits for its high half |
 | A JOIN resumes by building the hash table of its partition again and probing that partition (or the whole probe side of an on-chip JOIN) from its first record, dropping the records it had already emitted, and a SORT suspended in run generation generates its run again | The join output stream counts records but carries no probe position, so the probe cannot start at the probe row of the first record not written. Only a merge pass saves the position of every run in its continuation |
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
-| The filter comes to about 213,600 cells (`make synth-unit UNIT=opw_filt`) against the architecture's 90,000 | Eight predicates of four lanes compare each value with sixteen 64-bit constants held in flops in every evaluator. The beat was not moved into the front end with four operand lanes for each predicate, because the lane shift is needed once for each column evaluated at the same time, so one store moves those cells rather than removing them (Opuwo-DBA Implementation, section 5.7) |
+| The filter comes to about 238,300 cells (the front end and eight evaluators in `make synth-unit`) against the architecture's 90,000, and its front end, at 50,074 cells since its ports were registered, is over the 40,000 cells of a layout unit and must be split before its layout run | Eight predicates of four lanes compare each value with sixteen 64-bit constants held in flops in every evaluator. The beat was not moved into the front end with four operand lanes for each predicate, because the lane shift is needed once for each column evaluated at the same time, so one store moves those cells rather than removing them (Opuwo-DBA Implementation, section 5.7) |
 | Negative setup slack after synthesis in the filter as a whole (`make synth-unit UNIT=opw_filt`, -184.1 ps, from col_i through the column match of the front end into the beat-queue count of an evaluator, unregistered across the unit boundary). The pool pop from the fetch pick into the refill lists does not close in one cycle across the merge units (-201.2 ps or worse, summed from the unit netlists). A register there lowered perf_merge_few_keys from 0.80 to 0.78 records a cycle and was taken out again. The wrappers opw_rd (-2,621.4 ps), opw_rd_scan (-921.6 ps) and opw_wr (-88.5 ps) failed in runs with the hierarchy kept, before their splits, and have not been run again as a whole | The paths are listed in Opuwo-DBA Implementation, section 4.1.2. Every synthesized layout unit meets setup, and opw_part_scatter as a whole now meets it at +368.6 ps with the flush registered at the port |
 | The hash-join build is slower since its split into three layout units: 103,735 cycles for the 64 Ki build tuples of perf_join_probe against 98,455 before (the probe phase was 140,337 cycles then, and the build is 103,730 cycles of the 195,135 of the job with the deferred chain walks), and 12,970 and 12,749 cycles for the 8,192-key builds of the unit testbench against 11,893 and 12,433 | The slot choice now takes three pipeline stages, and a bucket line that is still in the stages is forwarded to the choice. Where the added cycles go has not been counted. The unit testbench figures alone did not show it, because the keys of those cases depend on the length of the earlier tests, but the top-level run builds the same keys before and after |
-| opw_sched_route and opw_hjoin as a whole have no synthesis figure | opw_sched_route holds no flop, so the port delays of the shared constraints, which refer to the clock pin of a flop, cannot be applied and its run stops. The whole join stopped in ABC after 25 minutes. The rows of the wrappers opw_rd, opw_rd_scan, opw_wr, opw_merge_root, opw_hjoin_probe_emit and opw_hjoin_probe_confirm in the synthesis table predate their splits |
+| opw_hjoin as a whole has no synthesis figure | The whole join stopped in ABC after 25 minutes. The rows of the wrappers opw_rd, opw_rd_scan, opw_wr, opw_merge_root, opw_hjoin_probe_emit and opw_hjoin_probe_confirm in the synthesis table predate their splits |
 | The full-size design has no setup figure since reset and kill were distributed: the last `make synth` gave -113,266.2 ps at the slow corner, before the change | Every layout unit now takes the reset through its own pipeline, and every kill and the flushes of the merge trees and the run generator are registered at the unit input. The flushes inside the filter, normalizer, partitioner, hash join and scan are not registered: registering the normalizer flush broke the record alignment that opw_norm_tile asserts in two abort tests, and the others were not reviewed cycle by cycle. `make synth` was not run again, because it takes about 90 minutes and 19 GB |
 | The bank slice opw_spm_bank is not routed | It now has one request and one response port (1,069 pins, 6,049 cells and 32 macros, +583.8 ps in `make synth-unit`), with the bank arbiters in opw_spm_request. Its eighth layout run placed it with little congestion and stopped in clock tree synthesis, where hold repair at the write-data pins of the macros, now reached from the slice's input pins, hit its buffer limit at -43.1 ps (Opuwo-DBA Implementation, section 4.2). A register of the request beside the macros would fix it and was not built in time |
 | A random row-ID gather reaches 0.174 rows a cycle against 0.18, and an ordered gather of every row 0.708 rows a cycle against 6.593 for the scan of the same column, far outside 10 % | Each read ID is held about 305 cycles, and the row-ID list reads take 3 % of the bursts, which caps 56 IDs near 0.178 before the start and drain of the run. The gather forms one row address and one chunk a cycle, and a change of line adds a chunk, so an ordered gather is bound by rows, not beats. Folding up to eight consecutive row IDs into one chunk was not built |
