@@ -541,11 +541,69 @@ section 4.1.2 and the units with valid or ready outputs formed in the same
 cycle. Their worst setup slacks at the slow corner are listed in the table
 below, in ps, where a dash means that the unit has no path of that kind.
 
-SWEEP_TABLE
+==========================  ========  ============  ============  ============  ============
+Unit                        Cells     Input to      Register to   Input to      Register to
+                                      register      output        output        register
+==========================  ========  ============  ============  ============  ============
+opw_bsort_in                27,408    -775.7        +259.2        -312.8        -7.6
+opw_bsort_issue             34,058    +279.6        +179.8        -670.6        +1128.0
+opw_filt_front              50,086    +33.1         +94.4         \-            +374.8
+opw_hjoin_build_slot        41,058    -190.4        -347.1        -941.9        +404.3
+opw_hjoin_probe_compare     35,086    -86.4         +239.5        -610.6        +775.1
+opw_hjoin_probe_issue       12,861    +210.6        +297.1        -563.3        +1049.6
+opw_merge_fetch_group       29,706    +261.4        +30.8         -517.9        +890.9
+opw_merge_fetch_issue       7,083     -167.2        +78.4         -743.3        +638.6
+opw_merge_refill_lists      30,486    +45.2         +136.1        -759.2        +929.6
+opw_norm_key                23,246    +508.4        +552.1        \-            +1356.0
+opw_norm_pack               9,289     +465.4        +591.9        -238.7        +1296.5
+opw_norm_tile               15,636    +53.0         +210.8        \-            +306.0
+opw_part_dispatch           14,438    +370.2        +214.6        -551.6        +1076.2
+opw_rd_scan_issue           11,992    -507.1        -419.0        -299.7        +227.7
+opw_rd_stripe_issue         16,106    -435.8        +741.5        \-            +243.4
+opw_sched_join              30,813    -170.0        +752.1        \-            +278.5
+opw_sched_records           13,946    +395.4        +711.3        \-            +1258.5
+opw_sched_stage             18,270    -44.6         -7.1          -912.1        +724.5
+==========================  ========  ============  ============  ============  ============
 
-The failing paths are listed below with the largest fanout that each drives.
+Most failures are paths from an input port to an output port, which the split
+budgets give no time at all. They include a command handshake (``cmd_valid_i``
+to ``start_o`` of ``opw_bsort_in``), the pool pop of
+``opw_merge_fetch_issue``, the segment ready of ``opw_rd_scan_issue`` and the
+group ready of ``opw_norm_pack``, and inputs that reach outputs through logic
+in ``opw_sched_stage``, ``opw_hjoin_build_slot``, ``opw_bsort_issue``,
+``opw_part_dispatch``, ``opw_merge_fetch_group``, ``opw_merge_refill_lists``
+and the two probe units. Each needs a register in one of the two units of its
+boundary, as in the filter front (section 5.7), or, for an input that is held
+for a whole pass, a register of that input. The input-to-register failure of
+``opw_bsort_in`` comes from one inverter that drives 33 loads in 1,045 ps, a
+net that is not buffered before placement, and its register-to-register path
+of -7.6 ps runs through the same net. The failing paths are listed below with
+the largest fanout that each drives.
 
-SWEEP_FAILS
+* ``opw_bsort_in``, input to register, -775.7 ps, from ``rec_i[0]`` to ``store_write_row_q[1]``, largest fanout 33
+* ``opw_bsort_in``, input to output, -312.8 ps, from ``cmd_valid_i`` to ``start_o``, largest fanout 10
+* ``opw_bsort_in``, register to register, -7.6 ps, from ``job_o[1]`` to ``store_write_row_q[1]``, largest fanout 33
+* ``opw_bsort_issue``, input to output, -670.6 ps, from ``net_data_i[1103]`` to ``merged_o[2272]``, largest fanout 10
+* ``opw_hjoin_build_slot``, input to register, -190.4 ps, from ``layout_i[82]`` to ``table_valid_q[3]``, largest fanout 33
+* ``opw_hjoin_build_slot``, register to output, -347.1 ps, from ``c_from_place_q`` to ``write_push_o``, largest fanout 33
+* ``opw_hjoin_build_slot``, input to output, -941.9 ps, from ``layout_i[82]`` to ``write_push_o``, largest fanout 33
+* ``opw_hjoin_probe_compare``, input to register, -86.4 ps, from ``slot_lanes_i[1]`` to ``u_verify.g_keys.u_key.g_ram.write_ptr_q[1]``, largest fanout 10
+* ``opw_hjoin_probe_compare``, input to output, -610.6 ps, from ``compared_i[3]`` to ``equal_row_o[279]``, largest fanout 10
+* ``opw_hjoin_probe_issue``, input to output, -563.3 ps, from ``head_ecc_i`` to ``verify_index_o[18]``, largest fanout 10
+* ``opw_merge_fetch_group``, input to output, -517.9 ps, from ``long_keys_i`` to ``code_to_ram_o[3]``, largest fanout 10
+* ``opw_merge_fetch_issue``, input to register, -167.2 ps, from ``fill_want_i[7]`` to ``u_codes.g_macro.g_row[0].g_col[0].g_128x64.u_macro/raddr_in[1]``, largest fanout 17
+* ``opw_merge_fetch_issue``, input to output, -743.3 ps, from ``eligible_i[1]`` to ``pool_pop_leaf_o[4]``, largest fanout 10
+* ``opw_merge_refill_lists``, input to output, -759.2 ps, from ``pool_base_i[2]`` to ``pool_line_o[328]``, largest fanout 10
+* ``opw_norm_pack``, input to output, -238.7 ps, from ``rec_ready_i`` to ``group_ready_o``, largest fanout 10
+* ``opw_part_dispatch``, input to output, -551.6 ps, from ``lanes_i[0]`` to ``entry_o[4265]``, largest fanout 10
+* ``opw_rd_scan_issue``, input to register, -507.1 ps, from ``column_i[2]`` to ``col_end_q[55]``, largest fanout 10
+* ``opw_rd_scan_issue``, register to output, -419.0 ps, from ``u_items.out_data_o[106]`` to ``burst_beats_o[2]``, largest fanout 10
+* ``opw_rd_scan_issue``, input to output, -299.7 ps, from ``striped_i`` to ``seg_ready_o``, largest fanout 10
+* ``opw_rd_stripe_issue``, input to register, -435.8 ps, from ``num_columns_i[1]`` to ``u_stripe.last_q[50]``, largest fanout 10
+* ``opw_sched_join``, input to register, -170.0 ps, from ``head_i[130]`` to ``head_value_q[63]``, largest fanout 3
+* ``opw_sched_stage``, input to register, -44.6 ps, from ``ctx_i[1211]`` to ``level_runs_q[42]``, largest fanout 10
+* ``opw_sched_stage``, register to output, -7.1 ps, from ``level_shift_q[0]`` to ``leaf_plan_o[109]``, largest fanout 10
+* ``opw_sched_stage``, input to output, -912.1 ps, from ``ctx_i[1140]`` to ``leaf_plan_o[285]``, largest fanout 5
 
 4.2 Layout
 ----------
