@@ -29,3 +29,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/opw_top.sv" -match "*'merge1_token*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/opw_top.sv" -match "*'stream_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/opw_top.sv" -match "*'spm_rsp'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/opw_top.sv" -match "*'spm_rsp_valid'*"
+
+// A one-entry FIFO holds its entry in the output register and has no store
+// behind it, so the store pointers and strobes are left unused
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/opw_fifo.sv" -match "*'write_ptr_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/opw_fifo.sv" -match "*'store_push'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/opw_fifo.sv" -match "*'store_pop'*"

@@ -620,8 +620,7 @@ module opw_filt_front
       .rec_ready_o   (pack_ready),
       .rec_o         (rec_out),
       .rec_valid_o   (rec_out_valid),
-      .rec_ready_i   (rec_out_ready),
-      .pass_end_o    ()
+      .rec_ready_i   (rec_out_ready)
   );
 
   // Records of a killed pass are taken and dropped until the pass closes

@@ -21,8 +21,7 @@ module opw_filt_pack
     output logic             rec_ready_o,
     output slot_beat_t       rec_o,
     output logic             rec_valid_o,
-    input  logic             rec_ready_i,
-    output logic             pass_end_o
+    input  logic             rec_ready_i
 );
 
   localparam int unsigned QueueBits = 2 * TileRows;
@@ -218,7 +217,6 @@ module opw_filt_pack
 
   assign rec_o       = '{data: out_data_q, lanes: out_lanes_q, eos: 1'b0, eop: out_eop_q};
   assign rec_valid_o = out_valid_q;
-  assign pass_end_o  = rec_valid_o && rec_ready_i && rec_o.eop;
 
   // ===========================================================================
   // Assertions
