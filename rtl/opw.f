@@ -149,5 +149,6 @@ rtl/filt/opw_filt_beats.sv
 rtl/filt/opw_filt_eval.sv
 rtl/filt/opw_filt_pack.sv
 rtl/filt/opw_filt_front.sv
+rtl/filt/opw_filt_route.sv
 rtl/filt/opw_filt.sv
 rtl/top/opw_top.sv

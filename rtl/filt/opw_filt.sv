@@ -43,6 +43,10 @@ module opw_filt
 
   logic                           flush;
   pred_t      [MaxPredicates-1:0] pred;
+  logic       [MaxPredicates-1:0] present;
+  logic                           load_done;
+  status_e                        load_status;
+  logic                           load_busy;
   eval_beat_t                     eval_beat;
   logic       [MaxPredicates-1:0] eval_valid;
   logic       [MaxPredicates-1:0] eval_ready;
@@ -59,7 +63,7 @@ module opw_filt
   word_t      [MaxPredicates-1:0] word_rdata;
 
   // ===========================================================================
-  // Commands, program, tree and records
+  // Commands, program, masks, tree and records
   // ===========================================================================
 
   opw_filt_front u_front (
@@ -78,12 +82,6 @@ module opw_filt
       .rd_rsp_ready_o   (rd_rsp_ready_o),
       .dest_i           (dest_i),
       .raw_i            (raw_i),
-      .col_i            (col_i),
-      .col_valid_i      (col_valid_i),
-      .col_ready_o      (col_ready_o),
-      .col_o            (col_o),
-      .col_valid_o      (col_valid_o),
-      .col_ready_i      (col_ready_i),
       .rec_i            (rec_i),
       .rec_valid_i      (rec_valid_i),
       .rec_ready_o      (rec_ready_o),
@@ -93,9 +91,10 @@ module opw_filt
       .job_kill_next_i  (job_kill_next_i),
       .flush_o          (flush),
       .pred_o           (pred),
-      .eval_beat_o      (eval_beat),
-      .eval_valid_o     (eval_valid),
-      .eval_ready_i     (eval_ready),
+      .present_o        (present),
+      .load_done_o      (load_done),
+      .load_status_o    (load_status),
+      .load_busy_o      (load_busy),
       .pred_mask_i      (pred_mask),
       .pred_mask_valid_i(pred_mask_valid),
       .pred_mask_ready_o(pred_mask_ready),
@@ -107,6 +106,36 @@ module opw_filt
       .load_re_o        (load_re),
       .load_raddr_o     (load_raddr),
       .word_rdata_i     (word_rdata)
+  );
+
+  // ===========================================================================
+  // Column intake and evaluator beats
+  // ===========================================================================
+
+  opw_filt_route u_route (
+      .clk_i          (clk_i),
+      .rst_sync_ni    (rst_sync_ni),
+      .cmd_i          (cmd_i),
+      .cmd_valid_i    (cmd_valid_i),
+      .job_kill_next_i(job_kill_next_i),
+      .raw_i          (raw_i),
+      .pred_i         (pred),
+      .present_i      (present),
+      .load_done_i    (load_done),
+      .load_status_i  (load_status),
+      .load_busy_i    (load_busy),
+      .rec_eop_i      (rec_o.eop),
+      .rec_valid_i    (rec_valid_o),
+      .rec_ready_i    (rec_ready_i),
+      .col_i          (col_i),
+      .col_valid_i    (col_valid_i),
+      .col_ready_o    (col_ready_o),
+      .col_o          (col_o),
+      .col_valid_o    (col_valid_o),
+      .col_ready_i    (col_ready_i),
+      .eval_beat_o    (eval_beat),
+      .eval_valid_o   (eval_valid),
+      .eval_ready_i   (eval_ready)
   );
 
   // ===========================================================================

@@ -26,12 +26,6 @@ module opw_filt_front
     output logic                             rd_rsp_ready_o,
     input  rec_dest_e                        dest_i,
     input  logic                             raw_i,
-    input  col_beat_t                        col_i,
-    input  logic                             col_valid_i,
-    output logic                             col_ready_o,
-    output col_beat_t                        col_o,
-    output logic         [              1:0] col_valid_o,
-    input  logic         [              1:0] col_ready_i,
     input  slot_beat_t   [              1:0] rec_i,
     input  logic         [              1:0] rec_valid_i,
     output logic         [              1:0] rec_ready_o,
@@ -41,9 +35,10 @@ module opw_filt_front
     input  job_mask_t                        job_kill_next_i,
     output logic                             flush_o,
     output pred_t        [MaxPredicates-1:0] pred_o,
-    output eval_beat_t                       eval_beat_o,
-    output logic         [MaxPredicates-1:0] eval_valid_o,
-    input  logic         [MaxPredicates-1:0] eval_ready_i,
+    output logic         [MaxPredicates-1:0] present_o,
+    output logic                             load_done_o,
+    output status_e                          load_status_o,
+    output logic                             load_busy_o,
     input  tile_mask_t   [MaxPredicates-1:0] pred_mask_i,
     input  logic         [MaxPredicates-1:0] pred_mask_valid_i,
     output logic         [MaxPredicates-1:0] pred_mask_ready_o,
@@ -77,7 +72,7 @@ module opw_filt_front
   logic      raw_q;
 
   // The scheduler holds both for the whole pass, so a copy a cycle late
-  // keeps its flops off the record and column handshakes
+  // keeps its flops off the record handshakes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dest_q <= RecToBsort;
@@ -99,32 +94,24 @@ module opw_filt_front
   // Command
   // ===========================================================================
 
-  state_e                                           state_q;
-  filt_cmd_t                                        cmd_q;
-  logic                                             ready_q;
-  logic                                             column_open_q;
-  logic                                             pass_all_q;
-  logic                                             reject_all_q;
-  status_e                                          pass_status_q;
-  logic                                             cmd_take;
-  logic                                             kill;
-  logic                                             flush;
-  logic                                             pass_end;
-  logic                                             flush_q;
-  logic                                             load_start;
-  logic                                             load_pending_q;
-  logic                                             load_busy;
-  logic                                             load_done;
-  status_e                                          load_status;
-  pred_t     [MaxPredicates-1:0]                    pred;
-  logic      [MaxPredicates-1:0]                    present;
-  logic      [   MaxColumns-1:0][MaxPredicates-1:0] column_preds;
-  logic      [   MaxColumns-1:0][              3:0] column_layout;
-  logic      [   MaxColumns-1:0][              6:0] column_width;
-  col_beat_t                                        col;
-  logic                                             col_valid;
-  logic                                             col_pop;
-  logic                                             col_drop;
+  state_e                        state_q;
+  filt_cmd_t                     cmd_q;
+  logic                          ready_q;
+  logic                          pass_all_q;
+  logic                          reject_all_q;
+  status_e                       pass_status_q;
+  logic                          cmd_take;
+  logic                          kill;
+  logic                          flush;
+  logic                          pass_end;
+  logic                          flush_q;
+  logic                          load_start;
+  logic                          load_pending_q;
+  logic                          load_busy;
+  logic                          load_done;
+  status_e                       load_status;
+  pred_t     [MaxPredicates-1:0] pred;
+  logic      [MaxPredicates-1:0] present;
 
   assign cmd_ready_o = ready_q && (state_q == SIdle);
   assign cmd_take    = cmd_valid_i && cmd_ready_o;
@@ -143,26 +130,15 @@ module opw_filt_front
   assign load_start = load_pending_q && (state_q == SLoad) && !kill;
 
   // Presence only changes between passes, so it is held in flops to keep
-  // the command copy off the column paths
+  // the command copy off the mask paths
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      present       <= '0;
-      column_preds  <= '0;
-      column_layout <= '0;
-      column_width  <= '0;
+      present <= '0;
     end else begin
-      present      <= '0;
-      column_preds <= '0;
-      for (int c = 0; c < MaxColumns; c++) begin
-        logic [7:0] width;
-        width = cmd_q.col[cmd_q.table_sel][c].width;
-        column_layout[c] <= (width <= 8'd8) ? width[3:0] : 4'd0;
-        column_width[c]  <= width[6:0];
-      end
+      present <= '0;
       for (int p = 0; p < MaxPredicates; p++) begin
         if ((4'(p) < cmd_q.num_predicates) && (pred[p].table_sel == cmd_q.table_sel)) begin
-          present[p]                      <= 1'b1;
-          column_preds[pred[p].column][p] <= 1'b1;
+          present[p] <= 1'b1;
         end
       end
     end
@@ -174,7 +150,6 @@ module opw_filt_front
       load_pending_q <= 1'b0;
       state_q        <= SIdle;
       cmd_q          <= '0;
-      column_open_q  <= 1'b0;
       pass_all_q     <= 1'b0;
       reject_all_q   <= 1'b0;
       pass_status_q  <= StatusOk;
@@ -198,8 +173,7 @@ module opw_filt_front
               done_valid_o <= 1'b1;
               done_o       <= '{job: cmd_i.job, status: StatusOk};
             end else begin
-              state_q       <= SPass;
-              column_open_q <= 1'b1;
+              state_q <= SPass;
             end
           end
         end
@@ -213,7 +187,6 @@ module opw_filt_front
               state_q      <= SIdle;
             end else begin
               state_q       <= SPass;
-              column_open_q <= 1'b1;
               pass_status_q <= load_status;
               pass_all_q    <= (load_status == StatusOk) && (present == '0);
               reject_all_q  <= (load_status != StatusOk);
@@ -222,9 +195,6 @@ module opw_filt_front
         end
 
         SPass: begin
-          if (col_pop && !col_drop && col.scan_last && col.job == cmd_q.job) begin
-            column_open_q <= 1'b0;
-          end
           if (pass_end) begin
             done_valid_o <= 1'b1;
             done_o       <= '{job: cmd_q.job, status: pass_status_q};
@@ -239,10 +209,9 @@ module opw_filt_front
 
       // Reported once, while the load may still wait for its responses
       if (kill && state_q != SDrain) begin
-        column_open_q <= 1'b0;
-        done_valid_o  <= 1'b1;
-        done_o        <= '{job: cmd_q.job, status: StatusAborted};
-        state_q       <= SDrain;
+        done_valid_o <= 1'b1;
+        done_o       <= '{job: cmd_q.job, status: StatusAborted};
+        state_q      <= SDrain;
       end
     end
   end
@@ -315,127 +284,12 @@ module opw_filt_front
   );
 
   // ===========================================================================
-  // Column stream
-  // ===========================================================================
-
-  // Every column beat is registered on entry and then goes to the normalizer
-  // or the record packer and, placed in lanes, to a stage register of its
-  // evaluators, each of which takes it from there in its own cycle. The beat
-  // leaves once both sides have it, so no ready reaches another target's
-  // valid or the scan. No beat enters while the program loads, as none could
-  // leave before the pass opens.
-  logic       [MaxPredicates-1:0] targets;
-  logic       [MaxPredicates-1:0] eval_need;
-  logic       [MaxPredicates-1:0] stage_valid_q;
-  eval_beat_t                     stage_beat_q;
-  logic                           stage_free;
-  logic                           stage_sent_q;
-  logic                           stage_load;
-  logic                           down_sent_q;
-  logic                           down_ready;
-  logic                           down_take;
-  logic                           col_ours;
-  logic                           col_eval;
-  logic                           col_in_ready;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  opw_fifo #(
-      .T    (col_beat_t),
-      .Depth(2)
-  ) u_col_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_data_i  (col_i),
-      .in_valid_i (col_valid_i && state_q != SLoad),
-      .in_ready_o (col_in_ready),
-      .out_data_o (col),
-      .out_valid_o(col_valid),
-      .out_ready_i(col_pop),
-      .count_o    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign col_ready_o = col_in_ready && (state_q != SLoad);
-  assign targets = col.column[3] ? '0 : column_preds[col.column[2:0]];
-  assign col_drop = job_kill_i[col.job];
-  assign col_ours = (state_q == SPass) && column_open_q && (col.job == cmd_q.job) && !col_drop;
-  assign col_eval = !pass_all_q && !reject_all_q && (targets != '0);
-  assign eval_need = col_eval ? targets : '0;
-
-  assign col_o = col;
-  assign col_valid_o[0] = col_valid && col_ours && !down_sent_q && !raw_q;
-  assign col_valid_o[1] = col_valid && col_ours && !down_sent_q && raw_q;
-  assign down_ready = raw_q ? col_ready_i[1] : col_ready_i[0];
-  assign down_take = (col_valid_o != '0) && down_ready;
-
-  // The stage takes the next beat in the cycle in which its last evaluator
-  // takes the current one
-  assign stage_free = ((stage_valid_q & ~eval_ready_i) == '0);
-  assign stage_load = col_valid && col_ours && col_eval && !stage_sent_q && stage_free;
-
-  assign col_pop = col_valid && (col_drop || (col_ours && (down_sent_q || down_take) &&
-      (!col_eval || stage_sent_q || stage_load)));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      down_sent_q  <= 1'b0;
-      stage_sent_q <= 1'b0;
-    end else if (col_pop || flush) begin
-      down_sent_q  <= 1'b0;
-      stage_sent_q <= 1'b0;
-    end else begin
-      down_sent_q  <= down_sent_q || down_take;
-      stage_sent_q <= stage_sent_q || stage_load;
-    end
-  end
-
-  // ===========================================================================
   // Evaluator ports
   // ===========================================================================
 
-  eval_beat_t       eval_beat;
-  beat_t            eval_data;
-  logic       [6:0] value_width;
-  logic             tile_fire;
-  logic             mask_ready;
-  logic             pack_ready;
-
-  // A long value alone in its beat is compared whole, so the bytes after it
-  // are cleared here once rather than in every evaluator
-  assign value_width = column_width[col.column[2:0]];
-
-  always_comb begin
-    eval_data = col.data;
-    if (value_width > 7'd8 && col.count == 7'd1) begin
-      for (int b = 0; b < 64; b++) if (7'(b) >= value_width) eval_data[8*b+:8] = '0;
-    end
-  end
-
-  // Values are placed lane by lane once here rather than in every evaluator
-  assign eval_beat = '{
-          lanes: lane_major(eval_data, column_layout[col.column[2:0]]),
-          nulls: col.nulls,
-          count: col.count,
-          tile_last: col.tile_last,
-          scan_last: col.scan_last
-      };
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= '0;
-    end else if (flush) begin
-      stage_valid_q <= '0;
-    end else if (stage_load) begin
-      stage_valid_q <= eval_need;
-    end else begin
-      stage_valid_q <= stage_valid_q & ~eval_ready_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (stage_load) stage_beat_q <= eval_beat;
-  end
+  logic tile_fire;
+  logic mask_ready;
+  logic pack_ready;
 
   always_comb begin
     for (int p = 0; p < MaxPredicates; p++) begin
@@ -445,14 +299,16 @@ module opw_filt_front
     end
   end
 
-  assign flush_o      = flush_q;
-  assign pred_o       = pred;
-  assign eval_beat_o  = stage_beat_q;
-  assign eval_valid_o = stage_valid_q;
-  assign row_slots_o  = row_slots;
-  assign word_waddr_o = load_word_waddr[PredWordWidth-1:0];
-  assign word_wdata_o = load_word_wdata;
-  assign load_raddr_o = load_word_raddr[PredWordWidth-1:0];
+  assign flush_o       = flush_q;
+  assign pred_o        = pred;
+  assign present_o     = present;
+  assign load_done_o   = load_done;
+  assign load_status_o = load_status;
+  assign load_busy_o   = load_busy;
+  assign row_slots_o   = row_slots;
+  assign word_waddr_o  = load_word_waddr[PredWordWidth-1:0];
+  assign word_wdata_o  = load_word_wdata;
+  assign load_raddr_o  = load_word_raddr[PredWordWidth-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) load_read_pred_q <= '0;
@@ -678,25 +534,6 @@ module opw_filt_front
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmd_valid_i && !cmd_ready_o |=> cmd_valid_i);
 
-  column_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      col_valid_o != '0 && !down_ready |=> col_valid_o != '0 || job_kill_i[col.job] || kill);
-
-  evaluator_beat_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (eval_valid_o & ~eval_ready_i) != '0 && !flush |=>
-      (eval_valid_o & $past(
-      eval_valid_o & ~eval_ready_i
-  )) == $past(
-      eval_valid_o & ~eval_ready_i
-  ) && $stable(
-      eval_beat_o
-  ));
-
-  no_column_while_loading :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == SLoad |-> col_valid_o == '0 && eval_valid_o == '0);
-
   records_in_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid_o != '0 |-> state_q == SPass);
 
@@ -705,9 +542,8 @@ module opw_filt_front
   record_route_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) kept_valid |-> dest_i == dest_q);
 
-  column_route_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      col_valid_o != '0 || rec_in_valid |-> raw_i == raw_q);
+  record_source_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_in_valid |-> raw_i == raw_q);
 
   one_engine :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rec_valid_o));

@@ -23,6 +23,7 @@ SOURCES := \
 	$(ROOT)/rtl/filt/opw_filt_eval.sv \
 	$(ROOT)/rtl/filt/opw_filt_pack.sv \
 	$(ROOT)/rtl/filt/opw_filt_front.sv \
+	$(ROOT)/rtl/filt/opw_filt_route.sv \
 	$(ROOT)/rtl/filt/opw_filt.sv \
 	tb_filt.sv
 
