@@ -103,6 +103,7 @@ module opw_filt_front
   logic                          cmd_take;
   logic                          kill;
   logic                          flush;
+  logic                          rec_flush;
   logic                          pass_end;
   logic                          flush_q;
   logic                          load_start;
@@ -117,6 +118,11 @@ module opw_filt_front
   assign cmd_take    = cmd_valid_i && cmd_ready_o;
   assign kill        = (state_q != SIdle) && job_kill_i[cmd_q.job];
   assign flush       = kill || cmd_take;
+
+  // The record path is empty between passes, as records only move in a
+  // pass, so it is held in flush while idle instead of being flushed by the
+  // command. This keeps the command handshake off the record queue counters.
+  assign rec_flush   = kill || (state_q == SIdle);
 
   // The evaluators apply the flush a cycle after the front, so a mask that
   // they offer in that cycle is ignored
@@ -449,7 +455,7 @@ module opw_filt_front
   ) u_rec_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (flush),
+      .flush_i    (rec_flush),
       .in_data_i  (rec_in),
       .in_valid_i (rec_in_valid),
       .in_ready_o (rec_queue_ready),
@@ -463,7 +469,7 @@ module opw_filt_front
   opw_filt_pack u_pack (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .flush_i       (flush),
+      .flush_i       (rec_flush),
       .active_i      (state_q == SPass),
       .pass_all_i    (pass_all_q),
       .reject_all_i  (reject_all_q),
@@ -500,7 +506,7 @@ module opw_filt_front
   ) u_kept_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (flush),
+      .flush_i    (rec_flush),
       .in_data_i  (rec_out),
       .in_valid_i (rec_out_valid),
       .in_ready_o (rec_out_ready),
