@@ -236,6 +236,7 @@ module opw_filt_front
   logic                             row_we;
   logic         [  PredIdWidth-1:0] row_waddr;
   logic         [      InSlots-1:0] row_slots;
+  logic         [MaxPredicates-1:0] load_pred_sel;
 
   rd_ctrl_rsp_t                     load_rsp;
   logic                             load_rsp_valid;
@@ -286,6 +287,7 @@ module opw_filt_front
       .word_rdata_i  (load_word_rdata),
       .row_we_o      (row_we),
       .row_waddr_o   (row_waddr),
+      .pred_sel_o    (load_pred_sel),
       .row_slots_o   (row_slots)
   );
 
@@ -299,9 +301,9 @@ module opw_filt_front
 
   always_comb begin
     for (int p = 0; p < MaxPredicates; p++) begin
-      row_we_o[p]  = row_we && (row_waddr == PredIdWidth'(p));
-      word_we_o[p] = load_word_we && (load_word_waddr[9:7] == PredIdWidth'(p));
-      load_re_o[p] = load_word_re && (load_word_raddr[9:7] == PredIdWidth'(p));
+      row_we_o[p]  = row_we && load_pred_sel[p];
+      word_we_o[p] = load_word_we && load_pred_sel[p];
+      load_re_o[p] = load_word_re && load_pred_sel[p];
     end
   end
 
@@ -550,6 +552,10 @@ module opw_filt_front
 
   record_source_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_in_valid |-> raw_i == raw_q);
+
+  row_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_we |-> load_pred_sel == MaxPredicates'(1) << row_waddr);
 
   one_engine :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rec_valid_o));

@@ -32,6 +32,7 @@ module opw_filt_load
     input  word_t                            word_rdata_i,
     output logic                             row_we_o,
     output logic         [  PredIdWidth-1:0] row_waddr_o,
+    output logic         [MaxPredicates-1:0] pred_sel_o,
     output logic         [      InSlots-1:0] row_slots_o
 );
 
@@ -62,6 +63,7 @@ module opw_filt_load
   state_e                           state_q;
   entry_t       [MaxPredicates-1:0] entry_q;
   logic         [  PredIdWidth-1:0] pred_q;
+  logic         [MaxPredicates-1:0] pred_sel_q;
   status_e                          status_q;
   logic                             mem_err_q;
   logic                             sort_err_q;
@@ -196,6 +198,22 @@ module opw_filt_load
   // ===========================================================================
   // Sequence
   // ===========================================================================
+
+  // A one-hot copy of the predicate index selects the evaluator RAMs, so that
+  // the index flops, which also address the entry and constant lookups, stay
+  // off the write and read enables
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pred_sel_q <= MaxPredicates'(1);
+    end else if (state_q == SIdle && start_i) begin
+      pred_sel_q <= MaxPredicates'(1);
+    end else if (state_q == SNext && !mem_err_q && !sort_err_q &&
+                 4'(pred_q) + 4'd1 != cmd_i.num_predicates) begin
+      pred_sel_q <= {pred_sel_q[MaxPredicates-2:0], 1'b0};
+    end
+  end
+
+  assign pred_sel_o = pred_sel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -417,6 +435,10 @@ module opw_filt_load
   no_unrequested_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_rsp_valid_i && rd_rsp_ready_o |-> pending_q != '0 || req_take);
+
+  select_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pred_sel_q == MaxPredicates'(1) << pred_q);
 `endif
 
 endmodule
