@@ -388,7 +388,10 @@ opw_part_dispatch         16,589    none                         +577.1 ps    sy
 opw_part_align            7,112     none                         +288.7 ps    synth-unit
 opw_part_port             6,142     none                         +613.3 ps    synth-unit
 opw_part_out              33,702    12                           +350.0 ps    synth-unit
-opw_filt_front            50,074    12                           +33.1 ps     synth-unit, split budgets
+opw_filt_front            50,074    12                           +33.1 ps     synth-unit, split budgets, before
+                                                                              the split of section 5.7
+opw_filt_front            36,605    12                           +177.4 ps    synth-unit, split budgets
+opw_filt_route            14,877    none                         +388.2 ps    synth-unit, split budgets
 opw_filt_eval             23,534    19                           +252.8 ps    synth-unit (one of eight)
 opw_filt_beats            458       16                           +688.4 ps    synth-unit (inside every
                                                                               evaluator), before the long-value
@@ -547,7 +550,8 @@ Unit                        Cells     Input to      Register to   Input to      
 ==========================  ========  ============  ============  ============  ============
 opw_bsort_in                27,408    -775.7        +259.2        -312.8        -7.6
 opw_bsort_issue             34,058    +279.6        +179.8        -670.6        +1128.0
-opw_filt_front              50,086    +33.1         +94.4         \-            +374.8
+opw_filt_front              36,617    +177.4        +312.4        \-            +374.0
+opw_filt_route              14,877    +424.4        +388.2        \-            +991.8
 opw_hjoin_build_slot        41,058    -190.4        -347.1        -941.9        +404.3
 opw_hjoin_probe_compare     35,086    -86.4         +239.5        -610.6        +775.1
 opw_hjoin_probe_issue       12,861    +210.6        +297.1        -563.3        +1049.6
@@ -1436,13 +1440,14 @@ last input, while merge1 merges the last run.
 5.7 Filter
 ----------
 
-The filter comes to about 238,300 cells, against the 90,000 cells that the
-architecture sets for it, with 50,074 cells in the front end and 23,534 in
-each of the eight evaluators (``make synth-unit UNIT=opw_filt_front`` and
-``UNIT=opw_filt_eval``). The registers of the front end described below took
-it from 32,275 cells to 50,074, over the 40,000 cells of a layout unit, so the
-front end must be split before its layout run. The figures of the runs are listed in
-the table below. The first three rows predate the split port budgets of
+The filter comes to about 239,800 cells, against the 90,000 cells that the
+architecture sets for it, with 36,605 cells in the front end, 14,877 in the
+column route and 23,534 in each of the eight evaluators (``make synth-unit
+UNIT=opw_filt_front``, ``UNIT=opw_filt_route`` and ``UNIT=opw_filt_eval``).
+The registers of the front end described below took it from 32,275 cells to
+50,074, over the 40,000 cells of a layout unit, so its column intake was moved
+into a unit of its own, ``opw_filt_route``. The figures of the runs are listed
+in the table below. The first three rows predate the split port budgets of
 section 3.1.
 
 ================  ==========  ===========  ======================
@@ -1452,6 +1457,8 @@ opw_filt_front    32,275      12           +59.8 ps
 opw_filt_eval     23,534      19           +252.8 ps
 opw_filt          213,552     164          -184.1 ps
 opw_filt_front    50,074      12           +33.1 ps, split budgets
+opw_filt_front    36,605      12           +177.4 ps, split budgets
+opw_filt_route    14,877      none         +388.2 ps, split budgets
 ================  ==========  ===========  ======================
 
 The whole filter (``make synth-unit UNIT=opw_filt``) maps to fewer cells than
@@ -1480,6 +1487,41 @@ that no beat is offered across a change. The evaluators take the flush a cycle
 after the front end, and the front end ignores their masks in that cycle. The
 program load holds the operator and chunk count of the predicate that it
 loads, so that the entry lookup no longer reaches the evaluator RAM ports.
+
+The front end holds the command, the program load, the mask registers, the
+AND/OR tree and the record path from the record select to the engine select.
+``opw_filt_route`` holds the column queue, the offer of each beat to the
+normalizer or the record packer, the lane placement and the evaluator stage.
+Both units face the scan, the evaluators and each other only through
+registers, and no path runs from an input port to an output port of either.
+The route needs the pass state for every column handshake, so it keeps its own
+copy of that state. The copy takes the command, the job kill and the record
+source from the ports of the filter, and the load results, the predicate
+presence and the kept records from the front end, all of which are registered
+there, and it follows the front end cycle for cycle. The signals that cross
+from the front end to the route are listed in the table below. None goes the
+other way, and no register was added on the column or record path.
+
+==================  =====================================================
+Signal              Use in the route
+==================  =====================================================
+``pred``            Column of every predicate, for the beat targets
+``present``         Predicates of the pass, for the pass-all case
+``load_done``       End of the program load
+``load_status``     Result of the load, for the reject-all case
+``load_busy``       End of the drain after a kill
+``rec_o.eop``       End of the pass, with the record valid and ready
+``rec_valid_o``     End of the pass
+==================  =====================================================
+
+Two paths of the front end were changed after the split, neither of which
+moves a beat or a record by a cycle. The record queue, the record packer and
+the kept-record queue are held in flush while the front end is idle, rather
+than flushed by the command that starts a pass, because records only move in
+a pass. The load selects the evaluator RAMs from a one-hot copy of its
+predicate index, so that the index flops, which also address the entry and
+constant lookups, no longer reach the write and read enables through a chain
+of buffers.
 
 The changes add one cycle to the column path and one to the record path, and
 the rate tests of the unit testbench lose 1 to 4 cycles of about 1,050. The

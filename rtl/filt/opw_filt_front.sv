@@ -557,6 +557,10 @@ module opw_filt_front
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       row_we |-> load_pred_sel == MaxPredicates'(1) << row_waddr);
 
+  word_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_word_we |-> load_pred_sel == MaxPredicates'(1) << load_word_waddr[9:7]);
+
   one_engine :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rec_valid_o));
 
