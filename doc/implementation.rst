@@ -27,13 +27,14 @@ run can hold on a 24 GB machine. Every run uses the one configuration file
 ``syn/config.mk`` and the one constraint file ``syn/constraint.sdc``.
 
 The targets are defined in ``syn/syn.mk`` and are listed in the table below.
-The top Makefile calls the first and third as ``make synth`` and ``make pnr``.
+The top Makefile calls each of them except ``clean-unit`` as ``make <target>``.
 
 ==========================  ============  ==============  =========================================
 Target                      Design        Configuration   Result
 ==========================  ============  ==============  =========================================
 ``synth``                   opw_top       default         Netlist, cells, area, worst slacks
 ``synth-unit UNIT=<name>``  one unit      layout          Netlist, cells, area, worst slacks
+``sweep``                   every unit    default         Port budget slacks of every layout unit
 ``pnr UNIT=<name>``         one unit      layout          Routed database, router DRC, final STA
 ``clean-unit UNIT=<name>``  one unit      layout          Removes the unit's work folder
 ==========================  ============  ==============  =========================================
@@ -113,18 +114,24 @@ reach synthesis as macros through ``opw_ram_sp`` or ``opw_ram_1r1w``.
 -------------------
 
 The clock ``core_clock`` is defined on ``clk_i`` with a period of 1876 ps, a
-setup uncertainty of 50 ps and a hold uncertainty of 10 ps. Every other port
-has its own minimum and maximum delay, given in the table below. A unit's
-ports face flops in the neighbouring unit, which take the other 80 percent of
-the cycle. Inputs are driven by ``BUFx2_ASAP7_75t_R`` and every output carries
-4 fF.
+setup uncertainty of 50 ps and a hold uncertainty of 10 ps. Inputs are driven
+by ``BUFx2_ASAP7_75t_R`` and every output carries 4 fF.
 
-==============  ===========  ===========
-Delay           Maximum      Minimum
-==============  ===========  ===========
-Input delay     375.2 ps     40 ps
-Output delay    375.2 ps     0 ps
-==============  ===========  ===========
+A path between two layout units is split at the port. The sender's output
+delay and the receiver's input delay add up to the cycle, so the logic from a
+flop to an output port and the logic from an input port to a flop each have
+half the cycle less the setup uncertainty, 888 ps. A path from an input port
+to an output port of one unit has no budget and fails by its own delay plus
+the uncertainty, so every such path must be registered in one of the units it
+joins or moved into one of them. For hold, the sender keeps its outputs for
+as long as the receiver assumes. The port delays are given in the table below.
+
+==============  ============================  ===========
+Delay           Maximum                       Minimum
+==============  ============================  ===========
+Input delay     938 ps (half the cycle)       40 ps
+Output delay    938 ps (the other half)       -40 ps
+==============  ============================  ===========
 
 The port delays are given relative to the clock pin of one flop of the unit
 (``-reference_pin``), not to ``clk_i``. Before clock tree synthesis the two are
@@ -132,9 +139,23 @@ the same. After it the port delays include the insertion delay that a flop of
 the neighbouring unit sees, about 130 ps at the fast corner and 210 ps at the
 slow corner for the library unit. Taken from ``clk_i``, every input that
 reaches a flop or a macro directly failed hold by that whole delay, and the
-hold repair ran out of buffers. A unit without flops, such as the record
-demultiplexer ``opw_sched_route``, has only port-to-port paths, and its port
-delays are given relative to ``clk_i``.
+hold repair ran out of buffers. A design without flops has only port-to-port
+paths, and its port delays are given relative to ``clk_i``.
+
+The budgets are checked on the netlist of ``make synth`` by ``make sweep``
+(``syn/sweep.tcl``), which runs in the OpenSTA binary of the ORFS
+installation because OpenROAD links only one design in a session. A layout
+unit is a module that instantiates its own ``opw_rst_pipe``. For every kept
+module of the netlist that is a layout unit, or a copy of one, the script
+links the module as top, reads ``syn/constraint.sdc`` and the slow-corner
+libraries, and writes the worst setup slack of four kinds of path: input to
+register, register to output, input to output and register to register. RAM
+macros count as registers. The slacks are taken as synthesized, with ideal
+clocks, no wires and no buffering, and every failing path is listed with the
+largest fanout it drives, so that a failure caused by one unbuffered net can
+be told from one caused by logic depth. ``SWEEP_NETLIST`` and ``SWEEP_UNITS``
+select another netlist or a subset of the units. The results are in section
+4.1.3.
 
 3.2 Exceptions
 --------------
@@ -269,7 +290,10 @@ target as ``make -f syn/syn.mk synth-unit``). The slack is the worst setup
 slack at the slow corner (WC) as synthesized, with ideal clocks, no wires and
 no buffering of high fanout nets, so a negative figure that comes from one
 unbuffered net can change after placement. The run column names the RTL that
-was run where it predates the tree.
+was run where it predates the tree. Rows marked "split budgets" were run with
+the port delays of section 3.1, and the other rows with an input and output
+delay of 20 percent of the cycle on every port, which section 4.1.3 replaces
+for the units it lists.
 
 ========================  ========  ===========================  ===========  ==================================
 Module                    Cells     Macros                       WC slack     Run
@@ -296,8 +320,7 @@ opw_sched_res             11,643    none                         +548.0 ps    sy
 opw_sched_fetch           2,933     8                            +954.5 ps    synth-unit
 opw_sched_positions       5,060     5 (64x64 register file)      +853.7 ps    synth-unit
 opw_sched_rdmux           2,733     none                         +783.4 ps    synth-unit
-opw_sched_records         9,887     none                         +779.4 ps    synth-unit
-opw_sched_route           526       none                         +962.1 ps    synth-unit, delays from the clock
+opw_sched_records         13,946    none                         +395.4 ps    synth-unit, split budgets
                                                                               (section 3.1)
 opw_rd                    211,378   90                           -2,621.4 ps  synth-unit with the hierarchy kept,
                                                                               before the scan split and the
@@ -365,14 +388,17 @@ opw_part_dispatch         16,589    none                         +577.1 ps    sy
 opw_part_align            7,112     none                         +288.7 ps    synth-unit
 opw_part_port             6,142     none                         +613.3 ps    synth-unit
 opw_part_out              33,702    12                           +350.0 ps    synth-unit
-opw_filt_front            32,275    12                           +59.8 ps     synth-unit
+opw_filt_front            50,074    12                           +33.1 ps     synth-unit, split budgets, before
+                                                                              the split of section 5.7
+opw_filt_front            36,605    12                           +177.4 ps    synth-unit, split budgets
+opw_filt_route            14,877    none                         +388.2 ps    synth-unit, split budgets
 opw_filt_eval             23,534    19                           +252.8 ps    synth-unit (one of eight)
 opw_filt_beats            458       16                           +688.4 ps    synth-unit (inside every
                                                                               evaluator), before the long-value
                                                                               lane layout
 opw_norm_col              35,864    none                         +566.7 ps    synth-unit (one of four)
 opw_norm_pack             10,831    none                         +929.9 ps    synth-unit
-opw_norm_tile             15,985    40 (32 128x64, 8 64x64)      +319.4 ps    synth-unit
+opw_norm_tile             15,596    40 (32 128x64, 8 64x64)      +53.0 ps     synth-unit, split budgets
 opw_norm_key              23,315    none                         +1,066.7 ps  synth-unit
 opw_bsort_net_lo          32,480    none                         +1,129.8 ps  synth-unit, five stages
 opw_bsort_refine          33,962    none                         +331.8 ps    synth-unit
@@ -505,6 +531,83 @@ use flops reach the data pins of the table register files and fail hold by
 8.3 ps at the fast corner before placement. In ``opw_wr_stream`` a strobe flop
 reaches the data pin of a beat register file and fails hold by 3.8 ps at the
 fast corner before placement.
+
+4.1.3 Port budgets
+~~~~~~~~~~~~~~~~~~
+
+The sweep of section 3.1 has been run on the netlists of single units, each
+from ``make synth-unit UNIT=<module>`` followed by ``make sweep
+SWEEP_NETLIST=<netlist of that run> SWEEP_UNITS=<module>``, and not yet on a
+full-size netlist. The units were chosen as those most likely to fail the
+split budgets: the units changed for them, the units with the lowest slack in
+section 4.1.2 and the units with valid or ready outputs formed in the same
+cycle. Their worst setup slacks at the slow corner are listed in the table
+below, in ps, where a dash means that the unit has no path of that kind.
+
+==========================  ========  ============  ============  ============  ============
+Unit                        Cells     Input to      Register to   Input to      Register to
+                                      register      output        output        register
+==========================  ========  ============  ============  ============  ============
+opw_bsort_in                27,408    -775.7        +259.2        -312.8        -7.6
+opw_bsort_issue             34,058    +279.6        +179.8        -670.6        +1128.0
+opw_filt_front              36,617    +177.4        +312.4        \-            +374.0
+opw_filt_route              14,877    +424.4        +388.2        \-            +991.8
+opw_hjoin_build_slot        41,058    -190.4        -347.1        -941.9        +404.3
+opw_hjoin_probe_compare     35,086    -86.4         +239.5        -610.6        +775.1
+opw_hjoin_probe_issue       12,861    +210.6        +297.1        -563.3        +1049.6
+opw_merge_fetch_group       29,706    +261.4        +30.8         -517.9        +890.9
+opw_merge_fetch_issue       7,083     -167.2        +78.4         -743.3        +638.6
+opw_merge_refill_lists      30,486    +45.2         +136.1        -759.2        +929.6
+opw_norm_key                23,246    +508.4        +552.1        \-            +1356.0
+opw_norm_pack               9,289     +465.4        +591.9        -238.7        +1296.5
+opw_norm_tile               15,636    +53.0         +210.8        \-            +306.0
+opw_part_dispatch           14,438    +370.2        +214.6        -551.6        +1076.2
+opw_rd_scan_issue           11,992    -507.1        -419.0        -299.7        +227.7
+opw_rd_stripe_issue         16,106    -435.8        +741.5        \-            +243.4
+opw_sched_join              30,813    -170.0        +752.1        \-            +278.5
+opw_sched_records           13,946    +395.4        +711.3        \-            +1258.5
+opw_sched_stage             18,270    -44.6         -7.1          -912.1        +724.5
+==========================  ========  ============  ============  ============  ============
+
+Most failures are paths from an input port to an output port, which the split
+budgets give no time at all. They include a command handshake (``cmd_valid_i``
+to ``start_o`` of ``opw_bsort_in``), the pool pop of
+``opw_merge_fetch_issue``, the segment ready of ``opw_rd_scan_issue`` and the
+group ready of ``opw_norm_pack``, and inputs that reach outputs through logic
+in ``opw_sched_stage``, ``opw_hjoin_build_slot``, ``opw_bsort_issue``,
+``opw_part_dispatch``, ``opw_merge_fetch_group``, ``opw_merge_refill_lists``
+and the two probe units. Each needs a register in one of the two units of its
+boundary, as in the filter front (section 5.7), or, for an input that is held
+for a whole pass, a register of that input. The input-to-register failure of
+``opw_bsort_in`` comes from one inverter that drives 33 loads in 1,045 ps, a
+net that is not buffered before placement, and its register-to-register path
+of -7.6 ps runs through the same net. The failing paths are listed below with
+the largest fanout that each drives.
+
+* ``opw_bsort_in``, input to register, -775.7 ps, from ``rec_i[0]`` to ``store_write_row_q[1]``, largest fanout 33
+* ``opw_bsort_in``, input to output, -312.8 ps, from ``cmd_valid_i`` to ``start_o``, largest fanout 10
+* ``opw_bsort_in``, register to register, -7.6 ps, from ``job_o[1]`` to ``store_write_row_q[1]``, largest fanout 33
+* ``opw_bsort_issue``, input to output, -670.6 ps, from ``net_data_i[1103]`` to ``merged_o[2272]``, largest fanout 10
+* ``opw_hjoin_build_slot``, input to register, -190.4 ps, from ``layout_i[82]`` to ``table_valid_q[3]``, largest fanout 33
+* ``opw_hjoin_build_slot``, register to output, -347.1 ps, from ``c_from_place_q`` to ``write_push_o``, largest fanout 33
+* ``opw_hjoin_build_slot``, input to output, -941.9 ps, from ``layout_i[82]`` to ``write_push_o``, largest fanout 33
+* ``opw_hjoin_probe_compare``, input to register, -86.4 ps, from ``slot_lanes_i[1]`` to ``u_verify.g_keys.u_key.g_ram.write_ptr_q[1]``, largest fanout 10
+* ``opw_hjoin_probe_compare``, input to output, -610.6 ps, from ``compared_i[3]`` to ``equal_row_o[279]``, largest fanout 10
+* ``opw_hjoin_probe_issue``, input to output, -563.3 ps, from ``head_ecc_i`` to ``verify_index_o[18]``, largest fanout 10
+* ``opw_merge_fetch_group``, input to output, -517.9 ps, from ``long_keys_i`` to ``code_to_ram_o[3]``, largest fanout 10
+* ``opw_merge_fetch_issue``, input to register, -167.2 ps, from ``fill_want_i[7]`` to ``u_codes.g_macro.g_row[0].g_col[0].g_128x64.u_macro/raddr_in[1]``, largest fanout 17
+* ``opw_merge_fetch_issue``, input to output, -743.3 ps, from ``eligible_i[1]`` to ``pool_pop_leaf_o[4]``, largest fanout 10
+* ``opw_merge_refill_lists``, input to output, -759.2 ps, from ``pool_base_i[2]`` to ``pool_line_o[328]``, largest fanout 10
+* ``opw_norm_pack``, input to output, -238.7 ps, from ``rec_ready_i`` to ``group_ready_o``, largest fanout 10
+* ``opw_part_dispatch``, input to output, -551.6 ps, from ``lanes_i[0]`` to ``entry_o[4265]``, largest fanout 10
+* ``opw_rd_scan_issue``, input to register, -507.1 ps, from ``column_i[2]`` to ``col_end_q[55]``, largest fanout 10
+* ``opw_rd_scan_issue``, register to output, -419.0 ps, from ``u_items.out_data_o[106]`` to ``burst_beats_o[2]``, largest fanout 10
+* ``opw_rd_scan_issue``, input to output, -299.7 ps, from ``striped_i`` to ``seg_ready_o``, largest fanout 10
+* ``opw_rd_stripe_issue``, input to register, -435.8 ps, from ``num_columns_i[1]`` to ``u_stripe.last_q[50]``, largest fanout 10
+* ``opw_sched_join``, input to register, -170.0 ps, from ``head_i[130]`` to ``head_value_q[63]``, largest fanout 3
+* ``opw_sched_stage``, input to register, -44.6 ps, from ``ctx_i[1211]`` to ``level_runs_q[42]``, largest fanout 10
+* ``opw_sched_stage``, register to output, -7.1 ps, from ``level_shift_q[0]`` to ``leaf_plan_o[109]``, largest fanout 10
+* ``opw_sched_stage``, input to output, -912.1 ps, from ``ctx_i[1140]`` to ``leaf_plan_o[285]``, largest fanout 5
 
 4.2 Layout
 ----------
@@ -1337,13 +1440,15 @@ last input, while merge1 merges the last run.
 5.7 Filter
 ----------
 
-The filter comes to about 213,600 cells, against the 90,000 cells that the
-architecture sets for it. The front end has 32,275 cells and each of the eight
-evaluators 23,534 (``make synth-unit UNIT=opw_filt_front`` and
-``UNIT=opw_filt_eval``). Before the changes below the filter came to about
-231,500 cells, with 35,905 cells in the front end and 24,455 in each
-evaluator. Both units meet setup, and the figures of the runs are listed in
-the table below.
+The filter comes to about 239,800 cells, against the 90,000 cells that the
+architecture sets for it, with 36,605 cells in the front end, 14,877 in the
+column route and 23,534 in each of the eight evaluators (``make synth-unit
+UNIT=opw_filt_front``, ``UNIT=opw_filt_route`` and ``UNIT=opw_filt_eval``).
+The registers of the front end described below took it from 32,275 cells to
+50,074, over the 40,000 cells of a layout unit, so its column intake was moved
+into a unit of its own, ``opw_filt_route``. The figures of the runs are listed
+in the table below. The first three rows predate the split port budgets of
+section 3.1.
 
 ================  ==========  ===========  ======================
 Unit              Cells       Macros       Setup slack (WC)
@@ -1351,15 +1456,92 @@ Unit              Cells       Macros       Setup slack (WC)
 opw_filt_front    32,275      12           +59.8 ps
 opw_filt_eval     23,534      19           +252.8 ps
 opw_filt          213,552     164          -184.1 ps
+opw_filt_front    50,074      12           +33.1 ps, split budgets
+opw_filt_front    36,605      12           +177.4 ps, split budgets
+opw_filt_route    14,877      none         +388.2 ps, split budgets
 ================  ==========  ===========  ======================
 
 The whole filter (``make synth-unit UNIT=opw_filt``) maps to fewer cells than
 the sum of its units, 213,552 against 220,547, because logic is optimized
-across the unit ports. Its worst path runs from ``col_i`` through the column
-match of the front end into the beat queue count of an evaluator. That path
-crosses the unit boundary without a register, the unit runs time each half
-against the port budget, and in the whole run it fails by 184.1 ps. It is not
-yet fixed.
+across the unit ports. That run failed by 184.1 ps, from ``col_i`` through the
+column match of the front end into the beat queue count of an evaluator,
+because the column beat crossed the front end from port to port. The front end
+has since been changed so that none of its paths runs from an input port to an
+output port, and the whole filter has not been synthesized again.
+
+Every port of the front end that faces another layout unit now ends at a
+register. A column beat from the scan enters a two-entry queue and is then
+offered to the normalizer, or to the record packer of a record scan, and,
+placed in lanes, to a stage register of its evaluators. Each side takes the
+beat in its own cycle, and the beat leaves the queue once both have it. No
+beat enters the queue while the program loads. The masks of the evaluators
+enter a one-entry register each before the AND/OR tree, the program responses
+enter a one-entry register before the load, and kept records leave through a
+two-entry queue. A pass ends when its last record leaves that queue. The
+selects of the record path, which engine takes the records and whether they
+come from the normalizer or the record packer, moved into the front end from
+``opw_top`` and from the record demultiplexer ``opw_sched_route``, which is
+gone. The front end copies both selects from the scheduler a cycle late, which
+is safe because they change only between passes, and two assertions check
+that no beat is offered across a change. The evaluators take the flush a cycle
+after the front end, and the front end ignores their masks in that cycle. The
+program load holds the operator and chunk count of the predicate that it
+loads, so that the entry lookup no longer reaches the evaluator RAM ports.
+
+The front end holds the command, the program load, the mask registers, the
+AND/OR tree and the record path from the record select to the engine select.
+``opw_filt_route`` holds the column queue, the offer of each beat to the
+normalizer or the record packer, the lane placement and the evaluator stage.
+Both units face the scan, the evaluators and each other only through
+registers, and no path runs from an input port to an output port of either.
+The route needs the pass state for every column handshake, so it keeps its own
+copy of that state. The copy takes the command, the job kill and the record
+source from the ports of the filter, and the load results, the predicate
+presence and the kept records from the front end, all of which are registered
+there, and it follows the front end cycle for cycle. The signals that cross
+from the front end to the route are listed in the table below. None goes the
+other way, and no register was added on the column or record path.
+
+==================  =====================================================
+Signal              Use in the route
+==================  =====================================================
+``pred``            Column of every predicate, for the beat targets
+``present``         Predicates of the pass, for the pass-all case
+``load_done``       End of the program load
+``load_status``     Result of the load, for the reject-all case
+``load_busy``       End of the drain after a kill
+``rec_o.eop``       End of the pass, with the record valid and ready
+``rec_valid_o``     End of the pass
+==================  =====================================================
+
+Two paths of the front end were changed after the split, neither of which
+moves a beat or a record by a cycle. The record queue, the record packer and
+the kept-record queue are held in flush while the front end is idle, rather
+than flushed by the command that starts a pass, because records only move in
+a pass. The load selects the evaluator RAMs from a one-hot copy of its
+predicate index, so that the index flops, which also address the entry and
+constant lookups, no longer reach the write and read enables through a chain
+of buffers.
+
+The changes add one cycle to the column path and one to the record path, and
+the rate tests of the unit testbench lose 1 to 4 cycles of about 1,050. The
+rates before and after are listed in the table below (``make -C dv/unit/filt
+test``, 343 passed before and after).
+
+==================================  ==========  ==========
+Rate test (rows a cycle)            Before      After
+==================================  ==========  ==========
+rate_1_predicates_same_column       3.91        3.90
+rate_2_predicates_own_columns       3.88        3.86
+rate_4_predicates_own_columns       1.97        1.97
+rate_8_predicates_same_column       3.91        3.90
+rate_8_predicates_own_columns       0.99        0.99
+rate_8_predicates_narrow_columns    3.86        3.84
+rate_no_filter                      3.93        3.93
+rate_one_predicate                  3.91        3.89
+rate_two_predicates                 3.88        3.86
+rate_string64                       0.87        0.87
+==================================  ==========  ==========
 
 The front end places the values of every evaluated beat lane by lane, once for
 all predicates, from the width held for the beat's column. Value 4g+i of a

@@ -30,7 +30,6 @@ rtl/sched/opw_sched_plan.sv
 rtl/sched/opw_sched_res.sv
 rtl/sched/opw_sched_table.sv
 rtl/sched/opw_sched_rdmux.sv
-rtl/sched/opw_sched_route.sv
 rtl/sched/opw_sched_join.sv
 rtl/sched/opw_sched_seq.sv
 rtl/sched/opw_sched_stage.sv
@@ -150,5 +149,6 @@ rtl/filt/opw_filt_beats.sv
 rtl/filt/opw_filt_eval.sv
 rtl/filt/opw_filt_pack.sv
 rtl/filt/opw_filt_front.sv
+rtl/filt/opw_filt_route.sv
 rtl/filt/opw_filt.sv
 rtl/top/opw_top.sv

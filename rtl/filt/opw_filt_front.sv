@@ -24,24 +24,21 @@ module opw_filt_front
     input  rd_ctrl_rsp_t                     rd_rsp_i,
     input  logic                             rd_rsp_valid_i,
     output logic                             rd_rsp_ready_o,
-    input  col_beat_t                        col_i,
-    input  logic                             col_valid_i,
-    output logic                             col_ready_o,
-    output col_beat_t                        col_o,
-    output logic                             col_valid_o,
-    input  logic                             col_ready_i,
-    input  slot_beat_t                       rec_i,
-    input  logic                             rec_valid_i,
-    output logic                             rec_ready_o,
+    input  rec_dest_e                        dest_i,
+    input  logic                             raw_i,
+    input  slot_beat_t   [              1:0] rec_i,
+    input  logic         [              1:0] rec_valid_i,
+    output logic         [              1:0] rec_ready_o,
     output slot_beat_t                       rec_o,
-    output logic                             rec_valid_o,
-    input  logic                             rec_ready_i,
+    output logic         [              2:0] rec_valid_o,
+    input  logic         [              2:0] rec_ready_i,
     input  job_mask_t                        job_kill_next_i,
     output logic                             flush_o,
     output pred_t        [MaxPredicates-1:0] pred_o,
-    output eval_beat_t                       eval_beat_o,
-    output logic         [MaxPredicates-1:0] eval_valid_o,
-    input  logic         [MaxPredicates-1:0] eval_ready_i,
+    output logic         [MaxPredicates-1:0] present_o,
+    output logic                             load_done_o,
+    output status_e                          load_status_o,
+    output logic                             load_busy_o,
     input  tile_mask_t   [MaxPredicates-1:0] pred_mask_i,
     input  logic         [MaxPredicates-1:0] pred_mask_valid_i,
     output logic         [MaxPredicates-1:0] pred_mask_ready_o,
@@ -70,6 +67,22 @@ module opw_filt_front
     else job_kill_i <= job_kill_next_i;
   end
 
+  // Destination and source of the record path
+  rec_dest_e dest_q;
+  logic      raw_q;
+
+  // The scheduler holds both for the whole pass, so a copy a cycle late
+  // keeps its flops off the record handshakes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dest_q <= RecToBsort;
+      raw_q  <= 1'b0;
+    end else begin
+      dest_q <= dest_i;
+      raw_q  <= raw_i;
+    end
+  end
+
   typedef enum logic [1:0] {
     SIdle,
     SLoad,
@@ -81,57 +94,57 @@ module opw_filt_front
   // Command
   // ===========================================================================
 
-  state_e                                           state_q;
-  filt_cmd_t                                        cmd_q;
-  logic                                             ready_q;
-  logic                                             column_open_q;
-  logic                                             pass_all_q;
-  logic                                             reject_all_q;
-  status_e                                          pass_status_q;
-  logic                                             cmd_take;
-  logic                                             kill;
-  logic                                             flush;
-  logic                                             pass_end;
-  logic                                             load_start;
-  logic                                             load_pending_q;
-  logic                                             load_busy;
-  logic                                             load_done;
-  status_e                                          load_status;
-  pred_t     [MaxPredicates-1:0]                    pred;
-  logic      [MaxPredicates-1:0]                    present;
-  logic      [   MaxColumns-1:0][MaxPredicates-1:0] column_preds;
-  logic      [   MaxColumns-1:0][              3:0] column_layout;
-  logic      [   MaxColumns-1:0][              6:0] column_width;
+  state_e                        state_q;
+  filt_cmd_t                     cmd_q;
+  logic                          ready_q;
+  logic                          pass_all_q;
+  logic                          reject_all_q;
+  status_e                       pass_status_q;
+  logic                          cmd_take;
+  logic                          kill;
+  logic                          flush;
+  logic                          rec_flush;
+  logic                          pass_end;
+  logic                          flush_q;
+  logic                          load_start;
+  logic                          load_pending_q;
+  logic                          load_busy;
+  logic                          load_done;
+  status_e                       load_status;
+  pred_t     [MaxPredicates-1:0] pred;
+  logic      [MaxPredicates-1:0] present;
 
   assign cmd_ready_o = ready_q && (state_q == SIdle);
   assign cmd_take    = cmd_valid_i && cmd_ready_o;
   assign kill        = (state_q != SIdle) && job_kill_i[cmd_q.job];
   assign flush       = kill || cmd_take;
+
+  // The record path is empty between passes, as records only move in a
+  // pass, so it is held in flush while idle instead of being flushed by the
+  // command. This keeps the command handshake off the record queue counters.
+  assign rec_flush   = kill || (state_q == SIdle);
+
+  // The evaluators apply the flush a cycle after the front, so a mask that
+  // they offer in that cycle is ignored
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_q <= 1'b0;
+    else flush_q <= flush;
+  end
+
   // The load starts a cycle after the command, from the held copy, which
   // keeps the command port off the paths into the constant RAMs
-  assign load_start  = load_pending_q && (state_q == SLoad) && !kill;
+  assign load_start = load_pending_q && (state_q == SLoad) && !kill;
 
   // Presence only changes between passes, so it is held in flops to keep
-  // the command copy off the column paths
+  // the command copy off the mask paths
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      present       <= '0;
-      column_preds  <= '0;
-      column_layout <= '0;
-      column_width  <= '0;
+      present <= '0;
     end else begin
-      present      <= '0;
-      column_preds <= '0;
-      for (int c = 0; c < MaxColumns; c++) begin
-        logic [7:0] width;
-        width = cmd_q.col[cmd_q.table_sel][c].width;
-        column_layout[c] <= (width <= 8'd8) ? width[3:0] : 4'd0;
-        column_width[c]  <= width[6:0];
-      end
+      present <= '0;
       for (int p = 0; p < MaxPredicates; p++) begin
         if ((4'(p) < cmd_q.num_predicates) && (pred[p].table_sel == cmd_q.table_sel)) begin
-          present[p]                      <= 1'b1;
-          column_preds[pred[p].column][p] <= 1'b1;
+          present[p] <= 1'b1;
         end
       end
     end
@@ -143,7 +156,6 @@ module opw_filt_front
       load_pending_q <= 1'b0;
       state_q        <= SIdle;
       cmd_q          <= '0;
-      column_open_q  <= 1'b0;
       pass_all_q     <= 1'b0;
       reject_all_q   <= 1'b0;
       pass_status_q  <= StatusOk;
@@ -167,8 +179,7 @@ module opw_filt_front
               done_valid_o <= 1'b1;
               done_o       <= '{job: cmd_i.job, status: StatusOk};
             end else begin
-              state_q       <= SPass;
-              column_open_q <= 1'b1;
+              state_q <= SPass;
             end
           end
         end
@@ -182,7 +193,6 @@ module opw_filt_front
               state_q      <= SIdle;
             end else begin
               state_q       <= SPass;
-              column_open_q <= 1'b1;
               pass_status_q <= load_status;
               pass_all_q    <= (load_status == StatusOk) && (present == '0);
               reject_all_q  <= (load_status != StatusOk);
@@ -191,9 +201,6 @@ module opw_filt_front
         end
 
         SPass: begin
-          if (col_valid_i && col_ready_o && col_i.scan_last && col_i.job == cmd_q.job) begin
-            column_open_q <= 1'b0;
-          end
           if (pass_end) begin
             done_valid_o <= 1'b1;
             done_o       <= '{job: cmd_q.job, status: pass_status_q};
@@ -208,10 +215,9 @@ module opw_filt_front
 
       // Reported once, while the load may still wait for its responses
       if (kill && state_q != SDrain) begin
-        column_open_q <= 1'b0;
-        done_valid_o  <= 1'b1;
-        done_o        <= '{job: cmd_q.job, status: StatusAborted};
-        state_q       <= SDrain;
+        done_valid_o <= 1'b1;
+        done_o       <= '{job: cmd_q.job, status: StatusAborted};
+        state_q      <= SDrain;
       end
     end
   end
@@ -220,16 +226,42 @@ module opw_filt_front
   // Program load
   // ===========================================================================
 
-  logic                      load_word_we;
-  logic  [WordAddrWidth-1:0] load_word_waddr;
-  word_t                     load_word_wdata;
-  logic                      load_word_re;
-  logic  [WordAddrWidth-1:0] load_word_raddr;
-  word_t                     load_word_rdata;
-  logic  [  PredIdWidth-1:0] load_read_pred_q;
-  logic                      row_we;
-  logic  [  PredIdWidth-1:0] row_waddr;
-  logic  [      InSlots-1:0] row_slots;
+  logic                             load_word_we;
+  logic         [WordAddrWidth-1:0] load_word_waddr;
+  word_t                            load_word_wdata;
+  logic                             load_word_re;
+  logic         [WordAddrWidth-1:0] load_word_raddr;
+  word_t                            load_word_rdata;
+  logic         [  PredIdWidth-1:0] load_read_pred_q;
+  logic                             row_we;
+  logic         [  PredIdWidth-1:0] row_waddr;
+  logic         [      InSlots-1:0] row_slots;
+  logic         [MaxPredicates-1:0] load_pred_sel;
+
+  rd_ctrl_rsp_t                     load_rsp;
+  logic                             load_rsp_valid;
+  logic                             load_rsp_ready;
+
+  // Program words go from the response straight to the evaluator RAMs, so
+  // the response is registered on entry. One entry passes a beat every second
+  // cycle, which is enough for a load that precedes the pass.
+  /* verilator lint_off PINCONNECTEMPTY */
+  opw_fifo #(
+      .T    (rd_ctrl_rsp_t),
+      .Depth(1)
+  ) u_rsp_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_data_i  (rd_rsp_i),
+      .in_valid_i (rd_rsp_valid_i),
+      .in_ready_o (rd_rsp_ready_o),
+      .out_data_o (load_rsp),
+      .out_valid_o(load_rsp_valid),
+      .out_ready_i(load_rsp_ready),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   opw_filt_load u_load (
       .clk_i         (clk_i),
@@ -244,9 +276,9 @@ module opw_filt_front
       .rd_req_o      (rd_req_o),
       .rd_req_valid_o(rd_req_valid_o),
       .rd_req_ready_i(rd_req_ready_i),
-      .rd_rsp_i      (rd_rsp_i),
-      .rd_rsp_valid_i(rd_rsp_valid_i),
-      .rd_rsp_ready_o(rd_rsp_ready_o),
+      .rd_rsp_i      (load_rsp),
+      .rd_rsp_valid_i(load_rsp_valid),
+      .rd_rsp_ready_o(load_rsp_ready),
       .word_we_o     (load_word_we),
       .word_waddr_o  (load_word_waddr),
       .word_wdata_o  (load_word_wdata),
@@ -255,79 +287,36 @@ module opw_filt_front
       .word_rdata_i  (load_word_rdata),
       .row_we_o      (row_we),
       .row_waddr_o   (row_waddr),
+      .pred_sel_o    (load_pred_sel),
       .row_slots_o   (row_slots)
   );
-
-  // ===========================================================================
-  // Column stream
-  // ===========================================================================
-
-  logic [MaxPredicates-1:0] targets;
-  logic                     all_ready;
-  logic                     col_drop;
-  logic                     col_ours;
-  logic                     col_eval;
-  logic                     col_pass;
-
-  assign targets = col_i.column[3] ? '0 : column_preds[col_i.column[2:0]];
-  assign all_ready = ((targets & ~eval_ready_i) == '0);
-  assign col_drop = job_kill_i[col_i.job];
-  assign col_ours = (state_q == SPass) && column_open_q && (col_i.job == cmd_q.job) && !col_drop;
-  assign col_eval = !pass_all_q && !reject_all_q && (targets != '0);
-  assign col_pass = col_ours && (!col_eval || all_ready);
-
-  assign col_o = col_i;
-  assign col_valid_o = col_valid_i && col_pass;
-  assign col_ready_o = ready_q && (col_drop || (col_pass && col_ready_i));
 
   // ===========================================================================
   // Evaluator ports
   // ===========================================================================
 
-  eval_beat_t       eval_beat;
-  beat_t            eval_data;
-  logic       [6:0] value_width;
-  logic             tile_fire;
-  logic             mask_ready;
-  logic             pack_ready;
-
-  // A long value alone in its beat is compared whole, so the bytes after it
-  // are cleared here once rather than in every evaluator
-  assign value_width = column_width[col_i.column[2:0]];
-
-  always_comb begin
-    eval_data = col_i.data;
-    if (value_width > 7'd8 && col_i.count == 7'd1) begin
-      for (int b = 0; b < 64; b++) if (7'(b) >= value_width) eval_data[8*b+:8] = '0;
-    end
-  end
-
-  // Values are placed lane by lane once here rather than in every evaluator
-  assign eval_beat = '{
-          lanes: lane_major(eval_data, column_layout[col_i.column[2:0]]),
-          nulls: col_i.nulls,
-          count: col_i.count,
-          tile_last: col_i.tile_last,
-          scan_last: col_i.scan_last
-      };
+  logic tile_fire;
+  logic mask_ready;
+  logic pack_ready;
 
   always_comb begin
     for (int p = 0; p < MaxPredicates; p++) begin
-      eval_valid_o[p] = col_valid_i && col_ours && col_eval && col_ready_i && all_ready && targets[p];
-      pred_mask_ready_o[p] = tile_fire && present[p];
-      row_we_o[p] = row_we && (row_waddr == PredIdWidth'(p));
-      word_we_o[p] = load_word_we && (load_word_waddr[9:7] == PredIdWidth'(p));
-      load_re_o[p] = load_word_re && (load_word_raddr[9:7] == PredIdWidth'(p));
+      row_we_o[p]  = row_we && load_pred_sel[p];
+      word_we_o[p] = load_word_we && load_pred_sel[p];
+      load_re_o[p] = load_word_re && load_pred_sel[p];
     end
   end
 
-  assign flush_o      = flush;
-  assign pred_o       = pred;
-  assign eval_beat_o  = eval_beat;
-  assign row_slots_o  = row_slots;
-  assign word_waddr_o = load_word_waddr[PredWordWidth-1:0];
-  assign word_wdata_o = load_word_wdata;
-  assign load_raddr_o = load_word_raddr[PredWordWidth-1:0];
+  assign flush_o       = flush_q;
+  assign pred_o        = pred;
+  assign present_o     = present;
+  assign load_done_o   = load_done;
+  assign load_status_o = load_status;
+  assign load_busy_o   = load_busy;
+  assign row_slots_o   = row_slots;
+  assign word_waddr_o  = load_word_waddr[PredWordWidth-1:0];
+  assign word_wdata_o  = load_word_wdata;
+  assign load_raddr_o  = load_word_raddr[PredWordWidth-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) load_read_pred_q <= '0;
@@ -369,14 +358,43 @@ module opw_filt_front
   tile_mask_t                     mask;
   logic                           mask_valid;
 
+  // Masks are registered on entry, so that the join of the evaluators'
+  // masks is formed from flops and no evaluator's valid reaches another's
+  // ready. A tile takes at least 16 cycles, so one entry is enough.
+  tile_mask_t [MaxPredicates-1:0] pred_mask;
+  logic       [MaxPredicates-1:0] pred_mask_valid;
+  logic       [MaxPredicates-1:0] pred_mask_pop;
+
+  for (genvar p = 0; p < MaxPredicates; p++) begin : g_mask_in
+    /* verilator lint_off PINCONNECTEMPTY */
+    opw_fifo #(
+        .T    (tile_mask_t),
+        .Depth(1)
+    ) u_mask_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (flush),
+        .in_data_i  (pred_mask_i[p]),
+        .in_valid_i (pred_mask_valid_i[p] && !flush_q),
+        .in_ready_o (pred_mask_ready_o[p]),
+        .out_data_o (pred_mask[p]),
+        .out_valid_o(pred_mask_valid[p]),
+        .out_ready_i(pred_mask_pop[p]),
+        .count_o    ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
+
+  assign pred_mask_pop = tile_fire ? present : '0;
+
   // Every present predicate has the mask of the same tile at its head
-  assign tile_valid = (present != '0) && ((present & ~pred_mask_valid_i) == '0);
+  assign tile_valid = (present != '0) && ((present & ~pred_mask_valid) == '0);
 
   always_comb begin
     tile_rows = '0;
-    for (int p = MaxPredicates - 1; p >= 0; p--) if (present[p]) tile_rows = pred_mask_i[p].rows;
+    for (int p = MaxPredicates - 1; p >= 0; p--) if (present[p]) tile_rows = pred_mask[p].rows;
     for (int p = 0; p < MaxPredicates; p++)
-    leaf[p] = '{rows: pred_mask_i[p].bits, absent: !present[p]};
+    leaf[p] = '{rows: pred_mask[p].bits, absent: !present[p]};
     for (int n = 0; n < 4; n++) level1[n] = combine(leaf[2*n], leaf[2*n+1], cmd_q.tree[n]);
     for (int n = 0; n < 2; n++) level2[n] = combine(level1[2*n], level1[2*n+1], cmd_q.tree[4+n]);
     root = combine(level2[0], level2[1], cmd_q.tree[6]);
@@ -421,15 +439,27 @@ module opw_filt_front
   logic       rec_queue_ready;
 
   /* verilator lint_off PINCONNECTEMPTY */
+  slot_beat_t rec_in;
+  logic       rec_in_valid;
+  logic       rec_in_ready;
+  slot_beat_t rec_out;
+  logic       rec_out_valid;
+  logic       rec_out_ready;
+
+  // Records come from the normalizer, or from the record packer on a record
+  // scan of partitions
+  assign rec_in       = raw_q ? rec_i[1] : rec_i[0];
+  assign rec_in_valid = rec_valid_i[raw_q];
+
   opw_fifo #(
       .T    (slot_beat_t),
       .Depth(RecordDepth)
   ) u_rec_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (flush),
-      .in_data_i  (rec_i),
-      .in_valid_i (rec_valid_i),
+      .flush_i    (rec_flush),
+      .in_data_i  (rec_in),
+      .in_valid_i (rec_in_valid),
       .in_ready_o (rec_queue_ready),
       .out_data_o (queued_rec),
       .out_valid_o(queued_rec_valid),
@@ -441,7 +471,7 @@ module opw_filt_front
   opw_filt_pack u_pack (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .flush_i       (flush),
+      .flush_i       (rec_flush),
       .active_i      (state_q == SPass),
       .pass_all_i    (pass_all_q),
       .reject_all_i  (reject_all_q),
@@ -452,14 +482,56 @@ module opw_filt_front
       .rec_i         (queued_rec),
       .rec_valid_i   (queued_rec_valid),
       .rec_ready_o   (pack_ready),
-      .rec_o         (rec_o),
-      .rec_valid_o   (rec_valid_o),
-      .rec_ready_i   (rec_ready_i),
-      .pass_end_o    (pass_end)
+      .rec_o         (rec_out),
+      .rec_valid_o   (rec_out_valid),
+      .rec_ready_i   (rec_out_ready)
   );
 
   // Records of a killed pass are taken and dropped until the pass closes
-  assign rec_ready_o = ready_q && (kill || (rec_queue_ready && state_q == SPass));
+  assign rec_in_ready = ready_q && (kill || (rec_queue_ready && state_q == SPass));
+  assign rec_ready_o  = {rec_in_ready && raw_q, rec_in_ready && !raw_q};
+
+  // ===========================================================================
+  // Engine select
+  // ===========================================================================
+
+  // Kept records wait in a two-entry queue, so that an engine's ready only
+  // reaches the queue and not the packer
+  slot_beat_t kept;
+  logic       kept_valid;
+  logic       kept_ready;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  opw_fifo #(
+      .T    (slot_beat_t),
+      .Depth(2)
+  ) u_kept_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (rec_flush),
+      .in_data_i  (rec_out),
+      .in_valid_i (rec_out_valid),
+      .in_ready_o (rec_out_ready),
+      .out_data_o (kept),
+      .out_valid_o(kept_valid),
+      .out_ready_i(kept_ready),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign rec_o    = kept;
+  assign pass_end = kept_valid && kept_ready && kept.eop;
+
+  always_comb begin
+    rec_valid_o = '0;
+    kept_ready  = 1'b0;
+    for (int d = 0; d < 3; d++) begin
+      if (dest_q == rec_dest_e'(d)) begin
+        rec_valid_o[d] = kept_valid;
+        kept_ready     = rec_ready_i[d];
+      end
+    end
+  end
 
   // ===========================================================================
   // Assertions
@@ -470,15 +542,27 @@ module opw_filt_front
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmd_valid_i && !cmd_ready_o |=> cmd_valid_i);
 
-  column_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      col_valid_o && !col_ready_i |=> col_valid_o || job_kill_i[col_i.job] || kill);
-
-  no_column_while_loading :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == SLoad |-> !col_valid_o);
-
   records_in_pass :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid_o |-> state_q == SPass);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid_o != '0 |-> state_q == SPass);
+
+  // The copies of the pass routing are a cycle late, which is safe only
+  // while no beat is offered across a change
+  record_route_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kept_valid |-> dest_i == dest_q);
+
+  record_source_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_in_valid |-> raw_i == raw_q);
+
+  row_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_we |-> load_pred_sel == MaxPredicates'(1) << row_waddr);
+
+  word_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_word_we |-> load_pred_sel == MaxPredicates'(1) << load_word_waddr[9:7]);
+
+  one_engine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rec_valid_o));
 
   tile_has_predicate :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tile_fire |-> !root.absent);

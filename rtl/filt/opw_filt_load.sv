@@ -32,6 +32,7 @@ module opw_filt_load
     input  word_t                            word_rdata_i,
     output logic                             row_we_o,
     output logic         [  PredIdWidth-1:0] row_waddr_o,
+    output logic         [MaxPredicates-1:0] pred_sel_o,
     output logic         [      InSlots-1:0] row_slots_o
 );
 
@@ -62,6 +63,7 @@ module opw_filt_load
   state_e                           state_q;
   entry_t       [MaxPredicates-1:0] entry_q;
   logic         [  PredIdWidth-1:0] pred_q;
+  logic         [MaxPredicates-1:0] pred_sel_q;
   status_e                          status_q;
   logic                             mem_err_q;
   logic                             sort_err_q;
@@ -92,6 +94,8 @@ module opw_filt_load
   logic         [              3:0] table_columns;
   logic         [              4:0] constants;
   logic         [              3:0] chunks;
+  logic         [              3:0] chunks_q;
+  pred_op_e                         op_q;
   logic         [              7:0] words;
   logic                             entry_ok;
   logic                             req_take;
@@ -168,13 +172,15 @@ module opw_filt_load
 
   assign rd_rsp_ready_o = rsp_take;
 
-  // Short constants and the chunks of a long compare also go to the row
+  // Short constants and the chunks of a long compare also go to the row. The
+  // operator and chunk count are held for the predicate, so the entry lookup
+  // stays off the ports to the evaluators.
   always_comb begin
     row_slots = '0;
-    if (chunks == 4'd1) begin
-      if (op == OpIn) row_slots = InSlots'(1) << const_q;
+    if (chunks_q == 4'd1) begin
+      if (op_q == OpIn) row_slots = InSlots'(1) << const_q;
       else row_slots = (const_q == 4'd0) ? EvenSlots : OddSlots;
-    end else if (op != OpIn && op != OpRange) begin
+    end else if (op_q != OpIn && op_q != OpRange) begin
       row_slots = InSlots'(1) << chunk_q;
     end
   end
@@ -182,8 +188,8 @@ module opw_filt_load
   assign word_we_o    = word_valid;
   assign word_waddr_o = {pred_q, word_q};
   assign word_wdata_o = word & low_bytes(word_bytes);
-  assign word_re_o    = word_valid && (op == OpIn) && (const_q != '0);
-  assign word_raddr_o = {pred_q, word_q - 7'(chunks)};
+  assign word_re_o    = word_valid && (op_q == OpIn) && (const_q != '0);
+  assign word_raddr_o = {pred_q, word_q - 7'(chunks_q)};
 
   assign row_we_o     = word_valid && (row_slots != '0);
   assign row_waddr_o  = pred_q;
@@ -192,6 +198,22 @@ module opw_filt_load
   // ===========================================================================
   // Sequence
   // ===========================================================================
+
+  // A one-hot copy of the predicate index selects the evaluator RAMs, so that
+  // the index flops, which also address the entry and constant lookups, stay
+  // off the write and read enables
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pred_sel_q <= MaxPredicates'(1);
+    end else if (state_q == SIdle && start_i) begin
+      pred_sel_q <= MaxPredicates'(1);
+    end else if (state_q == SNext && !mem_err_q && !sort_err_q &&
+                 4'(pred_q) + 4'd1 != cmd_i.num_predicates) begin
+      pred_sel_q <= {pred_sel_q[MaxPredicates-2:0], 1'b0};
+    end
+  end
+
+  assign pred_sel_o = pred_sel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -210,6 +232,8 @@ module opw_filt_load
       words_left_q <= '0;
       const_q      <= '0;
       chunk_q      <= '0;
+      chunks_q     <= '0;
+      op_q         <= OpEq;
       word_q       <= '0;
       rem_q        <= '0;
       check_q      <= 1'b0;
@@ -294,6 +318,8 @@ module opw_filt_load
             req_left_q <= 5'((9'(entry.offset[5:3]) + 9'(words) + 9'd7) >> 3);
             const_q <= '0;
             chunk_q <= '0;
+            chunks_q <= chunks;
+            op_q <= op;
             word_q <= '0;
             rem_q <= column.width[6:0];
             state_q <= SAddr;
@@ -391,6 +417,10 @@ module opw_filt_load
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  held_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      word_valid |-> chunks_q == chunks && op_q == op);
+
   request_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
@@ -405,6 +435,10 @@ module opw_filt_load
   no_unrequested_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_rsp_valid_i && rd_rsp_ready_o |-> pending_q != '0 || req_take);
+
+  select_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pred_sel_q == MaxPredicates'(1) << pred_q);
 `endif
 
 endmodule
