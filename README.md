@@ -64,6 +64,10 @@ The features below run end to end in the top-level tests (`make test`).
 | Header release before the read-index write-back           | scoreboard on every test                  |
 | Barrier bit, BARRIER_AND and BARRIER_OR, HELD after a suspension | test_barrier_and_or, test_barrier_after_suspend |
 | Abort and the queue error state, also with SORT bursts or JOIN chain bursts in flight while barriers of other queues wait | test_queue_abort_with_barrier_waiting, test_sort_abort_barrier_bursts, test_join_abort_chain_barrier |
+| A disable that meets an outstanding fetch, writes to the read-only queue words, and a barrier aborted while one of its signal reads is in flight | test_queue_disable_meets_fetch, test_queue_ro_word_writes, test_barrier_abort_signal_in_flight |
+| Write errors and aborts that reach a PARTITION or SORT after its last write was issued, and write errors of later jobs on the same job entry | test_partition_late_write_error, test_partition_abort_after_reads |
+| HELD changed only by a RESUME that completes OK, after an aborted RESUME, a refused continuation, an error on the continuation read and aborts during the control reads | test_held_resume_abort_retry, test_held_join_bad_pass_kind, test_held_resume_early_failure |
+| SORT and JOIN on a string key column of 33 to 64 bytes followed by an integer key column | test_sort_join_string_int_keys |
 | SORT of signed and unsigned integers, binary32, binary64 and strings, ascending and descending, nulls first or last | test_sort_* |
 | Run generation and merge passes with the R1 write fence   | test_sort_multirun_fence                  |
 | Suspend on a full output region and RESUME, also three times in one merge pass of all-equal keys | test_sort_suspend_resume, test_sort_suspend_merge, test_sort_merge_resume_equal |
@@ -216,6 +220,9 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 
 | Issue | Reason |
 |-------|--------|
+| An abort that reaches a job after its completion record was built but before the write port issued it leaves the record's status as built | The record is built once every write of the job has its B response, and the port can still hold it behind other jobs' writes for a few cycles. Section 15.1 of the specification asks for ABORTED until the record is issued |
+| A read error that is reported after a job's last pass ended has not been checked for the race that write errors had | The scheduler now waits for the write port to show the job idle, with its error report taken, before it builds the record. The read path was not reviewed for a report that arrives later than the last read data |
+| The Murphi pipeline model of opw_cmdq disables a queue only in the error state, so it does not cover the launch hold of a pending disable | A disable that met a returned fetch let the packet launch, which the unit and top-level tests now check (test_queue_disable_meets_fetch). The model was not extended, and `make model` was not run again |
 | test_join_dup_key_chain_area (100,000 copies of one key) stays in the perf list. It ends OK after about 315,000 cycles (3 ms of simulated time), which took 124 s of wall time on this tree beside three other runs, 136 s on a quiet slot of a loaded machine, and more than 410 s under the full load of that machine | Its simulation takes about 135 s of processor time, and a wall limit in `make test` would fail it whenever the machine is busy |
 | A memory chain walk of one key reaches 0.711 lines a cycle in the hash-join unit testbench, not the port rate (0.703 before chain walks of short keys were deferred) | Each probe of the key reads the whole memory chain again and waits one read latency for its first line |
 | Join probe at 2.38 probes a cycle in the 8,192-probe run of the hash-join unit testbench against 2.5 (the top level gives 2.87 with perf_join_probe), and 0.04 probes a cycle for 9-byte nullable keys with about eight duplicates for each probe (rate_long_9_nullable, 103,955 cycles) | One walker takes one chain walk at a time, about 10.6 cycles each, and it is busy for 2,453 of the 3,436 cycles of the uniform run. Groups wait for 1,098 cycles at the limit of 48 probes behind a walk that has not ended (Opuwo-DBA Implementation, section 5.10.2). The keys of rate_long_9_nullable take 256 values, so every probe meets its duplicates and checks them one full-key compare at a time |
