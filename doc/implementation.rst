@@ -239,7 +239,7 @@ Step                                           Wall time    Result
 Elaboration and copy merge (canonicalize)      0.7 min      Peak 0.9 GB
 Synthesis up to the netlist, ABC included      72.5 min     Peak 5.9 GB, ABC 2,745 s of it
 Netlist database (OpenROAD)                    3.9 min      Peak 18.9 GB
-Netlist timing at WC and BC (OpenROAD)         about 12 min Peak about 15 GB
+Netlist timing at WC and BC (OpenROAD)         12 min       Peak about 15 GB
 =============================================  ===========  ===========================================
 
 The full-size design maps to the figures in the table below, which come from
@@ -568,6 +568,32 @@ opw_sched_join              30,813    -170.0        +752.1        \-            
 opw_sched_records           13,946    +395.4        +711.3        \-            +1258.5
 opw_sched_stage             18,270    -44.6         -7.1          -912.1        +724.5
 ==========================  ========  ============  ============  ============  ============
+
+The queue and scheduler units whose rules changed in this tree were
+synthesized with the split budgets too, with ``make synth-unit`` alone. Their
+worst setup slack at the slow corner and its path are listed in the table
+below. Each of these paths runs from an input port to an output port.
+
+==========================  ========  ===========  ================================================
+Unit                        Cells     WC slack     Worst path
+==========================  ========  ===========  ================================================
+opw_cmdq_access             5,972     -701.1 ps    ``state_i`` to ``read_index_we_o``
+opw_cmdq_barrier            17,487    -358.7 ps    ``state_i`` to ``fail_valid_o``
+opw_cmdq_core               18,841    -672.3 ps    ``barrier_event_valid_i`` to ``fail_code_o``
+opw_cmdq_state              19,842    -805.0 ps    ``header_ack_index_i`` to ``header_ack_next_o``
+opw_sched_plan              15,100    -438.4 ps    ``rows_i`` to ``dividend_q``
+opw_sched_seq               17,580    -575.5 ps    ``merge_next_i`` to ``plan_rows_o``
+opw_sched_table             24,361    -596.3 ps    ``sel_i`` to ``sel_kind_o``
+opw_wr_port                 30,263    -807.8 ps    ``stream_job_i`` to ``stream_burst_take_o``
+==========================  ========  ===========  ================================================
+
+The figure of ``opw_sched_seq`` was taken before its accepted-continuation
+flag was registered, and that of ``opw_sched_plan`` includes an input to
+register path (``rows_i`` to ``dividend_q``) that gave -299.1 ps on the tree
+before the change of its refusal checks, so about 100 ps of it follows from
+synthesis varying with the rest of the unit.
+``opw_hjoin_build_slot`` came to 41,058 cells with the split budgets, over the
+40,000 cells of a layout unit, against 39,274 with the earlier budgets.
 
 Most failures are paths from an input port to an output port, which the split
 budgets give no time at all. They include a command handshake (``cmd_valid_i``
