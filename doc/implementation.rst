@@ -233,14 +233,14 @@ were ended the same way in technology mapping.
 The sixth run, ``make synth`` on the tree with every split of section 4.1.2,
 finished. Its steps are listed in the table below.
 
-=============================================  ===========  ===========================================
-Step                                           Wall time    Result
-=============================================  ===========  ===========================================
-Elaboration and copy merge (canonicalize)      0.7 min      Peak 0.9 GB
-Synthesis up to the netlist, ABC included      72.5 min     Peak 5.9 GB, ABC 2,745 s of it
-Netlist database (OpenROAD)                    3.9 min      Peak 18.9 GB
-Netlist timing at WC and BC (OpenROAD)         12 min       Peak about 15 GB
-=============================================  ===========  ===========================================
+=============================================  =============  ===========================================
+Step                                           Wall time      Result
+=============================================  =============  ===========================================
+Elaboration and copy merge (canonicalize)      0.7 min        Peak 0.9 GB
+Synthesis up to the netlist, ABC included      72.5 min       Peak 5.9 GB, ABC 2,745 s of it
+Netlist database (OpenROAD)                    3.9 min        Peak 18.9 GB
+Netlist timing at WC and BC (OpenROAD)         about 12 min   Peak about 15 GB
+=============================================  =============  ===========================================
 
 The full-size design maps to the figures in the table below, which come from
 ``synth_summary.txt`` of the run folder.
