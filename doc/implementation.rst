@@ -572,7 +572,8 @@ opw_sched_stage             18,270    -44.6         -7.1          -912.1        
 The queue and scheduler units whose rules changed in this tree were
 synthesized with the split budgets too, with ``make synth-unit`` alone. Their
 worst setup slack at the slow corner and its path are listed in the table
-below. Each of these paths runs from an input port to an output port.
+below. Every path but that of ``opw_sched_plan`` runs from an input port to an
+output port.
 
 ==========================  ========  ===========  ================================================
 Unit                        Cells     WC slack     Worst path
