@@ -189,6 +189,40 @@ only.
 4.1.1 Full-size design
 ~~~~~~~~~~~~~~~~~~~~~~
 
+The latest ``make synth`` ran on the tree of commit 1fce72d, with the split
+port budgets of section 3.1, the reset pipelines and the registered kill and
+flush inputs of section 5.12, and the record route moved into the filter. The
+filter front was split in two after that commit, and the changes after it
+touch the scheduler, the filter and the normalizer tile. The run took 2 hours
+23 minutes up to the netlist (peak 5.8 GB) and 6 minutes for the netlist
+database (peak 18.2 GB) on a machine shared with a layout run and a test run.
+Its figures are listed in the table below, from ``synth_summary.txt`` of the
+run folder, with ideal clocks and no wire load.
+
+=====================  ================================================================
+Item                   Figure
+=====================  ================================================================
+Standard cells         4,535,793 (600,177 um2)
+Macros                 1,702 (1,165,535 um2)
+WC setup               -828.6 ps, total -48,526,664 ps
+WC hold                +37.7 ps
+BC setup               +159.5 ps
+BC hold                -12.0 ps, a read response of the scratchpad into a register file
+                       of the probe ports, which hold repair after clock tree synthesis
+                       handles
+=====================  ================================================================
+
+The worst setup path is 50 cells deep and crosses three units through logic
+that sits in no layout unit. It starts at the command register of
+``opw_hjoin``, runs through glue of the ``opw_hjoin`` wrapper into a probe read
+port, then through glue of the ``opw_spm`` wrapper and the bank arbiter of
+``opw_spm_request`` for bank 5, and from its grant through the port of
+``opw_part_scatter`` into the forward state of partitioner bank 7. The grant of
+a scratchpad request is therefore formed in the same cycle as the request of
+another client, across the hash join, the scratchpad and the partitioner.
+
+The earlier runs are recorded below.
+
 ``make synth NUM_CORES=2`` was run on the full-size design with the merge of
 identical module copies. The machine was shared with several simulator builds
 that kept its memory nearly full and its load near 45 on eight cores, so the
