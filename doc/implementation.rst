@@ -683,7 +683,21 @@ Unit              Cells     WC setup     WC hold      BC setup     BC hold      
 ================  ========  ===========  ===========  ===========  ===========  =====
 opw_lib_layout    2,240     +581.7 ps    +30.0 ps     +848.6 ps    +20.7 ps     0
 opw_cmdq_fetch    26,380    +296.9 ps    +15.8 ps     +713.8 ps    +15.1 ps     0
+opw_cmdq_barrier  21,105    -523.0 ps    +11.6 ps     -271.9 ps    +7.8 ps      0
 ================  ========  ===========  ===========  ===========  ===========  =====
+
+``opw_cmdq_barrier`` was taken through every stage with ``make pnr
+UNIT=opw_cmdq_barrier`` on commit 1fce72d, whose barrier unit, constraints and
+flow are those of this tree. It is the layout run of the split port budgets
+of section 3.1 and of the barrier abort rule of the specification (section
+14.2). Its core is used to 45.6 percent (5,533.1 um2), and the run took about
+3 hours on a machine shared with a full-size synthesis and a test run. It
+fails setup at both corners on the path from ``state_i`` through the abort
+check of the flight head to ``fail_valid_o``, 10 cells from input port to
+output port, which the split budgets give no time. The timing repair after
+clock tree synthesis worked on 1,391 failing endpoints and did not close the
+worst path, and the final total is -163,570.8 ps at the slow corner. Hold is
+met at both corners, with reset recovery and removal included.
 
 ``opw_cmdq_fetch``, the largest layout unit of ``opw_cmdq``, was taken through
 every stage with ``make pnr UNIT=opw_cmdq_fetch`` on the tree before the reset

@@ -135,6 +135,7 @@ of the targets says so.
 | Row-ID gather SORT and narrow 8-column scan at the top level | port-limited | 0.050 and 1.745 rows a cycle | `make -f dv/test.mk perf` (perf_scan_rates) |
 | Chain line writes, 1,000 lines at consecutive addresses, 300 cycles of write-response latency | none stated | 0.595 lines a cycle (63 bursts) | `make -C dv/unit/wr run` (test_wr_chain_bursts) |
 | Layout of opw_cmdq_fetch (26,380 cells) at the layout configuration, on the tree before the reset pipelines | routed, no DRC violation, no negative slack | routed, 0 router DRC violations, WC setup +296.9 ps and hold +15.8 ps, BC setup +713.8 ps and hold +15.1 ps | `make pnr UNIT=opw_cmdq_fetch`, `make layout-table` |
+| Layout of opw_cmdq_barrier (21,105 cells) at the layout configuration, with the split port budgets | routed, no DRC violation, no negative slack | routed, 0 router DRC violations, WC setup -523.0 ps and hold +11.6 ps, BC setup -271.9 ps and hold +7.8 ps | `make pnr UNIT=opw_cmdq_barrier`, `make layout-table` |
 | Partitioned JOIN of 100,000 equal 8-byte build keys, 21,043 memory chain lines | none stated | ends after about 315,000 cycles (3 ms at the testbench's 10 ns clock, against about 600,000 with single-line chain writes) | `make -f dv/test.mk perf` (test_join_dup_key_chain_area) |
 | Memory chain walk of one key, six probes of 996 memory lines, 300 cycles of latency | none stated | 0.703 lines a cycle | `make -C dv/unit/hjoin test` (memory_chain_rate) |
 | Queue protocol model                                | no error         | no error, 2,402,267 states | `make model`                                   |
@@ -220,6 +221,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 
 | Issue | Reason |
 |-------|--------|
+| The layout of opw_cmdq_barrier with the split port budgets fails setup by -523.0 ps at the slow corner and -271.9 ps at the fast corner | The path runs from state_i through the abort check of the signal read at the flight head to fail_valid_o, from input port to output port, which the budgets give no time. A register at the output or the input of that path would move the barrier outcome by a cycle and was not built (Opuwo-DBA Implementation, section 4.2) |
 | An abort that reaches a job after its completion record was built but before the write port issued it leaves the record's status as built | The record is built once every write of the job has its B response, and the port can still hold it behind other jobs' writes for a few cycles. Section 15.1 of the specification asks for ABORTED until the record is issued |
 | A read error that is reported after a job's last pass ended has not been checked for the race that write errors had | The scheduler now waits for the write port to show the job idle, with its error report taken, before it builds the record. The read path was not reviewed for a report that arrives later than the last read data |
 | The Murphi pipeline model of opw_cmdq disables a queue only in the error state, so it does not cover the launch hold of a pending disable | A disable that met a returned fetch let the packet launch, which the unit and top-level tests now check (test_queue_disable_meets_fetch). The model was not extended, and `make model` was not run again |
