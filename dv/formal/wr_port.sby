@@ -2,6 +2,9 @@
 mode prove
 
 [engines]
+# The run time of PDR on this model varies widely from run to run, so two
+# copies race and the first verdict stands
+abc pdr
 abc pdr
 
 [script]

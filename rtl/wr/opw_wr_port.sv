@@ -257,6 +257,7 @@ module opw_wr_port
   logic      [MaxJobs-1:0][PendWidth-1:0] job_pending_q;
   job_mask_t                              stream_jobs;
   job_mask_t                              report_open;
+  job_mask_t                              fence_busy;
 
   always_comb begin
     stream_jobs = '0;
@@ -265,13 +266,16 @@ module opw_wr_port
       if (stream_load_wait[k]) stream_jobs[stream_load_job[k]] = 1'b1;
     end
     for (int j = 0; j < MaxJobs; j++) begin
-      job_busy_o[j] = (job_pending_q[j] != '0) || stream_jobs[j] || report_open[j];
+      fence_busy[j] = (job_pending_q[j] != '0) || stream_jobs[j];
+      job_busy_o[j] = fence_busy[j] || report_open[j];
     end
   end
 
-  // The record waits until every earlier write of its job has its B response
-  // and the error report of any of them was taken
-  assign cmpl_ok = cmpl_valid_q && !job_busy_o[cmpl_q.job];
+  // The record waits until every earlier write of its job has its B response.
+  // An open error report needs no term here, because the scheduler builds the
+  // record only after the report was taken, and leaving it out keeps the
+  // report flags out of the fence.
+  assign cmpl_ok = cmpl_valid_q && !fence_busy[cmpl_q.job];
 
   // ===========================================================================
   // AW arbitration
