@@ -142,6 +142,7 @@ module opw_sched_table
   logic [MaxJobs-1:0] resume_q;
   logic [MaxJobs-1:0] cont_ok_q;  // the continuation of a RESUME passed its check
   logic [MaxJobs-1:0] killed_q;
+  logic [MaxJobs-1:0] built_q;
   logic [MaxJobs-1:0] kill_passed_q;  // kill held in the input register of every engine
   logic [MaxJobs-1:0] kill_passed;
   logic [MaxJobs-1:0] merge_next_q;  // next or current pass is a merge
@@ -384,6 +385,7 @@ module opw_sched_table
       resume_q     <= '0;
       cont_ok_q    <= '0;
       killed_q     <= '0;
+      built_q      <= '0;
       merge_next_q <= '0;
       out_pass_q   <= '0;
       wide_q       <= '0;
@@ -395,12 +397,15 @@ module opw_sched_table
         phase_q[j] <= phase_now[j];
         if (seq_status_we_i && sel_i == job_id_t'(j) && !killed_q[j]) status_q[j] <= seq_status_i;
 
-        // A job waiting for its completion record still takes the error,
-        // unless the record is being built in this cycle. The record is built
-        // only once every write of the job has its B response and its error
-        // report was taken, so no later event can change its status.
-        if (kill[j] && valid[j] && !killed_q[j] && (!finishing[j] || phase_q[j] == PhComplete &&
-            !(record_build_i && sel_i == job_id_t'(j)))) begin
+        // A job waiting for its completion record still takes the error. Once
+        // the record is built its status is final, also in the cycle before
+        // the sequencer's phase write lands, so the retire reports the status
+        // that the record carries.
+        if (record_build_i && sel_i == job_id_t'(j)) built_q[j] <= 1'b1;
+
+        if (kill[j] && valid[j] && !killed_q[j] && !built_q[j]
+            && !(record_build_i && sel_i == job_id_t'(j))
+            && (!finishing[j] || phase_q[j] == PhComplete)) begin
           killed_q[j]   <= 1'b1;
           status_q[j]   <= kill_status[j];
           err_addr_q[j] <= kill_addr[j];
@@ -468,6 +473,7 @@ module opw_sched_table
           resume_q[j]     <= (launch_kind_i == PktResume);
           cont_ok_q[j]    <= 1'b0;
           killed_q[j]     <= 1'b0;
+          built_q[j]      <= 1'b0;
           merge_next_q[j] <= 1'b0;
           out_pass_q[j]   <= 1'b0;
           cont_error_q[j] <= 1'b0;
@@ -570,6 +576,20 @@ module opw_sched_table
 
   kill_only_when_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (job_kill_o & ~valid) == '0);
+
+  status_e built_status_q[MaxJobs];
+
+  always_ff @(posedge clk_i) begin
+    for (int j = 0; j < MaxJobs; j++) begin
+      if (record_build_i && sel_i == job_id_t'(j)) built_status_q[j] <= status_q[j];
+    end
+  end
+
+  for (genvar j = 0; j < MaxJobs; j++) begin : gen_built_checks
+    status_final_once_built :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      built_q[j] |-> status_q[j] == built_status_q[j]);
+  end
 `endif
 
 endmodule
