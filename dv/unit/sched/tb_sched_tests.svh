@@ -1431,6 +1431,71 @@ task automatic test_resume_not_accepted();
   finish_test("test_resume_not_accepted", start_errors);
 endtask
 
+// ---------------------------------------------------------------------------
+// An abort that reaches a job in the cycles after its completion record was
+// built leaves the status of the record and of the retire alike
+// ---------------------------------------------------------------------------
+task automatic abort_after_record(pkt_type_e op, int offset, queue_id_t queue, longint desc,
+                                  longint cont, longint cmpl, longint rows);
+  int guard;
+  clear_logs();
+  send_launch(op, queue, offset, desc, 64'hE800_0000, 64'h100000, cont, cmpl);
+
+  // The record build has no port of its own, so it is read inside the scheduler
+  guard = 0;
+  while (!dut.record_build && guard < 200000) begin
+    @(negedge clk);
+    guard++;
+  end
+  check(guard < 200000, "completion record built");
+  repeat (offset) @(negedge clk);
+  check(abort_ready, "abort taken");
+  abort_queue <= queue;
+  abort_code  <= StatusAborted;
+  abort_valid <= 1'b1;
+  @(negedge clk);
+  abort_valid <= 1'b0;
+  wait_retires(1);
+
+  check(
+      cmpl_log.size() != 0 && retire_log.size() != 0 &&
+        retire_log[$].status == cmpl_log[$].record.status,
+      $sformatf(
+      "%s aborted %0d cycles after its record: retire status %0d, record status %0d",
+      op.name(),
+      offset,
+      (retire_log.size() != 0) ? retire_log[$].status : 0,
+      (cmpl_log.size() != 0) ? cmpl_log[$].record.status : 0
+      ));
+  check_completion(StatusOk, rows, rows * 16, queue, offset, cmpl);
+endtask
+
+task automatic test_abort_after_record();
+  int    start_errors;
+  sort_t s;
+  start_errors = errors;
+  s = plain_sort(1000);
+  put_descriptor(64'hD8000, s);
+  for (int j = 0; j < 16; j++) total_rows[j] = 1000;
+  for (int offset = 0; offset < 4; offset++) begin
+    abort_after_record(PktSort, offset, queue_id_t'(48 + offset), 64'hD8000, 0,
+                       64'hDC00 + 64 * offset, 1000);
+  end
+
+  // Suspended SORT, then accepted RESUMEs of its continuation
+  clear_logs();
+  send_launch(PktSort, 6'd52, 1, 64'hD8000, 64'hE800_0000, 300 * 16, 64'hDA00, 64'hDD00);
+  wait_retires(1);
+  check_completion(StatusSuspended, 300, 4800, 6'd52, 1, 64'hDD00);
+  for (int offset = 0; offset < 4; offset++) begin
+    abort_after_record(PktResume, offset, queue_id_t'(53 + offset), 64'hD8000, 64'hDA00,
+                       64'hDE00 + 64 * offset, 700);
+    check(retire_log.size() != 0 && retire_log[$].resume && retire_log[$].origin_queue == 52,
+          "accepted resume names its origin");
+  end
+  finish_test("test_abort_after_record", start_errors);
+endtask
+
 task automatic run_tests();
   test_single_run();
   test_two_runs_fence();
@@ -1460,6 +1525,7 @@ task automatic run_tests();
   test_filter_check();
   test_filter_recount();
   test_late_write_error();
+  test_abort_after_record();
   test_resume_not_accepted();
   test_reset_mid_job();
 endtask
