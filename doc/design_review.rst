@@ -255,3 +255,33 @@ C4    A suspended or ended job frees its entry    Major     The completion recor
       and a late beat reaches a new job with                of the job (section 15.1).                  test_join_abort_chain_barrier
       the same index.
 ====  ==========================================  ========  ==========================================  ==============================
+
+========================================
+6. Review of the queue and route changes
+========================================
+
+Three changes were reviewed after they were built, by a reader who had no part
+in them and worked cases by hand through the specification and the RTL: the
+record route and the normalizer and record-scan selects moved from the top
+level into the filter, which became two layout units; a job's completion
+record built only once the write port shows the job idle with its error
+report taken; and HELD of a RESUME's origin counted down only for a RESUME
+that completes OK. The one finding is listed below. In the record route the
+reader worked kills in every pass state, a failed program load, back-to-back
+commands of different jobs and the record scans that bypass the normalizer,
+and found that the two copies of the pass state agree in each. A beat of a
+killed job that entered the column queue after the kill ended would block
+the queue, and whether the scan can deliver one was not settled.
+
+====  ==========================================  ========  ==========================================  ==============================
+ID    Failing case                                Severity  Fix or reason for none                      Test or run
+====  ==========================================  ========  ==========================================  ==============================
+Q1    A RESUME of an accepted continuation        Critical  A job's status is final from the cycle in   test_abort_after_record
+      builds its OK record in cycle t, and its              which its record is built, and the job      (opw_sched unit test),
+      queue is aborted in cycle t+1, before the             table asserts that it never changes after   status_final_once_built
+      phase write of the sequencer lands. The               that cycle (section 15.1).                  assertion of opw_sched_table
+      retire carries ABORTED while the record
+      says OK, so HELD of the origin stays 1
+      and no barrier-bit packet of that queue
+      launches again.
+====  ==========================================  ========  ==========================================  ==============================

@@ -221,8 +221,9 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 
 | Issue | Reason |
 |-------|--------|
+| A column beat of a killed job that reached the filter's column queue after the kill had ended would stay at its head and block the next pass | opw_filt_route drops beats of a job while its kill is seen and never flushes the queue. Whether the scan can deliver a beat that late was not settled, and no test aborts a job during its program load with scan beats in flight and then starts a job on the same engines |
 | The layout of opw_cmdq_barrier with the split port budgets fails setup by -523.0 ps at the slow corner and -271.9 ps at the fast corner | The path runs from state_i through the abort check of the signal read at the flight head to fail_valid_o, from input port to output port, which the budgets give no time. A register at the output or the input of that path would move the barrier outcome by a cycle and was not built (Opuwo-DBA Implementation, section 4.2) |
-| An abort that reaches a job after its completion record was built but before the write port issued it leaves the record's status as built | The record is built once every write of the job has its B response, and the port can still hold it behind other jobs' writes for a few cycles. Section 15.1 of the specification asks for ABORTED until the record is issued |
+| An abort that reaches a job after its completion record was built but before the write port issued it leaves the record's status as built | The record is built once every write of the job has its B response, and the port can still hold it behind other jobs' writes for a few cycles. The status is final from the cycle of the build, so the record and the retire agree, but section 15.1 of the specification asks for ABORTED until the record is issued |
 | A read error that is reported after a job's last pass ended has not been checked for the race that write errors had | The scheduler now waits for the write port to show the job idle, with its error report taken, before it builds the record. The read path was not reviewed for a report that arrives later than the last read data |
 | The Murphi pipeline model of opw_cmdq disables a queue only in the error state, so it does not cover the launch hold of a pending disable | A disable that met a returned fetch let the packet launch, which the unit and top-level tests now check (test_queue_disable_meets_fetch). The model was not extended, and `make model` was not run again |
 | test_join_dup_key_chain_area (100,000 copies of one key) stays in the perf list. It ends OK after about 315,000 cycles (3 ms of simulated time), which took 124 s of wall time on this tree beside three other runs, 136 s on a quiet slot of a loaded machine, and more than 410 s under the full load of that machine | Its simulation takes about 135 s of processor time, and a wall limit in `make test` would fail it whenever the machine is busy |
