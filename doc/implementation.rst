@@ -189,11 +189,12 @@ only.
 4.1.1 Full-size design
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The latest ``make synth`` ran on the tree of commit 1fce72d, with the split
-port budgets of section 3.1, the reset pipelines and the registered kill and
-flush inputs of section 5.12, and the record route moved into the filter. The
-filter front was split in two after that commit, and the changes after it
-touch the scheduler, the filter and the normalizer tile. The run took 2 hours
+The latest ``make synth`` ran with the split port budgets of section 3.1, the
+reset pipelines and the registered kill and flush inputs of section 5.12, and
+the record route moved into the filter. Its RTL differs from this tree in
+``opw_filt`` (the front was split into ``opw_filt_front`` and
+``opw_filt_route`` and the load changed after the run), ``opw_sched_plan``,
+``opw_sched_table`` and ``opw_wr_port``. The run took 2 hours
 23 minutes up to the netlist (peak 5.8 GB) and 6 minutes for the netlist
 database (peak 18.2 GB) on a machine shared with a layout run and a test run.
 Its figures are listed in the table below, from ``synth_summary.txt`` of the
@@ -687,8 +688,8 @@ opw_cmdq_barrier  21,105    -523.0 ps    +11.6 ps     -271.9 ps    +7.8 ps      
 ================  ========  ===========  ===========  ===========  ===========  =====
 
 ``opw_cmdq_barrier`` was taken through every stage with ``make pnr
-UNIT=opw_cmdq_barrier`` on commit 1fce72d, whose barrier unit, constraints and
-flow are those of this tree. It is the layout run of the split port budgets
+UNIT=opw_cmdq_barrier`` with the barrier unit, constraints and flow of this
+tree. It is the layout run of the split port budgets
 of section 3.1 and of the barrier abort rule of the specification (section
 14.2). Its core is used to 45.6 percent (5,533.1 um2), and the run took about
 3 hours on a machine shared with a full-size synthesis and a test run. It

@@ -241,7 +241,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | Under the split port budgets (Opuwo-DBA Implementation, section 3.1) 22 of the 27 layout units synthesized with them fail setup (`make synth-unit`, with `make sweep` on 19 of them), 19 of them on a path from an input port to an output port, the worst by -941.9 ps (opw_hjoin_build_slot). Every opw_cmdq, opw_sched and opw_wr unit changed for the queue and completion rules is among them (opw_cmdq_state -805.0 ps, opw_wr_port -807.8 ps). The other layout units have not been synthesized with the split budgets. opw_hjoin_build_slot also came to 41,058 cells with them, over the 40,000 cells of a layout unit. The pool pop from the fetch pick into the refill lists does not close in one cycle across the merge units (-201.2 ps or worse, summed from the unit netlists under the earlier budgets). A register there lowered perf_merge_few_keys from 0.80 to 0.78 records a cycle and was taken out again. The wrappers opw_rd (-2,621.4 ps), opw_rd_scan (-921.6 ps) and opw_wr (-88.5 ps) failed in runs with the hierarchy kept, before their splits, and have not been run again as a whole | The paths are listed in Opuwo-DBA Implementation, section 4.1.3. The filter front, the record-scan packer and the normalizer tile meet the budgets. opw_part_scatter as a whole met setup at +368.6 ps under the earlier budgets, with the flush registered at the port |
 | The hash-join build is slower since its split into three layout units: 103,735 cycles for the 64 Ki build tuples of perf_join_probe against 98,455 before (the probe phase was 140,337 cycles then, and the build is 103,730 cycles of the 195,135 of the job with the deferred chain walks), and 12,970 and 12,749 cycles for the 8,192-key builds of the unit testbench against 11,893 and 12,433 | The slot choice now takes three pipeline stages, and a bucket line that is still in the stages is forwarded to the choice. Where the added cycles go has not been counted. The unit testbench figures alone did not show it, because the keys of those cases depend on the length of the earlier tests, but the top-level run builds the same keys before and after |
 | opw_hjoin as a whole has no synthesis figure | The whole join stopped in ABC after 25 minutes. The rows of the wrappers opw_rd, opw_rd_scan, opw_wr, opw_merge_root, opw_hjoin_probe_emit and opw_hjoin_probe_confirm in the synthesis table predate their splits |
-| The full-size design fails setup at 533 MHz by -828.6 ps at the slow corner after synthesis (`make synth` on commit 1fce72d, before the filter front was split), with a total of -48,526,664 ps, and its fast-corner hold is -12.0 ps at a register-file pin before clock tree synthesis | The worst path crosses the hash join, the scratchpad and the partitioner through glue of the opw_hjoin and opw_spm wrappers, so the grant of a scratchpad request is formed in the cycle of another client's request (Opuwo-DBA Implementation, section 4.1.1). Logic in wrappers is in no layout unit and no unit budget covers it. The flushes inside the filter, normalizer, partitioner, hash join and scan are not registered: registering the normalizer flush broke the record alignment that opw_norm_tile asserts in two abort tests, and the others were not reviewed cycle by cycle |
+| The full-size design fails setup at 533 MHz by -828.6 ps at the slow corner after synthesis (`make synth` on a tree that differed from this one in the filter, opw_sched_plan, opw_sched_table and opw_wr_port), with a total of -48,526,664 ps, and its fast-corner hold is -12.0 ps at a register-file pin before clock tree synthesis | The worst path crosses the hash join, the scratchpad and the partitioner through glue of the opw_hjoin and opw_spm wrappers, so the grant of a scratchpad request is formed in the cycle of another client's request (Opuwo-DBA Implementation, section 4.1.1). Logic in wrappers is in no layout unit and no unit budget covers it. The flushes inside the filter, normalizer, partitioner, hash join and scan are not registered: registering the normalizer flush broke the record alignment that opw_norm_tile asserts in two abort tests, and the others were not reviewed cycle by cycle |
 | The bank slice opw_spm_bank is not routed | It now has one request and one response port (1,069 pins, 6,049 cells and 32 macros, +583.8 ps in `make synth-unit`), with the bank arbiters in opw_spm_request. Its eighth layout run placed it with little congestion and stopped in clock tree synthesis, where hold repair at the write-data pins of the macros, now reached from the slice's input pins, hit its buffer limit at -43.1 ps (Opuwo-DBA Implementation, section 4.2). A register of the request beside the macros would fix it and was not built in time |
 | A random row-ID gather reaches 0.174 rows a cycle against 0.18, and an ordered gather of every row 0.708 rows a cycle against 6.593 for the scan of the same column, far outside 10 % | Each read ID is held about 305 cycles, and the row-ID list reads take 3 % of the bursts, which caps 56 IDs near 0.178 before the start and drain of the run. The gather forms one row address and one chunk a cycle, and a change of line adds a chunk, so an ordered gather is bound by rows, not beats. Folding up to eight consecutive row IDs into one chunk was not built |
 | opw_sched_seq.sv holds 687 lines, of which about 100 are its port list | The sequencer state machine was kept in one file after its context RAM, descriptor stage and JOIN steps moved out |
