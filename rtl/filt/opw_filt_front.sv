@@ -83,46 +83,39 @@ module opw_filt_front
     end
   end
 
-  typedef enum logic [1:0] {
-    SIdle,
-    SLoad,
-    SPass,
-    SDrain
-  } state_e;
-
   // ===========================================================================
   // Command
   // ===========================================================================
 
-  state_e                        state_q;
-  filt_cmd_t                     cmd_q;
-  logic                          ready_q;
-  logic                          pass_all_q;
-  logic                          reject_all_q;
-  status_e                       pass_status_q;
-  logic                          cmd_take;
-  logic                          kill;
-  logic                          flush;
-  logic                          rec_flush;
-  logic                          pass_end;
-  logic                          flush_q;
-  logic                          load_start;
-  logic                          load_pending_q;
-  logic                          load_busy;
-  logic                          load_done;
-  status_e                       load_status;
-  pred_t     [MaxPredicates-1:0] pred;
-  logic      [MaxPredicates-1:0] present;
+  filt_state_e                     state_q;
+  filt_cmd_t                       cmd_q;
+  logic                            ready_q;
+  logic                            pass_all_q;
+  logic                            reject_all_q;
+  status_e                         pass_status_q;
+  logic                            cmd_take;
+  logic                            kill;
+  logic                            flush;
+  logic                            rec_flush;
+  logic                            pass_end;
+  logic                            flush_q;
+  logic                            load_start;
+  logic                            load_pending_q;
+  logic                            load_busy;
+  logic                            load_done;
+  status_e                         load_status;
+  pred_t       [MaxPredicates-1:0] pred;
+  logic        [MaxPredicates-1:0] present;
 
-  assign cmd_ready_o = ready_q && (state_q == SIdle);
+  assign cmd_ready_o = ready_q && (state_q == FiltIdle);
   assign cmd_take    = cmd_valid_i && cmd_ready_o;
-  assign kill        = (state_q != SIdle) && job_kill_i[cmd_q.job];
+  assign kill        = (state_q != FiltIdle) && job_kill_i[cmd_q.job];
   assign flush       = kill || cmd_take;
 
   // The record path is empty between passes, as records only move in a
   // pass, so it is held in flush while idle instead of being flushed by the
   // command. This keeps the command handshake off the record queue counters.
-  assign rec_flush   = kill || (state_q == SIdle);
+  assign rec_flush   = kill || (state_q == FiltIdle);
 
   // The evaluators apply the flush a cycle after the front, so a mask that
   // they offer in that cycle is ignored
@@ -133,7 +126,7 @@ module opw_filt_front
 
   // The load starts a cycle after the command, from the held copy, which
   // keeps the command port off the paths into the constant RAMs
-  assign load_start = load_pending_q && (state_q == SLoad) && !kill;
+  assign load_start = load_pending_q && (state_q == FiltLoad) && !kill;
 
   // Presence only changes between passes, so it is held in flops to keep
   // the command copy off the mask paths
@@ -154,7 +147,7 @@ module opw_filt_front
     if (!rst_ni) begin
       ready_q        <= 1'b0;
       load_pending_q <= 1'b0;
-      state_q        <= SIdle;
+      state_q        <= FiltIdle;
       cmd_q          <= '0;
       pass_all_q     <= 1'b0;
       reject_all_q   <= 1'b0;
@@ -167,32 +160,32 @@ module opw_filt_front
       done_valid_o   <= 1'b0;
 
       unique case (state_q)
-        SIdle: begin
+        FiltIdle: begin
           if (cmd_take) begin
             cmd_q         <= cmd_i;
             pass_status_q <= StatusOk;
             pass_all_q    <= 1'b1;
             reject_all_q  <= 1'b0;
             if (cmd_i.num_predicates != '0) begin
-              state_q <= SLoad;
+              state_q <= FiltLoad;
             end else if (cmd_i.check_only) begin
               done_valid_o <= 1'b1;
               done_o       <= '{job: cmd_i.job, status: StatusOk};
             end else begin
-              state_q <= SPass;
+              state_q <= FiltPass;
             end
           end
         end
 
         // A pass whose program fails its checks drops every row
-        SLoad: begin
+        FiltLoad: begin
           if (load_done) begin
             if (cmd_q.check_only) begin
               done_valid_o <= 1'b1;
               done_o       <= '{job: cmd_q.job, status: load_status};
-              state_q      <= SIdle;
+              state_q      <= FiltIdle;
             end else begin
-              state_q       <= SPass;
+              state_q       <= FiltPass;
               pass_status_q <= load_status;
               pass_all_q    <= (load_status == StatusOk) && (present == '0);
               reject_all_q  <= (load_status != StatusOk);
@@ -200,24 +193,24 @@ module opw_filt_front
           end
         end
 
-        SPass: begin
+        FiltPass: begin
           if (pass_end) begin
             done_valid_o <= 1'b1;
             done_o       <= '{job: cmd_q.job, status: pass_status_q};
-            state_q      <= SIdle;
+            state_q      <= FiltIdle;
           end
         end
 
-        SDrain: if (!load_busy) state_q <= SIdle;
+        FiltDrain: if (!load_busy) state_q <= FiltIdle;
 
-        default: state_q <= SIdle;
+        default: state_q <= FiltIdle;
       endcase
 
       // Reported once, while the load may still wait for its responses
-      if (kill && state_q != SDrain) begin
+      if (kill && state_q != FiltDrain) begin
         done_valid_o <= 1'b1;
         done_o       <= '{job: cmd_q.job, status: StatusAborted};
-        state_q      <= SDrain;
+        state_q      <= FiltDrain;
       end
     end
   end
@@ -472,7 +465,7 @@ module opw_filt_front
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flush_i       (rec_flush),
-      .active_i      (state_q == SPass),
+      .active_i      (state_q == FiltPass),
       .pass_all_i    (pass_all_q),
       .reject_all_i  (reject_all_q),
       .record_lanes_i(cmd_q.slot_bytes[6:4]),
@@ -488,7 +481,7 @@ module opw_filt_front
   );
 
   // Records of a killed pass are taken and dropped until the pass closes
-  assign rec_in_ready = ready_q && (kill || (rec_queue_ready && state_q == SPass));
+  assign rec_in_ready = ready_q && (kill || (rec_queue_ready && state_q == FiltPass));
   assign rec_ready_o  = {rec_in_ready && raw_q, rec_in_ready && !raw_q};
 
   // ===========================================================================
@@ -543,7 +536,7 @@ module opw_filt_front
       cmd_valid_i && !cmd_ready_o |=> cmd_valid_i);
 
   records_in_pass :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid_o != '0 |-> state_q == SPass);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid_o != '0 |-> state_q == FiltPass);
 
   // The copies of the pass routing are a cycle late, which is safe only
   // while no beat is offered across a change

@@ -190,4 +190,12 @@ package opw_filt_pkg;
     endcase
   endfunction
 
+  // Pass state, kept alike by the front and the column route
+  typedef enum logic [1:0] {
+    FiltIdle,
+    FiltLoad,
+    FiltPass,
+    FiltDrain
+  } filt_state_e;
+
 endpackage

@@ -61,13 +61,6 @@ module opw_filt_route
     end
   end
 
-  typedef enum logic [1:0] {
-    SIdle,
-    SLoad,
-    SPass,
-    SDrain
-  } state_e;
-
   // ===========================================================================
   // Pass state
   // ===========================================================================
@@ -75,28 +68,28 @@ module opw_filt_route
   // The front keeps the same state. This copy follows the command, load and
   // record ports on its own, so that the column ports leave from flops here
   // and no path crosses the unit from port to port.
-  state_e                                        state_q;
+  filt_state_e                                     state_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  filt_cmd_t                                     cmd_q;
+  filt_cmd_t                                       cmd_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                          ready_q;
-  logic                                          column_open_q;
-  logic                                          pass_all_q;
-  logic                                          reject_all_q;
-  logic                                          cmd_take;
-  logic                                          kill;
-  logic                                          flush;
-  logic                                          pass_end;
-  logic      [MaxColumns-1:0][MaxPredicates-1:0] column_preds;
-  logic      [MaxColumns-1:0][              3:0] column_layout;
-  logic      [MaxColumns-1:0][              6:0] column_width;
-  col_beat_t                                     col;
-  logic                                          col_valid;
-  logic                                          col_pop;
-  logic                                          col_drop;
+  logic                                            ready_q;
+  logic                                            column_open_q;
+  logic                                            pass_all_q;
+  logic                                            reject_all_q;
+  logic                                            cmd_take;
+  logic                                            kill;
+  logic                                            flush;
+  logic                                            pass_end;
+  logic        [MaxColumns-1:0][MaxPredicates-1:0] column_preds;
+  logic        [MaxColumns-1:0][              3:0] column_layout;
+  logic        [MaxColumns-1:0][              6:0] column_width;
+  col_beat_t                                       col;
+  logic                                            col_valid;
+  logic                                            col_pop;
+  logic                                            col_drop;
 
-  assign cmd_take = cmd_valid_i && ready_q && (state_q == SIdle);
-  assign kill     = (state_q != SIdle) && job_kill_i[cmd_q.job];
+  assign cmd_take = cmd_valid_i && ready_q && (state_q == FiltIdle);
+  assign kill     = (state_q != FiltIdle) && job_kill_i[cmd_q.job];
   assign flush    = kill || cmd_take;
   assign pass_end = ((rec_valid_i & rec_ready_i) != '0) && rec_eop_i;
 
@@ -124,7 +117,7 @@ module opw_filt_route
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q       <= 1'b0;
-      state_q       <= SIdle;
+      state_q       <= FiltIdle;
       cmd_q         <= '0;
       column_open_q <= 1'b0;
       pass_all_q    <= 1'b0;
@@ -133,26 +126,26 @@ module opw_filt_route
       ready_q <= 1'b1;
 
       unique case (state_q)
-        SIdle: begin
+        FiltIdle: begin
           if (cmd_take) begin
             cmd_q        <= cmd_i;
             pass_all_q   <= 1'b1;
             reject_all_q <= 1'b0;
             if (cmd_i.num_predicates != '0) begin
-              state_q <= SLoad;
+              state_q <= FiltLoad;
             end else if (!cmd_i.check_only) begin
-              state_q       <= SPass;
+              state_q       <= FiltPass;
               column_open_q <= 1'b1;
             end
           end
         end
 
-        SLoad: begin
+        FiltLoad: begin
           if (load_done_i) begin
             if (cmd_q.check_only) begin
-              state_q <= SIdle;
+              state_q <= FiltIdle;
             end else begin
-              state_q       <= SPass;
+              state_q       <= FiltPass;
               column_open_q <= 1'b1;
               pass_all_q    <= (load_status_i == StatusOk) && (present_i == '0);
               reject_all_q  <= (load_status_i != StatusOk);
@@ -160,21 +153,21 @@ module opw_filt_route
           end
         end
 
-        SPass: begin
+        FiltPass: begin
           if (col_pop && !col_drop && col.scan_last && col.job == cmd_q.job) begin
             column_open_q <= 1'b0;
           end
-          if (pass_end) state_q <= SIdle;
+          if (pass_end) state_q <= FiltIdle;
         end
 
-        SDrain: if (!load_busy_i) state_q <= SIdle;
+        FiltDrain: if (!load_busy_i) state_q <= FiltIdle;
 
-        default: state_q <= SIdle;
+        default: state_q <= FiltIdle;
       endcase
 
-      if (kill && state_q != SDrain) begin
+      if (kill && state_q != FiltDrain) begin
         column_open_q <= 1'b0;
-        state_q       <= SDrain;
+        state_q       <= FiltDrain;
       end
     end
   end
@@ -212,7 +205,7 @@ module opw_filt_route
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_data_i  (col_i),
-      .in_valid_i (col_valid_i && state_q != SLoad),
+      .in_valid_i (col_valid_i && state_q != FiltLoad),
       .in_ready_o (col_in_ready),
       .out_data_o (col),
       .out_valid_o(col_valid),
@@ -221,10 +214,10 @@ module opw_filt_route
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign col_ready_o = col_in_ready && (state_q != SLoad);
+  assign col_ready_o = col_in_ready && (state_q != FiltLoad);
   assign targets = col.column[3] ? '0 : column_preds[col.column[2:0]];
   assign col_drop = job_kill_i[col.job];
-  assign col_ours = (state_q == SPass) && column_open_q && (col.job == cmd_q.job) && !col_drop;
+  assign col_ours = (state_q == FiltPass) && column_open_q && (col.job == cmd_q.job) && !col_drop;
   assign col_eval = !pass_all_q && !reject_all_q && (targets != '0);
   assign eval_need = col_eval ? targets : '0;
 
@@ -324,7 +317,7 @@ module opw_filt_route
 
   no_column_while_loading :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == SLoad |-> col_valid_o == '0 && eval_valid_o == '0);
+      state_q == FiltLoad |-> col_valid_o == '0 && eval_valid_o == '0);
 
   // The copy of the pass routing is a cycle late, which is safe only while
   // no beat is offered across a change
@@ -334,7 +327,7 @@ module opw_filt_route
   // Records are only sent in a pass, so the copy of the pass state must
   // agree with the front's
   records_in_pass :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid_i != '0 |-> state_q == SPass);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid_i != '0 |-> state_q == FiltPass);
 `endif
 
 endmodule
