@@ -1093,6 +1093,21 @@ module tb_opw_wr;
     finish_test();
   endtask
 
+  // Reports of one job's failed burst, failing on any other report
+  function automatic int reports_of(int job, addr_t bad);
+    int seen = 0;
+    foreach (err_seen[i]) begin
+      if (err_seen[i].job == 4'(job) && err_seen[i].code == StatusMemoryError &&
+          err_seen[i].addr == bad) begin
+        seen++;
+      end else begin
+        fail($sformatf(
+             "unexpected error report for job %0d at %h", err_seen[i].job, err_seen[i].addr));
+      end
+    end
+    return seen;
+  endfunction
+
   task automatic test_burst_error();
     addr_t bad;
     int seen;
@@ -1106,16 +1121,7 @@ module tb_opw_wr;
     err_hi = bad + 256;
     wait_bursts_done(50000);
     wait_cycles(30);
-    seen = 0;
-    foreach (err_seen[i]) begin
-      if (err_seen[i].job == 4'd11 && err_seen[i].code == StatusMemoryError &&
-          err_seen[i].addr == bad) begin
-        seen++;
-      end else begin
-        fail($sformatf(
-             "unexpected error report for job %0d at %h", err_seen[i].job, err_seen[i].addr));
-      end
-    end
+    seen = reports_of(11, bad);
     if (seen != 1) fail($sformatf("%0d error reports for the failed burst", seen));
     check_bursts();
     err_lo = 0;
@@ -1142,16 +1148,7 @@ module tb_opw_wr;
       for (int i = 0; i < 4; i++) queue_burst(13, base + longint'(i) * 4096, 4);
       while (burst_todo.size() != 0 || burst_beat_todo.size() != 0) @(negedge clk);
       do @(negedge clk); while (job_busy[13]);
-      seen = 0;
-      foreach (err_seen[i]) begin
-        if (err_seen[i].job == 4'd13 && err_seen[i].code == StatusMemoryError &&
-            err_seen[i].addr == bad) begin
-          seen++;
-        end else begin
-          fail($sformatf(
-               "unexpected error report for job %0d at %h", err_seen[i].job, err_seen[i].addr));
-        end
-      end
+      seen = reports_of(13, bad);
       if (seen != 1) fail($sformatf("round %0d: %0d error reports when job 13 left busy", round, seen));
       wait_cycles(30);
       seen = 0;
