@@ -1422,6 +1422,9 @@ is the AxADDR of one of those bursts.
 
 When a queue enters the error state, the block stops fetching and launching
 from it and discards its fetched but unlaunched packets, which stay in the ring.
+A fetch that the block issued before the queue entered the error state can
+still be presented afterwards. Its data is discarded and the packet stays in
+the ring.
 Every other job and waiting barrier of the queue is ended with QUEUE_ERROR, or
 with ABORTED when the cause was a software abort. Each ended job stops issuing
 requests, its issued bursts complete on the port (every issued AW gets all its
@@ -1466,7 +1469,10 @@ Abort and launch of the next packet                Either the packet launched be
                                                    effect and ends with ABORTED, or it did not launch
                                                    and stays in the ring, and which one is free
 Abort and a job that is completing                 A job whose completion record was already issued
-                                                   keeps its status, every other one gets ABORTED
+                                                   keeps its status. A job whose reads and writes
+                                                   had all completed when the abort took effect
+                                                   keeps its status or gets ABORTED, and which one
+                                                   is free. Every other job gets ABORTED
 Job or barrier error and a request of its queue    The queue enters the error state at some cycle
                                                    from the error to the retire of that packet
                                                    (section 4.2). A launch, doorbell or abort of the
@@ -1600,7 +1606,8 @@ A queue is idle when none of its packets is being fetched, is buffered or is
 in flight, and no header release or read-index write-back of it is pending.
 The dispatch time is counted from the later of the AW and W handshakes of the
 doorbell write to ARVALID of the fetch. The figure holds whenever fewer than 16
-packet fetches are in flight, also while other jobs load the port, and whenever
-fewer than two are in flight while a gather holds borrowed read IDs (section
-16.2). At 533 MHz one beat a cycle is 34 GB/s in
+packet fetches are in flight and no queue rung at that limit still waits for
+its fetch, also while other jobs load the port, and whenever fewer than two are
+in flight while a gather holds borrowed read IDs (section 16.2). Queues that
+waited at the limit are fetched in turn, about one every two cycles. At 533 MHz one beat a cycle is 34 GB/s in
 each direction.

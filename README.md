@@ -223,7 +223,6 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 |-------|--------|
 | A column beat of a killed job that reached the filter's column queue after the kill had ended would stay at its head and block the next pass | opw_filt_route drops beats of a job while its kill is seen and never flushes the queue. Whether the scan can deliver a beat that late was not settled, and no test aborts a job during its program load with scan beats in flight and then starts a job on the same engines |
 | The layout of opw_cmdq_barrier with the split port budgets fails setup by -523.0 ps at the slow corner and -271.9 ps at the fast corner | The path runs from state_i through the abort check of the signal read at the flight head to fail_valid_o, from input port to output port, which the budgets give no time. A register at the output or the input of that path would move the barrier outcome by a cycle and was not built (Opuwo-DBA Implementation, section 4.2) |
-| An abort that reaches a job after its completion record was built but before the write port issued it leaves the record's status as built | The record is built once every write of the job has its B response, and the port can still hold it behind other jobs' writes for a few cycles. The status is final from the cycle of the build, so the record and the retire agree, but section 15.1 of the specification asks for ABORTED until the record is issued |
 | A read error that is reported after a job's last pass ended has not been checked for the race that write errors had | The scheduler now waits for the write port to show the job idle, with its error report taken, before it builds the record. The read path was not reviewed for a report that arrives later than the last read data |
 | The Murphi pipeline model of opw_cmdq disables a queue only in the error state, so it does not cover the launch hold of a pending disable | A disable that met a returned fetch let the packet launch, which the unit and top-level tests now check (test_queue_disable_meets_fetch). The model was not extended, and `make model` was not run again |
 | test_join_dup_key_chain_area (100,000 copies of one key) stays in the perf list. It ends OK after about 315,000 cycles (3 ms of simulated time), which took 124 s of wall time on this tree beside three other runs, 136 s on a quiet slot of a loaded machine, and more than 410 s under the full load of that machine | Its simulation takes about 135 s of processor time, and a wall limit in `make test` would fail it whenever the machine is busy |
@@ -237,7 +236,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | Run generation of 64-byte keys that tie in their 8-byte prefix in every group reaches 0.44 records a cycle, 49.1 % of the write port against 75 % (perf_sort_long_keys, whose keys share their first 32 bytes), and all-equal 64-byte keys 0.39 in the bsort unit testbench | Groups whose prefixes are all distinct now pass the network at full rate, but the tie-break rounds share the one read port of the lane store with the group writer and take one group at a time (Opuwo-DBA Implementation, section 5.6.1). Random 64-byte keys lost about 2 % because the low half of a long group waits for its high half |
 | A JOIN resumes by building the hash table of its partition again and probing that partition (or the whole probe side of an on-chip JOIN) from its first record, dropping the records it had already emitted, and a SORT suspended in run generation generates its run again | The join output stream counts records but carries no probe position, so the probe cannot start at the probe row of the first record not written. Only a merge pass saves the position of every run in its continuation |
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
-| The filter comes to about 238,300 cells (the front end and eight evaluators in `make synth-unit`) against the architecture's 90,000, and its front end, at 50,074 cells since its ports were registered, is over the 40,000 cells of a layout unit and must be split before its layout run | Eight predicates of four lanes compare each value with sixteen 64-bit constants held in flops in every evaluator. The beat was not moved into the front end with four operand lanes for each predicate, because the lane shift is needed once for each column evaluated at the same time, so one store moves those cells rather than removing them (Opuwo-DBA Implementation, section 5.7) |
+| The filter comes to about 239,800 cells (`make synth-unit` of opw_filt_front at 36,605 cells, opw_filt_route at 14,877 and eight opw_filt_eval at 23,534 each) against the architecture's 90,000 | Eight predicates of four lanes compare each value with sixteen 64-bit constants held in flops in every evaluator. The beat was not moved into the front end with four operand lanes for each predicate, because the lane shift is needed once for each column evaluated at the same time, so one store moves those cells rather than removing them (Opuwo-DBA Implementation, section 5.7) |
 | Under the split port budgets (Opuwo-DBA Implementation, section 3.1) 22 of the 27 layout units synthesized with them fail setup (`make synth-unit`, with `make sweep` on 19 of them), 19 of them on a path from an input port to an output port, the worst by -941.9 ps (opw_hjoin_build_slot). Every opw_cmdq, opw_sched and opw_wr unit changed for the queue and completion rules is among them (opw_cmdq_state -805.0 ps, opw_wr_port -807.8 ps). The other layout units have not been synthesized with the split budgets. opw_hjoin_build_slot also came to 41,058 cells with them, over the 40,000 cells of a layout unit. The pool pop from the fetch pick into the refill lists does not close in one cycle across the merge units (-201.2 ps or worse, summed from the unit netlists under the earlier budgets). A register there lowered perf_merge_few_keys from 0.80 to 0.78 records a cycle and was taken out again. The wrappers opw_rd (-2,621.4 ps), opw_rd_scan (-921.6 ps) and opw_wr (-88.5 ps) failed in runs with the hierarchy kept, before their splits, and have not been run again as a whole | The paths are listed in Opuwo-DBA Implementation, section 4.1.3. The filter front, the record-scan packer and the normalizer tile meet the budgets. opw_part_scatter as a whole met setup at +368.6 ps under the earlier budgets, with the flush registered at the port |
 | The hash-join build is slower since its split into three layout units: 103,735 cycles for the 64 Ki build tuples of perf_join_probe against 98,455 before (the probe phase was 140,337 cycles then, and the build is 103,730 cycles of the 195,135 of the job with the deferred chain walks), and 12,970 and 12,749 cycles for the 8,192-key builds of the unit testbench against 11,893 and 12,433 | The slot choice now takes three pipeline stages, and a bucket line that is still in the stages is forwarded to the choice. Where the added cycles go has not been counted. The unit testbench figures alone did not show it, because the keys of those cases depend on the length of the earlier tests, but the top-level run builds the same keys before and after |
 | opw_hjoin as a whole has no synthesis figure | The whole join stopped in ABC after 25 minutes. The rows of the wrappers opw_rd, opw_rd_scan, opw_wr, opw_merge_root, opw_hjoin_probe_emit and opw_hjoin_probe_confirm in the synthesis table predate their splits |
