@@ -92,6 +92,12 @@ module opw_cmdq
   logic            [   NumQueues-1:0] held_barrier;
   logic            [   NumQueues-1:0] disable_pending;
   logic            [   NumQueues-1:0] abort_pending;
+  logic                               stop_pending;
+  queue_id_t                          stop_queue;
+  logic                               door_fail;
+  queue_id_t                          door_queue;
+  queue_id_t                          launch_drop_queue;
+  logic                               launch_drop_valid;
   logic            [   NumQueues-1:0] queue_aborted;
   logic            [   NumQueues-1:0] queue_busy;
   queue_id_t                          fetch_ctx_queue;
@@ -207,6 +213,10 @@ module opw_cmdq
       .held_barrier_o             (held_barrier),
       .disable_pending_o          (disable_pending),
       .abort_pending_o            (abort_pending),
+      .stop_pending_o             (stop_pending),
+      .stop_queue_o               (stop_queue),
+      .door_fail_o                (door_fail),
+      .door_queue_o               (door_queue),
       .aborted_o                  (queue_aborted),
       .busy_o                     (queue_busy),
       .fetch_ctx_queue_i          (fetch_ctx_queue),
@@ -237,6 +247,8 @@ module opw_cmdq
       .launch_done_valid_i        (launch_done_valid),
       .launch_done_barrier_i      (launch_done_barrier),
       .launch_done_index_i        (launch_done_index),
+      .launch_drop_queue_i        (launch_drop_queue),
+      .launch_drop_valid_i        (launch_drop_valid),
       .barrier_end_queue_i        (barrier_end_queue),
       .barrier_end_valid_i        (barrier_end_valid),
       .header_ack_queue_i         (header_ack_queue),
@@ -302,6 +314,10 @@ module opw_cmdq
       .held_barrier_i        (held_barrier),
       .disable_pending_i     (disable_pending),
       .queue_busy_i          (queue_busy),
+      .stop_pending_i        (stop_pending),
+      .stop_queue_i          (stop_queue),
+      .door_fail_i           (door_fail),
+      .door_queue_i          (door_queue),
       .writeback_ctx_queue_o (writeback_ctx_queue),
       .writeback_ctx_read_o  (writeback_ctx_read),
       .writeback_ctx_grant_i (writeback_ctx_grant),
@@ -314,6 +330,8 @@ module opw_cmdq
       .launch_done_valid_o   (launch_done_valid),
       .launch_done_barrier_o (launch_done_barrier),
       .launch_done_index_o   (launch_done_index),
+      .launch_drop_queue_o   (launch_drop_queue),
+      .launch_drop_valid_o   (launch_drop_valid),
       .barrier_end_valid_i   (barrier_end_valid),
       .header_ack_queue_o    (header_ack_queue),
       .header_ack_valid_o    (header_ack_valid),

@@ -73,7 +73,8 @@ module opw_cmdq_access
     output logic                      qreg_enable_o,
     output logic                      qreg_disable_o,
     output logic      [NumQueues-1:0] disable_pending_o,
-    output logic      [NumQueues-1:0] abort_pending_o
+    output logic      [NumQueues-1:0] abort_pending_o,
+    output logic                      stop_pending_o
 );
 
   logic rst_ni;
@@ -502,6 +503,10 @@ module opw_cmdq_access
                            && qreg_q.wdata[1];
     end
   end
+
+  // A held CTRL write that aborts or disables the queue of qreg_queue_o
+  assign stop_pending_o      = qreg_valid_q && qreg_write && qreg_q.word == WordCtrl
+                             && (qreg_q.wdata[1] || !qreg_q.wdata[0]);
 
   assign qreg_abort_o        = qreg_apply && qreg_abort;
   assign qreg_enable_o       = qreg_apply && qreg_enable;

@@ -57,6 +57,10 @@ module opw_cmdq_core
     input  logic         [   NumQueues-1:0] held_barrier_i,
     input  logic         [   NumQueues-1:0] disable_pending_i,
     input  logic         [   NumQueues-1:0] queue_busy_i,
+    input  logic                            stop_pending_i,
+    input  queue_id_t                       stop_queue_i,
+    input  logic                            door_fail_i,
+    input  queue_id_t                       door_queue_i,
     output queue_id_t                       writeback_ctx_queue_o,
     output logic                            writeback_ctx_read_o,
     input  logic                            writeback_ctx_grant_i,
@@ -69,6 +73,8 @@ module opw_cmdq_core
     output logic                            launch_done_valid_o,
     output logic                            launch_done_barrier_o,
     output index_t                          launch_done_index_o,
+    output queue_id_t                       launch_drop_queue_o,
+    output logic                            launch_drop_valid_o,
     output queue_id_t                       header_ack_queue_o,
     output logic                            header_ack_valid_o,
     output logic                            header_ack_ok_o,
@@ -174,6 +180,7 @@ module opw_cmdq_core
   logic            [    NumQueues-1:0] queue_busy;
   logic            [    NumQueues-1:0] eligible;
   logic            [    NumQueues-1:0] launchable;
+  logic            [    NumQueues-1:0] recall;
   logic            [    NumQueues-1:0] fail;
   status_e         [    NumQueues-1:0] fail_code;
 
@@ -308,6 +315,20 @@ module opw_cmdq_core
     end
   end
 
+  // A packet in the launch stages goes back to the queue table while the
+  // block is disabled or a CTRL write that stops its queue is held, and is
+  // dropped when its queue enters the error state. The held write already
+  // recalls it in the first cycle of an abort, before the abort applies.
+  always_comb begin
+    recall = fail | {NumQueues{!enable_i}};
+    if (door_fail_i) begin
+      recall[door_queue_i] = 1'b1;
+    end
+    if (stop_pending_i) begin
+      recall[stop_queue_i] = 1'b1;
+    end
+  end
+
   // ===========================================================================
   // Fetch
   // ===========================================================================
@@ -358,6 +379,7 @@ module opw_cmdq_core
       .launchable_i    (launchable),
       .barrier_i       (held_barrier),
       .release_room_i  (release_room),
+      .recall_i        (recall),
       .buffer_read_o   (launch_read),
       .buffer_queue_o  (launch_read_queue),
       .buffer_data_i   (buffer_entry.data),
@@ -375,6 +397,8 @@ module opw_cmdq_core
       .done_index_o    (launch_done_index),
       .done_slot_o     (launch_done_slot),
       .done_pasid_o    (launch_done_pasid),
+      .drop_queue_o    (launch_drop_queue_o),
+      .drop_valid_o    (launch_drop_valid_o),
       .barrier_start_o (barrier_start),
       .barrier_packet_o(barrier_packet),
       .busy_queue_o    (launch_busy_queue),
@@ -697,6 +721,10 @@ module opw_cmdq_core
 
   buffer_read_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(launch_read && barrier_read));
+
+  launch_while_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    launch_valid_o |-> state[launch_o.queue_id] == QueueActive);
 
   record_log_behind_retire :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -61,6 +61,8 @@ module opw_cmdq_state
     input  index_t    launch_done_index_i,
     input  index_t    launch_write_index_i,
     output index_t    launch_done_next_o,
+    input  queue_id_t launch_drop_queue_i,
+    input  logic      launch_drop_valid_i,
     input  queue_id_t barrier_end_queue_i,
     input  logic      barrier_end_valid_i,
 
@@ -232,17 +234,18 @@ module opw_cmdq_state
   // Packets dropped by a state change
   // ===========================================================================
 
-  // A queue that leaves the active state drops its held packet and one that
-  // returns in the same cycle. A packet picked for launch in that cycle goes
-  // on, and the abort note waits for it.
+  // A queue that leaves the active state drops its held packet, one that
+  // returns in the same cycle and one in the launch stages, which the launch
+  // stage drops too. Only a packet that launches in that cycle goes on.
   logic [NumQueues-1:0] discard;
 
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
-      discard[q] = (buffer_q[q] == BufferHeld
-                    || (fetch_done_valid_i && fetch_done_owned_i
-                        && fetch_done_queue_i == queue_id_t'(q)))
-                 && !(launch_pick_valid_i && launch_pick_queue_i == queue_id_t'(q));
+      discard[q] = buffer_q[q] == BufferHeld
+                 || (buffer_q[q] == BufferLaunching
+                     && !(launch_done_valid_i && launch_done_queue_i == queue_id_t'(q)))
+                 || (fetch_done_valid_i && fetch_done_owned_i
+                     && fetch_done_queue_i == queue_id_t'(q));
     end
   end
 
@@ -298,6 +301,12 @@ module opw_cmdq_state
       end
       if (barrier_end_valid_i) begin
         buffer_q[barrier_end_queue_i] <= BufferEmpty;
+      end
+
+      // A recalled packet is still in the packet buffer
+      if (launch_drop_valid_i && buffer_q[launch_drop_queue_i] == BufferLaunching) begin
+        buffer_q[launch_drop_queue_i] <= (state_q[launch_drop_queue_i] == QueueActive)
+                                       ? BufferHeld : BufferEmpty;
       end
 
       // A doorbell write index is past the fetch index of its queue
@@ -451,6 +460,11 @@ module opw_cmdq_state
   door_write_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     door_write_i || door_fail_i |-> state_q[door_queue_i] == QueueActive);
+
+  drop_from_launching :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    launch_drop_valid_i |-> buffer_q[launch_drop_queue_i] != BufferHeld
+                            && !(launch_done_valid_i && launch_done_queue_i == launch_drop_queue_i));
 
   // The launch stage picks nothing of a queue with a register request held,
   // so the packet that a disable discards never launches.

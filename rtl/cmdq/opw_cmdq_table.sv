@@ -42,6 +42,10 @@ module opw_cmdq_table
     output logic         [NumQueues-1:0] held_barrier_o,
     output logic         [NumQueues-1:0] disable_pending_o,
     output logic         [NumQueues-1:0] abort_pending_o,
+    output logic                         stop_pending_o,
+    output queue_id_t                    stop_queue_o,
+    output logic                         door_fail_o,
+    output queue_id_t                    door_queue_o,
     output logic         [NumQueues-1:0] aborted_o,
     output logic         [NumQueues-1:0] busy_o,
 
@@ -80,6 +84,8 @@ module opw_cmdq_table
     input logic      launch_done_valid_i,
     input logic      launch_done_barrier_i,
     input index_t    launch_done_index_i,
+    input queue_id_t launch_drop_queue_i,
+    input logic      launch_drop_valid_i,
     input queue_id_t barrier_end_queue_i,
     input logic      barrier_end_valid_i,
 
@@ -196,8 +202,13 @@ module opw_cmdq_table
       .qreg_enable_o        (qreg_enable),
       .qreg_disable_o       (qreg_disable),
       .disable_pending_o    (disable_pending_o),
-      .abort_pending_o      (abort_pending_o)
+      .abort_pending_o      (abort_pending_o),
+      .stop_pending_o       (stop_pending_o)
   );
+
+  assign stop_queue_o = qreg_queue;
+  assign door_fail_o  = door_fail;
+  assign door_queue_o = door_queue;
 
   // ===========================================================================
   // Queue state
@@ -247,6 +258,8 @@ module opw_cmdq_table
       .launch_done_valid_i        (launch_done_valid_i),
       .launch_done_barrier_i      (launch_done_barrier_i),
       .launch_done_index_i        (launch_done_index_i),
+      .launch_drop_queue_i        (launch_drop_queue_i),
+      .launch_drop_valid_i        (launch_drop_valid_i),
       .launch_write_index_i       (launch_write_index),
       .launch_done_next_o         (launch_done_next),
       .barrier_end_queue_i        (barrier_end_queue_i),

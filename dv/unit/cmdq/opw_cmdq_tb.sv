@@ -23,7 +23,7 @@ module opw_cmdq_tb;
   localparam int TbQueues = 8;
   localparam int TestWatchdog = 100000;
   localparam int Never = 32'h7FFF_FFFF;
-  localparam int NumTests = 28;
+  localparam int NumTests = 36;
   localparam int RingBase = 32'h0010_0000;
   localparam int ReadBase = 32'h0080_0000;
   localparam int SignalBase = 32'h0090_0000;
@@ -195,6 +195,8 @@ module opw_cmdq_tb;
   int read_latency_max = 6;
   bit sched_auto_retire = 1'b1;
   bit launch_hold = 1'b0;
+  int launch_pulse = -1;  // cycle in which launch_ready is raised whatever the hold
+  bit write_hold = 1'b0;
 
   function automatic bit go();
     return $urandom_range(99) >= stall_percent;
@@ -294,7 +296,7 @@ module opw_cmdq_tb;
         wr_rsp_valid <= 1'b0;
       end
       wr_req_ready <= go();
-      if (wr_pending.size() > 0 && wr_pending[0].due <= cycle && go()
+      if (wr_pending.size() > 0 && wr_pending[0].due <= cycle && go() && !write_hold
           && !(wr_rsp_valid && !wr_rsp_ready)) begin
         entry   = wr_pending.pop_front();
         failing = fail_writes_to.exists(entry.req.addr[63:6]);
@@ -398,7 +400,7 @@ module opw_cmdq_tb;
         end
       end
 
-      launch_ready      <= go() && !launch_hold;
+      launch_ready      <= (go() && !launch_hold) || cycle + 1 == launch_pulse;
       abort_ready       <= go();
       signal_note_valid <= 1'b0;
 
@@ -446,6 +448,10 @@ module opw_cmdq_tb;
       launch_collisions++;
     end
   end
+
+  // Queue states, to time the checks of a queue leaving the active state
+  queue_state_e [Cfg.NumQueues-1:0] queue_state;
+  assign queue_state = dut.u_table.state_o;
 
   // Error log entries
   err_event_t logged      [$];
@@ -628,6 +634,8 @@ module opw_cmdq_tb;
       stall_percent = 0;
       sched_auto_retire = 1'b1;
       launch_hold = 1'b0;
+      launch_pulse = -1;
+      write_hold = 1'b0;
       read_latency_min = 2;
       read_latency_max = 6;
       backoff = 32'd64;

@@ -1245,6 +1245,658 @@ class opw_cmdq_tests extends opw_cmdq_host;
     end_test();
   endtask
 
+  // ===========================================================================
+  // Packet in the launch register when its queue leaves the active state
+  // ===========================================================================
+
+  // A packet offered to opw_sched and not taken in the cycle t in which its
+  // queue leaves the active state must be withdrawn from t + 1 without a
+  // transfer. One taken in cycle t has launched.
+  static int watch_queue;
+  static int watch_index;
+  static bit watch_on;
+  static int left_active;
+  static int last_offered;
+  static int offer_rises;
+  static int taken_at;
+  static int taken_count;
+  static int note_at;
+  static int launch_reports;
+  static int retire_error_at;
+  static int write_error_at;
+  static int first_report_at;
+
+  static task automatic watch_launch(int queue, int index);
+    bit offered;
+    bit was_offered = 1'b0;
+    bit fell = 1'b0;
+    watch_queue     = queue;
+    watch_index     = index;
+    watch_on        = 1'b1;
+    left_active     = -1;
+    last_offered    = -1;
+    offer_rises     = 0;
+    taken_at        = -1;
+    taken_count     = 0;
+    note_at         = -1;
+    launch_reports  = 0;
+    retire_error_at = -1;
+    write_error_at  = -1;
+    first_report_at = -1;
+    while (watch_on) begin
+      @(negedge clk);
+      offered = launch_valid && launch.queue_id == queue_id_t'(queue)
+              && launch.packet_index == index_t'(index);
+      if (left_active < 0 && queue_state[queue] != QueueActive) left_active = cycle;
+      if (offered) begin
+        last_offered = cycle;
+        if (fell) offer_rises++;
+        if (launch_ready) begin
+          taken_count++;
+          taken_at = cycle;
+        end
+      end else if (was_offered && left_active >= 0) begin
+        fell = 1'b1;
+      end
+      was_offered = offered;
+      if (note_at < 0 && abort_valid && abort_ready && abort_queue == queue_id_t'(queue)) begin
+        note_at = cycle;
+      end
+      if (perf.launched) begin
+        launch_reports++;
+        if (first_report_at < 0) first_report_at = cycle;
+      end
+      if (retire_error_at < 0 && retire_valid && retire_ready
+          && retire.queue_id == queue_id_t'(queue) && retire.status != StatusOk) begin
+        retire_error_at = cycle;
+      end
+      if (write_error_at < 0 && wr_rsp_valid && wr_rsp_ready && wr_rsp.error) begin
+        write_error_at = cycle;
+      end
+    end
+  endtask
+
+  static task automatic wait_offered(int queue, int index, int limit = 2000);
+    int start = cycle;
+    do @(negedge clk);
+    while (!(launch_valid && launch.queue_id == queue_id_t'(queue)
+             && launch.packet_index == index_t'(index)) && cycle - start < limit);
+    check(launch_valid && launch.queue_id == queue_id_t'(queue)
+          && launch.packet_index == index_t'(index), $sformatf(
+          "queue %0d packet %0d not waiting in the launch register", queue, index));
+    @(posedge clk);
+  endtask
+
+  // A register write that gives up after limit cycles, because a disable that
+  // is never answered would otherwise hang the test
+  static task automatic qreg_write_bounded(int queue, int word, logic [31:0] wdata, int limit,
+                                           output bit answered, output bit error,
+                                           output int answered_at);
+    int start = cycle;
+    answered = 1'b0;
+    error = 1'b0;
+    answered_at = -1;
+    if (word == 6 && wdata[1]) software_abort[queue] = 1'b1;
+    qreg_req_valid <= 1'b1;
+    qreg_req.write <= 1'b1;
+    qreg_req.queue_id <= queue_id_t'(queue);
+    qreg_req.word <= 4'(word);
+    qreg_req.wdata <= wdata;
+    do @(negedge clk); while (!qreg_req_ready && cycle - start < limit);
+    if (!qreg_req_ready) begin
+      @(posedge clk);
+      qreg_req_valid <= 1'b0;
+      return;
+    end
+    @(posedge clk);
+    qreg_req_valid <= 1'b0;
+    do @(negedge clk); while (!qreg_rsp_valid && cycle - start < limit);
+    answered = qreg_rsp_valid;
+    error = qreg_rsp.error;
+    answered_at = cycle;
+    @(posedge clk);
+  endtask
+
+  static function automatic int releases_of(int queue, int index);
+    int slot = int'(slot_addr(queue, index) >> 6);
+    if (!header_releases.exists(queue) || !header_releases[queue].exists(slot)) return 0;
+    return header_releases[queue][slot];
+  endfunction
+
+  static function automatic int launches_of(int queue, int index);
+    int count = 0;
+    foreach (launched[n]) begin
+      if (launched[n].queue_id == queue_id_t'(queue) && launched[n].packet_index == index) count++;
+    end
+    return count;
+  endfunction
+
+  // Outcome of a packet that was not taken before its queue left the active
+  // state. The queue state is sampled one cycle after the state change, so
+  // left_active is t + 1, and the packet may be offered in t + 1 at the most.
+  static task automatic check_withdrawn(string cause, bit count_reports = 1'b1);
+    check(left_active >= 0, $sformatf("%s: queue %0d stayed active", cause, watch_queue));
+    check(taken_count == 0, $sformatf(
+          "%s: queue %0d packet %0d taken in cycle %0d, queue left the active state in cycle %0d",
+          cause, watch_queue, watch_index, taken_at, left_active - 1));
+    check(last_offered <= left_active, $sformatf(
+          {"%s: launch_valid_o still offers queue %0d packet %0d in cycle %0d, ",
+           "%0d cycles after the queue left the active state in cycle %0d"},
+          cause, watch_queue, watch_index, last_offered, last_offered - left_active + 1,
+          left_active - 1));
+    check(offer_rises == 0, $sformatf("%s: packet offered again after it was withdrawn", cause));
+    check(note_at >= 0, $sformatf("%s: no abort note for queue %0d", cause, watch_queue));
+    if (count_reports) begin
+      check(launch_reports == 0, $sformatf("%s: %0d launch events", cause, launch_reports));
+    end
+  endtask
+
+  // Disable once no job is in flight, and expect OKAY
+  static task automatic disable_after_jobs(int queue, output bit okay);
+    logic [31:0] status;
+    bit answered;
+    bit error;
+    int answered_at;
+    int start = cycle;
+    do begin
+      qreg_read(queue, 7, status);
+    end while (status[15:8] != 0 && cycle - start < 1000);
+    check(status[15:8] == 0, $sformatf(
+          "queue %0d jobs in flight stay at %0d", queue, status[15:8]));
+    okay = 1'b0;
+    if (status[15:8] != 0) return;
+    qreg_write_bounded(queue, 6, 0, 500, answered, error, answered_at);
+    okay = answered && !error;
+    check(answered, $sformatf("queue %0d disable with no job in flight not answered in 500 cycles",
+                              queue));
+    check(!answered || !error, $sformatf("queue %0d disable with no job in flight answered SLVERR",
+                                         queue));
+  endtask
+
+  // The packet stayed in the ring unlaunched, unreleased and unread past
+  static task automatic check_left_in_ring(int queue, int index, pkt_type_e kind);
+    logic [31:0] value;
+    check(launches_of(queue, index) == 0, $sformatf(
+          "queue %0d packet %0d launched after its queue left the active state", queue, index));
+    check(releases_of(queue, index) == 0, $sformatf(
+          "queue %0d packet %0d header released", queue, index));
+    check(read_word32(slot_addr(queue, index)) [7:0] == 8'(kind), $sformatf(
+          "queue %0d packet %0d left the ring", queue, index));
+    qreg_read(queue, 9, value);
+    check(value <= index, $sformatf(
+          "queue %0d RD_INDEX %0d is past the unlaunched packet %0d", queue, value, index));
+    check(read_word32(read_addr(queue)) <= index, "read index written back past the packet");
+    check(read_beat(completion_addr(queue, index)) == '0, "record of an unlaunched packet");
+  endtask
+
+  // Recovery of section 14.2, then the packet must launch exactly once
+  static task automatic restart_queue(int queue, int read_index, int write_index);
+    logic [31:0] value;
+    qreg_write(queue, 9, read_index);
+    qreg_write(queue, 6, 1);
+    qreg_read(queue, 10, value);
+    check(value == read_index, $sformatf("FETCH_INDEX %0d after the enable", value));
+    ring(queue, write_index);
+  endtask
+
+  static task automatic test_abort_withdraws_launch();
+    beat_t packet;
+    bit answered;
+    bit error;
+    bit okay;
+    int answered_at;
+    begin_test("abort_withdraws_launch");
+    launch_hold = 1'b1;
+    setup_queue(0, 3);
+    packet = command_beat(0, 0, PktSort, 0);
+    submit(0, 0, packet);
+    ring(0, 1);
+    wait_offered(0, 0);
+    tick(5);
+
+    fork
+      watch_launch(0, 0);
+    join_none
+    qreg_write_bounded(0, 6, 2, 200, answered, error, answered_at);
+    check(answered && !error, "abort not answered OKAY");
+    tick(60);
+    watch_on = 1'b0;
+    tick(1);
+    check_withdrawn("abort");
+    check(left_active >= 0 && left_active <= answered_at, "abort answered before it took effect");
+    expect_status(0, 2, StatusAborted);
+
+    disable_after_jobs(0, okay);
+    if (!okay) begin
+      end_test();
+      return;
+    end
+    expect_status(0, 0, StatusOk);
+    check_left_in_ring(0, 0, PktSort);
+    restart_queue(0, 0, 1);
+    launch_hold = 1'b0;
+    wait_launches(1);
+    wait_idle();
+    check(launched.size() == 1, $sformatf("%0d launches after the restart", launched.size()));
+    check_launch(0, 0, 0, packet);
+    check(releases_of(0, 0) == 1, "header release count after the restart");
+    check(read_word32(read_addr(0)) == 1, "read index after the restart");
+    end_test();
+  endtask
+
+  static task automatic test_job_error_withdraws_launch();
+    beat_t packets[2];
+    retire_t entry;
+    bit okay;
+    begin_test("job_error_withdraws_launch");
+    sched_auto_retire = 1'b0;
+    setup_queue(0, 3);
+    for (int i = 0; i < 2; i++) packets[i] = command_beat(0, i, PktSort, 0);
+    submit(0, 0, packets[0]);
+    ring(0, 1);
+    wait_launches(1);
+    launch_hold = 1'b1;
+    wait_read_index(0, 1);
+    submit(0, 1, packets[1]);
+    ring(0, 2);
+    wait_offered(0, 1);
+    tick(5);
+
+    fork
+      watch_launch(0, 1);
+    join_none
+    entry              = '0;
+    entry.queue_id     = 0;
+    entry.origin_queue = 0;
+    entry.packet_index = 0;
+    entry.status       = StatusInvalidDescriptor;
+    entry.err_addr     = 64'h0000_0040_0000_0000;
+    retire_queue.push_back(entry);
+    tick(60);
+    watch_on = 1'b0;
+    tick(1);
+    check_withdrawn("job error");
+    check(retire_error_at >= 0, "job error not retired");
+    check(left_active >= 0 && left_active <= retire_error_at + 1,
+          "queue left the active state after the retire of the failed job");
+    expect_status(0, 2, StatusInvalidDescriptor);
+
+    disable_after_jobs(0, okay);
+    if (!okay) begin
+      end_test();
+      return;
+    end
+    check_left_in_ring(0, 1, PktSort);
+    restart_queue(0, 1, 2);
+    launch_hold = 1'b0;
+    wait_launches(2);
+    retire_queue.push_back('{queue_id: 0, origin_queue: 0, resume: 0, packet_index: 1, job: 0,
+                           status: StatusOk, err_addr: '0, cmpl_error: 1'b0, cmpl_addr: '0});
+    wait_idle();
+    check(launched.size() == 2, $sformatf("%0d launches after the restart", launched.size()));
+    check_launch(1, 0, 1, packets[1]);
+    check(releases_of(0, 1) == 1, "header release count after the restart");
+    check(read_word32(read_addr(0)) == 2, "read index after the restart");
+    end_test();
+  endtask
+
+  static task automatic test_bad_doorbell_withdraws_launch();
+    beat_t packet;
+    bit okay;
+    begin_test("bad_doorbell_withdraws_launch");
+    launch_hold = 1'b1;
+    setup_queue(0, 3);
+    packet = command_beat(0, 0, PktSort, 0);
+    submit(0, 0, packet);
+    ring(0, 1);
+    wait_offered(0, 0);
+    tick(5);
+
+    fork
+      watch_launch(0, 0);
+    join_none
+    ring(0, 20);
+    tick(60);
+    watch_on = 1'b0;
+    tick(1);
+    check_withdrawn("over-range doorbell");
+    expect_status(0, 2, StatusBadDoorbell);
+    check(logged_code(0, StatusBadDoorbell), "over-range doorbell not logged");
+
+    disable_after_jobs(0, okay);
+    if (!okay) begin
+      end_test();
+      return;
+    end
+    check_left_in_ring(0, 0, PktSort);
+    restart_queue(0, 0, 1);
+    launch_hold = 1'b0;
+    wait_launches(1);
+    wait_idle();
+    check(launched.size() == 1, $sformatf("%0d launches after the restart", launched.size()));
+    check_launch(0, 0, 0, packet);
+    check(releases_of(0, 0) == 1, "header release count after the restart");
+    check(read_word32(read_addr(0)) == 1, "read index after the restart");
+    end_test();
+  endtask
+
+  // The header release of packet 0 is held and then fails while packet 1
+  // waits in the launch register
+  static task automatic test_release_error_withdraws_launch();
+    beat_t packets[2];
+    int start;
+    bit okay;
+    begin_test("release_error_withdraws_launch");
+    sched_auto_retire = 1'b0;
+    write_hold = 1'b1;
+    setup_queue(0, 3);
+    fail_writes_to[slot_addr(0, 0)>>6] = 1'b1;
+    for (int i = 0; i < 2; i++) begin
+      packets[i] = command_beat(0, i, PktSort, 0);
+      submit(0, i, packets[i]);
+    end
+    ring(0, 2);
+    wait_launches(1);
+    launch_hold = 1'b1;
+    wait_offered(0, 1);
+    check(launched.size() == 1, "second packet launched before the hold");
+    start = cycle;
+    while (wr_pending.size() == 0 && cycle - start < 200) @(posedge clk);
+    check(wr_pending.size() > 0, "header release of packet 0 not issued");
+    tick(5);
+
+    fork
+      watch_launch(0, 1);
+    join_none
+    write_hold = 1'b0;
+    tick(60);
+    watch_on = 1'b0;
+    tick(1);
+    check_withdrawn("header release error");
+    check(write_error_at >= 0, "no error response on the header release");
+    check(left_active >= 0 && left_active <= write_error_at + 1,
+          "queue left the active state after the error response");
+    expect_status(0, 2, StatusMemoryError);
+    check(logged_code(0, StatusMemoryError), "header release error not logged");
+
+    disable_after_jobs(0, okay);
+    if (!okay) begin
+      end_test();
+      return;
+    end
+    check_left_in_ring(0, 1, PktSort);
+    fail_writes_to.delete();
+    restart_queue(0, 1, 2);
+    launch_hold = 1'b0;
+    wait_launches(2);
+    retire_queue.push_back('{queue_id: 0, origin_queue: 0, resume: 0, packet_index: 1, job: 0,
+                           status: StatusOk, err_addr: '0, cmpl_error: 1'b0, cmpl_addr: '0});
+    wait_idle();
+    check(launched.size() == 2, $sformatf("%0d launches after the restart", launched.size()));
+    check_launch(1, 0, 1, packets[1]);
+    check(releases_of(0, 1) == 1, "header release count after the restart");
+    check(read_word32(read_addr(0)) == 2, "read index after the restart");
+    end_test();
+  endtask
+
+  // opw_sched raises launch_ready_i for one cycle, k cycles after the handshake
+  // of the abort request, on queue k - 1. The pulse falls before, on and after
+  // the cycle t in which the abort applies. A packet taken in cycle t or
+  // earlier has launched, is released and ends ABORTED by the abort note, and
+  // whether one offered up to cycle t is taken is free. After cycle t it must
+  // not be taken.
+  static task automatic test_abort_meets_launch_ready();
+    beat_t packet;
+    bit answered;
+    bit error;
+    bit okay;
+    int answered_at;
+    int accepted_at;
+    int pulse;
+    int applied;
+    int on_cycle = 0;
+    int cycle_before = 0;
+    int launched_count = 0;
+    int withdrawn_count = 0;
+    int start;
+    logic [31:0] value;
+    begin_test("abort_meets_launch_ready");
+    sched_auto_retire = 1'b0;
+    launch_hold = 1'b1;
+    for (int k = 1; k <= 5; k++) begin
+      int q = k - 1;
+      setup_queue(q, 2);
+      packet = command_beat(q, 0, PktSort, 0);
+      submit(q, 0, packet);
+      ring(q, 1);
+      wait_offered(q, 0);
+      tick(3);
+
+      fork
+        watch_launch(q, 0);
+      join_none
+      software_abort[q] = 1'b1;
+      qreg_req_valid <= 1'b1;
+      qreg_req.write <= 1'b1;
+      qreg_req.queue_id <= queue_id_t'(q);
+      qreg_req.word <= 4'd6;
+      qreg_req.wdata <= 32'd2;
+      do @(negedge clk); while (!qreg_req_ready);
+      accepted_at  = cycle;
+      launch_pulse = accepted_at + k;
+      @(posedge clk);
+      qreg_req_valid <= 1'b0;
+      start = cycle;
+      do @(negedge clk); while (!qreg_rsp_valid && cycle - start < 200);
+      check(qreg_rsp_valid && !qreg_rsp.error, "abort not answered OKAY");
+      @(posedge clk);
+      tick(60);
+      watch_on = 1'b0;
+      tick(1);
+      launch_pulse = -1;
+
+      pulse   = accepted_at + k;
+      applied = left_active - 1;
+      check(left_active >= 0, $sformatf("queue %0d stayed active", q));
+      if (pulse == applied) on_cycle++;
+      if (pulse == applied - 1) cycle_before++;
+      $display("  queue %0d: launch_ready_i in cycle %0d, abort applied in cycle %0d, %0s", q,
+               pulse, applied, taken_count > 0 ? "launched" : "not launched");
+
+      if (pulse <= applied && taken_count > 0) begin
+        launched_count++;
+        check(taken_count == 1 && taken_at == pulse, $sformatf(
+              "queue %0d: packet taken %0d times, last in cycle %0d, with launch_ready_i in cycle %0d",
+              q, taken_count, taken_at, pulse));
+        check(launch_reports == 1, $sformatf("queue %0d: %0d launch events", q, launch_reports));
+        check(note_at > taken_at, $sformatf(
+              "queue %0d: abort note in cycle %0d does not follow the launch in cycle %0d", q,
+              note_at, taken_at));
+        check(launches_of(q, 0) == 1, $sformatf("queue %0d: packet not launched once", q));
+        wait_record(completion_addr(q, 0), 500);
+        check_record(completion_addr(q, 0), StatusAborted, q, 0);
+        disable_after_jobs(q, okay);
+        if (!okay) break;
+        check(releases_of(q, 0) == 1, $sformatf("queue %0d: launched packet not released", q));
+        qreg_read(q, 9, value);
+        check(value == 1, $sformatf("queue %0d: RD_INDEX %0d after the launch", q, value));
+      end else begin
+        withdrawn_count++;
+        check_withdrawn($sformatf("queue %0d abort before launch_ready_i", q));
+        disable_after_jobs(q, okay);
+        if (!okay) break;
+        check_left_in_ring(q, 0, PktSort);
+      end
+    end
+    check(on_cycle > 0 && cycle_before > 0, $sformatf(
+          "launch_ready_i met the abort cycle %0d times and the cycle before %0d times", on_cycle,
+          cycle_before));
+    check(launched_count > 0 && withdrawn_count > 0, $sformatf(
+          "%0d packets launched and %0d withdrawn around the abort", launched_count,
+          withdrawn_count));
+    end_test();
+  endtask
+
+  // A disable of an active queue with no job in flight takes back the packet
+  // that waits for opw_sched and answers OKAY. The packet stays in the ring.
+  static task automatic test_disable_recalls_launch();
+    beat_t packet;
+    bit answered;
+    bit error;
+    int answered_at;
+    begin_test("disable_recalls_launch");
+    launch_hold = 1'b1;
+    setup_queue(0, 3);
+    packet = command_beat(0, 0, PktSort, 0);
+    submit(0, 0, packet);
+    ring(0, 1);
+    wait_offered(0, 0);
+    tick(5);
+
+    fork
+      watch_launch(0, 0);
+    join_none
+    qreg_write_bounded(0, 6, 0, 200, answered, error, answered_at);
+    check(answered, "disable of an active queue with a packet waiting not answered in 200 cycles");
+    check(!error, "disable of an active queue with no job in flight answered SLVERR");
+    launch_hold = 1'b0;
+    tick(60);
+    watch_on = 1'b0;
+    tick(1);
+    check(taken_count == 0, $sformatf("packet taken in cycle %0d after the disable", taken_at));
+    check(last_offered < answered_at, $sformatf(
+          "packet still offered in cycle %0d, disable answered in cycle %0d", last_offered,
+          answered_at));
+    check(launch_reports == 0, $sformatf("%0d launch events", launch_reports));
+    expect_status(0, 0, StatusOk);
+    check_left_in_ring(0, 0, PktSort);
+
+    restart_queue(0, 0, 1);
+    wait_launches(1);
+    wait_idle();
+    check(launched.size() == 1, $sformatf("%0d launches after the restart", launched.size()));
+    check_launch(0, 0, 0, packet);
+    check(releases_of(0, 0) == 1, "header release count after the restart");
+    check(read_word32(read_addr(0)) == 1, "read index after the restart");
+    end_test();
+  endtask
+
+  // Clearing the block enable takes back the packet that waits for opw_sched,
+  // and nothing launches until the enable is set again, even with opw_sched
+  // ready. The packet then launches once.
+  static task automatic test_enable_clear_recalls_launch();
+    beat_t packet;
+    int cleared_at;
+    begin_test("enable_clear_recalls_launch");
+    launch_hold = 1'b1;
+    setup_queue(0, 3);
+    packet = command_beat(0, 0, PktSort, 0);
+    submit(0, 0, packet);
+    ring(0, 1);
+    wait_offered(0, 0);
+    tick(5);
+
+    fork
+      watch_launch(0, 0);
+    join_none
+    @(posedge clk);
+    enable <= 1'b0;
+    @(negedge clk);
+    cleared_at = cycle;
+    tick(2);
+    launch_hold = 1'b0;
+    tick(100);
+    watch_on = 1'b0;
+    tick(1);
+    check(taken_count == 0, $sformatf(
+          "packet taken in cycle %0d, enable cleared in cycle %0d", taken_at, cleared_at));
+    check(last_offered <= cleared_at, $sformatf(
+          "packet still offered in cycle %0d, enable cleared in cycle %0d", last_offered,
+          cleared_at));
+    check(launch_reports == 0, $sformatf("%0d launch events while disabled", launch_reports));
+    check(launches_of(0, 0) == 0 && releases_of(0, 0) == 0, "packet launched while disabled");
+
+    @(posedge clk);
+    enable <= 1'b1;
+    wait_launches(1);
+    wait_idle();
+    check(launched.size() == 1, $sformatf("%0d launches after the enable", launched.size()));
+    check_launch(0, 0, 0, packet);
+    check(releases_of(0, 0) == 1, "header release count after the enable");
+    end_test();
+  endtask
+
+  // Queue 1 rings a barrier packet, and queue 0, whose command packet waits
+  // in the launch register, is aborted a few cycles later, so the barrier is
+  // picked before, beside and after the abort
+  static task automatic test_barrier_passes_aborted_launch();
+    addr_t zero_signal = addr_t'(SignalBase + 32'h2000);
+    beat_t packet;
+    bit answered;
+    bit error;
+    bit okay;
+    int answered_at;
+    int completed = 0;
+    int barrier_first = 0;
+    int barrier_later = 0;
+    begin_test("barrier_passes_aborted_launch");
+    poll_interval = 16;
+    setup_queue(0, 5);
+    setup_queue(1, 5);
+    set_signal(zero_signal, 0);
+    for (int i = 0; i < 20; i++) begin
+      addr_t record = addr_t'(RecordBase + 32'h5_0000 + i * 64);
+      launch_hold = 1'b1;
+      packet = command_beat(0, i, PktSort, 0);
+      submit(0, i, packet);
+      ring(0, i + 1);
+      wait_offered(0, i);
+      submit(1, i, barrier_beat(PktBarrierAnd, zero_signal, 0, 0, record));
+
+      fork
+        watch_launch(0, i);
+      join_none
+      ring(1, i + 1);
+      tick(i);
+      qreg_write_bounded(0, 6, 2, 200, answered, error, answered_at);
+      check(answered && !error, "abort not answered OKAY");
+      tick(60);
+      watch_on = 1'b0;
+      tick(1);
+
+      wait_record(record);
+      check_record(record, StatusOk, 1, i);
+      wait_read_index(1, i + 1);
+      expect_status(1, 1, StatusOk);
+      // With launch_ready_i low, the only launch event is the barrier's
+      check(first_report_at >= 0, "barrier launch not reported");
+      if (first_report_at >= 0 && left_active >= 0) begin
+        $display("  abort %0d cycles after the barrier doorbell: barrier launch at t %0d", i,
+                 first_report_at - (left_active - 1));
+        if (first_report_at < left_active - 1) barrier_first++;
+        else barrier_later++;
+      end
+      check_withdrawn($sformatf("abort %0d cycles after the barrier doorbell", i), 1'b0);
+      disable_after_jobs(0, okay);
+      if (!okay) break;
+      check_left_in_ring(0, i, PktSort);
+      restart_queue(0, i, i + 1);
+      launch_hold = 1'b0;
+      wait_launches(i + 1);
+      wait_idle();
+      check(launches_of(0, i) == 1, $sformatf("packet %0d not launched once", i));
+      check(releases_of(0, i) == 1, $sformatf("packet %0d not released once", i));
+      software_abort.delete(0);
+      completed++;
+    end
+    check(launched.size() == completed, $sformatf(
+          "%0d launches for %0d restarted packets", launched.size(), completed));
+    check(completed < 20 || (barrier_first > 0 && barrier_later > 0), $sformatf(
+          "barrier launched before the abort %0d times and after it %0d times", barrier_first,
+          barrier_later));
+    end_test();
+  endtask
+
   static task automatic run_test(int test);
     case (test)
       0: test_launch_order_and_release();
@@ -1275,6 +1927,14 @@ class opw_cmdq_tests extends opw_cmdq_host;
       25: test_abort_meets_signal_read();
       26: test_read_only_words();
       27: test_held_ok_resume_only();
+      28: test_abort_withdraws_launch();
+      29: test_job_error_withdraws_launch();
+      30: test_bad_doorbell_withdraws_launch();
+      31: test_release_error_withdraws_launch();
+      32: test_abort_meets_launch_ready();
+      33: test_barrier_passes_aborted_launch();
+      34: test_disable_recalls_launch();
+      35: test_enable_clear_recalls_launch();
       default: ;
     endcase
   endtask
