@@ -504,7 +504,7 @@ module opw_cmdq_access
     end
   end
 
-  // A held CTRL write that aborts or disables the queue of qreg_queue_o
+  // A held CTRL write that can abort or disable the queue of qreg_queue_o
   assign stop_pending_o      = qreg_valid_q && qreg_write && qreg_q.word == WordCtrl
                              && (qreg_q.wdata[1] || !qreg_q.wdata[0]);
 

@@ -315,7 +315,7 @@ module opw_cmdq_core
     end
   end
 
-  // A packet in the launch stages goes back to the queue table while the
+  // A command packet in the launch stages goes back to the queue table while the
   // block is disabled or a CTRL write that stops its queue is held, and is
   // dropped when its queue enters the error state. The held write already
   // recalls it in the first cycle of an abort, before the abort applies.

@@ -140,7 +140,11 @@ module opw_cmdq_launch
         output_valid_q <= 1'b1;
       end
       drop_valid_q <= stage_recalled || output_recalled;
-      drop_queue_q <= stage_recalled ? stage_queue_q : output_q.queue_id;
+      if (stage_recalled) begin
+        drop_queue_q <= stage_queue_q;
+      end else if (output_recalled) begin
+        drop_queue_q <= output_q.queue_id;
+      end
     end
   end
 

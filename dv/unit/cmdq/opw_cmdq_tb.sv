@@ -440,11 +440,11 @@ module opw_cmdq_tb;
     end
   end
 
-  // Barrier starts in the cycle where opw_sched takes a command packet
+  // Barrier starts while a command packet waits in the launch register
   int launch_collisions = 0;
   always @(posedge clk) begin
-    if (rst_n && dut.u_core.u_launch.stage_valid_q && dut.u_core.u_launch.is_barrier && launch_valid
-        && launch_ready) begin
+    if (rst_n && dut.u_core.u_launch.stage_valid_q && dut.u_core.u_launch.is_barrier
+        && dut.u_core.u_launch.output_valid_q) begin
       launch_collisions++;
     end
   end

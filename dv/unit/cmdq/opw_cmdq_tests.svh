@@ -665,7 +665,7 @@ class opw_cmdq_tests extends opw_cmdq_host;
       check(read_word32(read_addr(q)) == packets, $sformatf("queue %0d read index", q));
     end
     check(logged.size() == 0, "error logged in clean traffic");
-    $display("  barrier starts beside a command launch: %0d", launch_collisions - collisions);
+    $display("  barrier starts beside a waiting command packet: %0d", launch_collisions - collisions);
     end_test();
   endtask
 
