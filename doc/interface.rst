@@ -1468,6 +1468,12 @@ Register read while a doorbell is in progress      The order is free
 Abort and launch of the next packet                Either the packet launched before the abort took
                                                    effect and ends with ABORTED, or it did not launch
                                                    and stays in the ring, and which one is free
+Disable and launch of the next packet              Either the packet launched before the disable
+                                                   took effect and the write answers SLVERR, or it
+                                                   stays in the ring and the write answers OKAY, and
+                                                   which one is free
+Clearing CTRL.ENABLE and a launch                  No packet launches after the cycle in which the
+                                                   write's BVALID is first asserted
 Abort and a job that is completing                 A job whose completion record was already issued
                                                    keeps its status. A job whose reads and writes
                                                    had all completed when the abort took effect

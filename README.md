@@ -237,7 +237,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | A JOIN resumes by building the hash table of its partition again and probing that partition (or the whole probe side of an on-chip JOIN) from its first record, dropping the records it had already emitted, and a SORT suspended in run generation generates its run again | The join output stream counts records but carries no probe position, so the probe cannot start at the probe row of the first record not written. Only a merge pass saves the position of every run in its continuation |
 | A SORT of 80-byte slots ends with SCRATCH_OVERFLOW in the layout configuration (256 KiB scratchpad) | B of section 10.1 is 0 for that slot size. Smaller slots sort runs of 1,024 to 4,096 records |
 | The filter comes to about 239,800 cells (`make synth-unit` of opw_filt_front at 36,605 cells, opw_filt_route at 14,877 and eight opw_filt_eval at 23,534 each) against the architecture's 90,000 | Eight predicates of four lanes compare each value with sixteen 64-bit constants held in flops in every evaluator. The beat was not moved into the front end with four operand lanes for each predicate, because the lane shift is needed once for each column evaluated at the same time, so one store moves those cells rather than removing them (Opuwo-DBA Implementation, section 5.7) |
-| Under the split port budgets (Opuwo-DBA Implementation, section 3.1) 22 of the 27 layout units synthesized with them fail setup (`make synth-unit`, with `make sweep` on 19 of them), 19 of them on a path from an input port to an output port, the worst by -941.9 ps (opw_hjoin_build_slot). Every opw_cmdq, opw_sched and opw_wr unit changed for the queue and completion rules is among them (opw_cmdq_state -805.0 ps, opw_wr_port -807.8 ps). The other layout units have not been synthesized with the split budgets. opw_hjoin_build_slot also came to 41,058 cells with them, over the 40,000 cells of a layout unit. The pool pop from the fetch pick into the refill lists does not close in one cycle across the merge units (-201.2 ps or worse, summed from the unit netlists under the earlier budgets). A register there lowered perf_merge_few_keys from 0.80 to 0.78 records a cycle and was taken out again. The wrappers opw_rd (-2,621.4 ps), opw_rd_scan (-921.6 ps) and opw_wr (-88.5 ps) failed in runs with the hierarchy kept, before their splits, and have not been run again as a whole | The paths are listed in Opuwo-DBA Implementation, section 4.1.3. The filter front, the record-scan packer and the normalizer tile meet the budgets. opw_part_scatter as a whole met setup at +368.6 ps under the earlier budgets, with the flush registered at the port |
+| Under the split port budgets (Opuwo-DBA Implementation, section 3.1) 22 of the 27 layout units synthesized with them fail setup (`make synth-unit`, with `make sweep` on 19 of them), 19 of them on a path from an input port to an output port, the worst by -941.9 ps (opw_hjoin_build_slot). Every opw_cmdq, opw_sched and opw_wr unit changed for the queue and completion rules is among them (opw_cmdq_state -829.7 ps, opw_wr_port -807.8 ps). The other layout units have not been synthesized with the split budgets. opw_hjoin_build_slot also came to 41,058 cells with them, over the 40,000 cells of a layout unit. The pool pop from the fetch pick into the refill lists does not close in one cycle across the merge units (-201.2 ps or worse, summed from the unit netlists under the earlier budgets). A register there lowered perf_merge_few_keys from 0.80 to 0.78 records a cycle and was taken out again. The wrappers opw_rd (-2,621.4 ps), opw_rd_scan (-921.6 ps) and opw_wr (-88.5 ps) failed in runs with the hierarchy kept, before their splits, and have not been run again as a whole | The paths are listed in Opuwo-DBA Implementation, section 4.1.3. The filter front, the record-scan packer and the normalizer tile meet the budgets. opw_part_scatter as a whole met setup at +368.6 ps under the earlier budgets, with the flush registered at the port |
 | The hash-join build is slower since its split into three layout units: 103,735 cycles for the 64 Ki build tuples of perf_join_probe against 98,455 before (the probe phase was 140,337 cycles then, and the build is 103,730 cycles of the 195,135 of the job with the deferred chain walks), and 12,970 and 12,749 cycles for the 8,192-key builds of the unit testbench against 11,893 and 12,433 | The slot choice now takes three pipeline stages, and a bucket line that is still in the stages is forwarded to the choice. Where the added cycles go has not been counted. The unit testbench figures alone did not show it, because the keys of those cases depend on the length of the earlier tests, but the top-level run builds the same keys before and after |
 | opw_hjoin as a whole has no synthesis figure | The whole join stopped in ABC after 25 minutes. The rows of the wrappers opw_rd, opw_rd_scan, opw_wr, opw_merge_root, opw_hjoin_probe_emit and opw_hjoin_probe_confirm in the synthesis table predate their splits |
 | The full-size design fails setup at 533 MHz by -828.6 ps at the slow corner after synthesis (`make synth` on a tree that differed from this one in the filter, opw_sched_plan, opw_sched_table and opw_wr_port), with a total of -48,526,664 ps, and its fast-corner hold is -12.0 ps at a register-file pin before clock tree synthesis | The worst path crosses the hash join, the scratchpad and the partitioner through glue of the opw_hjoin and opw_spm wrappers, so the grant of a scratchpad request is formed in the cycle of another client's request (Opuwo-DBA Implementation, section 4.1.1). Logic in wrappers is in no layout unit and no unit budget covers it. The flushes inside the filter, normalizer, partitioner, hash join and scan are not registered: registering the normalizer flush broke the record alignment that opw_norm_tile asserts in two abort tests, and the others were not reviewed cycle by cycle |
