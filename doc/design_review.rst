@@ -285,3 +285,52 @@ Q1    A RESUME of an accepted continuation        Critical  A job's status is fi
       and no barrier-bit packet of that queue
       launches again.
 ====  ==========================================  ========  ==========================================  ==============================
+
+=====================================
+7. Review of the launch-stage recall
+=====================================
+
+The recall of a command packet from the launch stages of ``opw_cmdq`` was
+reviewed twice by readers who had no part in it. The first reader worked
+concrete cases through the proposal and the RTL before it was built: an abort
+with opw_sched busy or its job table full, opw_sched taking the packet in the
+cycle of the abort or the cycle before, a pick or the data stage meeting a job
+error or a bad doorbell, a barrier packet passing the waiting command packet,
+and an abort while a header release of the queue is outstanding. None of these
+showed a fault of the proposal. The faults below were found in the cases
+around it. The second reader worked the built change cycle by cycle, ran the
+unit testbench with three further random cases that toggle CTRL.ENABLE, in
+which no assertion fired, and found no functional fault. Its findings follow
+the first reader's in the table.
+
+====  ==========================================  ========  ==========================================  ==============================
+ID    Failing case                                Severity  Fix or reason for none                      Test or run
+====  ==========================================  ========  ==========================================  ==============================
+L1    A CTRL disable of an active queue with no   Major     A held CTRL write that can abort or         disable_recalls_launch
+      job in flight, while its packet waits for             disable the queue recalls the packet from   (opw_cmdq unit testbench)
+      opw_sched, is held until opw_sched takes              the first cycle of the request. The entry
+      the packet and is then refused, against               returns to held, so the disable applies
+      section 4.2.                                          and discards it.
+L2    Clearing CTRL.ENABLE leaves a packet in     Major     The launch stages recall every command      enable_clear_recalls_launch
+      the launch register, which launches when              packet while CTRL.ENABLE is clear.          (opw_cmdq unit testbench)
+      opw_sched takes it, against section 4.1.
+L3    opw_sched takes a command packet while a    Minor     The launch register is not offered while    single_launch_event assertion,
+      barrier packet starts from the data                   a barrier packet starts from the data       random_mixed seeds 4 and 5
+      stage, so the launch is reported a cycle              stage, so both launches are never           (opw_cmdq unit testbench)
+      late. A STATUS read in the cycle between              reported in one cycle.
+      reads one job too few, also in the error
+      state.
+L4    The proposal took the abort from the apply  Minor     The abort and the disable are taken from    ``make synth-unit``, Opuwo-DBA
+      term of ``opw_cmdq_access``, which is                 the held request, a decode of registers.    Implementation, section 4.1.3
+      formed from its input ports, so the recall            The bad doorbell term stays combinational
+      would lengthen paths that already fail the            in ``opw_cmdq_access``.
+      split budgets.
+L5    A disable or a cleared CTRL.ENABLE that     Minor     Section 15.1 gives both outcomes.           None, specification only
+      meets a launch had no outcome in the
+      specification.
+L6    Two counters of the queue testbench count   Minor     They count barrier starts beside a          random_mixed seeds 4 and 5
+      an event that can no longer happen.                   waiting command packet.                     (opw_cmdq unit testbench)
+L7    The recalled queue register takes the       Minor     It is loaded only with a recall.            opw_cmdq unit testbench
+      queue of the launch register every cycle,
+      which has no reset.
+====  ==========================================  ========  ==========================================  ==============================
