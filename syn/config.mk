@@ -98,6 +98,13 @@ ifeq ($(DESIGN_NAME),opw_spm_request)
 export CORE_UTILIZATION   = 8
 endif
 
+# The queue core has 6,636 pins, mostly the per-queue state, error and
+# pending vectors. At two tracks a pin they need about 640 um of perimeter,
+# and 18 percent gives about 650 um.
+ifeq ($(DESIGN_NAME),opw_cmdq_core)
+export CORE_UTILIZATION   = 18
+endif
+
 # Reset recovery and removal are timed from clock tree synthesis on
 export PRE_CTS_TCL        = $(OPW_ROOT)/syn/reset_timing.tcl
 
