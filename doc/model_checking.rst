@@ -93,26 +93,57 @@ of rumur did not finish within the limit at this size.
 The model has two queues with rings of two slots. Queue 0 carries three
 packets, the second with the barrier bit, and queue 1 carries one. Software
 may claim slots ahead of its header writes and doorbells, so doorbells arrive
-out of order, and it may abort, disable and re-enable queue 0 once. The read
-client holds two fetches and the write client two writes, each answered in
-order at any later cycle. opw_sched takes the launch register in any cycle and
-retires jobs in any order. Packet 0 of queue 0 may suspend, and its RESUME
-from a queue outside the model may retire before or after its own retire.
+out of order. Queue 0 leaves the active state once, either by a software abort
+or by a job that retires with an error, and software then disables and
+re-enables it. The read client holds two fetches and the write client two
+writes, each answered in order at any later cycle. opw_sched takes the launch
+register in any cycle and retires jobs in any order. Packet 0 of queue 0 may
+suspend, and its RESUME from a queue outside the model may retire before or
+after its own retire.
 
 Each rule firing of ``clock`` is one cycle. Every stage reads the tables as
 they were at the start of the cycle, and all writes of the cycle are merged
 as in the RTL. The stages are the two doorbell stages, the fetch arbiter, the
-address stage and the request register, the launch arbiter and launch
-register, the release FIFO, the context read ahead of each read-index write
-and the write issue. Inputs that software and
+address stage and the request register, the launch arbiter, the launch RAM
+read stage and the launch register, the release FIFO, the context read ahead
+of each read-index write and the write issue. Inputs that software and
 opw_sched present are latched by separate rules and consumed by the next
 cycle, so any combination can meet in one cycle.
 
-3.2 Cases in one cycle
-----------------------
+A register request waits on the port until both doorbell stages are empty,
+and is then held in the request register for one cycle or more. While it is
+held, the fetch and launch arbiters skip its queue. An abort applies from the
+second held cycle, or later while the error log has no room, which the model
+chooses freely in every cycle. A disable applies once its queue has drained
+and is refused while jobs are in flight, and an enable applies in its first
+held cycle.
+
+3.2 Properties
+--------------
 
 The model checks the same properties as the protocol model and, in addition,
-the table hazards below.
+those listed below.
+
+===========================================  ===============================================
+Property                                     Check
+===========================================  ===============================================
+Launch stages of a queue that is not active  Neither the launch RAM read stage nor the
+                                             launch register holds a packet of a queue that
+                                             is not active, and the queue's packet buffer
+                                             entry is empty (invariant)
+Launch from a queue that is not active       opw_sched takes no packet whose queue was not
+                                             active at the start of that cycle, and none
+                                             after abort_queue of its queue
+Jobs in flight in the error state            The jobs in flight of a queue in the error state
+                                             never rise from one cycle to the next
+Launch register                              The launch register is loaded only when it is
+                                             empty or taken in that cycle
+===========================================  ===============================================
+
+3.3 Cases in one cycle
+----------------------
+
+The model also checks the table hazards below.
 
 ========================================  ====================================================
 Case                                      Handling in the RTL that the model checks
@@ -125,8 +156,16 @@ Header acknowledgement and read-index     The acknowledgement sets the dirty bit
 issue of one queue                        issue clears it, so the newer index is written too
 Release acknowledgement and doorbell      The doorbell reads the read index one cycle before
                                           its check, which can only be older and stricter
-Abort and launch pick of one queue        The pick wins, the packet launches and abort_queue
-                                          waits until it has left the launch stages
+Abort and launch pick of one queue        The held request stops the picks of its queue, so
+                                          they never meet. A packet picked before the request
+                                          was held is dropped from the launch stages when the
+                                          abort applies and stays in the ring, unless
+                                          opw_sched takes it in that cycle
+Job error and launch pick of one queue    A packet picked in the cycle of the error, or in the
+                                          RAM read stage then, does not reach the launch
+                                          register, and the buffer entry becomes empty
+Queue leaving and launch of its packet    A packet that opw_sched takes in the cycle its queue
+                                          leaves has launched, and abort_queue follows it
 Abort during a fetch                      The response is dropped, and a disable waits for the
                                           fetch, the releases and the read-index writes
 Launch and retire of one queue            Jobs in flight is summed per queue
@@ -134,43 +173,49 @@ RESUME retire ahead of the suspension     HELD goes to -1 and the barrier bit st
                                           jobs in flight
 ========================================  ====================================================
 
-3.3 Left out
+3.4 Left out
 ------------
 
 The model leaves out barrier packets, the packet buffer contents, malformed
-packets, error responses, enable while a RESUME of the queue is outstanding,
-and the back-off interval, which expires at an arbitrary later cycle.
-Arbitration is round-robin as in the RTL, over two queues.
+packets, error responses, bad doorbells, a disable of an active queue, enable
+while a RESUME of the queue is outstanding, and the back-off interval, which
+expires at an arbitrary later cycle. A bad doorbell takes a queue out of the
+active state without a held register request, as a job error does, so the job
+error stands for both. Arbitration is round-robin as in the RTL, over two
+queues.
 
 Because barrier packets are left out, the model does not cover the launch
 arbiter picking a barrier packet while a command packet waits for opw_sched in
 the launch register. In the cycle where that barrier packet starts and
 opw_sched takes the command packet, the launch event of the command packet is
 reported one cycle later. The unit tests abort_with_barrier_waiting,
-random_mixed_seed4 and random_mixed_seed5 cover this path.
+random_mixed_seed4 and random_mixed_seed5 cover this path. If the queue of the
+command packet leaves the active state in that cycle, its jobs in flight rise
+at the end of its first cycle in the error state, which the jobs property of
+section 3.2 does not allow and no test checks.
 
 4. Results
 ==========
 
 The results below were measured with ``make model`` on a shared machine with
-two verifier threads, at a load average of about 18 on eight cores. The times
+two verifier threads, at a load average of 4 to 9 on eight cores. The times
 are those reported by the verifiers. The whole target, with rumur and the C
-compiles, took 5 minutes 47 seconds.
+compiles, took 4 minutes 57 seconds.
 
 ======================  ==========  =============  ========  =======
 Model                   States      Rules fired    Time      Result
 ======================  ==========  =============  ========  =======
-queue_protocol          2,402,267   13,402,856     107 s     Passed
-cmdq_pipeline           7,826,279   25,468,565     1,339 s   Passed, over the limit
+queue_protocol          2,402,267   13,402,856     65 s      Passed
+cmdq_pipeline           9,056,841   29,477,741     221 s     Passed
 ======================  ==========  =============  ========  =======
 
-The cmdq_pipeline figures are those of the model after the queue contexts of
-opw_cmdq moved into RAM, which added a context read stage ahead of each
-read-index write. That run was made at a load average of 30 to 40, where
-``make model`` stopped both models at its 5-minute limit. The model passed
-when it was run alone without the limit, but it grew by 16 percent in states,
-so it is listed as a known issue until it is cut down or shown to finish
-within the limit on an unloaded machine.
+The cmdq_pipeline model has 16 percent more states than before the held
+register requests, the job error and the drop from the launch stages were
+added (7,826,279 states). Those additions account for 360,050 states, and the
+rest comes from round-robin arbitration, which the earlier model reset to
+queue 0 whenever a fetch left the address stage. Runs of the earlier model at
+load averages of 18 to 40 took up to 1,339 s, so ``make model`` stays within
+its limit only on a lightly loaded machine.
 Earlier versions that gave queue 1 of the protocol model two packets, let the
 pipeline model abort either queue, or checked liveness ran past the limit and
 were cut down to the sizes above.
@@ -191,14 +236,23 @@ each of them.
   retired, and a barrier-bit packet launches when jobs in flight are 0 and
   HELD is 0 or less.
 * A disable with no job in flight is held until the queue's fetch, header
-  releases and read-index writes have finished, and fetching and launching
-  from that queue stop meanwhile. This keeps a late fetch response or release
-  from landing in a re-enabled queue, and a returned packet from launching on
-  a queue that the disable then leaves disabled. The pipeline model does not
-  hold the launch, because it disables a queue only in the error state, where
-  nothing launches.
+  releases and read-index writes have finished. This keeps a late fetch
+  response or release from landing in a re-enabled queue.
+* Fetching and launching from a queue stop while any register request of
+  that queue is held, so an abort or disable never meets a pick of its queue.
+  This keeps a returned packet from launching on a queue that a disable then
+  leaves disabled.
+* When a queue leaves the active state, a packet of that queue in the launch
+  RAM read stage or the launch register is dropped without a launch, unless
+  opw_sched takes it from the launch register in that cycle. A packet picked
+  in that cycle does not enter the launch stages, and the buffer entry of the
+  queue becomes empty. The dropped packet keeps its header and its fetch
+  index, so it is fetched again after the queue is restarted. The launch
+  register can otherwise hold the packet for as long as opw_sched is busy,
+  and the packet would launch on a queue in the error state.
 * abort_queue of a queue is not sent while a packet of that queue is in the
-  launch stages, so opw_sched sees the launch first and ends that job too.
+  launch stages, so opw_sched sees a launch of the cycle in which the queue
+  left the active state first and ends that job too.
 * A failed header release leaves the read index where it was, because the
   slot still holds a valid header.
 * Software must not enable a queue while a RESUME of one of its packets is
@@ -207,8 +261,9 @@ each of them.
 6. Counterexamples
 ==================
 
-Each counterexample below came from a model run and is a directed test in the
-opw_cmdq unit testbench.
+Each counterexample below came from a model run. Counterexample 1 is a
+directed test in the opw_cmdq unit testbench, and counterexample 2 has no
+directed test in that testbench yet.
 
 ==  ==================================================  =====================================  ===========================
 #   Trace                                               Fix                                    Test
@@ -220,6 +275,13 @@ opw_cmdq unit testbench.
     0, and with a decrement at 0 ignored it would
     stay 1 after the suspension retires, so the
     barrier-bit packet behind it would never launch.
+2   Queue 0 fetches packet 0, and software writes       Packets of a queue that leaves the     none
+    CTRL ABORT. The launch arbiter picks the packet     active state are dropped from the
+    in the cycle the request is taken, it reaches the   launch stages unless opw_sched takes
+    launch register in the cycle the abort applies,     them in that cycle
+    and opw_sched takes it one cycle later, from a
+    queue in the error state. Its jobs in flight
+    rise from 0 to 1 in the same cycle.
 ==  ==================================================  =====================================  ===========================
 
 The other failures seen while the models were written were faults of the

@@ -27,7 +27,8 @@ type
   write_kind_t: enum { WriteHeader, WriteReadIndex };
   job_state_t: enum { JobNone, JobRunning, JobRetiring, JobGone };
   qreg_op_t: enum { OpNone, OpAbort, OpDisable, OpEnable };
-  retire_kind_t: enum { RetireNone, RetireOk, RetireSuspended, RetireResume };
+  qreg_phase_t: enum { RequestWaiting, RequestFirst, RequestHeld };
+  retire_kind_t: enum { RetireNone, RetireOk, RetireSuspended, RetireError, RetireResume };
 
   -- one entry of the per-queue tables
   table_t: record
@@ -105,7 +106,7 @@ var
   -- inputs latched for the next cycle
   doorbell_in:  pick_stage_t;
   qreg_in:      qreg_op_t;
-  qreg_held:    boolean;   -- a disable waiting to drain, past its context read
+  qreg_phase:   qreg_phase_t;   -- waiting on the port, first held cycle, later held cycles
   qreg_queue:   queue_t;
   retire_in:    retire_kind_t;
   retire_queue: queue_t;
@@ -119,7 +120,7 @@ var
   soft_write:   array [queue_t] of index_t;
   written:      array [queue_t] of array [packet_t] of boolean;
   rung:         array [queue_t] of array [packet_t] of boolean;
-  aborts:       0..1;
+  leaves:       0..1;   -- queue 0 leaves the active state once, by abort or job error
   restarts:     0..1;
 
   -- scheduler
@@ -161,11 +162,11 @@ begin
 end;
 
 -- a disable waits for these, but is refused while jobs are in flight
-function drained(q: queue_t): boolean;
+function drained(entry: table_t): boolean;
 begin
-  return !table[q].in_flight & table[q].buffer != BufferLaunching
-       & table[q].releases = 0 & !table[q].read_dirty & table[q].read_writes = 0
-       & !table[q].abort_note;
+  return !entry.in_flight & entry.buffer != BufferLaunching
+       & entry.releases = 0 & !entry.read_dirty & entry.read_writes = 0
+       & !entry.abort_note;
 end;
 
 procedure clear_pick(var stage: pick_stage_t);
@@ -282,12 +283,12 @@ begin
   write_count := 0;
   clear_pick(doorbell_in);
   qreg_in := OpNone;
-  qreg_held := false;
+  undefine qreg_phase;
   undefine qreg_queue;
   retire_in := RetireNone;
   undefine retire_queue;
   undefine retire_index;
-  aborts := 0;
+  leaves := 0;
   restarts := 0;
   suspended := false;
   resume_done := false;
@@ -339,6 +340,18 @@ ruleset q: queue_t; i: packet_t do
     retire_index := i;
   end;
 
+  rule "job retires with an error"
+    job[q][i] = JobRunning & retire_in = RetireNone & q = 0 & leaves = 0
+    & !(i = 0 & suspended)
+  ==>
+  begin
+    leaves := 1;
+    job[q][i] := JobRetiring;
+    retire_in := RetireError;
+    retire_queue := q;
+    retire_index := i;
+  end;
+
   rule "job writes a suspended completion record"
     job[q][i] = JobRunning & q = 0 & i = 0 & !sched_abort[q] & !suspended
   ==>
@@ -379,11 +392,12 @@ ruleset q: queue_t do
   end;
 
   rule "software aborts"
-    q = 0 & aborts = 0 & qreg_in = OpNone & table[q].state = QueueActive
+    q = 0 & leaves = 0 & qreg_in = OpNone & table[q].state = QueueActive
   ==>
   begin
-    aborts := 1;
+    leaves := 1;
     qreg_in := OpAbort;
+    qreg_phase := RequestWaiting;
     qreg_queue := q;
   end;
 
@@ -392,6 +406,7 @@ ruleset q: queue_t do
   ==>
   begin
     qreg_in := OpDisable;
+    qreg_phase := RequestWaiting;
     qreg_queue := q;
   end;
 
@@ -402,6 +417,7 @@ ruleset q: queue_t do
   begin
     restarts := 1;
     qreg_in := OpEnable;
+    qreg_phase := RequestWaiting;
     qreg_queue := q;
   end;
 
@@ -421,14 +437,17 @@ end;
 -- One clock cycle
 -- =============================================================================
 
--- memory: the read client answers the oldest fetch
--- launch: opw_sched takes the launch register
--- wack:   the write client returns the oldest response
-ruleset memory: boolean; launch: boolean; wack: boolean do
+-- memory:   the read client answers the oldest fetch
+-- launch:   opw_sched takes the launch register
+-- wack:     the write client returns the oldest response
+-- log_full: the error log has no room, so a held abort waits
+ruleset memory: boolean; launch: boolean; wack: boolean; log_full: boolean do
   rule "clock"
     has_work()
     & (memory -> fetch_count > 0) & (launch -> launch_output.valid)
     & (wack -> write_count > 0)
+    & (log_full -> qreg_in = OpAbort & qreg_phase = RequestHeld
+                   & table[qreg_queue].state = QueueActive)
   ==>
   var
     old: array [queue_t] of table_t;
@@ -445,10 +464,60 @@ ruleset memory: boolean; launch: boolean; wack: boolean do
     header_ack: boolean;
     launch_taken: boolean;
     launch_queue: queue_t;
-    qreg_taken: boolean;
+    door_busy: boolean;
     context_busy: boolean;
+    qreg_accept: boolean;
+    qreg_done: boolean;
+    abort_apply: boolean;
+    disable_apply: boolean;
+    enable_apply: boolean;
+    pending: array [queue_t] of boolean;
+    fail: array [queue_t] of boolean;
+    leave: array [queue_t] of boolean;
   begin
     old := table;
+    door_busy := door_read.valid | door_check.valid;
+
+    -- held register request
+    abort_apply := false;
+    disable_apply := false;
+    enable_apply := false;
+    qreg_done := false;
+    for k: queue_t do
+      pending[k] := false;
+    end;
+    if qreg_in != OpNone & qreg_phase != RequestWaiting then
+      q := qreg_queue;
+      pending[q] := true;
+      switch qreg_in
+        case OpAbort:
+          if old[q].state != QueueActive then
+            qreg_done := true;
+          elsif qreg_phase = RequestHeld & !log_full then
+            abort_apply := true;
+            qreg_done := true;
+          end;
+        case OpDisable:
+          if old[q].state = QueueDisabled | old[q].jobs > 0 then
+            qreg_done := true;
+          elsif drained(old[q]) then
+            disable_apply := true;
+            qreg_done := true;
+          end;
+        case OpEnable:
+          enable_apply := old[q].state = QueueDisabled;
+          qreg_done := true;
+      end;
+    end;
+
+    -- queues leaving the active state
+    for k: queue_t do
+      fail[k] := retire_in = RetireError & retire_queue = k;
+      leave[k] := fail[k];
+      if (abort_apply | disable_apply) & qreg_queue = k then
+        leave[k] := true;
+      end;
+    end;
 
     -- the shared context copy serves the doorbell read stage, a doorbell or
     -- register request being taken, and only then a read-index write
@@ -482,13 +551,10 @@ ruleset memory: boolean; launch: boolean; wack: boolean do
       clear_door(door_read);
     end;
 
-    -- qreg requests wait for an empty doorbell pipe and hold off new doorbells
-    qreg_taken := false;
-    if qreg_in != OpNone & !door_read.valid & !door_check.valid then
-      qreg_taken := true;
-    end;
-    context_busy := context_busy | (qreg_taken & !qreg_held)
-                  | (doorbell_in.valid & qreg_in = OpNone);
+    -- a register request is taken once the doorbell pipe is empty, and holds
+    -- off new doorbells from the port until it is answered
+    qreg_accept := qreg_in != OpNone & qreg_phase = RequestWaiting & !door_busy;
+    context_busy := context_busy | qreg_accept | (doorbell_in.valid & qreg_in = OpNone);
     if doorbell_in.valid & qreg_in = OpNone then
       door_read.valid := true;
       door_read.queue := doorbell_in.queue;
@@ -511,16 +577,13 @@ ruleset memory: boolean; launch: boolean; wack: boolean do
     if fetch_pick.valid then
       fetch_request := fetch_pick;
       clear_pick(fetch_pick);
-  fetch_last := NumQueues - 1;
-  launch_last := NumQueues - 1;
     elsif fetch_free then
       -- fetch arbiter, one issue every other cycle at most
       picked := false;
       for n: 1..NumQueues do
         k := (fetch_last + n) % NumQueues;
         if !picked & old[k].state = QueueActive & !old[k].in_flight
-           & old[k].buffer = BufferEmpty & !old[k].backoff
-           & !(qreg_in = OpDisable & qreg_queue = k)
+           & old[k].buffer = BufferEmpty & !old[k].backoff & !pending[k]
            & old[k].fetch_index != old[k].write_index then
           picked := true;
           fetch_pick.valid := true;
@@ -572,6 +635,8 @@ ruleset memory: boolean; launch: boolean; wack: boolean do
       launch_queue := launch_output.queue;
       q := launch_output.queue;
       i := launch_output.index;
+      assert old[q].state = QueueActive "launch from a queue that is not active";
+      assert !sched_abort[q] "launch after abort_queue";
       assert i = old[q].fetch_index "launch out of order";
       assert job[q][i] = JobNone "packet executed twice";
       if has_barrier_bit(q, i) then
@@ -584,7 +649,6 @@ ruleset memory: boolean; launch: boolean; wack: boolean do
       end;
       job[q][i] := JobRunning;
       table[q].buffer := BufferEmpty;
-      undefine table[q].barrier_bit;
       table[q].barrier_bit := false;
       table[q].fetch_index := old[q].fetch_index + 1;
       table[q].releases := old[q].releases + 1;
@@ -595,24 +659,34 @@ ruleset memory: boolean; launch: boolean; wack: boolean do
       release_count := release_count + 1;
       clear_pick(launch_output);
       launch_free := true;
+    elsif launch_output.valid & leave[launch_output.queue] then
+      -- Dropped without a launch, so the packet stays in the ring and is
+      -- fetched again after a restart. The register is not free for a pick
+      -- in this cycle.
+      clear_pick(launch_output);
     end;
 
-    -- launch RAM read stage
+    -- launch RAM read stage, dropping a packet whose queue leaves
     if launch_pick.valid then
-      launch_output.valid := true;
-      launch_output.queue := launch_pick.queue;
-      launch_output.index := old[launch_pick.queue].fetch_index;
+      if !leave[launch_pick.queue] then
+        assert !launch_output.valid "launch register overwritten";
+        launch_output.valid := true;
+        launch_output.queue := launch_pick.queue;
+        launch_output.index := old[launch_pick.queue].fetch_index;
+      end;
       clear_pick(launch_pick);
     elsif launch_free & release_count + (launch_output.valid ? 1 : 0) < ReleaseSize then
       -- launch arbiter, holding back while the release FIFO could overflow
       picked := false;
       for n: 1..NumQueues do
         k := (launch_last + n) % NumQueues;
-        if !picked & old[k].state = QueueActive & old[k].buffer = BufferHeld
+        if !picked & old[k].state = QueueActive & old[k].buffer = BufferHeld & !pending[k]
            & (!old[k].barrier_bit | (old[k].jobs = 0 & old[k].held <= 0)) then
           picked := true;
-          launch_pick.valid := true;
-          launch_pick.queue := k;
+          if !leave[k] then
+            launch_pick.valid := true;
+            launch_pick.queue := k;
+          end;
           table[k].buffer := BufferLaunching;
           launch_last := k;
         end;
@@ -718,42 +792,52 @@ ruleset memory: boolean; launch: boolean; wack: boolean do
       end;
     end;
 
-    -- queue context writes
-    if qreg_taken then
-      q := qreg_queue;
-      switch qreg_in
-        case OpAbort:
-          table[q].state := QueueError;
-          table[q].abort_note := true;
-          if table[q].buffer = BufferHeld then
-            table[q].buffer := BufferEmpty;
-            table[q].barrier_bit := false;
-          end;
-        case OpDisable:
-          if table[q].jobs > 0 then
-            qreg_taken := true;
-          elsif drained(q) then
-            table[q].state := QueueDisabled;
-            if table[q].buffer = BufferHeld then
-              table[q].buffer := BufferEmpty;
-              table[q].barrier_bit := false;
-            end;
-          else
-            qreg_taken := false;
-            qreg_held := true;
-          end;
-        case OpEnable:
-          table[q].state := QueueActive;
-          table[q].write_index := old[q].read_index;
-          table[q].fetch_index := old[q].read_index;
-          table[q].backoff := false;
-          table[q].held := 0;
-          sched_abort[q] := false;
+    -- A queue that leaves drops its buffer entry, whether held, picked in
+    -- this cycle, in the launch stages or just returned by a fetch. A packet
+    -- taken by opw_sched in this cycle has launched and empties it anyway.
+    for k: queue_t do
+      if leave[k] then
+        table[k].buffer := BufferEmpty;
+        table[k].barrier_bit := false;
       end;
-      if qreg_taken then
-        qreg_in := OpNone;
-        qreg_held := false;
-        undefine qreg_queue;
+      if fail[k] & old[k].state = QueueActive then
+        table[k].state := QueueError;
+        table[k].abort_note := true;
+      end;
+    end;
+
+    -- queue context writes
+    if abort_apply then
+      table[qreg_queue].state := QueueError;
+      table[qreg_queue].abort_note := true;
+    end;
+    if disable_apply then
+      table[qreg_queue].state := QueueDisabled;
+    end;
+    if enable_apply then
+      q := qreg_queue;
+      table[q].state := QueueActive;
+      table[q].write_index := old[q].read_index;
+      table[q].fetch_index := old[q].read_index;
+      table[q].backoff := false;
+      table[q].held := 0;
+      sched_abort[q] := false;
+    end;
+
+    -- request register
+    if qreg_done then
+      qreg_in := OpNone;
+      undefine qreg_phase;
+      undefine qreg_queue;
+    elsif qreg_accept then
+      qreg_phase := RequestFirst;
+    elsif qreg_in != OpNone & qreg_phase = RequestFirst then
+      qreg_phase := RequestHeld;
+    end;
+
+    for k: queue_t do
+      if old[k].state = QueueError then
+        assert table[k].jobs <= old[k].jobs "jobs in flight rose in the error state";
       end;
     end;
   end;
@@ -765,6 +849,14 @@ end;
 
 invariant "jobs in flight counted"
   forall q: queue_t do table[q].jobs = running_jobs(q) end;
+
+invariant "no packet of a queue that is not active in the launch stages"
+  forall q: queue_t do
+    table[q].state != QueueActive ->
+      (!(launch_pick.valid & launch_pick.queue = q)
+       & !(launch_output.valid & launch_output.queue = q)
+       & table[q].buffer = BufferEmpty)
+  end;
 
 invariant "fetch index within the doorbell window"
   forall q: queue_t do
