@@ -93,10 +93,11 @@ of rumur did not finish within the limit at this size.
 The model has two queues with rings of two slots. Queue 0 carries three
 packets, the second with the barrier bit, and queue 1 carries one. Software
 may claim slots ahead of its header writes and doorbells, so doorbells arrive
-out of order. Queue 0 leaves the active state once, either by a software abort
-or by a job that retires with an error, and software then disables and
-re-enables it. The read client holds two fetches and the write client two
-writes, each answered in order at any later cycle. opw_sched takes the launch
+out of order. Queue 0 is stopped once, by a software abort, by a disable while
+it is active or by a job that retires with an error. Software disables the
+queue in the error state and re-enables a disabled queue. The read client
+holds two fetches and the write client two writes, each answered in order at
+any later cycle. opw_sched takes the launch
 register in any cycle and retires jobs in any order. Packet 0 of queue 0 may
 suspend, and its RESUME from a queue outside the model may retire before or
 after its own retire.
@@ -118,6 +119,24 @@ chooses freely in every cycle. A disable applies once its queue has drained
 and is refused while jobs are in flight, and an enable applies in its first
 held cycle.
 
+A command packet in the launch stages (the pick, the launch RAM read stage and
+the launch register) is recalled whenever its queue has recall set, unless
+opw_sched takes it from the launch register in that cycle. Recall is set for
+a queue in two cases:
+
+* a CTRL write of that queue that can abort or disable it is held, from the
+  first held cycle on, so an abort recalls the packet at least one cycle
+  before it applies
+* the queue enters the error state in that cycle
+
+A recalled pick does not enter the RAM read stage, a recalled packet in the
+RAM read stage is not loaded into the launch register, and a recalled launch
+register empties in the next cycle. The recall of a RAM read stage or launch
+register packet is reported to the queue table one cycle later, which then
+moves the buffer entry from launching back to held if the queue is still
+active, or to empty otherwise. A queue that leaves the active state also
+empties a launching entry in that cycle, unless its packet launches then.
+
 3.2 Properties
 --------------
 
@@ -134,10 +153,17 @@ Launch stages of a queue that is not active  Neither the launch RAM read stage n
 Launch from a queue that is not active       opw_sched takes no packet whose queue was not
                                              active at the start of that cycle, and none
                                              after abort_queue of its queue
-Jobs in flight in the error state            The jobs in flight of a queue in the error state
-                                             never rise from one cycle to the next
+Jobs in flight when not active               The jobs in flight of a disabled queue or a
+                                             queue in the error state never rise from one
+                                             cycle to the next
 Launch register                              The launch register is loaded only when it is
                                              empty or taken in that cycle
+Recalled pick                                A pick is recalled only in the cycle its queue
+                                             leaves the active state
+Recall report                                At most one packet is recalled in a cycle. Its
+                                             report finds the buffer entry of the queue
+                                             launching or empty, never held, and never meets
+                                             a launch of that queue
 ===========================================  ===============================================
 
 3.3 Cases in one cycle
@@ -157,13 +183,31 @@ issue of one queue                        issue clears it, so the newer index is
 Release acknowledgement and doorbell      The doorbell reads the read index one cycle before
                                           its check, which can only be older and stricter
 Abort and launch pick of one queue        The held request stops the picks of its queue, so
-                                          they never meet. A packet picked before the request
-                                          was held is dropped from the launch stages when the
-                                          abort applies and stays in the ring, unless
-                                          opw_sched takes it in that cycle
-Job error and launch pick of one queue    A packet picked in the cycle of the error, or in the
-                                          RAM read stage then, does not reach the launch
-                                          register, and the buffer entry becomes empty
+                                          they never meet. A packet picked in the cycle the
+                                          request is taken is recalled from the RAM read stage
+                                          in the first held cycle, its entry returns to held
+                                          one cycle later and is emptied when the abort
+                                          applies. The packet stays in the ring
+Abort and the launch register             A packet waiting in the launch register is recalled
+                                          in the first held cycle of the abort, unless
+                                          opw_sched takes it in that cycle. A packet taken
+                                          then has launched before the abort applies
+Disable of an active queue and a waiting  With no job in flight, the packet is recalled, its
+packet                                    entry returns to held, the queue drains, and the
+                                          disable applies, discards the entry and answers
+                                          OKAY. With jobs in flight the disable is refused,
+                                          the entry stays held and the packet is picked again
+                                          after the request ends. A packet that opw_sched
+                                          takes in the first held cycle has launched, and the
+                                          disable is refused one cycle later
+Job error and launch pick of one queue    A packet picked in the cycle of the error does not
+                                          enter the RAM read stage, one there does not reach
+                                          the launch register, and one in the launch register
+                                          leaves it one cycle later. The buffer entry becomes
+                                          empty at once
+Recall report and a queue leaving         The report of a packet recalled by a held abort
+                                          meets the abort if it applies in its second held
+                                          cycle, and the entry becomes empty, not held
 Queue leaving and launch of its packet    A packet that opw_sched takes in the cycle its queue
                                           leaves has launched, and abort_queue follows it
 Abort during a fetch                      The response is dropped, and a disable waits for the
@@ -177,48 +221,62 @@ RESUME retire ahead of the suspension     HELD goes to -1 and the barrier bit st
 ------------
 
 The model leaves out barrier packets, the packet buffer contents, malformed
-packets, error responses, bad doorbells, a disable of an active queue, enable
+packets, error responses, bad doorbells, the block enable (CTRL.ENABLE), enable
 while a RESUME of the queue is outstanding, and the back-off interval, which
-expires at an arbitrary later cycle. A bad doorbell takes a queue out of the
-active state without a held register request, as a job error does, so the job
-error stands for both. Arbitration is round-robin as in the RTL, over two
-queues.
+expires at an arbitrary later cycle. Queue 0 is stopped only once, so a
+refused disable is not followed by an abort. Arbitration is round-robin as in
+the RTL, over two queues.
+
+A bad doorbell, an error response to a control write and a barrier or fetch
+failure put a queue into the error state without a held register request, and
+recall its packet in that cycle exactly as a job error does, so the job error
+stands for all of them. Clearing CTRL.ENABLE recalls the packets of every
+queue and stops the picks, and a recalled entry returns to held because the
+queues stay active. It was left out because one more free input in every
+state would multiply a state space that already takes most of the limit
+(section 4), and the unit test enable_clear_recalls_launch covers it.
 
 Because barrier packets are left out, the model does not cover the launch
 arbiter picking a barrier packet while a command packet waits for opw_sched in
-the launch register. In the cycle where that barrier packet starts and
-opw_sched takes the command packet, the launch event of the command packet is
-reported one cycle later. The unit tests abort_with_barrier_waiting,
-random_mixed_seed4 and random_mixed_seed5 cover this path. If the queue of the
-command packet leaves the active state in that cycle, its jobs in flight rise
-at the end of its first cycle in the error state, which the jobs property of
-section 3.2 does not allow and no test checks.
+the launch register. The launch register is not offered to opw_sched in the
+cycle that barrier packet starts from the RAM read stage, so the model, which
+lets opw_sched take the register in any cycle, has every behaviour of the RTL
+there and some more. A recall in that cycle empties the register as in any
+other. The unit test barrier_passes_aborted_launch starts a barrier packet
+before, beside and after an abort of a queue whose command packet waits in the
+launch register.
 
 4. Results
 ==========
 
 The results below were measured with ``make model`` on a shared machine with
-two verifier threads, at a load average of 4 to 9 on eight cores. The times
+two verifier threads, at a load average of 7 to 11 on eight cores. The times
 are those reported by the verifiers. The whole target, with rumur and the C
-compiles, took 4 minutes 57 seconds.
+compiles, took 5 minutes 35 seconds.
 
 ======================  ==========  =============  ========  =======
 Model                   States      Rules fired    Time      Result
 ======================  ==========  =============  ========  =======
-queue_protocol          2,402,267   13,402,856     65 s      Passed
-cmdq_pipeline           9,056,841   29,477,741     221 s     Passed
+queue_protocol          2,402,267   13,402,856     59 s      Passed
+cmdq_pipeline           9,719,387   31,644,492     247 s     Passed
 ======================  ==========  =============  ========  =======
 
-The cmdq_pipeline model has 16 percent more states than before the held
-register requests, the job error and the drop from the launch stages were
-added (7,826,279 states). Those additions account for 360,050 states, and the
-rest comes from round-robin arbitration, which the earlier model reset to
-queue 0 whenever a fetch left the address stage. Runs of the earlier model at
-load averages of 18 to 40 took up to 1,339 s, so ``make model`` stays within
-its limit only on a lightly loaded machine.
-Earlier versions that gave queue 1 of the protocol model two packets, let the
-pipeline model abort either queue, or checked liveness ran past the limit and
-were cut down to the sizes above.
+The cmdq_pipeline model has 7 percent more states than before the recall from
+the launch stages, its report to the queue table and the disable of an active
+queue were added (9,056,841 states). Two other runs of the same model took
+240 s at a load average of 6 to 8 and 247 s at 8 to 10. Runs of older
+versions at load averages of 18 to 40 took up to 1,339 s, so ``make model``
+stays within its limit only on a lightly loaded machine. Earlier versions that
+gave queue 1 of the protocol model two packets, let the pipeline model abort
+either queue, or checked liveness ran past the limit and were cut down to the
+sizes above.
+
+Two further runs, each with a temporary invariant that had to fail, showed
+that the disable of an active queue reaches both of its outcomes. In one, a
+disable recalls the packet from the RAM read stage in its first held cycle,
+the entry returns to held in the second, and the disable applies in the
+third. In the other, a refused disable leaves the packet held, and it is
+picked and loaded into the launch register again.
 
 5. Decisions
 ============
@@ -242,17 +300,25 @@ each of them.
   that queue is held, so an abort or disable never meets a pick of its queue.
   This keeps a returned packet from launching on a queue that a disable then
   leaves disabled.
-* When a queue leaves the active state, a packet of that queue in the launch
-  RAM read stage or the launch register is dropped without a launch, unless
-  opw_sched takes it from the launch register in that cycle. A packet picked
-  in that cycle does not enter the launch stages, and the buffer entry of the
-  queue becomes empty. The dropped packet keeps its header and its fetch
-  index, so it is fetched again after the queue is restarted. The launch
-  register can otherwise hold the packet for as long as opw_sched is busy,
-  and the packet would launch on a queue in the error state.
+* A command packet in the launch stages is recalled, unless opw_sched takes
+  it in that cycle, from the first held cycle of a CTRL write that can abort
+  or disable its queue and in the cycle its queue enters the error state. The
+  launch register can otherwise hold the packet for as long as opw_sched is
+  busy, and the packet would launch on a queue that is no longer active.
+  Recalling from the first held cycle empties the launch stages before an
+  abort applies, and lets a disable drain a queue whose packet waits for
+  opw_sched.
+* A recalled packet keeps its header and its fetch index. Its buffer entry
+  returns to held while the queue stays active, so it is picked again once a
+  refused disable ends, and is emptied otherwise, so it is fetched again after
+  the queue is restarted.
+* A disable of an active queue with no job in flight recalls the waiting
+  packet and applies once the entry is held again, and is answered OKAY, as
+  the CTRL table of Opuwo-DBA Interface, section 4.2 gives.
 * abort_queue of a queue is not sent while a packet of that queue is in the
-  launch stages, so opw_sched sees a launch of the cycle in which the queue
-  left the active state first and ends that job too.
+  launch stages or its buffer entry is launching, so opw_sched sees a launch
+  of the cycle in which the queue left the active state first and ends that
+  job too.
 * A failed header release leaves the read index where it was, because the
   slot still holds a valid header.
 * Software must not enable a queue while a RESUME of one of its packets is
@@ -261,9 +327,8 @@ each of them.
 6. Counterexamples
 ==================
 
-Each counterexample below came from a model run. Counterexample 1 is a
-directed test in the opw_cmdq unit testbench, and counterexample 2 has no
-directed test in that testbench yet.
+Each counterexample below came from a model run, and the tests named are
+directed cases of the opw_cmdq unit testbench.
 
 ==  ==================================================  =====================================  ===========================
 #   Trace                                               Fix                                    Test
@@ -275,14 +340,25 @@ directed test in that testbench yet.
     0, and with a decrement at 0 ignored it would
     stay 1 after the suspension retires, so the
     barrier-bit packet behind it would never launch.
-2   Queue 0 fetches packet 0, and software writes       Packets of a queue that leaves the     none
-    CTRL ABORT. The launch arbiter picks the packet     active state are dropped from the
-    in the cycle the request is taken, it reaches the   launch stages unless opw_sched takes
-    launch register in the cycle the abort applies,     them in that cycle
-    and opw_sched takes it one cycle later, from a
-    queue in the error state. Its jobs in flight
-    rise from 0 to 1 in the same cycle.
+2   Queue 0 fetches packet 0, and software writes       A command packet in the launch         abort_withdraws_launch,
+    CTRL ABORT. The launch arbiter picks the packet     stages is recalled from the first      abort_meets_launch_ready
+    in the cycle the request is taken, it reaches the   held cycle of a CTRL write that can
+    launch register in the first held cycle, and the    stop its queue and in the cycle its
+    abort applies in the second held cycle with the     queue enters the error state, unless
+    packet still waiting there. opw_sched can then      opw_sched takes it in that cycle
+    take it from a queue in the error state, and its
+    jobs in flight rise from 0 to 1.
 ==  ==================================================  =====================================  ===========================
+
+Both tests hold the packet in the launch register before the abort is
+written, and abort_meets_launch_ready offers it to opw_sched in the cycles
+around the abort. A pick in the cycle the request is taken is checked by the
+model only. The other causes of a recall are covered by
+job_error_withdraws_launch, bad_doorbell_withdraws_launch,
+release_error_withdraws_launch, disable_recalls_launch,
+enable_clear_recalls_launch and barrier_passes_aborted_launch. With the recall taken out of the model (recall
+never set), the verifier fails the invariant on the launch stages of a queue
+that is not active on the trace of counterexample 2 after 8,362 states.
 
 The other failures seen while the models were written were faults of the
 models themselves (a job retiring and writing a suspended record at once), and

@@ -88,6 +88,7 @@ var
   launch_pick:   pick_stage_t;
   launch_last:   queue_t;
   launch_output: pick_stage_t;
+  launch_drop:   pick_stage_t;   -- recall reported to the queue table
 
   release_fifo:  array [0..ReleaseSize-1] of pick_stage_t;
   release_count: 0..ReleaseSize;
@@ -120,7 +121,7 @@ var
   soft_write:   array [queue_t] of index_t;
   written:      array [queue_t] of array [packet_t] of boolean;
   rung:         array [queue_t] of array [packet_t] of boolean;
-  leaves:       0..1;   -- queue 0 leaves the active state once, by abort or job error
+  leaves:       0..1;   -- queue 0 is stopped once, by abort, disable or job error
   restarts:     0..1;
 
   -- scheduler
@@ -191,7 +192,8 @@ function settled(): boolean;
 begin
   return !door_read.valid & !door_check.valid & !fetch_pick.valid
     & !fetch_request.valid & !launch_pick.valid & !launch_output.valid
-    & release_count = 0 & fetch_count = 0 & write_count = 0 & !read_pending.valid
+    & !launch_drop.valid & release_count = 0 & fetch_count = 0 & write_count = 0
+    & !read_pending.valid
     & !doorbell_in.valid & qreg_in = OpNone & retire_in = RetireNone
     & (forall q: queue_t do
          !backoff_in[q] & !table[q].backoff & !table[q].in_flight
@@ -213,7 +215,8 @@ function has_work(): boolean;
 begin
   return door_read.valid | door_check.valid | fetch_pick.valid
     | fetch_request.valid | launch_pick.valid | launch_output.valid
-    | release_count > 0 | fetch_count > 0 | write_count > 0 | read_pending.valid
+    | launch_drop.valid | release_count > 0 | fetch_count > 0 | write_count > 0
+    | read_pending.valid
     | doorbell_in.valid | qreg_in != OpNone | retire_in != RetireNone
     | (exists q: queue_t do
          backoff_in[q] | table[q].read_dirty | table[q].abort_note
@@ -268,6 +271,7 @@ begin
   clear_pick(fetch_request);
   clear_pick(launch_pick);
   clear_pick(launch_output);
+  clear_pick(launch_drop);
   for e: 0..ReleaseSize-1 do
     clear_pick(release_fifo[e]);
   end;
@@ -401,7 +405,17 @@ ruleset q: queue_t do
     qreg_queue := q;
   end;
 
-  rule "software disables"
+  rule "software disables an active queue"
+    q = 0 & leaves = 0 & qreg_in = OpNone & table[q].state = QueueActive
+  ==>
+  begin
+    leaves := 1;
+    qreg_in := OpDisable;
+    qreg_phase := RequestWaiting;
+    qreg_queue := q;
+  end;
+
+  rule "software disables a queue in the error state"
     q = 0 & table[q].state = QueueError & qreg_in = OpNone & restarts = 0
   ==>
   begin
@@ -474,8 +488,14 @@ ruleset memory: boolean; launch: boolean; wack: boolean; log_full: boolean do
     pending: array [queue_t] of boolean;
     fail: array [queue_t] of boolean;
     leave: array [queue_t] of boolean;
+    recall: array [queue_t] of boolean;
+    drop_event: pick_stage_t;
+    stage_busy: pick_stage_t;
+    output_busy: pick_stage_t;
   begin
     old := table;
+    stage_busy := launch_pick;
+    output_busy := launch_output;
     door_busy := door_read.valid | door_check.valid;
 
     -- held register request
@@ -517,6 +537,12 @@ ruleset memory: boolean; launch: boolean; wack: boolean; log_full: boolean do
       if (abort_apply | disable_apply) & qreg_queue = k then
         leave[k] := true;
       end;
+    end;
+
+    -- A held CTRL write that can stop the queue recalls its packet from the
+    -- launch stages from the first held cycle on, before an abort applies.
+    for k: queue_t do
+      recall[k] := fail[k] | (pending[k] & (qreg_in = OpAbort | qreg_in = OpDisable));
     end;
 
     -- the shared context copy serves the doorbell read stage, a doorbell or
@@ -627,9 +653,11 @@ ruleset memory: boolean; launch: boolean; wack: boolean; log_full: boolean do
       end;
     end;
 
-    -- launch register to opw_sched
+    -- launch register to opw_sched, recalled unless taken in this cycle
     launch_taken := false;
     launch_free := !launch_output.valid;
+    drop_event := launch_drop;
+    clear_pick(launch_drop);
     if launch then
       launch_taken := true;
       launch_queue := launch_output.queue;
@@ -659,16 +687,21 @@ ruleset memory: boolean; launch: boolean; wack: boolean; log_full: boolean do
       release_count := release_count + 1;
       clear_pick(launch_output);
       launch_free := true;
-    elsif launch_output.valid & leave[launch_output.queue] then
-      -- Dropped without a launch, so the packet stays in the ring and is
-      -- fetched again after a restart. The register is not free for a pick
-      -- in this cycle.
+    elsif launch_output.valid & recall[launch_output.queue] then
+      -- The register empties in the next cycle, so it is not free for a
+      -- pick in this one.
+      launch_drop.valid := true;
+      launch_drop.queue := launch_output.queue;
       clear_pick(launch_output);
     end;
 
-    -- launch RAM read stage, dropping a packet whose queue leaves
+    -- launch RAM read stage
     if launch_pick.valid then
-      if !leave[launch_pick.queue] then
+      if recall[launch_pick.queue] then
+        assert !launch_drop.valid "two recalls in one cycle";
+        launch_drop.valid := true;
+        launch_drop.queue := launch_pick.queue;
+      else
         assert !launch_output.valid "launch register overwritten";
         launch_output.valid := true;
         launch_output.queue := launch_pick.queue;
@@ -683,7 +716,10 @@ ruleset memory: boolean; launch: boolean; wack: boolean; log_full: boolean do
         if !picked & old[k].state = QueueActive & old[k].buffer = BufferHeld & !pending[k]
            & (!old[k].barrier_bit | (old[k].jobs = 0 & old[k].held <= 0)) then
           picked := true;
-          if !leave[k] then
+          if recall[k] then
+            -- the held request keeps stop writes away from the pick
+            assert leave[k] "recalled pick of a queue that stays active";
+          else
             launch_pick.valid := true;
             launch_pick.queue := k;
           end;
@@ -784,17 +820,32 @@ ruleset memory: boolean; launch: boolean; wack: boolean; log_full: boolean do
 
     -- abort_queue to opw_sched, never ahead of a launch of the same queue
     for k: queue_t do
-      if old[k].abort_note
-         & !(launch_pick.valid & launch_pick.queue = k)
-         & !(launch_output.valid & launch_output.queue = k) then
+      if old[k].abort_note & old[k].buffer != BufferLaunching
+         & !(stage_busy.valid & stage_busy.queue = k)
+         & !(output_busy.valid & output_busy.queue = k) then
         table[k].abort_note := false;
         sched_abort[k] := true;
       end;
     end;
 
-    -- A queue that leaves drops its buffer entry, whether held, picked in
-    -- this cycle, in the launch stages or just returned by a fetch. A packet
-    -- taken by opw_sched in this cycle has launched and empties it anyway.
+    -- recall reported by the launch stage
+    if drop_event.valid then
+      q := drop_event.queue;
+      assert old[q].buffer != BufferHeld "recall of a held packet";
+      assert !(launch_taken & launch_queue = q) "recall and launch of one queue";
+      if old[q].buffer = BufferLaunching then
+        if old[q].state = QueueActive then
+          table[q].buffer := BufferHeld;
+        else
+          table[q].buffer := BufferEmpty;
+          table[q].barrier_bit := false;
+        end;
+      end;
+    end;
+
+    -- A queue that leaves empties its buffer entry, whether held, picked in
+    -- this cycle, launching or just returned by a fetch. A packet taken by
+    -- opw_sched in this cycle has launched and empties it anyway.
     for k: queue_t do
       if leave[k] then
         table[k].buffer := BufferEmpty;
@@ -836,8 +887,8 @@ ruleset memory: boolean; launch: boolean; wack: boolean; log_full: boolean do
     end;
 
     for k: queue_t do
-      if old[k].state = QueueError then
-        assert table[k].jobs <= old[k].jobs "jobs in flight rose in the error state";
+      if old[k].state != QueueActive then
+        assert table[k].jobs <= old[k].jobs "jobs in flight rose in a queue that is not active";
       end;
     end;
   end;

@@ -139,7 +139,7 @@ of the targets says so.
 | Partitioned JOIN of 100,000 equal 8-byte build keys, 21,043 memory chain lines | none stated | ends after about 315,000 cycles (3 ms at the testbench's 10 ns clock, against about 600,000 with single-line chain writes) | `make -f dv/test.mk perf` (test_join_dup_key_chain_area) |
 | Memory chain walk of one key, six probes of 996 memory lines, 300 cycles of latency | none stated | 0.703 lines a cycle | `make -C dv/unit/hjoin test` (memory_chain_rate) |
 | Queue protocol model                                | no error         | no error, 2,402,267 states | `make model`                                   |
-| opw_cmdq fetch pipeline model                       | no error within 5 minutes | no error, 9,056,841 states in 221 s at a load average of 4 to 9 | `make model` |
+| opw_cmdq fetch pipeline model                       | no error within 5 minutes | no error, 9,719,387 states in 247 s at a load average of 7 to 11 | `make model` |
 
 All top-level performance runs use 300 cycles of read and write-response
 latency and 5 percent random stalls on every channel. perf_sort_1m,
@@ -224,7 +224,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | A column beat of a killed job that reached the filter's column queue after the kill had ended would stay at its head and block the next pass | opw_filt_route drops beats of a job while its kill is seen and never flushes the queue. Whether the scan can deliver a beat that late was not settled, and no test aborts a job during its program load with scan beats in flight and then starts a job on the same engines |
 | The layout of opw_cmdq_barrier with the split port budgets fails setup by -523.0 ps at the slow corner and -271.9 ps at the fast corner | The path runs from state_i through the abort check of the signal read at the flight head to fail_valid_o, from input port to output port, which the budgets give no time. A register at the output or the input of that path would move the barrier outcome by a cycle and was not built (Opuwo-DBA Implementation, section 4.2) |
 | A read error that is reported after a job's last pass ended has not been checked for the race that write errors had | The scheduler now waits for the write port to show the job idle, with its error report taken, before it builds the record. The read path was not reviewed for a report that arrives later than the last read data |
-| The Murphi pipeline model of opw_cmdq disables a queue only in the error state, so its launch hold of a pending disable never meets a held packet | A disable that met a returned fetch let the packet launch, which the unit and top-level tests now check (test_queue_disable_meets_fetch). The model holds fetch and launch for every pending register request, but a disable of an active queue was not added to it |
+| The Murphi pipeline model of opw_cmdq leaves out the block enable (CTRL.ENABLE), so the recall of every queue's waiting packet while it is clear is checked only by the unit case enable_clear_recalls_launch | One more free input in every state would multiply a state space that already takes most of the 5-minute limit of `make model` (Opuwo-DBA Model Checking, section 3.4) |
 | test_join_dup_key_chain_area (100,000 copies of one key) stays in the perf list. It ends OK after about 315,000 cycles (3 ms of simulated time), which took 124 s of wall time on this tree beside three other runs, 136 s on a quiet slot of a loaded machine, and more than 410 s under the full load of that machine | Its simulation takes about 135 s of processor time, and a wall limit in `make test` would fail it whenever the machine is busy |
 | A memory chain walk of one key reaches 0.711 lines a cycle in the hash-join unit testbench, not the port rate (0.703 before chain walks of short keys were deferred) | Each probe of the key reads the whole memory chain again and waits one read latency for its first line |
 | Join probe at 2.38 probes a cycle in the 8,192-probe run of the hash-join unit testbench against 2.5 (the top level gives 2.87 with perf_join_probe), and 0.04 probes a cycle for 9-byte nullable keys with about eight duplicates for each probe (rate_long_9_nullable, 103,955 cycles) | One walker takes one chain walk at a time, about 10.6 cycles each, and it is busy for 2,453 of the 3,436 cycles of the uniform run. Groups wait for 1,098 cycles at the limit of 48 probes behind a walk that has not ended (Opuwo-DBA Implementation, section 5.10.2). The keys of rate_long_9_nullable take 256 values, so every probe meets its duplicates and checks them one full-key compare at a time |
@@ -245,7 +245,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | A random row-ID gather reaches 0.174 rows a cycle against 0.18, and an ordered gather of every row 0.708 rows a cycle against 6.593 for the scan of the same column, far outside 10 % | Each read ID is held about 305 cycles, and the row-ID list reads take 3 % of the bursts, which caps 56 IDs near 0.178 before the start and drain of the run. The gather forms one row address and one chunk a cycle, and a change of line adds a chunk, so an ordered gather is bound by rows, not beats. Folding up to eight consecutive row IDs into one chunk was not built |
 | opw_sched_seq.sv holds 687 lines, of which about 100 are its port list | The sequencer state machine was kept in one file after its context RAM, descriptor stage and JOIN steps moved out |
 | `duplicates` still lists 31 pairs in rtl/hjoin, mostly port lists, stability assertions and instance blocks | The remaining pairs were not reworked |
-| The opw_cmdq pipeline model takes 221 s of the 5-minute limit of `make model` at a load average of 4 to 9, and earlier runs at load averages of 18 to 40 took up to 1,339 s | The model grew by 16 percent with the context read stage of the RAM-based queue contexts, and by 16 percent again with the held register requests, the job error, the drop from the launch stages and round-robin arbitration (Opuwo-DBA Model Checking, section 4) |
+| The opw_cmdq pipeline model takes 247 s of the 5-minute limit of `make model` at a load average of 7 to 11, and earlier runs at load averages of 18 to 40 took up to 1,339 s | The model grew by 16 percent with the context read stage of the RAM-based queue contexts, by 16 percent again with the held register requests, the job error and round-robin arbitration, and by 7 percent with the recall from the launch stages and the disable of an active queue (Opuwo-DBA Model Checking, section 4) |
 | opw_spm_return takes the responses of every bank (8,821 pins), and opw_spm_request has 3,367 pins. Neither has been through layout | The response side was not split like the request side |
 | The layout units take the block reset on a port named rst_sync_ni and drive a local rst_ni from their reset pipeline, against the house rule that the reset port is rst_ni | It kept the change to the port and one instance in every unit (Opuwo-DBA Implementation, section 5.12) |
 | The unit testbenches of opw_rd, opw_wr, opw_cmdq and opw_spm were adapted to the reset pipelines and the registered kill: their first access waits for the pipelines to release, a kill stops a job's data one cycle after it is first seen, and the scratchpad testbench does not check its outputs at the first clock edge of a reset | A reset pipeline that starts low in simulation gives its unit no reset edge, so the flops of the unit take their reset value at the first clock edge rather than at time zero. The top-level tests were not changed |
