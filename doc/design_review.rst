@@ -333,4 +333,8 @@ L6    Two counters of the queue testbench count   Minor     They count barrier s
 L7    The recalled queue register takes the       Minor     It is loaded only with a recall.            opw_cmdq unit testbench
       queue of the launch register every cycle,
       which has no reset.
+L8    The pipeline model let opw_sched take the   Major     The model recalls the packet as the RTL     ``make model``
+      launch register of a queue that had left              does, reports the recall a cycle later
+      the active state, so it checked a launch              and checks that nothing of a queue that
+      stage that the RTL no longer has.                     is not active launches.
 ====  ==========================================  ========  ==========================================  ==============================
