@@ -1400,7 +1400,8 @@ A job or barrier that ends with an error code still writes its completion record
 with that code, after all of its writes have their B responses. An error
 response to the completion record write itself is logged as MEMORY_ERROR with
 the record's address and puts the queue into the error state. An error in a
-header release is handled the same way. An error in a read-index write-back is
+header release is handled the same way, and the read index does not advance
+past that packet, so RD_INDEX stays at it. An error in a read-index write-back is
 logged with the index that the failed write carried, which is one past the
 last packet it releases, and with the write's 64-byte aligned address, and
 RD_INDEX takes that index.
