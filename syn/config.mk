@@ -105,6 +105,12 @@ ifeq ($(DESIGN_NAME),opw_cmdq_core)
 export CORE_UTILIZATION   = 18
 endif
 
+# Global route of the queue core ended with 629 overflows of one track each,
+# at the packet buffer macros, with the default layer adjustment of 0.5
+ifeq ($(DESIGN_NAME),opw_cmdq_core)
+export ROUTING_LAYER_ADJUSTMENT = 0.3
+endif
+
 # Reset recovery and removal are timed from clock tree synthesis on
 export PRE_CTS_TCL        = $(OPW_ROOT)/syn/reset_timing.tcl
 
