@@ -112,6 +112,8 @@ static size_t         map_capacity;
 static size_t         map_last;
 static error_entry_t  error_table[64];
 static size_t         error_count;
+static error_entry_t  write_error_table[64];
+static size_t         write_error_count;
 
 void opw_map(uint32_t pasid, uint64_t va, uint64_t bytes, uint64_t pa) {
   if (map_count == map_capacity) {
@@ -158,12 +160,33 @@ void opw_error_range(uint64_t pa, uint64_t bytes) {
   }
 }
 
-void opw_error_clear(void) { error_count = 0; }
+void opw_write_error_range(uint64_t pa, uint64_t bytes) {
+  if (write_error_count < sizeof(write_error_table) / sizeof(write_error_table[0])) {
+    write_error_table[write_error_count].pa = pa;
+    write_error_table[write_error_count].bytes = bytes;
+    write_error_count++;
+  }
+}
+
+void opw_error_clear(void) {
+  error_count = 0;
+  write_error_count = 0;
+}
 
 int opw_pa_in_error(uint64_t pa, uint64_t bytes) {
   size_t i;
   for (i = 0; i < error_count; i++)
     if (pa < error_table[i].pa + error_table[i].bytes && error_table[i].pa < pa + bytes) return 1;
+  return 0;
+}
+
+int opw_pa_write_error(uint64_t pa, uint64_t bytes) {
+  size_t i;
+  if (opw_pa_in_error(pa, bytes)) return 1;
+  for (i = 0; i < write_error_count; i++)
+    if (pa < write_error_table[i].pa + write_error_table[i].bytes &&
+        write_error_table[i].pa < pa + bytes)
+      return 1;
   return 0;
 }
 
@@ -180,6 +203,23 @@ int opw_range_ok(uint32_t pasid, uint64_t va, uint64_t bytes) {
     uint64_t hi = page == last ? va + bytes : (page + 1) * OPW_PAGE_BYTES;
     if (!opw_translate(pasid, lo, &pa)) return 0;
     if (opw_pa_in_error(pa, hi - lo)) return 0;
+  }
+  return 1;
+}
+
+int opw_range_writable(uint32_t pasid, uint64_t va, uint64_t bytes) {
+  uint64_t page;
+  uint64_t first;
+  uint64_t last;
+  if (bytes == 0) return 1;
+  first = va / OPW_PAGE_BYTES;
+  last = (va + bytes - 1) / OPW_PAGE_BYTES;
+  for (page = first; page <= last; page++) {
+    uint64_t pa;
+    uint64_t lo = page == first ? va : page * OPW_PAGE_BYTES;
+    uint64_t hi = page == last ? va + bytes : (page + 1) * OPW_PAGE_BYTES;
+    if (!opw_translate(pasid, lo, &pa)) return 0;
+    if (opw_pa_write_error(pa, hi - lo)) return 0;
   }
   return 1;
 }
@@ -1307,10 +1347,11 @@ static void run_command(mjob_t *job, const uint8_t *packet) {
              job->e.kind == OPW_PKT_RESUME ? cont : NULL);
   if (!job->out) job->out = (uint8_t *)malloc(1);
 
-  if (job->e.check_data && job->e.bytes && !opw_range_ok(pasid, job->e.out_base, job->e.bytes))
+  if (job->e.check_data && job->e.bytes &&
+      !opw_range_writable(pasid, job->e.out_base, job->e.bytes))
     set_error(job, OPW_ST_MEMORY_ERROR);
   if (job->has_cont) {
-    if (!opw_range_ok(pasid, cont_addr, 512))
+    if (!opw_range_writable(pasid, cont_addr, 512))
       set_error(job, OPW_ST_MEMORY_ERROR);
     else
       job->e.cont_addr = cont_addr;
@@ -1662,7 +1703,16 @@ void opw_model_commit(int j) { retire_job(j, 1); }
 void opw_model_commit_failed(int j) { retire_job(j, 0); }
 
 int opw_model_record_fails(int j) {
-  return jobs[j].used && !opw_range_ok(jobs[j].e.pasid, jobs[j].cmpl_addr, 64);
+  return jobs[j].used && !opw_range_writable(jobs[j].e.pasid, jobs[j].cmpl_addr, 64);
+}
+
+/* An error response on the header release of packet index of queue q. It is
+   logged with the slot address and stops the queue like a failed record. */
+void opw_model_release_failed(int q, uint32_t index) {
+  mqueue_t *mq = &queues[q];
+  uint64_t slot_addr = mq->base + 64ull * (index & ((1u << mq->size_log2) - 1));
+  log_push(q, OPW_ST_MEMORY_ERROR, index, slot_addr);
+  queue_error(q, OPW_ST_MEMORY_ERROR);
 }
 
 int opw_model_log_count(void) { return log_count; }

@@ -107,11 +107,16 @@ int  opw_translate(uint32_t pasid, uint64_t va, uint64_t *pa);
 void opw_map(uint32_t pasid, uint64_t va, uint64_t bytes, uint64_t pa);
 void opw_unmap_all(void);
 void opw_error_range(uint64_t pa, uint64_t bytes);
+void opw_write_error_range(uint64_t pa, uint64_t bytes);
 void opw_error_clear(void);
 int  opw_pa_in_error(uint64_t pa, uint64_t bytes);
+int  opw_pa_write_error(uint64_t pa, uint64_t bytes);
 
 /* 1 when every byte of the range is mapped and outside the error ranges */
 int  opw_range_ok(uint32_t pasid, uint64_t va, uint64_t bytes);
+
+/* The same for writes, which also fail in the write-only error ranges */
+int  opw_range_writable(uint32_t pasid, uint64_t va, uint64_t bytes);
 
 /* =============================================================================
  * Key normalization and sort
@@ -219,6 +224,9 @@ void     opw_model_commit_failed(int job);
 
 /* The completion record of a pending job lies in an error range */
 int      opw_model_record_fails(int job);
+
+/* The header release of a launched packet got an error response */
+void     opw_model_release_failed(int queue, uint32_t index);
 
 /* Error log entries of retired jobs and barriers, in the order they are due */
 #define OPW_LOG_ANY_ADDR (~0ull)  /* AxADDR of a failing burst, or a signal address */

@@ -22,6 +22,7 @@ typedef struct {
   int      beat;
   uint64_t ready;
   int      error;
+  uint64_t strb;
 } burst_t;
 
 typedef struct {
@@ -46,6 +47,13 @@ typedef struct {
   size_t   count;
   size_t   capacity;
 } range_list_t;
+
+/* Read data or B response latency of bursts that start in a range, -1 for the default */
+typedef struct {
+  uint64_t pa;
+  uint64_t bytes;
+  int      latency[2];
+} latency_range_t;
 
 typedef struct {
   uint64_t  ring_pa;
@@ -94,6 +102,8 @@ static uint64_t      beats_written;
 static int           tb_ready_flag;
 static int           trace;
 static range_t       watch[8];
+static latency_range_t latency_ranges[64];
+static int           latency_range_count;
 static int64_t       watch_first[8][2];
 static int64_t       watch_last[8][2];
 static int64_t       watch_beats[8][2];
@@ -260,6 +270,7 @@ void tb_init(int seed, int rd_latency, int wr_latency, int stall, int interleave
   memset(reads_peak, 0, sizeof(reads_peak));
   strict_reads = 0;
   error_bursts = 0;
+  latency_range_count = 0;
   memset(watch, 0, sizeof(watch));
   tb_axi_reset();
   tb_ready_flag = 1;
@@ -271,6 +282,31 @@ void tb_set_latency(int rd_latency, int wr_latency, int stall) {
   read_latency = rd_latency;
   write_latency = wr_latency;
   stall_percent = stall;
+}
+
+void tb_latency_range(int pasid, int64_t va, int64_t bytes, int rd_latency, int wr_latency) {
+  latency_range_t *range;
+  if (latency_range_count == (int)(sizeof(latency_ranges) / sizeof(latency_ranges[0]))) return;
+  range = &latency_ranges[latency_range_count++];
+  range->pa = va_to_pa((uint32_t)pasid, (uint64_t)va);
+  range->bytes = (uint64_t)bytes;
+  range->latency[0] = rd_latency;
+  range->latency[1] = wr_latency;
+}
+
+void tb_latency_clear(void) { latency_range_count = 0; }
+
+/* Latency of a burst from its first address, the last matching range first */
+static int burst_latency(uint32_t pasid, uint64_t va, int write) {
+  uint64_t pa;
+  int i;
+  if (opw_translate(pasid, va, &pa))
+    for (i = latency_range_count - 1; i >= 0; i--) {
+      const latency_range_t *range = &latency_ranges[i];
+      if (range->latency[write] >= 0 && pa >= range->pa && pa - range->pa < range->bytes)
+        return range->latency[write];
+    }
+  return write ? write_latency : read_latency;
 }
 
 /* Read latency, write latency and stall percentage in force */
@@ -296,6 +332,12 @@ int64_t tb_pa(int pasid, int64_t va) { return (int64_t)va_to_pa((uint32_t)pasid,
 void tb_error_range(int pasid, int64_t va, int64_t bytes) {
   uint64_t pa = va_to_pa((uint32_t)pasid, (uint64_t)va);
   if (pa != ~0ull) opw_error_range(pa, (uint64_t)bytes);
+}
+
+/* Writes into the range get an error response, reads of it do not */
+void tb_write_error_range(int pasid, int64_t va, int64_t bytes) {
+  uint64_t pa = va_to_pa((uint32_t)pasid, (uint64_t)va);
+  if (pa != ~0ull) opw_write_error_range(pa, (uint64_t)bytes);
 }
 
 void tb_error_clear(void) { opw_error_clear(); }
@@ -983,6 +1025,11 @@ static int beat_error(uint32_t pasid, uint64_t va, uint64_t *pa) {
   return opw_pa_in_error(*pa, 64);
 }
 
+static int write_beat_error(uint32_t pasid, uint64_t va, uint64_t *pa) {
+  if (!opw_translate(pasid, va, pa)) return 1;
+  return opw_pa_write_error(*pa, 64);
+}
+
 /* A chain burst reads only the scratch region of a job in flight */
 static void check_chain_burst(int pasid, int64_t addr, int len) {
   uint64_t pa = va_to_pa((uint32_t)pasid, (uint64_t)addr);
@@ -1021,7 +1068,7 @@ void tb_ar(int id, int64_t addr, int len, int size, int burst, int user, int64_t
   b.pasid = (uint32_t)user;
   b.addr = (uint64_t)addr;
   b.len = len;
-  b.ready = (uint64_t)cycle + (uint64_t)read_latency;
+  b.ready = (uint64_t)cycle + (uint64_t)burst_latency(b.pasid, b.addr, 0);
   list_push(&reads, &b);
 }
 
@@ -1126,7 +1173,8 @@ static void apply_writes(int64_t cycle) {
         break;
       }
     if (!b) return;
-    if (beat_error(b->pasid, b->addr + 64ull * (uint64_t)b->beat, &pa)) {
+    b->strb = w->strb;
+    if (write_beat_error(b->pasid, b->addr + 64ull * (uint64_t)b->beat, &pa)) {
       if (!b->error) {
         note_error_burst(b->addr);
         cover_error(is_completion_address(b->pa) ? CLIENT_RECORD : CLIENT_WRITE);
@@ -1167,7 +1215,7 @@ static void apply_writes(int64_t cycle) {
     if (!b->error) on_write_beat(pa, b, 0);
     if (b->beat++ == b->len) {
       burst_t done = *b;
-      done.ready = (uint64_t)cycle + (uint64_t)write_latency;
+      done.ready = (uint64_t)cycle + (uint64_t)burst_latency(b->pasid, b->addr, 1);
       list_push(&responses, &done);
       list_remove(&writes, (size_t)(b - writes.item));
     }
@@ -1207,8 +1255,22 @@ int tb_b_next(int64_t cycle, int *id, int *resp) {
   return 1;
 }
 
+/* A failed two-byte write into a ring slot is a failed header release */
+static void check_release_error(const burst_t *b) {
+  int q;
+  if (!b->error || b->len != 0 || b->strb != 3 || b->pa == ~0ull) return;
+  for (q = 0; q < OPW_NUM_QUEUES; q++) {
+    ring_t *ring = &rings[q];
+    if (ring->slots && b->pa >= ring->ring_pa && b->pa - ring->ring_pa < ring->ring_bytes)
+      opw_model_release_failed(q, ring->owner[(b->pa - ring->ring_pa) / 64]);
+  }
+}
+
 void tb_b_accept(void) {
-  if (b_current >= 0) list_remove(&responses, (size_t)b_current);
+  if (b_current >= 0) {
+    check_release_error(&responses.item[b_current]);
+    list_remove(&responses, (size_t)b_current);
+  }
   b_current = -1;
 }
 

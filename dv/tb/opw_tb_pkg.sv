@@ -37,7 +37,20 @@ package opw_tb_pkg;
     input longint va,
     input longint bytes
   );
+  import "DPI-C" function void tb_write_error_range(
+    input int pasid,
+    input longint va,
+    input longint bytes
+  );
   import "DPI-C" function void tb_error_clear();
+  import "DPI-C" function void tb_latency_range(
+    input int pasid,
+    input longint va,
+    input longint bytes,
+    input int rd_latency,
+    input int wr_latency
+  );
+  import "DPI-C" function void tb_latency_clear();
   import "DPI-C" function void tb_host_write(
     input int pasid,
     input longint va,

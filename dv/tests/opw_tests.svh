@@ -909,6 +909,7 @@
   `include "opw_tests_chain.svh"
   `include "opw_tests_chain_corner.svh"
   `include "opw_tests_queue_rules.svh"
+  `include "opw_tests_launch_abort.svh"
 
   // =============================================================================
   // Dispatch by name
@@ -1044,6 +1045,11 @@
       "test_held_resume_early_failure":        test_held_resume_early_failure();
       "test_barrier_abort_signal_in_flight":   test_barrier_abort_signal_in_flight();
       "test_sort_join_string_int_keys":        test_sort_join_string_int_keys();
+      "test_abort_waiting_for_scheduler":      test_abort_waiting_for_scheduler();
+      "test_abort_waiting_for_job_entry":      test_abort_waiting_for_job_entry();
+      "test_job_error_stops_waiting_packet":   test_job_error_stops_waiting_packet();
+      "test_bad_doorbell_stops_waiting_packet": test_bad_doorbell_stops_waiting_packet();
+      "test_release_error_stops_waiting_packet": test_release_error_stops_waiting_packet();
       "perf_scan_rates":                       perf_scan_rates();
       "perf_sort_1m":                          perf_sort("perf_sort_1m", "sort 1 Mi records", 0);
       "perf_sort_long_keys":                   perf_sort("perf_sort_long_keys", "sort 64-byte keys", 1);
