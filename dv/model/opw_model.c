@@ -732,6 +732,7 @@ typedef struct {
   uint64_t     out_len;
   uint8_t      cont[OPW_CONT_BYTES];
   int          has_cont;
+  int          release_failed;
 } mjob_t;
 
 typedef struct {
@@ -746,6 +747,8 @@ typedef struct {
   uint32_t held;
   int      inflight;
   int      barrier_job;
+  int      release_failed;
+  uint32_t release_index;
 } mqueue_t;
 
 /* Unordered records still owed by a suspended job, by continuation address */
@@ -825,11 +828,18 @@ void opw_model_queue_enable(int q, int enable) {
     queues[q].state = OPW_Q_ACTIVE;
     queues[q].error = 0;
     queues[q].held = 0;
+    queues[q].release_failed = 0;
     queues[q].wr = queues[q].rd;
   } else if (!queues[q].inflight) {
     queues[q].state = OPW_Q_DISABLED;
     queues[q].error = 0;
+    queues[q].release_failed = 0;
   }
+}
+
+/* RD_INDEX, which stops at a packet whose header release failed */
+static uint32_t read_index(const mqueue_t *mq) {
+  return mq->release_failed ? mq->release_index : mq->rd;
 }
 
 void opw_model_doorbell(int q, uint32_t index) {
@@ -837,7 +847,7 @@ void opw_model_doorbell(int q, uint32_t index) {
   uint32_t n = 1u << mq->size_log2;
   if (mq->state != OPW_Q_ACTIVE) return;
   if ((int32_t)(index - mq->wr) <= 0) return;
-  if ((uint32_t)(index - mq->rd) > n) {
+  if ((uint32_t)(index - read_index(mq)) > n) {
     queue_error(q, OPW_ST_BAD_DOORBELL);
     return;
   }
@@ -1476,10 +1486,20 @@ static int queue_step(int q) {
            job->e.status, (unsigned long long)job->e.rows);
 
   /* Header release, then the read index */
-  vwrite(mq->pasid, slot_addr, zero, 2);
+  if (opw_range_writable(mq->pasid, slot_addr, 2)) {
+    vwrite(mq->pasid, slot_addr, zero, 2);
+  } else {
+    job->release_failed = 1;
+    if (!mq->release_failed) mq->release_index = mq->rd;
+    mq->release_failed = 1;
+  }
   mq->rd++;
-  put_le(index_bytes, mq->rd, 4);
-  vwrite(mq->pasid, mq->rdidx_addr, index_bytes, 4);
+
+  /* A failed release keeps its header, and no read-index write passes it */
+  if (!mq->release_failed) {
+    put_le(index_bytes, mq->rd, 4);
+    vwrite(mq->pasid, mq->rdidx_addr, index_bytes, 4);
+  }
 
   if (mq->barrier_job == j && evaluate_barrier(job)) mq->barrier_job = -1;
   return 1;
@@ -1504,7 +1524,13 @@ uint32_t opw_model_queue_held(int q) { return queues[q].held; }
 int opw_model_queue_inflight(int q) { return queues[q].inflight; }
 
 uint32_t opw_model_queue_index(int q, int which) {
-  return which == 0 ? queues[q].wr : queues[q].rd;
+  return which == 0 ? queues[q].wr : read_index(&queues[q]);
+}
+
+int opw_model_release_stop(int q, uint32_t *index) {
+  if (!queues[q].release_failed) return 0;
+  *index = queues[q].release_index;
+  return 1;
 }
 
 int opw_model_pending(void) {
@@ -1609,6 +1635,7 @@ int opw_model_unlaunch(int q, uint32_t rd_index) {
     mjob_t *job = &jobs[j];
     if (!job->used || job->e.queue != q || (int32_t)(job->e.index - rd_index) < 0) continue;
     if (job->e.status != OPW_ST_ABORTED && job->e.status != OPW_ST_QUEUE_ERROR) continue;
+    if (job->release_failed) continue;
     queues[q].inflight--;
     if (queues[q].barrier_job == j) queues[q].barrier_job = -1;
     free(job->out);
@@ -1632,6 +1659,7 @@ int opw_model_disable(int q, uint32_t rd_index) {
     dropped++;
   }
   queues[q].rd = rd_index;
+  queues[q].release_failed = 0;
   opw_model_queue_enable(q, 0);
   return dropped;
 }
@@ -1707,12 +1735,14 @@ int opw_model_record_fails(int j) {
 }
 
 /* An error response on the header release of packet index of queue q. It is
-   logged with the slot address and stops the queue like a failed record. */
-void opw_model_release_failed(int q, uint32_t index) {
+   logged with the slot address and stops the queue like a failed record.
+   Returns 0 when the model expected that release to land. */
+int opw_model_release_failed(int q, uint32_t index) {
   mqueue_t *mq = &queues[q];
   uint64_t slot_addr = mq->base + 64ull * (index & ((1u << mq->size_log2) - 1));
   log_push(q, OPW_ST_MEMORY_ERROR, index, slot_addr);
   queue_error(q, OPW_ST_MEMORY_ERROR);
+  return !opw_range_writable(mq->pasid, slot_addr, 2);
 }
 
 int opw_model_log_count(void) { return log_count; }

@@ -225,8 +225,12 @@ void     opw_model_commit_failed(int job);
 /* The completion record of a pending job lies in an error range */
 int      opw_model_record_fails(int job);
 
-/* The header release of a launched packet got an error response */
-void     opw_model_release_failed(int queue, uint32_t index);
+/* The header release of a launched packet got an error response; 0 when the
+   model expected it to land */
+int      opw_model_release_failed(int queue, uint32_t index);
+
+/* Index of the packet whose header release failed, where RD_INDEX stops */
+int      opw_model_release_stop(int queue, uint32_t *index);
 
 /* Error log entries of retired jobs and barriers, in the order they are due */
 #define OPW_LOG_ANY_ADDR (~0ull)  /* AxADDR of a failing burst, or a signal address */

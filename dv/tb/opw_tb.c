@@ -487,18 +487,29 @@ void tb_abort(int q) {
 
 void tb_model_step(void) { opw_model_step(); }
 
-/* The model takes the ring and the read index as the design left them */
+/* The model takes the ring and the read index as the design left them. After
+   a failed header release it keeps its own slot and read index instead,
+   because the specification fixes both. */
 static void take_ring(int q) {
   ring_t *ring = &rings[q];
   uint8_t block[4096];
+  uint8_t kept[64];
   uint64_t done = 0;
+  uint64_t stop_pa = ~0ull;
+  uint32_t stop_index;
+  int stopped = opw_model_release_stop(q, &stop_index);
+  if (stopped && ring->slots) {
+    stop_pa = ring->ring_pa + 64ull * (stop_index & (ring->slots - 1));
+    opw_image_read(&opw_model_image, stop_pa, kept, 64);
+  }
   while (ring->slots && done < ring->ring_bytes) {
     uint64_t chunk = ring->ring_bytes - done > 4096 ? 4096 : ring->ring_bytes - done;
     opw_image_read(&dut_image, ring->ring_pa + done, block, chunk);
     opw_image_write(&opw_model_image, ring->ring_pa + done, block, chunk);
     done += chunk;
   }
-  if (ring->rdidx_pa != ~0ull) {
+  if (stop_pa != ~0ull) opw_image_write(&opw_model_image, stop_pa, kept, 64);
+  if (ring->rdidx_pa != ~0ull && !stopped) {
     opw_image_read(&dut_image, ring->rdidx_pa, block, 4);
     opw_image_write(&opw_model_image, ring->rdidx_pa, block, 4);
   }
@@ -1261,8 +1272,12 @@ static void check_release_error(const burst_t *b) {
   if (!b->error || b->len != 0 || b->strb != 3 || b->pa == ~0ull) return;
   for (q = 0; q < OPW_NUM_QUEUES; q++) {
     ring_t *ring = &rings[q];
-    if (ring->slots && b->pa >= ring->ring_pa && b->pa - ring->ring_pa < ring->ring_bytes)
-      opw_model_release_failed(q, ring->owner[(b->pa - ring->ring_pa) / 64]);
+    uint32_t index;
+    if (!ring->slots || b->pa < ring->ring_pa || b->pa - ring->ring_pa >= ring->ring_bytes) continue;
+    index = ring->owner[(b->pa - ring->ring_pa) / 64];
+    if (!opw_model_release_failed(q, index))
+      SB_ERROR("queue %d packet %u: header release failed where the model expects it to land", q,
+               index);
   }
 }
 

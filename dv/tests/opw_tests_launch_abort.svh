@@ -115,9 +115,12 @@
     end
   endtask
 
-  // The packet never launched: its header is in place, it has no record and
-  // the read index stops at it. since is the cycle the queue stopped.
-  task expect_left_in_ring(input placed_t waiting, input longint since, input string what);
+  // The packet never launched: its header is in place and it has no record.
+  // The read index stops at stop_index, which is the waiting packet unless an
+  // earlier packet of the queue failed its header release. since is the cycle
+  // the queue stopped.
+  task expect_left_in_ring(input placed_t waiting, input longint since, input string what,
+                           input int stop_index);
     logic [31:0] value;
     int          q = waiting.queue;
     int          pasid = ring_pasid[q];
@@ -135,11 +138,10 @@
     expect_equal({what, ": signal of the packet left in the ring"},
                  tb_host_read(pasid, waiting.job.completion, 8), 1);
     value = 32'(tb_host_read(pasid, rdidx_va[q], 4));
-    if (int'(value) - waiting.index > 0)
-      fail($sformatf("%s: read index %0d written back past packet %0d", what, value,
-                     waiting.index));
+    if (int'(value) - stop_index > 0)
+      fail($sformatf("%s: read index %0d written back past packet %0d", what, value, stop_index));
     reg_read(queue_reg(q, QwRdIndex), value);
-    expect_equal({what, ": RD_INDEX"}, value, waiting.index);
+    expect_equal({what, ": RD_INDEX"}, value, stop_index);
   endtask
 
   // Disable once no job is in flight, then run the packet from the ring again
@@ -223,7 +225,7 @@
         if (failures != 0) return;
         expect_all_ok(held);
         wait_cycles(300);
-        expect_left_in_ring(waiting, abort_cycle, $sformatf("queue %0d", q));
+        expect_left_in_ring(waiting, abort_cycle, $sformatf("queue %0d", q), waiting.index);
         reg_read(queue_reg(q, QwStatus), status);
         expect_equal($sformatf("queue %0d STATUS after the disable", q), status, 0);
         if (failures != 0) return;
@@ -235,7 +237,7 @@
         expect_signal(q, waiting.job, 0);
       end else begin
         watch_error_state(waiting, CodeAborted, held, first_jobs, idle_seen, idle_launched);
-        expect_left_in_ring(waiting, abort_cycle, $sformatf("queue %0d", q));
+        expect_left_in_ring(waiting, abort_cycle, $sformatf("queue %0d", q), waiting.index);
         expect_all_ok(held);
         if (failures != 0) return;
         recover_queue(waiting, $sformatf("queue %0d", q));
@@ -320,7 +322,7 @@
         expect_signal(q, waiting.job, -CodeAborted);
       end else begin
         left++;
-        expect_left_in_ring(waiting, abort_cycle, $sformatf("queue %0d", q));
+        expect_left_in_ring(waiting, abort_cycle, $sformatf("queue %0d", q), waiting.index);
       end
       expect_all_ok(fillers);
       collect_log();
@@ -340,7 +342,7 @@
   // Checks after the queue of the waiting packet entered the error state. A
   // packet that launched before it ends QUEUE_ERROR, any other stays in the ring.
   task expect_waiting_outcome(input placed_t waiting, input int code, input placed_t held[$],
-                              input string what);
+                              input string what, input int stop_index);
     longint error_cycle = vif.cycle;
     int     first_jobs;
     bit     idle_seen;
@@ -353,7 +355,7 @@
     end else if (idle_launched) begin
       expect_signal(waiting.queue, waiting.job, -CodeQueueError);
     end else begin
-      expect_left_in_ring(waiting, error_cycle, what);
+      expect_left_in_ring(waiting, error_cycle, what, stop_index);
     end
   endtask
 
@@ -394,7 +396,8 @@
       wait_fetched("the second SORT", fetch_cycle);
 
       wait_error_state(q, "after the error of the first SORT");
-      expect_waiting_outcome(waiting, codes[round], held, $sformatf("queue %0d", q));
+      expect_waiting_outcome(waiting, codes[round], held, $sformatf("queue %0d", q),
+                             waiting.index);
       expect_signal(q, first.job, -codes[round]);
       expect_all_ok(held);
       collect_log();
@@ -427,7 +430,7 @@
     if (failures != 0) return;
 
     ring_doorbell(6, 5);
-    expect_waiting_outcome(waiting, CodeBadDoorbell, held, "queue 6");
+    expect_waiting_outcome(waiting, CodeBadDoorbell, held, "queue 6", waiting.index);
     expect_all_ok(held);
     collect_log();
     expect_log_entry(6, CodeBadDoorbell, 5, 0);
@@ -442,7 +445,8 @@
   // after 500 cycles. Six queues hold the scheduler meanwhile, and the second
   // SORT of queue 0 waits fetched. The queue enters the error state with
   // MEMORY_ERROR at the release address, and the second SORT must stay in the
-  // ring.
+  // ring. The failed release writes nothing, so slot 0 still holds the header
+  // of the first SORT, and the read index stays at that packet.
   task test_release_error_stops_waiting_packet();
     placed_t     held[$];
     placed_t     first;
@@ -473,10 +477,15 @@
     wait_fetched("the second SORT", fetch_cycle);
 
     wait_error_state(0, "after the failed header release");
-    expect_waiting_outcome(waiting, CodeMemoryError, held, "queue 0");
+    expect_waiting_outcome(waiting, CodeMemoryError, held, "queue 0", first.index);
     wait_signal(pasid, first.job.completion, signal);
     if (signal != 0 && signal != -CodeQueueError)
       fail($sformatf("first SORT of queue 0 recorded %0d, expected OK or QUEUE_ERROR", signal));
+    expect_equal("queue 0: header of the packet whose release failed",
+                 tb_host_read(pasid, slot_va(0, first.index), 2), header(PktSort, 0));
+    expect_equal("queue 0: read index written back",
+                 tb_host_read(pasid, rdidx_va[0], 4), first.index);
+    expect_equal("queue 0: RD_INDEX of the model", tb_model_queue(0, 3), first.index);
     expect_all_ok(held);
     collect_log();
     expect_log_entry(0, CodeMemoryError, first.index, slot_va(0, 0));
