@@ -112,6 +112,8 @@ static size_t         map_capacity;
 static size_t         map_last;
 static error_entry_t  error_table[64];
 static size_t         error_count;
+static error_entry_t  write_error_table[64];
+static size_t         write_error_count;
 
 void opw_map(uint32_t pasid, uint64_t va, uint64_t bytes, uint64_t pa) {
   if (map_count == map_capacity) {
@@ -158,12 +160,33 @@ void opw_error_range(uint64_t pa, uint64_t bytes) {
   }
 }
 
-void opw_error_clear(void) { error_count = 0; }
+void opw_write_error_range(uint64_t pa, uint64_t bytes) {
+  if (write_error_count < sizeof(write_error_table) / sizeof(write_error_table[0])) {
+    write_error_table[write_error_count].pa = pa;
+    write_error_table[write_error_count].bytes = bytes;
+    write_error_count++;
+  }
+}
+
+void opw_error_clear(void) {
+  error_count = 0;
+  write_error_count = 0;
+}
 
 int opw_pa_in_error(uint64_t pa, uint64_t bytes) {
   size_t i;
   for (i = 0; i < error_count; i++)
     if (pa < error_table[i].pa + error_table[i].bytes && error_table[i].pa < pa + bytes) return 1;
+  return 0;
+}
+
+int opw_pa_write_error(uint64_t pa, uint64_t bytes) {
+  size_t i;
+  if (opw_pa_in_error(pa, bytes)) return 1;
+  for (i = 0; i < write_error_count; i++)
+    if (pa < write_error_table[i].pa + write_error_table[i].bytes &&
+        write_error_table[i].pa < pa + bytes)
+      return 1;
   return 0;
 }
 
@@ -180,6 +203,23 @@ int opw_range_ok(uint32_t pasid, uint64_t va, uint64_t bytes) {
     uint64_t hi = page == last ? va + bytes : (page + 1) * OPW_PAGE_BYTES;
     if (!opw_translate(pasid, lo, &pa)) return 0;
     if (opw_pa_in_error(pa, hi - lo)) return 0;
+  }
+  return 1;
+}
+
+int opw_range_writable(uint32_t pasid, uint64_t va, uint64_t bytes) {
+  uint64_t page;
+  uint64_t first;
+  uint64_t last;
+  if (bytes == 0) return 1;
+  first = va / OPW_PAGE_BYTES;
+  last = (va + bytes - 1) / OPW_PAGE_BYTES;
+  for (page = first; page <= last; page++) {
+    uint64_t pa;
+    uint64_t lo = page == first ? va : page * OPW_PAGE_BYTES;
+    uint64_t hi = page == last ? va + bytes : (page + 1) * OPW_PAGE_BYTES;
+    if (!opw_translate(pasid, lo, &pa)) return 0;
+    if (opw_pa_write_error(pa, hi - lo)) return 0;
   }
   return 1;
 }
@@ -692,6 +732,7 @@ typedef struct {
   uint64_t     out_len;
   uint8_t      cont[OPW_CONT_BYTES];
   int          has_cont;
+  int          release_failed;
 } mjob_t;
 
 typedef struct {
@@ -706,6 +747,8 @@ typedef struct {
   uint32_t held;
   int      inflight;
   int      barrier_job;
+  int      release_failed;
+  uint32_t release_index;
 } mqueue_t;
 
 /* Unordered records still owed by a suspended job, by continuation address */
@@ -785,11 +828,18 @@ void opw_model_queue_enable(int q, int enable) {
     queues[q].state = OPW_Q_ACTIVE;
     queues[q].error = 0;
     queues[q].held = 0;
+    queues[q].release_failed = 0;
     queues[q].wr = queues[q].rd;
   } else if (!queues[q].inflight) {
     queues[q].state = OPW_Q_DISABLED;
     queues[q].error = 0;
+    queues[q].release_failed = 0;
   }
+}
+
+/* RD_INDEX, which stops at a packet whose header release failed */
+static uint32_t read_index(const mqueue_t *mq) {
+  return mq->release_failed ? mq->release_index : mq->rd;
 }
 
 void opw_model_doorbell(int q, uint32_t index) {
@@ -797,7 +847,7 @@ void opw_model_doorbell(int q, uint32_t index) {
   uint32_t n = 1u << mq->size_log2;
   if (mq->state != OPW_Q_ACTIVE) return;
   if ((int32_t)(index - mq->wr) <= 0) return;
-  if ((uint32_t)(index - mq->rd) > n) {
+  if ((uint32_t)(index - read_index(mq)) > n) {
     queue_error(q, OPW_ST_BAD_DOORBELL);
     return;
   }
@@ -1307,10 +1357,11 @@ static void run_command(mjob_t *job, const uint8_t *packet) {
              job->e.kind == OPW_PKT_RESUME ? cont : NULL);
   if (!job->out) job->out = (uint8_t *)malloc(1);
 
-  if (job->e.check_data && job->e.bytes && !opw_range_ok(pasid, job->e.out_base, job->e.bytes))
+  if (job->e.check_data && job->e.bytes &&
+      !opw_range_writable(pasid, job->e.out_base, job->e.bytes))
     set_error(job, OPW_ST_MEMORY_ERROR);
   if (job->has_cont) {
-    if (!opw_range_ok(pasid, cont_addr, 512))
+    if (!opw_range_writable(pasid, cont_addr, 512))
       set_error(job, OPW_ST_MEMORY_ERROR);
     else
       job->e.cont_addr = cont_addr;
@@ -1435,10 +1486,20 @@ static int queue_step(int q) {
            job->e.status, (unsigned long long)job->e.rows);
 
   /* Header release, then the read index */
-  vwrite(mq->pasid, slot_addr, zero, 2);
+  if (opw_range_writable(mq->pasid, slot_addr, 2)) {
+    vwrite(mq->pasid, slot_addr, zero, 2);
+  } else {
+    job->release_failed = 1;
+    if (!mq->release_failed) mq->release_index = mq->rd;
+    mq->release_failed = 1;
+  }
   mq->rd++;
-  put_le(index_bytes, mq->rd, 4);
-  vwrite(mq->pasid, mq->rdidx_addr, index_bytes, 4);
+
+  /* A failed release keeps its header, and no read-index write passes it */
+  if (!mq->release_failed) {
+    put_le(index_bytes, mq->rd, 4);
+    vwrite(mq->pasid, mq->rdidx_addr, index_bytes, 4);
+  }
 
   if (mq->barrier_job == j && evaluate_barrier(job)) mq->barrier_job = -1;
   return 1;
@@ -1463,7 +1524,13 @@ uint32_t opw_model_queue_held(int q) { return queues[q].held; }
 int opw_model_queue_inflight(int q) { return queues[q].inflight; }
 
 uint32_t opw_model_queue_index(int q, int which) {
-  return which == 0 ? queues[q].wr : queues[q].rd;
+  return which == 0 ? queues[q].wr : read_index(&queues[q]);
+}
+
+int opw_model_release_stop(int q, uint32_t *index) {
+  if (!queues[q].release_failed) return 0;
+  *index = queues[q].release_index;
+  return 1;
 }
 
 int opw_model_pending(void) {
@@ -1568,6 +1635,7 @@ int opw_model_unlaunch(int q, uint32_t rd_index) {
     mjob_t *job = &jobs[j];
     if (!job->used || job->e.queue != q || (int32_t)(job->e.index - rd_index) < 0) continue;
     if (job->e.status != OPW_ST_ABORTED && job->e.status != OPW_ST_QUEUE_ERROR) continue;
+    if (job->release_failed) continue;
     queues[q].inflight--;
     if (queues[q].barrier_job == j) queues[q].barrier_job = -1;
     free(job->out);
@@ -1591,6 +1659,7 @@ int opw_model_disable(int q, uint32_t rd_index) {
     dropped++;
   }
   queues[q].rd = rd_index;
+  queues[q].release_failed = 0;
   opw_model_queue_enable(q, 0);
   return dropped;
 }
@@ -1662,7 +1731,18 @@ void opw_model_commit(int j) { retire_job(j, 1); }
 void opw_model_commit_failed(int j) { retire_job(j, 0); }
 
 int opw_model_record_fails(int j) {
-  return jobs[j].used && !opw_range_ok(jobs[j].e.pasid, jobs[j].cmpl_addr, 64);
+  return jobs[j].used && !opw_range_writable(jobs[j].e.pasid, jobs[j].cmpl_addr, 64);
+}
+
+/* An error response on the header release of packet index of queue q. It is
+   logged with the slot address and stops the queue like a failed record.
+   Returns 0 when the model expected that release to land. */
+int opw_model_release_failed(int q, uint32_t index) {
+  mqueue_t *mq = &queues[q];
+  uint64_t slot_addr = mq->base + 64ull * (index & ((1u << mq->size_log2) - 1));
+  log_push(q, OPW_ST_MEMORY_ERROR, index, slot_addr);
+  queue_error(q, OPW_ST_MEMORY_ERROR);
+  return !opw_range_writable(mq->pasid, slot_addr, 2);
 }
 
 int opw_model_log_count(void) { return log_count; }
