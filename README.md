@@ -65,6 +65,7 @@ The features below run end to end in the top-level tests (`make test`).
 | Barrier bit, BARRIER_AND and BARRIER_OR, HELD after a suspension | test_barrier_and_or, test_barrier_after_suspend |
 | Abort and the queue error state, also with SORT bursts or JOIN chain bursts in flight while barriers of other queues wait | test_queue_abort_with_barrier_waiting, test_sort_abort_barrier_bursts, test_join_abort_chain_barrier |
 | A disable that meets an outstanding fetch, writes to the read-only queue words, and a barrier aborted while one of its signal reads is in flight | test_queue_disable_meets_fetch, test_queue_ro_word_writes, test_barrier_abort_signal_in_flight |
+| A command packet waiting for the scheduler when its queue is aborted or enters the error state by a job error, a failed header release or a bad doorbell stays in the ring, and a later disable answers OKAY | test_abort_waiting_for_scheduler, test_abort_waiting_for_job_entry, test_job_error_stops_waiting_packet, test_bad_doorbell_stops_waiting_packet, test_release_error_stops_waiting_packet |
 | Write errors and aborts that reach a PARTITION or SORT after its last write was issued, and write errors of later jobs on the same job entry | test_partition_late_write_error, test_partition_abort_after_reads |
 | HELD changed only by a RESUME that completes OK, after an aborted RESUME, a refused continuation, an error on the continuation read and aborts during the control reads | test_held_resume_abort_retry, test_held_join_bad_pass_kind, test_held_resume_early_failure |
 | SORT and JOIN on a string key column of 33 to 64 bytes followed by an integer key column | test_sort_join_string_int_keys |
@@ -223,6 +224,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 |-------|--------|
 | A column beat of a killed job that reached the filter's column queue after the kill had ended would stay at its head and block the next pass | opw_filt_route drops beats of a job while its kill is seen and never flushes the queue. Whether the scan can deliver a beat that late was not settled, and no test aborts a job during its program load with scan beats in flight and then starts a job on the same engines |
 | The layout of opw_cmdq_barrier with the split port budgets fails setup by -523.0 ps at the slow corner and -271.9 ps at the fast corner | The path runs from state_i through the abort check of the signal read at the flight head to fail_valid_o, from input port to output port, which the budgets give no time. A register at the output or the input of that path would move the barrier outcome by a cycle and was not built (Opuwo-DBA Implementation, section 4.2) |
+| FETCH_INDEX reads the index of the packet held in the queue's packet buffer until that packet launches, while section 5.3 of the specification has it advance when the packet is kept | The fetch index advances at launch, so a recalled packet is still named by it. The difference was found in the review of the launch-stage recall and has no test |
 | A read error that is reported after a job's last pass ended has not been checked for the race that write errors had | The scheduler now waits for the write port to show the job idle, with its error report taken, before it builds the record. The read path was not reviewed for a report that arrives later than the last read data |
 | The Murphi pipeline model of opw_cmdq leaves out the block enable (CTRL.ENABLE), so the recall of every queue's waiting packet while it is clear is checked only by the unit case enable_clear_recalls_launch | One more free input in every state would multiply a state space that already takes most of the 5-minute limit of `make model` (Opuwo-DBA Model Checking, section 3.4) |
 | test_join_dup_key_chain_area (100,000 copies of one key) stays in the perf list. It ends OK after about 315,000 cycles (3 ms of simulated time), which took 124 s of wall time on this tree beside three other runs, 136 s on a quiet slot of a loaded machine, and more than 410 s under the full load of that machine | Its simulation takes about 135 s of processor time, and a wall limit in `make test` would fail it whenever the machine is busy |
