@@ -100,14 +100,11 @@ endif
 
 # The queue core has 6,636 pins, mostly the per-queue state, error and
 # pending vectors. At two tracks a pin they need about 640 um of perimeter,
-# and 18 percent gives about 650 um.
+# and 18 percent gives about 650 um. Its global route ended with 629
+# overflows of one track each, at the packet buffer macros, with the default
+# layer adjustment of 0.5.
 ifeq ($(DESIGN_NAME),opw_cmdq_core)
-export CORE_UTILIZATION   = 18
-endif
-
-# Global route of the queue core ended with 629 overflows of one track each,
-# at the packet buffer macros, with the default layer adjustment of 0.5
-ifeq ($(DESIGN_NAME),opw_cmdq_core)
+export CORE_UTILIZATION         = 18
 export ROUTING_LAYER_ADJUSTMENT = 0.3
 endif
 

@@ -190,7 +190,9 @@ int opw_pa_write_error(uint64_t pa, uint64_t bytes) {
   return 0;
 }
 
-int opw_range_ok(uint32_t pasid, uint64_t va, uint64_t bytes) {
+/* Every page of the range translates and no byte of it gives an error
+ * response, on any access or, with writes set, on writes only */
+static int opw_range_clean(uint32_t pasid, uint64_t va, uint64_t bytes, int writes) {
   uint64_t page;
   uint64_t first;
   uint64_t last;
@@ -202,26 +204,17 @@ int opw_range_ok(uint32_t pasid, uint64_t va, uint64_t bytes) {
     uint64_t lo = page == first ? va : page * OPW_PAGE_BYTES;
     uint64_t hi = page == last ? va + bytes : (page + 1) * OPW_PAGE_BYTES;
     if (!opw_translate(pasid, lo, &pa)) return 0;
-    if (opw_pa_in_error(pa, hi - lo)) return 0;
+    if (writes ? opw_pa_write_error(pa, hi - lo) : opw_pa_in_error(pa, hi - lo)) return 0;
   }
   return 1;
 }
 
+int opw_range_ok(uint32_t pasid, uint64_t va, uint64_t bytes) {
+  return opw_range_clean(pasid, va, bytes, 0);
+}
+
 int opw_range_writable(uint32_t pasid, uint64_t va, uint64_t bytes) {
-  uint64_t page;
-  uint64_t first;
-  uint64_t last;
-  if (bytes == 0) return 1;
-  first = va / OPW_PAGE_BYTES;
-  last = (va + bytes - 1) / OPW_PAGE_BYTES;
-  for (page = first; page <= last; page++) {
-    uint64_t pa;
-    uint64_t lo = page == first ? va : page * OPW_PAGE_BYTES;
-    uint64_t hi = page == last ? va + bytes : (page + 1) * OPW_PAGE_BYTES;
-    if (!opw_translate(pasid, lo, &pa)) return 0;
-    if (opw_pa_write_error(pa, hi - lo)) return 0;
-  }
-  return 1;
+  return opw_range_clean(pasid, va, bytes, 1);
 }
 
 /* =============================================================================
