@@ -254,5 +254,5 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | A chain walk of a long key holds up emission for about 18 cycles, so the long-key probe reaches 0.65 probes a cycle against the 0.8 that full input beats allow | The walk waits for one full-key compare result at a time |
 | Mutant M34 of opw_hjoin is waived as equivalent on an argument, not proved, and M31 and M35 are killed only by testbench checks of internal flags during reset | A dsec proof of M34 needs opw_hjoin_probe, and the RAM cut of dv/mutants/prove leaves read data of its walk row buffer undriven there, so the proof could not be run. The faults of M31 and M35 cannot be seen at the ports of their units, and their proofs were not decided (dv/mutants/README.rst, section 4) |
 | Mutant rows M56 (opw_sched_rdmux) and M58 (opw_bsort_in) survive their unit testbenches and are listed as known survivors | Both set a flag high out of reset. dsec shows each fault visible at the ports of its module, and no directed check of the first cycles after reset has been written (dv/mutants/survivors.tsv) |
-| `.ci/run` took 64 minutes on 2 cores, over the aim of 60 minutes | Measured on a clean clone pinned to 2 cores (`taskset -c 0,1`, so `BUILD_JOBS=2` and `JOBS=2`) while other simulations and a synthesis run shared those cores. The run took 3,829 s of wall time and 5,796 s of CPU time, so it needs at least 48 minutes on 2 idle cores. `make -j3 -O lint test elab` took 3,159 s, in which the top-level build took about 11 minutes, the 102 top-level tests 26.5 minutes and the unit testbenches 13.5 minutes, and `make mutants` took 669 s for its 41 rows (25 s to 48 s for each merge row). The top-level tests take most of the time. On the tree with 114 top-level tests, `.ci/run` on a clean clone took 17 minutes on 8 cores with the machine otherwise idle: 825 s for `make -j3 -O lint test elab` and 201 s for `make mutants`, with 5,725 s of user and 276 s of system time in all, so 2 idle cores would need at least 50 minutes. On the tree with `make formal` and 57 mutant rows, `.ci/run` on a clean clone took 22 minutes on 8 cores with the machine otherwise idle: 966 s for `make -j3 -O lint test elab` (132 passed, 0 failed, 1 known issue), 96 s for `make formal` and 272 s for `make mutants`, with 7,380 s of user time in all, so 2 idle cores would need at least 62 minutes. It was not run on 2 cores On the tree with the queue rule tests and the split filter, `.ci/run` on a clean clone took 36 minutes on 8 cores beside no other build: 1,421 s for `make -j3 -O lint test elab` (141 passed, 0 failed, 1 known issue), 292 s for `make formal` and 470 s for `make mutants`, with 11,787 s of user time in all, so 2 idle cores would need at least 98 minutes |
+| `.ci/run` needs more than the aim of 60 minutes on 2 cores | On this tree `.ci/run` on a clean clone took 48 minutes on 8 cores beside a layout run: 2,039 s for `make -j3 -O lint test elab` (146 passed, 0 failed, 1 known issue), 198 s for `make formal` (11 passed) and 621 s for `make mutants` (57 rows), with 14,812 s of user time in all, so 2 idle cores would need at least 123 minutes. The layout run shared the cores, so part of that user time is contention. It was not run on 2 cores. The top-level tests take most of the time |
 | `make formal` proves the FIFO, the round-robin arbiter, SECDED, the ownership check of opw_cmdq (one and two queues) and the release fence of opw_wr_port (burst client and completion source, with the stream and control clients tied idle). The merge refill credit and the order of the read reorder buffer have no proof. `make coverage` (functional coverage) is built into the testbench but has never completed a run, so no bin figure exists, and there is no code coverage target | The refill credit proof on opw_merge_refill_issue was undecided after 300 s at the fixed 32 leaves, and the reorder proof was not written. The coverage build did not finish on a machine loaded with other builds |
