@@ -102,11 +102,15 @@ endif
 # pending vectors. At two tracks a pin they need about 640 um of perimeter,
 # and 18 percent gives about 650 um. Its global route ends with about 600
 # overflows of one track each beside the packet buffer macros, which are left
-# to the detailed router.
+# to the detailed router. The timing repair of the global route step is
+# skipped, because each of its incremental routes iterated on that overflow
+# for over an hour.
 ifeq ($(DESIGN_NAME),opw_cmdq_core)
-export CORE_UTILIZATION  = 18
-export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
-                           -allow_congestion
+export CORE_UTILIZATION        = 18
+export GLOBAL_ROUTE_ARGS       = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
+                                 -allow_congestion
+export PRE_GLOBAL_ROUTE_TCL    = $(OPW_ROOT)/syn/grt_allow_congestion.tcl
+export SKIP_INCREMENTAL_REPAIR = 1
 endif
 
 # Reset recovery and removal are timed from clock tree synthesis on
