@@ -104,13 +104,15 @@ endif
 # overflows of one track each beside the packet buffer macros, which are left
 # to the detailed router. The timing repair of the global route step is
 # skipped, because each of its incremental routes iterated on that overflow
-# for over an hour.
+# for over an hour, and so is its antenna repair, after which the parasitics
+# estimate found no global route.
 ifeq ($(DESIGN_NAME),opw_cmdq_core)
 export CORE_UTILIZATION        = 18
-export GLOBAL_ROUTE_ARGS       = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
+export GLOBAL_ROUTE_ARGS       = -congestion_iterations 5 -congestion_report_iter_step 5 -verbose \
                                  -allow_congestion
 export PRE_GLOBAL_ROUTE_TCL    = $(OPW_ROOT)/syn/grt_allow_congestion.tcl
 export SKIP_INCREMENTAL_REPAIR = 1
+export SKIP_ANTENNA_REPAIR     = 1
 endif
 
 # Reset recovery and removal are timed from clock tree synthesis on
