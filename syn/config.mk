@@ -100,10 +100,10 @@ endif
 
 # The queue core has 6,636 pins, mostly the per-queue state, error and
 # pending vectors. At two tracks a pin they need about 640 um of perimeter,
-# and 18 percent gives about 650 um. Its global route ends with overflows of
-# one or two tracks beside the packet buffer macros (1,674 after five
-# congestion iterations, 629 after thirty), which are left to the detailed
-# router. The timing repair of the global route step is
+# and 18 percent gives about 650 um. Its global route ends with overflow
+# beside the packet buffer macros (1,674 tracks in all after five congestion
+# iterations, 629 after thirty), which is left to the detailed router. The
+# timing repair of the global route step is
 # skipped, because each of its incremental routes iterated on that overflow
 # for over an hour, and so is its antenna repair, after which the parasitics
 # estimate found no global route.
