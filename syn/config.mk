@@ -103,10 +103,10 @@ endif
 # and 18 percent gives about 650 um. Its global route ends with overflow
 # beside the packet buffer macros (1,674 tracks in all after five congestion
 # iterations, 629 after thirty), which is left to the detailed router. The
-# timing repair of the global route step is
-# skipped, because each of its incremental routes iterated on that overflow
-# for over an hour, and so is its antenna repair, after which the parasitics
-# estimate found no global route.
+# timing repair of the global route step is skipped, because each of its
+# incremental routes iterated on that overflow for over an hour, and so is
+# its antenna repair, after which the parasitics estimate found no global
+# route.
 ifeq ($(DESIGN_NAME),opw_cmdq_core)
 export CORE_UTILIZATION        = 18
 export GLOBAL_ROUTE_ARGS       = -congestion_iterations 5 -congestion_report_iter_step 5 -verbose \
