@@ -223,6 +223,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | Issue | Reason |
 |-------|--------|
 | A column beat of a killed job that reached the filter's column queue after the kill had ended would stay at its head and block the next pass | opw_filt_route drops beats of a job while its kill is seen and never flushes the queue. Whether the scan can deliver a beat that late was not settled, and no test aborts a job during its program load with scan beats in flight and then starts a job on the same engines |
+| The layout of opw_cmdq_core, which holds the launch stages changed by the recall, did not finish (`make pnr UNIT=opw_cmdq_core`). After clock tree synthesis it fails setup by -910.9 ps at the slow corner, and the detailed router had 35 violations left after its sixth pass when the run was stopped, so there is no routed result, extracted timing or DRC count | Its 6,636 pins needed a core utilization of 18 percent, and its global route left 629 tracks of overflow (1,674 with the 5 congestion iterations of the run) beside the packet-buffer macro columns. The timing repair and the antenna repair of the global route step are skipped for this unit (Opuwo-DBA Implementation, section 4.2). The setup miss runs from launch_ready_i through the launch pick to launch_pick_queue_o, from input port to output port |
 | The layout of opw_cmdq_barrier with the split port budgets fails setup by -523.0 ps at the slow corner and -271.9 ps at the fast corner | The path runs from state_i through the abort check of the signal read at the flight head to fail_valid_o, from input port to output port, which the budgets give no time. A register at the output or the input of that path would move the barrier outcome by a cycle and was not built (Opuwo-DBA Implementation, section 4.2) |
 | FETCH_INDEX reads the index of the packet held in the queue's packet buffer until that packet launches, while section 5.3 of the specification has it advance when the packet is kept | The fetch index advances at launch, so a recalled packet is still named by it. The difference was found in the review of the launch-stage recall and has no test |
 | A read error that is reported after a job's last pass ended has not been checked for the race that write errors had | The scheduler now waits for the write port to show the job idle, with its error report taken, before it builds the record. The read path was not reviewed for a report that arrives later than the last read data |
