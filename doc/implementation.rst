@@ -691,6 +691,7 @@ Unit              Cells     WC setup     WC hold      BC setup     BC hold      
 opw_lib_layout    2,240     +581.7 ps    +30.0 ps     +848.6 ps    +20.7 ps     0
 opw_cmdq_fetch    26,380    +296.9 ps    +15.8 ps     +713.8 ps    +15.1 ps     0
 opw_cmdq_barrier  21,105    -523.0 ps    +11.6 ps     -271.9 ps    +7.8 ps      0
+opw_cmdq_core     28,209    -939.4 ps    -155.7 ps    -531.9 ps    -193.1 ps    0
 ================  ========  ===========  ===========  ===========  ===========  =====
 
 ``opw_cmdq_barrier`` was taken through every stage with ``make pnr
@@ -706,26 +707,27 @@ clock tree synthesis worked on 1,391 failing endpoints and did not close the
 worst path, and the final total is -163,570.8 ps at the slow corner. Hold is
 met at both corners, with reset recovery and removal included.
 
-``opw_cmdq_core`` was run with ``make pnr UNIT=opw_cmdq_core`` on this tree,
-the layout run of the launch-stage recall, and did not finish. Its 6,636 pins
-stopped the first run at pin placement, so ``syn/config.mk`` gives it a core
-utilization of 18 percent. The second run placed 21,139 cells and its
-10 packet-buffer macros and passed clock tree synthesis with a worst setup
-slack of -910.9 ps (total -1,396,250 ps) at the slow corner, from
-``launch_ready_i`` through the launch pick to ``launch_pick_queue_o``, input
-port to output port. Its global route stopped with
-congestion beside the macro columns, 629 tracks of overflow after 30
-congestion iterations at 25 percent of the routing resources. The layer
-adjustment of the flow does not apply on this platform, whose own global
-route script sets it, so the overflow was left to the detailed router. The
-incremental routes of the timing repair of the global route step then
+``opw_cmdq_core`` was taken through every stage with ``make pnr
+UNIT=opw_cmdq_core`` on this tree, the layout run of the launch-stage recall.
+Its 6,636 pins stopped the first run at pin placement, so ``syn/config.mk``
+gives it a core utilization of 18 percent, and it ends at 21.1 percent. After
+clock tree synthesis its worst setup slack was -910.9 ps at the slow corner,
+from ``launch_ready_i`` through the launch pick to ``launch_pick_queue_o``.
+Its global route stopped with congestion beside the macro columns, 629 tracks
+of overflow after 30 congestion iterations at 25 percent of the routing
+resources. The layer adjustment of the flow does not apply on this platform,
+whose own global route script sets it, so the overflow is left to the
+detailed router, and ``syn/grt_allow_congestion.tcl`` keeps it through the
+incremental routes of the step. The timing repair of the global route step
 iterated on the overflow for over an hour, and after its antenna repair the
-parasitics estimate found no global route, so both are skipped for this unit
-and ``syn/grt_allow_congestion.tcl`` keeps the overflow in those incremental
-routes. With 5 congestion iterations (1,674 tracks of overflow) the detailed
-router ended its first pass with 10,708 violations and its sixth with 35, and
-was still repairing them when the run was stopped. The unit has no routed
-result, no extracted timing and no DRC count.
+parasitics estimate found no global route, so both are skipped for this unit.
+With 5 congestion iterations (1,674 tracks of overflow) the detailed router
+went from 10,708 violations after its first pass to none after its eighth.
+The final setup misses at both corners run from input port to output port,
+the worst from ``barrier_event_valid_i`` to ``fail_code_o``. Hold fails at
+both corners on paths from ``buffer_write_data_i`` to the write-data pins of
+the packet-buffer macros, and reset recovery from ``rst_sync_ni`` to the
+launch arbiter fails by -367.1 ps at the slow corner.
 
 ``opw_cmdq_fetch``, the largest layout unit of ``opw_cmdq``, was taken through
 every stage with ``make pnr UNIT=opw_cmdq_fetch`` on the tree before the reset
