@@ -258,7 +258,7 @@ Word   Name             Access  Content
                                 [15:8] jobs in flight, [31:16] error code
 8      WR_INDEX         RO      Write index of the last accepted doorbell
 9      RD_INDEX         RWD     Read index
-10     FETCH_INDEX      RO      Index of the next slot to fetch
+10     FETCH_INDEX      RO      Index of the next packet to launch
 11     HELD             RO      Suspended packets of this queue that still hold the barrier bit
 12-15  reserved         n/a     Reads 0 with SLVERR, writes return SLVERR
 =====  ===============  ======  ================================================================
@@ -327,11 +327,12 @@ slot of packet index i is at BASE + 64 (i mod 2^n). Indexes are free-running
 32-bit packet counts and wrap at 2^32.
 
 Three indexes describe a queue. The write index (WR_INDEX) is one past the last
-packet that software has announced by a doorbell. The fetch index
-(FETCH_INDEX) is the next slot the block will read. The read index (RD_INDEX)
-is one past the last packet whose slot the block has released, and slots below
-it may be reused by software. The block keeps RD_INDEX <= FETCH_INDEX <=
-WR_INDEX in modulo arithmetic, and WR_INDEX - RD_INDEX never exceeds 2^n.
+packet that software has announced by a doorbell. The fetch index (FETCH_INDEX)
+is the index of the next packet to launch, and the block reads no slot past it.
+The read index (RD_INDEX) is one past the last packet whose slot the block has
+released, and slots below it may be reused by software. The block keeps
+RD_INDEX <= FETCH_INDEX <= WR_INDEX in modulo arithmetic, and WR_INDEX -
+RD_INDEX never exceeds 2^n.
 
 A producer submits a packet in these steps:
 
@@ -381,7 +382,7 @@ The fetched header decides what happens to the slot:
   discarded and the same slot is fetched again FETCH_BACKOFF cycles after the
   read data returned. The fetch index does not advance.
 * A slot of type 1 to 6 is owned by the block. It is kept in the queue's packet
-  buffer, and the fetch index advances.
+  buffer, and the fetch index advances when it launches.
 * A slot of any other type holds a malformed packet (section 14).
 
 No field of a slot is used before the block has seen its header valid. A

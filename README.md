@@ -226,7 +226,6 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | A column beat of a killed job that reached the filter's column queue after the kill had ended would stay at its head and block the next pass | opw_filt_route drops beats of a job while its kill is seen and never flushes the queue. Whether the scan can deliver a beat that late was not settled, and no test aborts a job during its program load with scan beats in flight and then starts a job on the same engines |
 | The layout of opw_cmdq_core, which holds the launch stages changed by the recall, fails setup by -939.4 ps at the slow corner and -531.9 ps at the fast corner, and hold by -155.7 ps and -193.1 ps (`make pnr UNIT=opw_cmdq_core`, routed, 0 router DRC violations, 28,209 cells) | The setup misses run from input port to output port (barrier_event_valid_i to fail_code_o), which the split budgets give no time. The hold misses run from buffer_write_data_i to the write-data pins of the packet-buffer macros, and reset recovery into the launch arbiter fails by -367.1 ps. Its global route left overflow beside the macro columns, so the timing repair and the antenna repair of the global route step are skipped for this unit (Opuwo-DBA Implementation, section 4.2) |
 | The layout of opw_cmdq_barrier with the split port budgets fails setup by -523.0 ps at the slow corner and -271.9 ps at the fast corner | The path runs from state_i through the abort check of the signal read at the flight head to fail_valid_o, from input port to output port, which the budgets give no time. A register at the output or the input of that path would move the barrier outcome by a cycle and was not built (Opuwo-DBA Implementation, section 4.2) |
-| FETCH_INDEX reads the index of the packet held in the queue's packet buffer until that packet launches, while section 5.3 of the specification has it advance when the packet is kept | The fetch index advances at launch, so a recalled packet is still named by it. The difference was found in the review of the launch-stage recall and has no test |
 | A read error that is reported after a job's last pass ended has not been checked for the race that write errors had | The scheduler now waits for the write port to show the job idle, with its error report taken, before it builds the record. The read path was not reviewed for a report that arrives later than the last read data |
 | The Murphi pipeline model of opw_cmdq leaves out the block enable (CTRL.ENABLE), so the recall of every queue's waiting packet while it is clear is checked only by the unit case enable_clear_recalls_launch | One more free input in every state would multiply a state space that already takes most of the 5-minute limit of `make model` (Opuwo-DBA Model Checking, section 3.4) |
 | test_join_dup_key_chain_area (100,000 copies of one key) stays in the perf list. It ends OK after about 315,000 cycles (3 ms of simulated time), which took 124 s of wall time on this tree beside three other runs, 136 s on a quiet slot of a loaded machine, and more than 410 s under the full load of that machine | Its simulation takes about 135 s of processor time, and a wall limit in `make test` would fail it whenever the machine is busy |
