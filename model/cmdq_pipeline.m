@@ -86,6 +86,7 @@ var
 
   -- launch arbiter (RAM read) and launch register
   launch_pick:   pick_stage_t;
+  launch_cancel: boolean;        -- picked in the cycle its queue was recalled
   launch_last:   queue_t;
   launch_output: pick_stage_t;
   launch_drop:   pick_stage_t;   -- recall reported to the queue table
@@ -270,6 +271,7 @@ begin
   launch_last := NumQueues - 1;
   clear_pick(fetch_request);
   clear_pick(launch_pick);
+  launch_cancel := false;
   clear_pick(launch_output);
   clear_pick(launch_drop);
   for e: 0..ReleaseSize-1 do
@@ -697,7 +699,12 @@ ruleset memory: boolean; launch: boolean; wack: boolean; log_full: boolean do
 
     -- launch RAM read stage
     if launch_pick.valid then
-      if recall[launch_pick.queue] then
+      if launch_cancel then
+        -- The queue left in the cycle of the pick and emptied its entry then,
+        -- so the cancel is not reported.
+        assert old[launch_pick.queue].state != QueueActive "cancelled pick of an active queue";
+        assert old[launch_pick.queue].buffer != BufferLaunching "cancelled pick still launching";
+      elsif recall[launch_pick.queue] then
         assert !launch_drop.valid "two recalls in one cycle";
         launch_drop.valid := true;
         launch_drop.queue := launch_pick.queue;
@@ -708,6 +715,7 @@ ruleset memory: boolean; launch: boolean; wack: boolean; log_full: boolean do
         launch_output.index := old[launch_pick.queue].fetch_index;
       end;
       clear_pick(launch_pick);
+      launch_cancel := false;
     elsif launch_free & release_count + (launch_output.valid ? 1 : 0) < ReleaseSize then
       -- launch arbiter, holding back while the release FIFO could overflow
       picked := false;
@@ -716,13 +724,14 @@ ruleset memory: boolean; launch: boolean; wack: boolean; log_full: boolean do
         if !picked & old[k].state = QueueActive & old[k].buffer = BufferHeld & !pending[k]
            & (!old[k].barrier_bit | (old[k].jobs = 0 & old[k].held <= 0)) then
           picked := true;
+          -- The held request keeps stop writes away from the pick, and the
+          -- data stage cancels a packet picked as its queue fails.
           if recall[k] then
-            -- the held request keeps stop writes away from the pick
             assert leave[k] "recalled pick of a queue that stays active";
-          else
-            launch_pick.valid := true;
-            launch_pick.queue := k;
           end;
+          launch_pick.valid := true;
+          launch_pick.queue := k;
+          launch_cancel := recall[k];
           table[k].buffer := BufferLaunching;
           launch_last := k;
         end;
@@ -904,10 +913,13 @@ invariant "jobs in flight counted"
 invariant "no packet of a queue that is not active in the launch stages"
   forall q: queue_t do
     table[q].state != QueueActive ->
-      (!(launch_pick.valid & launch_pick.queue = q)
+      (!(launch_pick.valid & launch_pick.queue = q & !launch_cancel)
        & !(launch_output.valid & launch_output.queue = q)
        & table[q].buffer = BufferEmpty)
   end;
+
+invariant "a cancelled pick is of a queue that is not active"
+  launch_cancel -> launch_pick.valid & table[launch_pick.queue].state != QueueActive;
 
 invariant "fetch index within the doorbell window"
   forall q: queue_t do

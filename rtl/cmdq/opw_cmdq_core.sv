@@ -310,14 +310,15 @@ module opw_cmdq_core
       eligible[q]   = enable_i && state[q] == QueueActive && !in_flight[q] && !held_packet[q]
                     && !launching[q] && !barrier_wait[q] && !backoff[q]
                     && ahead[q] && !disable_pending[q];
-      launchable[q] = enable_i && state[q] == QueueActive && held_packet[q] && hold_ok[q]
+      launchable[q] = state[q] == QueueActive && held_packet[q] && hold_ok[q]
                     && !disable_pending[q];
     end
   end
 
   // A command packet in the launch stages goes back to the queue table while the
   // block is disabled or a CTRL write that stops its queue is held, and is
-  // dropped when its queue enters the error state. The held write already
+  // dropped when its queue enters the error state, as is a barrier packet
+  // picked in that cycle. The held write already
   // recalls it in the first cycle of an abort, before the abort applies.
   always_comb begin
     recall = fail | {NumQueues{!enable_i}};
@@ -376,6 +377,7 @@ module opw_cmdq_core
   ) u_launch (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .enable_i        (enable_i),
       .launchable_i    (launchable),
       .barrier_i       (held_barrier),
       .release_room_i  (release_room),
@@ -725,6 +727,17 @@ module opw_cmdq_core
   launch_while_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     launch_valid_o |-> state[launch_o.queue_id] == QueueActive);
+
+  barrier_start_while_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    barrier_start |-> state[launch_done_queue] == QueueActive);
+
+  // Only a queue error of the same cycle meets a pick, so the queue is no
+  // longer active when the data stage cancels the packet.
+  recalled_pick_fails :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    launch_pick_valid && recall[launch_pick_queue] |->
+      fail[launch_pick_queue] || (door_fail_i && door_queue_i == launch_pick_queue));
 
   record_log_behind_retire :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

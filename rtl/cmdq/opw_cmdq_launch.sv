@@ -11,6 +11,7 @@ module opw_cmdq_launch
     input logic clk_i,
     input logic rst_ni,
 
+    input logic                 enable_i,
     input logic [NumQueues-1:0] launchable_i,
     input logic [NumQueues-1:0] barrier_i,
     input logic                 release_room_i,
@@ -49,94 +50,115 @@ module opw_cmdq_launch
     output logic      busy_valid_o
 );
 
-  localparam int unsigned QueueSelWidth = (NumQueues > 1) ? $clog2(NumQueues) : 1;
-
-  logic                            stage_valid_q;
-  logic                            stage_barrier_q;
-  queue_id_t                       stage_queue_q;
-  logic                            output_valid_q;
-  launch_t                         output_q;
-  logic        [ AxiAddrWidth-1:6] output_slot_q;
-  logic                            drop_valid_q;
-  queue_id_t                       drop_queue_q;
-  logic                            output_free;
-  logic                            can_pick;
-  logic        [    NumQueues-1:0] pick_mask;
-  logic                            arb_valid;
-  logic        [QueueSelWidth-1:0] arb_index;
-  logic        [    NumQueues-1:0] arb_grant;
-  logic                            arb_data_unused;
-  logic                            launch_taken;
-  logic                            pick_recalled;
-  logic                            stage_recalled;
-  logic                            output_recalled;
-  pkt_header_t                     header;
-  logic                            is_barrier;
+  logic                           stage_valid_q;
+  queue_id_t                      stage_queue_q;
+  logic        [   NumQueues-1:0] recall_q;
+  logic                           output_valid_q;
+  launch_t                        output_q;
+  logic        [AxiAddrWidth-1:6] output_slot_q;
+  logic                           drop_valid_q;
+  queue_id_t                      drop_queue_q;
+  logic                           can_pick;
+  logic                           only_barriers;
+  logic        [   NumQueues-1:0] barrier_launchable;
+  logic        [   NumQueues-1:0] above_q;
+  queue_id_t                      any_pick;
+  queue_id_t                      barrier_pick;
+  logic                           launch_taken;
+  logic                           stage_cancelled;
+  logic                           stage_recalled;
+  logic                           stage_command;
+  logic                           output_recalled;
+  logic                           barrier_started;
+  pkt_header_t                    header;
+  logic                           is_barrier;
 
   // ===========================================================================
-  // Arbiter
+  // Pick
   // ===========================================================================
 
-  assign launch_taken = launch_valid_o && launch_ready_i;
-  assign output_free  = !output_valid_q || launch_taken;
-  assign can_pick     = !stage_valid_q && release_room_i;
+  // Round-robin search over the requests above the last pick, then all
+  function automatic queue_id_t next_after(logic [NumQueues-1:0] request,
+                                           logic [NumQueues-1:0] above);
+    logic      [2*NumQueues-1:0] both;
+    queue_id_t                   pick;
+    both = {request, request & above};
+    pick = '0;
+    for (int i = 2 * NumQueues - 1; i >= 0; i--) begin
+      if (both[i]) begin
+        pick = queue_id_t'(i % NumQueues);
+      end
+    end
+    return pick;
+  endfunction
 
-  // A command packet waiting on opw_sched must not hold up the barrier
-  // packets of other queues, which never enter the launch register.
-  assign pick_mask    = launchable_i & (output_free ? {NumQueues{1'b1}} : barrier_i);
+  // Two searches run side by side, over every launchable queue and over those
+  // that hold a barrier packet, so that the late inputs launch_ready_i and
+  // enable_i only select and qualify a result. A command packet waiting on
+  // opw_sched must not hold up the barrier packets of other queues, which
+  // never enter the launch register.
+  assign barrier_launchable = launchable_i & barrier_i;
+  assign any_pick           = next_after(launchable_i, above_q);
+  assign barrier_pick       = next_after(barrier_launchable, above_q);
 
-  opw_rr_arb #(
-      .T(logic),
-      .N(NumQueues)
-  ) u_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_data_i ('0),
-      .req_valid_i(pick_mask & {NumQueues{can_pick}}),
-      .req_ready_o(arb_grant),
-      .out_data_o (arb_data_unused),
-      .out_valid_o(arb_valid),
-      .out_ready_i(can_pick),
-      .out_index_o(arb_index)
-  );
+  assign launch_taken       = launch_valid_o && launch_ready_i;
+  assign only_barriers      = output_valid_q && !launch_ready_i;
+  assign can_pick           = enable_i && !stage_valid_q && release_room_i;
+  assign pick_valid_o       = can_pick && (only_barriers ? |barrier_launchable : |launchable_i);
+  assign pick_queue_o       = only_barriers ? barrier_pick : any_pick;
 
-  assign pick_valid_o   = arb_valid && can_pick;
-  assign pick_queue_o   = queue_id_t'(arb_index);
-  assign buffer_read_o  = pick_valid_o;
+  // Queues after the last pick, searched first
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      above_q <= '0;
+    end else if (pick_valid_o) begin
+      for (int q = 0; q < NumQueues; q++) begin
+        above_q[q] <= q > int'(pick_queue_o);
+      end
+    end
+  end
+
+  assign buffer_read_o = pick_valid_o;
   assign buffer_queue_o = pick_queue_o;
 
   // ===========================================================================
   // Data stage and launch register
   // ===========================================================================
 
-  assign header         = pkt_header_t'(buffer_data_i[15:0]);
-  assign is_barrier     = header.kind == PktBarrierAnd || header.kind == PktBarrierOr;
+  assign header = pkt_header_t'(buffer_data_i[15:0]);
+  assign is_barrier = header.kind == PktBarrierAnd || header.kind == PktBarrierOr;
 
-  // A recalled command packet leaves the pick, the data stage or the launch
-  // register unless opw_sched takes it in that cycle. The launch valid then
-  // falls without a transfer, and the queue table gets the packet back.
-  assign pick_recalled   = |(arb_grant & recall_i);
-  assign stage_recalled  = stage_valid_q && !stage_barrier_q && recall_i[stage_queue_q];
+  // A packet picked in the cycle its queue is recalled is cancelled in the
+  // data stage, which keeps the recall off the pick. The queue table has
+  // already emptied its entry, so the cancel is not reported as a drop.
+  // Any other recalled command packet leaves the data stage or the launch
+  // register unless opw_sched takes it in that cycle, and the queue table
+  // gets it back.
+  assign stage_cancelled = stage_valid_q && recall_q[stage_queue_q];
+  assign stage_recalled  = stage_valid_q && !is_barrier && !stage_cancelled
+                         && recall_i[stage_queue_q];
+  assign stage_command = stage_valid_q && !is_barrier && !stage_cancelled && !stage_recalled;
   assign output_recalled = output_valid_q && !launch_taken && recall_i[output_q.queue_id];
+  assign barrier_started = stage_valid_q && is_barrier && !stage_cancelled;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_valid_q   <= 1'b0;
-      stage_barrier_q <= 1'b0;
-      stage_queue_q   <= '0;
-      output_valid_q  <= 1'b0;
-      drop_valid_q    <= 1'b0;
-      drop_queue_q    <= '0;
+      stage_valid_q  <= 1'b0;
+      stage_queue_q  <= '0;
+      recall_q       <= '0;
+      output_valid_q <= 1'b0;
+      drop_valid_q   <= 1'b0;
+      drop_queue_q   <= '0;
     end else begin
       if (launch_taken || output_recalled) begin
         output_valid_q <= 1'b0;
       end
-      stage_valid_q   <= pick_valid_o && !pick_recalled;
-      stage_barrier_q <= |(arb_grant & barrier_i);
+      stage_valid_q <= pick_valid_o;
       if (pick_valid_o) begin
         stage_queue_q <= pick_queue_o;
       end
-      if (stage_valid_q && !stage_barrier_q && !stage_recalled) begin
+      recall_q <= recall_i;
+      if (stage_command) begin
         output_valid_q <= 1'b1;
       end
       drop_valid_q <= stage_recalled || output_recalled;
@@ -150,7 +172,7 @@ module opw_cmdq_launch
 
   // The launch register carries the whole packet, so it has no reset.
   always_ff @(posedge clk_i) begin
-    if (stage_valid_q && !stage_barrier_q) begin
+    if (stage_valid_q && !is_barrier) begin
       output_q.queue_id     <= stage_queue_q;
       output_q.packet_index <= buffer_index_i;
       output_q.pasid        <= buffer_pasid_i;
@@ -160,10 +182,11 @@ module opw_cmdq_launch
     end
   end
 
-  // The launch register is not offered while a barrier packet starts from
-  // the data stage, so the two launch events never fall in one cycle.
+  // The launch register is not offered while the data stage holds a packet.
+  // Only a barrier packet can be there beside a full register, and the two
+  // launch events never fall in one cycle.
   assign launch_o       = output_q;
-  assign launch_valid_o = output_valid_q && !(stage_valid_q && stage_barrier_q);
+  assign launch_valid_o = output_valid_q && !stage_valid_q;
 
   always_comb begin
     done_valid_o   = launch_taken;
@@ -172,7 +195,7 @@ module opw_cmdq_launch
     done_index_o   = output_q.packet_index;
     done_slot_o    = output_slot_q;
     done_pasid_o   = output_q.pasid;
-    if (stage_valid_q && stage_barrier_q) begin
+    if (barrier_started) begin
       done_valid_o   = 1'b1;
       done_queue_o   = stage_queue_q;
       done_barrier_o = 1'b1;
@@ -182,7 +205,7 @@ module opw_cmdq_launch
     end
   end
 
-  assign barrier_start_o  = stage_valid_q && stage_barrier_q;
+  assign barrier_start_o = barrier_started;
   assign barrier_packet_o = barrier_packet_t'(buffer_data_i);
 
   assign drop_valid_o = drop_valid_q;
@@ -199,26 +222,31 @@ module opw_cmdq_launch
   launch_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     launch_valid_o && !launch_ready_i && !recall_i[launch_o.queue_id] |=>
-      output_valid_q && $stable(launch_o));
+      output_valid_q && $stable(
+      launch_o
+  ));
 
   launch_recalled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     output_valid_q && !launch_taken && recall_i[output_q.queue_id] |=> !output_valid_q);
 
-  stage_kind_known :
+  pick_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stage_valid_q |-> stage_barrier_q == is_barrier);
+    pick_valid_o |-> launchable_i[pick_queue_o] && (!only_barriers || barrier_i[pick_queue_o]));
+
+  cancelled_not_launchable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage_cancelled |-> !launchable_i[stage_queue_q]);
 
   single_launch_event :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(launch_taken && stage_valid_q && stage_barrier_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(launch_taken && barrier_started));
 
   single_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(stage_recalled && output_recalled));
 
   command_in_free_register :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stage_valid_q && !stage_barrier_q |-> !output_valid_q);
+    stage_valid_q && !is_barrier |-> !output_valid_q);
 `endif
 
 endmodule

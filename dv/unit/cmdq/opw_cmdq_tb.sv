@@ -23,7 +23,7 @@ module opw_cmdq_tb;
   localparam int TbQueues = 8;
   localparam int TestWatchdog = 100000;
   localparam int Never = 32'h7FFF_FFFF;
-  localparam int NumTests = 36;
+  localparam int NumTests = 37;
   localparam int RingBase = 32'h0010_0000;
   localparam int ReadBase = 32'h0080_0000;
   localparam int SignalBase = 32'h0090_0000;

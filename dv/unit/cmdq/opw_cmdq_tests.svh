@@ -1897,6 +1897,102 @@ class opw_cmdq_tests extends opw_cmdq_host;
     end_test();
   endtask
 
+  // A job error retired a growing number of cycles after the doorbell of the
+  // queue's next packet, a command packet in the first half of the runs and
+  // a barrier packet in the second. The read latency is fixed, so the error
+  // steps one cycle at a time across the pick, the data stage and the launch
+  // register. A packet either launches by the cycle of the error or stays in
+  // the ring.
+  static task automatic test_error_at_pick();
+    localparam int Offsets = 24;
+    addr_t   zero_signal = addr_t'(SignalBase + 32'h2400);
+    beat_t   packet;
+    retire_t entry;
+    bit      barrier;
+    int      delay;
+    int      queue;
+    bit      okay;
+    int      launched_at;
+    int      launches_earlier;
+    int      releases_earlier;
+    int      expected;
+    int      launched_first[2] = '{0, 0};
+    int      withdrawn[2] = '{0, 0};
+    begin_test("error_at_pick");
+    sched_auto_retire = 1'b0;
+    read_latency_min  = 4;
+    read_latency_max  = 4;
+    set_signal(zero_signal, 0);
+    for (int n = 0; n < 2 * Offsets; n++) begin
+      queue    = n % Cfg.NumQueues;
+      barrier  = n >= Offsets;
+      delay    = n % Offsets;
+      expected = launched.size() + 1;
+      if (n >= Cfg.NumQueues) begin
+        disable_after_jobs(queue, okay);
+        if (!okay) break;
+        write_beat(completion_addr(queue, 1), '0, '1);
+      end
+      setup_queue(queue, 3);
+      submit(queue, 0, command_beat(queue, 0, PktSort, 0));
+      ring(queue, 1);
+      wait_launches(expected);
+      packet = barrier ? barrier_beat(PktBarrierAnd, zero_signal, 0, 0, completion_addr(queue, 1))
+                       : command_beat(queue, 1, PktSort, 0);
+      submit(queue, 1, packet);
+      launches_earlier = launches_of(queue, 1);
+      releases_earlier = releases_of(queue, 1);
+
+      fork
+        watch_launch(queue, 1);
+      join_none
+      ring(queue, 2);
+      tick(delay);
+      entry              = '0;
+      entry.queue_id     = queue_id_t'(queue);
+      entry.origin_queue = queue_id_t'(queue);
+      entry.packet_index = 0;
+      entry.status       = StatusInvalidDescriptor;
+      retire_queue.push_back(entry);
+      tick(60);
+      watch_on = 1'b0;
+      tick(1);
+
+      launched_at = barrier ? first_report_at : taken_at;
+      check(left_active >= 0, $sformatf("queue %0d stayed active", queue));
+      check(launch_reports <= 1, $sformatf("queue %0d: %0d launch events", queue, launch_reports));
+      if (launched_at >= 0) begin
+        check(launched_at < left_active, $sformatf(
+              "queue %0d packet 1 launched in cycle %0d, after the error in cycle %0d", queue,
+              launched_at, left_active - 1));
+        launched_first[barrier]++;
+      end else begin
+        check(launch_reports == 0, $sformatf("queue %0d: launch event of a withdrawn packet",
+                                             queue));
+        check(last_offered <= left_active, $sformatf(
+              "queue %0d packet 1 offered in cycle %0d, after the error in cycle %0d", queue,
+              last_offered, left_active - 1));
+        check(launches_of(queue, 1) == launches_earlier, $sformatf(
+              "queue %0d packet 1 launched after the error", queue));
+        check(releases_of(queue, 1) == releases_earlier, $sformatf(
+              "queue %0d packet 1 header released after the error", queue));
+        check(read_word32(slot_addr(queue, 1)) [7:0] == 8'(barrier ? PktBarrierAnd : PktSort),
+              $sformatf("queue %0d packet 1 left the ring", queue));
+        check(read_beat(completion_addr(queue, 1)) == '0, $sformatf(
+              "queue %0d record of the withdrawn packet 1", queue));
+        withdrawn[barrier]++;
+      end
+      expect_status(queue, 2, StatusInvalidDescriptor);
+    end
+    foreach (withdrawn[kind]) begin
+      $display("  %s packets: %0d launched by the cycle of the error, %0d withdrawn",
+               kind ? "barrier" : "command", launched_first[kind], withdrawn[kind]);
+      check(launched_first[kind] > 0 && withdrawn[kind] > 0,
+            "the error offsets do not straddle the launch");
+    end
+    end_test();
+  endtask
+
   static task automatic run_test(int test);
     case (test)
       0: test_launch_order_and_release();
@@ -1935,6 +2031,7 @@ class opw_cmdq_tests extends opw_cmdq_host;
       33: test_barrier_passes_aborted_launch();
       34: test_disable_recalls_launch();
       35: test_enable_clear_recalls_launch();
+      36: test_error_at_pick();
       default: ;
     endcase
   endtask
