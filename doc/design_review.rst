@@ -315,9 +315,9 @@ L2    Clearing CTRL.ENABLE leaves a packet in     Major     The launch stages re
       the launch register, which launches when              packet while CTRL.ENABLE is clear.          (opw_cmdq unit testbench)
       opw_sched takes it, against section 4.1.
 L3    opw_sched takes a command packet while a    Minor     The launch register is not offered while    single_launch_event assertion,
-      barrier packet starts from the data                   a barrier packet starts from the data       random_mixed seeds 4 and 5
-      stage, so the launch is reported a cycle              stage, so both launches are never           (opw_cmdq unit testbench)
-      late. A STATUS read in the cycle between              reported in one cycle.
+      barrier packet starts from the data                   the data stage holds a packet, so both      random_mixed seeds 4 and 5
+      stage, so the launch is reported a cycle              launches are never reported in one cycle.   (opw_cmdq unit testbench)
+      late. A STATUS read in the cycle between
       reads one job too few, also in the error
       state.
 L4    The proposal took the abort from the apply  Minor     The abort and the disable are taken from    ``make synth-unit``, Opuwo-DBA

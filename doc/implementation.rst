@@ -615,7 +615,7 @@ Unit                        Cells     WC slack     Worst path
 ==========================  ========  ===========  ================================================
 opw_cmdq_access             6,103     -709.1 ps    ``state_i`` to ``writeback_ctx_grant_o``
 opw_cmdq_barrier            17,487    -358.7 ps    ``state_i`` to ``fail_valid_o``
-opw_cmdq_core               19,787    -800.2 ps    ``barrier_event_valid_i`` to ``fail_code_o``
+opw_cmdq_core               20,613    -646.4 ps    ``barrier_record_valid_i`` to ``writeback_ctx_queue_o``
 opw_cmdq_state              20,120    -829.7 ps    ``header_ack_index_i`` to ``header_ack_next_o``
 opw_sched_plan              15,100    -438.4 ps    ``rows_i`` to ``dividend_q``
 opw_sched_seq               17,580    -575.5 ps    ``merge_next_i`` to ``plan_rows_o``
@@ -623,12 +623,30 @@ opw_sched_table             24,361    -596.3 ps    ``sel_i`` to ``sel_kind_o``
 opw_wr_port                 30,263    -807.8 ps    ``stream_job_i`` to ``stream_burst_take_o``
 ==========================  ========  ===========  ================================================
 
-The three ``opw_cmdq`` rows were taken with the recall of the launch stages.
-Before it they were 5,972 cells and -701.1 ps, 18,841 cells and -672.3 ps, and
-19,842 cells and -805.0 ps. The recall reads the queue error vector and the
-launch pick, and the input-to-register paths of ``opw_cmdq_core`` went from
--66.5 ps to -215.9 ps, from ``enable_i`` through the pick to the read address
-of the packet buffer.
+The launch pick of ``opw_cmdq_core`` runs two round-robin searches side by
+side, over every launchable queue and over those that hold a barrier packet.
+``launch_ready_i`` only selects between them and ``enable_i`` only qualifies
+the pick, and a packet picked in the cycle its queue is recalled is cancelled
+in the data stage. Its paths at the slow corner, from the same synthesis
+run, are listed in the table below.
+
+============================================================================  ===========
+Path                                                                          WC slack
+============================================================================  ===========
+``launch_ready_i`` to ``launch_pick_queue_o``                                 -450.7 ps
+``launch_ready_i`` to ``launch_pick_valid_o``                                 -393.7 ps
+``enable_i`` to ``launch_pick_valid_o``                                       -428.9 ps
+``held_packet_i`` to ``launch_pick_queue_o``                                  -572.2 ps
+``state_i`` to ``launch_pick_queue_o``                                        -568.0 ps
+Worst input to register, ``held_packet_i`` to the packet-buffer read address  -35.2 ps
+Worst register to register                                                    +844.3 ps
+Worst register to output, release arbiter to ``writeback_ctx_queue_o``        +165.6 ps
+============================================================================  ===========
+
+``enable_i`` does not reach ``launch_pick_queue_o``. The input-to-register
+path ends on a net of ten read-address pins that synthesis leaves unbuffered,
+about 340 ps of the path.
+
 The figure of ``opw_sched_seq`` was taken before its accepted-continuation
 flag was registered, and that of ``opw_sched_plan`` includes an input to
 register path (``rows_i`` to ``dividend_q``) that gave -299.1 ps on the tree

@@ -129,13 +129,17 @@ a queue in two cases:
   before it applies
 * the queue enters the error state in that cycle
 
-A recalled pick does not enter the RAM read stage, a recalled packet in the
-RAM read stage is not loaded into the launch register, and a recalled launch
-register empties in the next cycle. The recall of a RAM read stage or launch
-register packet is reported to the queue table one cycle later, which then
-moves the buffer entry from launching back to held if the queue is still
-active, or to empty otherwise. A queue that leaves the active state also
-empties a launching entry in that cycle, unless its packet launches then.
+A packet picked in the cycle its queue has recall set enters the RAM read
+stage and is cancelled there, because the recall is kept for one cycle and
+not applied to the pick. Only a queue that enters the error state meets a
+pick, and it empties its entry in that cycle, so the cancel is not reported.
+A recalled packet in the RAM read stage is not loaded into the launch
+register, and a recalled launch register empties in the next cycle. The
+recall of a RAM read stage or launch register packet is reported to the queue
+table one cycle later, which then moves the buffer entry from launching back
+to held if the queue is still active, or to empty otherwise. A queue that
+leaves the active state also empties a launching entry in that cycle, unless
+its packet launches then.
 
 3.2 Properties
 --------------
@@ -146,10 +150,12 @@ those listed below.
 ===========================================  ===============================================
 Property                                     Check
 ===========================================  ===============================================
-Launch stages of a queue that is not active  Neither the launch RAM read stage nor the
-                                             launch register holds a packet of a queue that
-                                             is not active, and the queue's packet buffer
-                                             entry is empty (invariant)
+Launch stages of a queue that is not active  Neither the launch RAM read stage, apart from
+                                             a cancelled pick, nor the launch register holds
+                                             a packet of a queue that is not active, and the
+                                             queue's packet buffer entry is empty (invariant)
+Cancelled pick                               A cancelled pick is of a queue that is not
+                                             active and whose entry is not launching
 Launch from a queue that is not active       opw_sched takes no packet whose queue was not
                                              active at the start of that cycle, and none
                                              after abort_queue of its queue
@@ -200,11 +206,11 @@ packet                                    entry returns to held, the queue drain
                                           after the request ends. A packet that opw_sched
                                           takes in the first held cycle has launched, and the
                                           disable is refused one cycle later
-Job error and launch pick of one queue    A packet picked in the cycle of the error does not
-                                          enter the RAM read stage, one there does not reach
-                                          the launch register, and one in the launch register
-                                          leaves it one cycle later. The buffer entry becomes
-                                          empty at once
+Job error and launch pick of one queue    A packet picked in the cycle of the error is
+                                          cancelled in the RAM read stage, one there does not
+                                          reach the launch register, and one in the launch
+                                          register leaves it one cycle later. The buffer entry
+                                          becomes empty at once
 Recall report and a queue leaving         The report of a packet recalled by a held abort
                                           meets the abort if it applies in its second held
                                           cycle, and the entry becomes empty, not held
@@ -238,38 +244,38 @@ state would multiply a state space that already takes most of the limit
 
 Because barrier packets are left out, the model does not cover the launch
 arbiter picking a barrier packet while a command packet waits for opw_sched in
-the launch register. The launch register is not offered to opw_sched in the
-cycle that barrier packet starts from the RAM read stage, so the model, which
-lets opw_sched take the register in any cycle, has every behaviour of the RTL
-there and some more. A recall in that cycle empties the register as in any
-other. The unit test barrier_passes_aborted_launch starts a barrier packet
-before, beside and after an abort of a queue whose command packet waits in the
-launch register.
+the launch register. The launch register is not offered to opw_sched while
+the RAM read stage holds a packet, so the model, which lets opw_sched take the
+register in any cycle, has every behaviour of the RTL there and some more. A
+recall in that cycle empties the register as in any other. A barrier packet
+picked in the cycle its queue enters the error state is cancelled in the RAM
+read stage as a command packet is, and does not start. The unit test
+barrier_passes_aborted_launch starts a barrier packet before, beside and after
+an abort of a queue whose command packet waits in the launch register, and the
+unit test error_at_pick steps a job error across the pick of a command packet
+and of a barrier packet.
 
 4. Results
 ==========
 
 The results below were measured with ``make model`` on a shared machine with
-two verifier threads, at a load average of 7 to 11 on eight cores. The times
+two verifier threads, at a load average of 4 to 10 on eight cores. The times
 are those reported by the verifiers. The whole target, with rumur and the C
-compiles, took 5 minutes 35 seconds.
+compiles, took 4 minutes.
 
 ======================  ==========  =============  ========  =======
 Model                   States      Rules fired    Time      Result
 ======================  ==========  =============  ========  =======
-queue_protocol          2,402,267   13,402,856     59 s      Passed
-cmdq_pipeline           9,719,387   31,644,492     247 s     Passed
+queue_protocol          2,402,267   13,402,856     41 s      Passed
+cmdq_pipeline           9,724,561   31,658,448     195 s     Passed
 ======================  ==========  =============  ========  =======
 
-The cmdq_pipeline model has 7 percent more states than before the recall from
-the launch stages, its report to the queue table and the disable of an active
-queue were added (9,056,841 states). Two other runs of the same model took
-240 s at a load average of 6 to 8 and 247 s at 8 to 10. Runs of older
-versions at load averages of 18 to 40 took up to 1,339 s, so ``make model``
-stays within its limit only on a lightly loaded machine. Earlier versions that
-gave queue 1 of the protocol model two packets, let the pipeline model abort
-either queue, or checked liveness ran past the limit and were cut down to the
-sizes above.
+Runs of the cmdq_pipeline model took 160 s to 250 s at load averages of 4 to
+11, and runs of older versions at load averages of 18 to 40 took up to 1,339 s,
+so ``make model`` stays within its limit only on a lightly loaded machine.
+Earlier versions that gave queue 1 of the protocol model two packets, let the
+pipeline model abort either queue, or checked liveness ran past the limit and
+were cut down to the sizes above.
 
 Two further runs, each with a temporary invariant that had to fail, showed
 that the disable of an active queue reaches both of its outcomes. In one, a
@@ -277,6 +283,10 @@ disable recalls the packet from the RAM read stage in its first held cycle,
 the entry returns to held in the second, and the disable applies in the
 third. In the other, a refused disable leaves the packet held, and it is
 picked and loaded into the launch register again.
+
+A run with the cancel of a pick taken out of the model, so that a packet
+picked in the cycle its queue fails goes on to the launch register, failed
+the invariant on the launch stages of a queue that is not active.
 
 5. Decisions
 ============
@@ -308,6 +318,9 @@ each of them.
   Recalling from the first held cycle empties the launch stages before an
   abort applies, and lets a disable drain a queue whose packet waits for
   opw_sched.
+* A packet picked in the cycle its queue enters the error state is cancelled
+  one cycle later in the RAM read stage, which keeps the recall off the
+  combinational path of the pick.
 * A recalled packet keeps its header and its fetch index. Its buffer entry
   returns to held while the queue stays active, so it is picked again once a
   refused disable ends, and is emptied otherwise, so it is fetched again after
