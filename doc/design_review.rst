@@ -297,11 +297,17 @@ with opw_sched busy or its job table full, opw_sched taking the packet in the
 cycle of the abort or the cycle before, a pick or the data stage meeting a job
 error or a bad doorbell, a barrier packet passing the waiting command packet,
 and an abort while a header release of the queue is outstanding. None of these
-showed a fault of the proposal. The faults below were found in the cases
-around it. The second reader worked the built change cycle by cycle, ran the
-unit testbench with three further random cases that toggle CTRL.ENABLE, in
-which no assertion fired, and found no functional fault. Its findings follow
-the first reader's in the table.
+showed a fault of the proposal. The faults below were found in the cases around
+it. The second reader worked the built change cycle by cycle, ran the unit
+testbench with three further random cases that toggle CTRL.ENABLE, in which no
+assertion fired, and found no functional fault. Its findings follow the first
+reader's in the table. The mend of the launch pick (L9) was read by a third
+reader, who worked a queue error and a cleared CTRL.ENABLE across the pick, the
+data stage and the launch register for command and barrier packets, ran the old
+and the new launch stage side by side on random inputs with 1 to 64 queues,
+which gave the same outputs wherever no recall met a pick, and found no
+functional fault. Two assertions of the launch stage that it showed could never
+fail were taken out.
 
 ====  ==========================================  ========  ==========================================  ==============================
 ID    Failing case                                Severity  Fix or reason for none                      Test or run
@@ -314,9 +320,9 @@ L1    A CTRL disable of an active queue with no   Major     A held CTRL write th
 L2    Clearing CTRL.ENABLE leaves a packet in     Major     The launch stages recall every command      enable_clear_recalls_launch
       the launch register, which launches when              packet while CTRL.ENABLE is clear.          (opw_cmdq unit testbench)
       opw_sched takes it, against section 4.1.
-L3    opw_sched takes a command packet while a    Minor     The launch register is not offered while    single_launch_event assertion,
-      barrier packet starts from the data                   the data stage holds a packet, so both      random_mixed seeds 4 and 5
-      stage, so the launch is reported a cycle              launches are never reported in one cycle.   (opw_cmdq unit testbench)
+L3    opw_sched takes a command packet while a    Minor     The launch register is not offered while    random_mixed seeds 4 and 5
+      barrier packet starts from the data                   the data stage holds a packet, so both      (opw_cmdq unit testbench)
+      stage, so the launch is reported a cycle              launches are never reported in one cycle.
       late. A STATUS read in the cycle between
       reads one job too few, also in the error
       state.
@@ -337,4 +343,10 @@ L8    The pipeline model let opw_sched take the   Major     The model recalls th
       launch register of a queue that had left              does, reports the recall a cycle later
       the active state, so it checked a launch              and checks that nothing of a queue that
       stage that the RTL no longer has.                     is not active launches.
+L9    The recall of a pick and the launch taken   Minor     A packet picked in the cycle its queue is   error_at_pick (opw_cmdq unit
+      term lengthened the launch pick, and                  recalled is cancelled in the data stage     testbench), ``make
+      ``launch_ready_i`` to                                 from a registered recall. The pick runs     synth-unit``, Opuwo-DBA
+      ``launch_pick_queue_o`` went from                     two searches that ``launch_ready_i`` only   Implementation, section 4.1.3
+      -613.1 ps to -797.9 ps at the slow                    selects, and ``enable_i`` only qualifies
+      corner.                                               the pick.
 ====  ==========================================  ========  ==========================================  ==============================

@@ -315,11 +315,11 @@ module opw_cmdq_core
     end
   end
 
-  // A command packet in the launch stages goes back to the queue table while the
-  // block is disabled or a CTRL write that stops its queue is held, and is
-  // dropped when its queue enters the error state, as is a barrier packet
-  // picked in that cycle. The held write already
-  // recalls it in the first cycle of an abort, before the abort applies.
+  // A command packet in the launch stages goes back to the queue table while
+  // the block is disabled or a CTRL write that stops its queue is held, and is
+  // dropped when its queue enters the error state. A packet picked in that
+  // cycle, command or barrier, is cancelled in the data stage instead. The
+  // held write recalls from the first cycle of an abort, before it applies.
   always_comb begin
     recall = fail | {NumQueues{!enable_i}};
     if (door_fail_i) begin

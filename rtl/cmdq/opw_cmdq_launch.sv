@@ -234,13 +234,6 @@ module opw_cmdq_launch
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pick_valid_o |-> launchable_i[pick_queue_o] && (!only_barriers || barrier_i[pick_queue_o]));
 
-  cancelled_not_launchable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stage_cancelled |-> !launchable_i[stage_queue_q]);
-
-  single_launch_event :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(launch_taken && barrier_started));
-
   single_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(stage_recalled && output_recalled));
 

@@ -248,7 +248,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | A random row-ID gather reaches 0.174 rows a cycle against 0.18, and an ordered gather of every row 0.708 rows a cycle against 6.593 for the scan of the same column, far outside 10 % | Each read ID is held about 305 cycles, and the row-ID list reads take 3 % of the bursts, which caps 56 IDs near 0.178 before the start and drain of the run. The gather forms one row address and one chunk a cycle, and a change of line adds a chunk, so an ordered gather is bound by rows, not beats. Folding up to eight consecutive row IDs into one chunk was not built |
 | opw_sched_seq.sv holds 687 lines, of which about 100 are its port list | The sequencer state machine was kept in one file after its context RAM, descriptor stage and JOIN steps moved out |
 | `duplicates` still lists 31 pairs in rtl/hjoin, mostly port lists, stability assertions and instance blocks | The remaining pairs were not reworked |
-| The opw_cmdq pipeline model takes 247 s of the 5-minute limit of `make model` at a load average of 7 to 11, and earlier runs at load averages of 18 to 40 took up to 1,339 s | The model grew by 16 percent with the context read stage of the RAM-based queue contexts, by 16 percent again with the held register requests, the job error and round-robin arbitration, and by 7 percent with the recall from the launch stages and the disable of an active queue (Opuwo-DBA Model Checking, section 4) |
+| The opw_cmdq pipeline model takes 195 s of the 5-minute limit of `make model` at a load average of 4 to 10 (9,724,561 states), and runs of earlier versions at load averages of 18 to 40 took up to 1,339 s | The model holds the context read stage of the RAM-based queue contexts, the held register requests, the job error, round-robin arbitration, the recall from the launch stages and the disable of an active queue (Opuwo-DBA Model Checking, section 4) |
 | opw_spm_return takes the responses of every bank (8,821 pins), and opw_spm_request has 3,367 pins. Neither has been through layout | The response side was not split like the request side |
 | The layout units take the block reset on a port named rst_sync_ni and drive a local rst_ni from their reset pipeline, against the house rule that the reset port is rst_ni | It kept the change to the port and one instance in every unit (Opuwo-DBA Implementation, section 5.12) |
 | The unit testbenches of opw_rd, opw_wr, opw_cmdq and opw_spm were adapted to the reset pipelines and the registered kill: their first access waits for the pipelines to release, a kill stops a job's data one cycle after it is first seen, and the scratchpad testbench does not check its outputs at the first clock edge of a reset | A reset pipeline that starts low in simulation gives its unit no reset edge, so the flops of the unit take their reset value at the first clock edge rather than at time zero. The top-level tests were not changed |
