@@ -363,15 +363,16 @@ directed cases of the opw_cmdq unit testbench.
     jobs in flight rise from 0 to 1.
 ==  ==================================================  =====================================  ===========================
 
-Both tests hold the packet in the launch register before the abort is
-written, and abort_meets_launch_ready offers it to opw_sched in the cycles
-around the abort. A pick in the cycle the request is taken is checked by the
-model only. The other causes of a recall are covered by
-job_error_withdraws_launch, bad_doorbell_withdraws_launch,
-release_error_withdraws_launch, disable_recalls_launch,
-enable_clear_recalls_launch and barrier_passes_aborted_launch. With the recall taken out of the model (recall
-never set), the verifier fails the invariant on the launch stages of a queue
-that is not active on the trace of counterexample 2 after 8,362 states.
+Both tests hold the packet in the launch register before the abort is written,
+and abort_meets_launch_ready offers it to opw_sched in the cycles around the
+abort. A pick in the cycle the request is taken is checked by the model only.
+The other causes of a recall are covered by job_error_withdraws_launch,
+bad_doorbell_withdraws_launch, release_error_withdraws_launch,
+disable_recalls_launch, enable_clear_recalls_launch and
+barrier_passes_aborted_launch, and a queue error in the cycle of a pick by
+error_at_pick. With the recall taken out of the model (recall never set), the
+verifier fails the invariant on the launch stages of a queue that is not active
+on the trace of counterexample 2 after 8,362 states.
 
 The other failures seen while the models were written were faults of the
 models themselves (a job retiring and writing a suspended record at once), and
