@@ -61,7 +61,9 @@ module opw_cmdq_launch
   logic                           can_pick;
   logic                           only_barriers;
   logic        [   NumQueues-1:0] barrier_launchable;
+  logic                           picked_q;
   logic        [   NumQueues-1:0] above_q;
+  logic        [   NumQueues-1:0] above_last;
   queue_id_t                      any_pick;
   queue_id_t                      barrier_pick;
   logic                           launch_taken;
@@ -92,31 +94,40 @@ module opw_cmdq_launch
     return pick;
   endfunction
 
+  // Queues after the last pick, searched first. The mask has no reset, to
+  // keep its flops off the reset tree, and counts only after the first pick.
+  always_ff @(posedge clk_i) begin
+    if (pick_valid_o) begin
+      for (int q = 0; q < NumQueues; q++) begin
+        above_q[q] <= q > int'(pick_queue_o);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      picked_q <= 1'b0;
+    end else if (pick_valid_o) begin
+      picked_q <= 1'b1;
+    end
+  end
+
+  assign above_last = above_q & {NumQueues{picked_q}};
+
   // Two searches run side by side, over every launchable queue and over those
   // that hold a barrier packet, so that the late inputs launch_ready_i and
   // enable_i only select and qualify a result. A command packet waiting on
   // opw_sched must not hold up the barrier packets of other queues, which
   // never enter the launch register.
   assign barrier_launchable = launchable_i & barrier_i;
-  assign any_pick           = next_after(launchable_i, above_q);
-  assign barrier_pick       = next_after(barrier_launchable, above_q);
+  assign any_pick = next_after(launchable_i, above_last);
+  assign barrier_pick = next_after(barrier_launchable, above_last);
 
-  assign launch_taken       = launch_valid_o && launch_ready_i;
-  assign only_barriers      = output_valid_q && !launch_ready_i;
-  assign can_pick           = enable_i && !stage_valid_q && release_room_i;
-  assign pick_valid_o       = can_pick && (only_barriers ? |barrier_launchable : |launchable_i);
-  assign pick_queue_o       = only_barriers ? barrier_pick : any_pick;
-
-  // Queues after the last pick, searched first
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      above_q <= '0;
-    end else if (pick_valid_o) begin
-      for (int q = 0; q < NumQueues; q++) begin
-        above_q[q] <= q > int'(pick_queue_o);
-      end
-    end
-  end
+  assign launch_taken = launch_valid_o && launch_ready_i;
+  assign only_barriers = output_valid_q && !launch_ready_i;
+  assign can_pick = enable_i && !stage_valid_q && release_room_i;
+  assign pick_valid_o = can_pick && (only_barriers ? |barrier_launchable : |launchable_i);
+  assign pick_queue_o = only_barriers ? barrier_pick : any_pick;
 
   assign buffer_read_o = pick_valid_o;
   assign buffer_queue_o = pick_queue_o;
@@ -145,7 +156,6 @@ module opw_cmdq_launch
     if (!rst_ni) begin
       stage_valid_q  <= 1'b0;
       stage_queue_q  <= '0;
-      recall_q       <= '0;
       output_valid_q <= 1'b0;
       drop_valid_q   <= 1'b0;
       drop_queue_q   <= '0;
@@ -157,7 +167,6 @@ module opw_cmdq_launch
       if (pick_valid_o) begin
         stage_queue_q <= pick_queue_o;
       end
-      recall_q <= recall_i;
       if (stage_command) begin
         output_valid_q <= 1'b1;
       end
@@ -168,6 +177,12 @@ module opw_cmdq_launch
         drop_queue_q <= output_q.queue_id;
       end
     end
+  end
+
+  // The recall copy has no reset, to keep it off the reset tree. It is
+  // written every cycle and read only with a full data stage.
+  always_ff @(posedge clk_i) begin
+    recall_q <= recall_i;
   end
 
   // The launch register carries the whole packet, so it has no reset.
