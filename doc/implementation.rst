@@ -615,7 +615,7 @@ Unit                        Cells     WC slack     Worst path
 ==========================  ========  ===========  ================================================
 opw_cmdq_access             6,103     -709.1 ps    ``state_i`` to ``writeback_ctx_grant_o``
 opw_cmdq_barrier            17,487    -358.7 ps    ``state_i`` to ``fail_valid_o``
-opw_cmdq_core               20,613    -646.4 ps    ``barrier_record_valid_i`` to ``writeback_ctx_queue_o``
+opw_cmdq_core               20,360    -658.2 ps    ``retire_i`` to ``fail_code_o``
 opw_cmdq_state              20,120    -829.7 ps    ``header_ack_index_i`` to ``header_ack_next_o``
 opw_sched_plan              15,100    -438.4 ps    ``rows_i`` to ``dividend_q``
 opw_sched_seq               17,580    -575.5 ps    ``merge_next_i`` to ``plan_rows_o``
@@ -633,19 +633,19 @@ run, are listed in the table below.
 ============================================================================  ===========
 Path                                                                          WC slack
 ============================================================================  ===========
-``launch_ready_i`` to ``launch_pick_queue_o``                                 -450.7 ps
-``launch_ready_i`` to ``launch_pick_valid_o``                                 -393.7 ps
-``enable_i`` to ``launch_pick_valid_o``                                       -428.9 ps
-``held_packet_i`` to ``launch_pick_queue_o``                                  -572.2 ps
-``state_i`` to ``launch_pick_queue_o``                                        -568.0 ps
-Worst input to register, ``held_packet_i`` to the packet-buffer read address  -35.2 ps
-Worst register to register                                                    +844.3 ps
-Worst register to output, release arbiter to ``writeback_ctx_queue_o``        +165.6 ps
+``launch_ready_i`` to ``launch_pick_queue_o``                                 -398.4 ps
+``launch_ready_i`` to ``launch_pick_valid_o``                                 -364.6 ps
+``enable_i`` to ``launch_pick_valid_o``                                       -340.2 ps
+``held_packet_i`` to ``launch_pick_queue_o``                                  -579.5 ps
+``state_i`` to ``launch_pick_queue_o``                                        -575.5 ps
+Worst input to register, ``held_packet_i`` to the packet-buffer read address  +11.4 ps
+Worst register to register                                                    +878.4 ps
+Worst register to output, release arbiter to ``writeback_ctx_queue_o``        +160.1 ps
 ============================================================================  ===========
 
-``enable_i`` does not reach ``launch_pick_queue_o``. The input-to-register
-path ends on a net of ten read-address pins that synthesis leaves unbuffered,
-about 340 ps of the path.
+``enable_i`` does not reach ``launch_pick_queue_o``. The worst
+input-to-register path ends on a net of ten read-address pins that synthesis
+leaves unbuffered, about 330 ps of the path.
 
 The figure of ``opw_sched_seq`` was taken before its accepted-continuation
 flag was registered, and that of ``opw_sched_plan`` includes an input to
