@@ -255,5 +255,5 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | A chain walk of a long key holds up emission for about 18 cycles, so the long-key probe reaches 0.65 probes a cycle against the 0.8 that full input beats allow | The walk waits for one full-key compare result at a time |
 | Mutant M34 of opw_hjoin is waived as equivalent on an argument, not proved, and M31 and M35 are killed only by testbench checks of internal flags during reset | A dsec proof of M34 needs opw_hjoin_probe, and the RAM cut of dv/mutants/prove leaves read data of its walk row buffer undriven there, so the proof could not be run. The faults of M31 and M35 cannot be seen at the ports of their units, and their proofs were not decided (dv/mutants/README.rst, section 4) |
 | Mutant rows M56 (opw_sched_rdmux) and M58 (opw_bsort_in) survive their unit testbenches and are listed as known survivors | Both set a flag high out of reset. dsec shows each fault visible at the ports of its module, and no directed check of the first cycles after reset has been written (dv/mutants/survivors.tsv) |
-| `.ci/run` needs more than the aim of 60 minutes on 2 cores | `.ci/run` on a clean clone of this tree at its last RTL change took 26 minutes on 8 cores beside a layout run: 1,109 s for `make -j3 -O lint test elab` (146 passed, 0 failed, 1 known issue), 108 s for `make formal` (11 passed) and 355 s for `make mutants` (57 rows), with 7,455 s of user time in all, so 2 idle cores would need at least 62 minutes. It was not run on 2 cores. The top-level tests take most of the time |
+| `.ci/run` needs more than the aim of 60 minutes on 2 cores | `.ci/run` on a clean clone of this tree at its last RTL change took 29 minutes on 8 cores beside a layout run: 1,171 s for `make -j3 -O lint test elab` (146 passed, 0 failed, 1 known issue), 142 s for `make formal` (11 passed) and 396 s for `make mutants` (57 rows), with 8,484 s of user time in all, so 2 idle cores would need at least 71 minutes. It was not run on 2 cores. The top-level tests take most of the time |
 | `make formal` proves the FIFO, the round-robin arbiter, SECDED, the ownership check of opw_cmdq (one and two queues) and the release fence of opw_wr_port (burst client and completion source, with the stream and control clients tied idle). The merge refill credit and the order of the read reorder buffer have no proof. `make coverage` (functional coverage) is built into the testbench but has never completed a run, so no bin figure exists, and there is no code coverage target | The refill credit proof on opw_merge_refill_issue was undecided after 300 s at the fixed 32 leaves, and the reorder proof was not written. The coverage build did not finish on a machine loaded with other builds |
