@@ -709,7 +709,7 @@ Unit              Cells     WC setup     WC hold      BC setup     BC hold      
 opw_lib_layout    2,240     +581.7 ps    +30.0 ps     +848.6 ps    +20.7 ps     0
 opw_cmdq_fetch    26,380    +296.9 ps    +15.8 ps     +713.8 ps    +15.1 ps     0
 opw_cmdq_barrier  21,105    -523.0 ps    +11.6 ps     -271.9 ps    +7.8 ps      0
-opw_cmdq_core     28,209    -939.4 ps    -155.7 ps    -531.9 ps    -193.1 ps    0
+opw_cmdq_core     28,647    -876.0 ps    -7.4 ps      -470.5 ps    -86.8 ps     0
 ================  ========  ===========  ===========  ===========  ===========  =====
 
 ``opw_cmdq_barrier`` was taken through every stage with ``make pnr
@@ -726,26 +726,23 @@ worst path, and the final total is -163,570.8 ps at the slow corner. Hold is
 met at both corners, with reset recovery and removal included.
 
 ``opw_cmdq_core`` was taken through every stage with ``make pnr
-UNIT=opw_cmdq_core`` on this tree, the layout run of the launch-stage recall.
-Its 6,636 pins stopped the first run at pin placement, so ``syn/config.mk``
-gives it a core utilization of 18 percent, and it ends at 21.1 percent. After
-clock tree synthesis its worst setup slack was -910.9 ps at the slow corner,
-from ``launch_ready_i`` through the launch pick to ``launch_pick_queue_o``.
-Its global route stopped with congestion beside the macro columns, 629 tracks
-of overflow after 30 congestion iterations at 25 percent of the routing
-resources. The layer adjustment of the flow does not apply on this platform,
-whose own global route script sets it, so the overflow is left to the
+UNIT=opw_cmdq_core`` on this tree. Its 6,636 pins need a longer die edge than
+the default utilization gives, so ``syn/config.mk`` sets a core utilization of
+18 percent, and the unit ends at 21.0 percent of a 27,090.5 um2 core. Its
+global route leaves overflow beside the macro columns, 551 tracks after 5
+congestion iterations. The layer adjustment of the flow does not apply on this
+platform, whose own global route script sets it, so the overflow is left to the
 detailed router, and ``syn/grt_allow_congestion.tcl`` keeps it through the
 incremental routes of the step. The timing repair of the global route step
-iterated on the overflow for over an hour, and after its antenna repair the
-parasitics estimate found no global route, so both are skipped for this unit.
-With 5 congestion iterations (1,674 tracks of overflow) the detailed router
-went from 10,708 violations after its first pass to none after its eighth.
-The final setup misses at both corners run from input port to output port,
-the worst from ``barrier_event_valid_i`` to ``fail_code_o``. Hold fails at
-both corners on paths from ``buffer_write_data_i`` to the write-data pins of
-the packet-buffer macros, and reset recovery from ``rst_sync_ni`` to the
-launch arbiter fails by -367.1 ps at the slow corner.
+iterates on that overflow for over an hour, and after its antenna repair the
+parasitics estimate finds no global route, so both are skipped for this unit.
+The detailed router went from 10,166 violations after its first pass to none
+after its sixteenth, and the run took 87 minutes. The setup misses at both
+corners run from input port to output port, the worst from ``hold_ok_i``
+through the launch pick to ``launch_pick_queue_o``. Hold fails at both corners
+on paths from ``buffer_write_data_i`` to the write-data pins of the
+packet-buffer macros, and reset recovery from ``rst_sync_ni`` to the error-log
+arbiter fails by -273.0 ps at the slow corner.
 
 ``opw_cmdq_fetch``, the largest layout unit of ``opw_cmdq``, was taken through
 every stage with ``make pnr UNIT=opw_cmdq_fetch`` on the tree before the reset

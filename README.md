@@ -137,7 +137,7 @@ of the targets says so.
 | Chain line writes, 1,000 lines at consecutive addresses, 300 cycles of write-response latency | none stated | 0.595 lines a cycle (63 bursts) | `make -C dv/unit/wr run` (test_wr_chain_bursts) |
 | Layout of opw_cmdq_fetch (26,380 cells) at the layout configuration, on the tree before the reset pipelines | routed, no DRC violation, no negative slack | routed, 0 router DRC violations, WC setup +296.9 ps and hold +15.8 ps, BC setup +713.8 ps and hold +15.1 ps | `make pnr UNIT=opw_cmdq_fetch`, `make layout-table` |
 | Layout of opw_cmdq_barrier (21,105 cells) at the layout configuration, with the split port budgets | routed, no DRC violation, no negative slack | routed, 0 router DRC violations, WC setup -523.0 ps and hold +11.6 ps, BC setup -271.9 ps and hold +7.8 ps | `make pnr UNIT=opw_cmdq_barrier`, `make layout-table` |
-| Layout of opw_cmdq_core (28,209 cells) at the layout configuration, with the launch-stage recall | routed, no DRC violation, no negative slack | routed, 0 router DRC violations, WC setup -939.4 ps and hold -155.7 ps, BC setup -531.9 ps and hold -193.1 ps | `make pnr UNIT=opw_cmdq_core`, `make layout-table` |
+| Layout of opw_cmdq_core (28,647 cells) at the layout configuration | routed, no DRC violation, no negative slack | routed, 0 router DRC violations, WC setup -876.0 ps and hold -7.4 ps, BC setup -470.5 ps and hold -86.8 ps | `make pnr UNIT=opw_cmdq_core`, `make layout-table` |
 | Partitioned JOIN of 100,000 equal 8-byte build keys, 21,043 memory chain lines | none stated | ends after about 315,000 cycles (3 ms at the testbench's 10 ns clock, against about 600,000 with single-line chain writes) | `make -f dv/test.mk perf` (test_join_dup_key_chain_area) |
 | Memory chain walk of one key, six probes of 996 memory lines, 300 cycles of latency | none stated | 0.703 lines a cycle | `make -C dv/unit/hjoin test` (memory_chain_rate) |
 | Queue protocol model                                | no error         | no error, 2,402,267 states | `make model`                                   |
@@ -224,7 +224,7 @@ test` or in the perf list and are listed in dv/tests/known_issues.list.
 | Issue | Reason |
 |-------|--------|
 | A column beat of a killed job that reached the filter's column queue after the kill had ended would stay at its head and block the next pass | opw_filt_route drops beats of a job while its kill is seen and never flushes the queue. Whether the scan can deliver a beat that late was not settled, and no test aborts a job during its program load with scan beats in flight and then starts a job on the same engines |
-| The layout of opw_cmdq_core, which holds the launch stages changed by the recall, fails setup by -939.4 ps at the slow corner and -531.9 ps at the fast corner, and hold by -155.7 ps and -193.1 ps (`make pnr UNIT=opw_cmdq_core`, routed, 0 router DRC violations, 28,209 cells) | The setup misses run from input port to output port (barrier_event_valid_i to fail_code_o), which the split budgets give no time. The hold misses run from buffer_write_data_i to the write-data pins of the packet-buffer macros, and reset recovery into the launch arbiter fails by -367.1 ps. Its global route left overflow beside the macro columns, so the timing repair and the antenna repair of the global route step are skipped for this unit (Opuwo-DBA Implementation, section 4.2) |
+| The layout of opw_cmdq_core fails setup by -876.0 ps at the slow corner and -470.5 ps at the fast corner, and hold by -7.4 ps and -86.8 ps (`make pnr UNIT=opw_cmdq_core`, routed, 0 router DRC violations, 28,647 cells) | The setup misses run from input port to output port (hold_ok_i through the launch pick to launch_pick_queue_o), which the split budgets give no time. The hold misses run from buffer_write_data_i to the write-data pins of the packet-buffer macros, and reset recovery into the error-log arbiter fails by -273.0 ps. Its global route leaves overflow beside the macro columns, so the timing repair and the antenna repair of the global route step are skipped for this unit (Opuwo-DBA Implementation, section 4.2) |
 | The layout of opw_cmdq_barrier with the split port budgets fails setup by -523.0 ps at the slow corner and -271.9 ps at the fast corner | The path runs from state_i through the abort check of the signal read at the flight head to fail_valid_o, from input port to output port, which the budgets give no time. A register at the output or the input of that path would move the barrier outcome by a cycle and was not built (Opuwo-DBA Implementation, section 4.2) |
 | A read error that is reported after a job's last pass ended has not been checked for the race that write errors had | The scheduler now waits for the write port to show the job idle, with its error report taken, before it builds the record. The read path was not reviewed for a report that arrives later than the last read data |
 | The Murphi pipeline model of opw_cmdq leaves out the block enable (CTRL.ENABLE), so the recall of every queue's waiting packet while it is clear is checked only by the unit case enable_clear_recalls_launch | One more free input in every state would multiply a state space that already takes most of the 5-minute limit of `make model` (Opuwo-DBA Model Checking, section 3.4) |
