@@ -1413,12 +1413,14 @@ class opw_cmdq_tests extends opw_cmdq_host;
                                          queue));
   endtask
 
-  // The packet stayed in the ring unlaunched, unreleased and unread past
-  static task automatic check_left_in_ring(int queue, int index, pkt_type_e kind);
+  // The packet stayed in the ring unlaunched, unreleased and unread past. A
+  // queue that is set up again passes the counts of its earlier runs.
+  static task automatic check_left_in_ring(int queue, int index, pkt_type_e kind,
+                                           int launches_earlier = 0, int releases_earlier = 0);
     logic [31:0] value;
-    check(launches_of(queue, index) == 0, $sformatf(
+    check(launches_of(queue, index) == launches_earlier, $sformatf(
           "queue %0d packet %0d launched after its queue left the active state", queue, index));
-    check(releases_of(queue, index) == 0, $sformatf(
+    check(releases_of(queue, index) == releases_earlier, $sformatf(
           "queue %0d packet %0d header released", queue, index));
     check(read_word32(slot_addr(queue, index)) [7:0] == 8'(kind), $sformatf(
           "queue %0d packet %0d left the ring", queue, index));
@@ -1932,6 +1934,7 @@ class opw_cmdq_tests extends opw_cmdq_host;
         disable_after_jobs(queue, okay);
         if (!okay) break;
         write_beat(completion_addr(queue, 1), '0, '1);
+        write_beat(read_addr(queue), '0, '1);
       end
       setup_queue(queue, 3);
       submit(queue, 0, command_beat(queue, 0, PktSort, 0));
@@ -1972,14 +1975,8 @@ class opw_cmdq_tests extends opw_cmdq_host;
         check(last_offered <= left_active, $sformatf(
               "queue %0d packet 1 offered in cycle %0d, after the error in cycle %0d", queue,
               last_offered, left_active - 1));
-        check(launches_of(queue, 1) == launches_earlier, $sformatf(
-              "queue %0d packet 1 launched after the error", queue));
-        check(releases_of(queue, 1) == releases_earlier, $sformatf(
-              "queue %0d packet 1 header released after the error", queue));
-        check(read_word32(slot_addr(queue, 1)) [7:0] == 8'(barrier ? PktBarrierAnd : PktSort),
-              $sformatf("queue %0d packet 1 left the ring", queue));
-        check(read_beat(completion_addr(queue, 1)) == '0, $sformatf(
-              "queue %0d record of the withdrawn packet 1", queue));
+        check_left_in_ring(queue, 1, barrier ? PktBarrierAnd : PktSort, launches_earlier,
+                           releases_earlier);
         withdrawn[barrier]++;
       end
       expect_status(queue, 2, StatusInvalidDescriptor);
